@@ -1,0 +1,30 @@
+// one read port and one write port; a read of the address written in the same clock returns the old word
+module pnf_ram_1r1w #(
+  parameter int unsigned DEPTH = 128,
+  parameter int unsigned WIDTH = 32,
+  localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              clk,
+  input  logic              ram_we,
+  input  logic [ADDR_W-1:0] ram_waddr,
+  input  logic [WIDTH-1:0]  ram_wdata,
+  input  logic              ram_re,
+  input  logic [ADDR_W-1:0] ram_raddr,
+  output logic [WIDTH-1:0]  ram_rdata
+);
+
+  logic [WIDTH-1:0] mem [DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (ram_we) begin
+      mem[ram_waddr] <= ram_wdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_re) begin
+      ram_rdata <= mem[ram_raddr];
+    end
+  end
+
+endmodule

@@ -1,0 +1,172 @@
+package pnf_seq_default_pkg;
+
+  import pnf_pkg::*;
+
+  // entry program counters of the reset contents
+  localparam logic [SEQ_PC_W-1:0] PC_READ = 6'd0;
+  localparam logic [SEQ_PC_W-1:0] PC_PROGRAM = 6'd6;
+  localparam logic [SEQ_PC_W-1:0] PC_ERASE = 6'd13;
+  localparam logic [SEQ_PC_W-1:0] PC_READ_ID = 6'd19;
+  localparam logic [SEQ_PC_W-1:0] PC_READ_STATUS = 6'd23;
+  localparam logic [SEQ_PC_W-1:0] PC_RESET = 6'd25;
+  localparam logic [SEQ_PC_W-1:0] PC_RESEL_DOUT = 6'd28;
+  localparam logic [SEQ_PC_W-1:0] PC_RESEL_DIN = 6'd32;
+  localparam logic [SEQ_PC_W-1:0] PC_FEATURE = 6'd35;
+  localparam logic [SEQ_PC_W-1:0] PC_LUN_RESET = 6'd38;
+
+  // status poll argument bits
+  localparam int unsigned POLL_LUN_ADDR = 0;
+  localparam int unsigned POLL_LOOP = 1;
+  localparam int unsigned POLL_RECORD = 2;
+
+  // feature write argument fields
+  localparam int unsigned FEAT_LUN_CYCLE = 18;
+
+  function automatic logic [31:0] mi_cmd(input logic [7:0] cmd_byte);
+    return {MI_CMD, 20'd0, cmd_byte};
+  endfunction
+
+  function automatic logic [31:0] mi_addr(input pnf_addr_mode_e mode, input logic [7:0] literal);
+    return {MI_ADDR, 18'd0, mode, literal};
+  endfunction
+
+  function automatic logic [31:0] mi_din();
+    return {MI_DIN, 28'd0};
+  endfunction
+
+  function automatic logic [31:0] mi_dout(input pnf_dout_dest_e dest);
+    return {MI_DOUT, 18'd0, dest, 8'd0};
+  endfunction
+
+  function automatic logic [31:0] mi_wait(input pnf_to_class_e to_class);
+    return {MI_WAIT_READY, 25'd0, to_class};
+  endfunction
+
+  function automatic logic [31:0] mi_poll(input logic lun_addr, input logic loop, input logic record);
+    return {MI_STATUS_POLL, 25'd0, record, loop, lun_addr};
+  endfunction
+
+  function automatic logic [31:0] mi_feature(
+    input logic [7:0]      cmd_byte,
+    input logic [7:0]      feat_addr,
+    input pnf_fparam_src_e source,
+    input logic            lun_cycle
+  );
+    return {MI_FEATURE_WRITE, 9'd0, lun_cycle, source, feat_addr, cmd_byte};
+  endfunction
+
+  function automatic logic [31:0] mi_end();
+    return {MI_END, 28'd0};
+  endfunction
+
+  function automatic logic [31:0] default_mi(input logic [SEQ_PC_W-1:0] pc);
+    logic [31:0] word;
+    unique case (pc)
+      // read
+      6'd0: word = mi_cmd(8'h00);
+      6'd1: word = mi_addr(ADDR_FULL, 8'h00);
+      6'd2: word = mi_cmd(8'h30);
+      6'd3: word = mi_wait(TO_READ);
+      6'd4: word = mi_dout(DOUT_PAGE);
+      6'd5: word = mi_end();
+      // program
+      6'd6: word = mi_cmd(8'h80);
+      6'd7: word = mi_addr(ADDR_FULL, 8'h00);
+      6'd8: word = mi_din();
+      6'd9: word = mi_cmd(8'h10);
+      6'd10: word = mi_wait(TO_PROGRAM);
+      6'd11: word = mi_poll(1'b1, 1'b1, 1'b1);
+      6'd12: word = mi_end();
+      // erase
+      6'd13: word = mi_cmd(8'h60);
+      6'd14: word = mi_addr(ADDR_ROW, 8'h00);
+      6'd15: word = mi_cmd(8'hD0);
+      6'd16: word = mi_wait(TO_ERASE);
+      6'd17: word = mi_poll(1'b1, 1'b1, 1'b1);
+      6'd18: word = mi_end();
+      // read id
+      6'd19: word = mi_cmd(8'h90);
+      6'd20: word = mi_addr(ADDR_LITERAL, 8'h00);
+      6'd21: word = mi_dout(DOUT_RESULT);
+      6'd22: word = mi_end();
+      // read status
+      6'd23: word = mi_poll(1'b1, 1'b0, 1'b1);
+      6'd24: word = mi_end();
+      // reset
+      6'd25: word = mi_cmd(8'hFF);
+      6'd26: word = mi_wait(TO_RESET);
+      6'd27: word = mi_end();
+      // reselect for data-out
+      6'd28: word = mi_cmd(8'h06);
+      6'd29: word = mi_addr(ADDR_FULL, 8'h00);
+      6'd30: word = mi_cmd(8'hE0);
+      6'd31: word = mi_end();
+      // reselect for data-in
+      6'd32: word = mi_cmd(8'h85);
+      6'd33: word = mi_addr(ADDR_FULL, 8'h00);
+      6'd34: word = mi_end();
+      // set features
+      6'd35: word = mi_feature(8'hEF, 8'h00, FPARAM_OPERAND, 1'b0);
+      6'd36: word = mi_wait(TO_FEATURE);
+      6'd37: word = mi_end();
+      // automatic die reset
+      6'd38: word = mi_cmd(8'hFF);
+      6'd39: word = mi_wait(TO_RESET);
+      default: word = mi_end();
+    endcase
+    return word;
+  endfunction
+
+  function automatic pnf_entry_table_t default_entries();
+    pnf_entry_table_t table_out;
+    table_out = '0;
+    table_out[EP_READ] = '{valid: 1'b1, target_scope: 1'b0, pc: PC_READ};
+    table_out[EP_PROGRAM] = '{valid: 1'b1, target_scope: 1'b0, pc: PC_PROGRAM};
+    table_out[EP_ERASE] = '{valid: 1'b1, target_scope: 1'b0, pc: PC_ERASE};
+    table_out[EP_READ_ID] = '{valid: 1'b1, target_scope: 1'b1, pc: PC_READ_ID};
+    table_out[EP_READ_STATUS] = '{valid: 1'b1, target_scope: 1'b0, pc: PC_READ_STATUS};
+    table_out[EP_RESET] = '{valid: 1'b1, target_scope: 1'b1, pc: PC_RESET};
+    table_out[EP_RESEL_DOUT] = '{valid: 1'b1, target_scope: 1'b0, pc: PC_RESEL_DOUT};
+    table_out[EP_RESEL_DIN] = '{valid: 1'b1, target_scope: 1'b0, pc: PC_RESEL_DIN};
+    table_out[EP_FEATURE] = '{valid: 1'b1, target_scope: 1'b1, pc: PC_FEATURE};
+    table_out[EP_LUN_RESET] = '{valid: 1'b1, target_scope: 1'b1, pc: PC_LUN_RESET};
+    return table_out;
+  endfunction
+
+  function automatic pnf_phase_t phase(input logic [VEC_W-1:0] vec, input logic [7:0] count);
+    return '{vec: vec, count: count};
+  endfunction
+
+  // control vector bits: dq_oe, re_n, we_n, ale, cle, ce
+  function automatic pnf_profile_t default_profile();
+    pnf_profile_t profile;
+    profile = '0;
+    profile.cyc[CYC_CMD][0] = phase(6'b110011, 8'd4);
+    profile.cyc[CYC_CMD][1] = phase(6'b111011, 8'd3);
+    profile.cyc[CYC_ADDR][0] = phase(6'b110101, 8'd4);
+    profile.cyc[CYC_ADDR][1] = phase(6'b111101, 8'd3);
+    profile.cyc[CYC_DIN][0] = phase(6'b111001, 8'd1);
+    profile.cyc[CYC_DOUT][0] = phase(6'b001001, 8'd1);
+    profile.cyc[CYC_STAT][0] = phase(6'b001001, 8'd4);
+    profile.cyc[CYC_STAT][1] = phase(6'b011001, 8'd3);
+    profile.t_wb = 16'd32;
+    profile.t_whr = 16'd20;
+    profile.t_adl = 16'd24;
+    profile.t_ccs = 16'd24;
+    profile.t_rr = 16'd8;
+    profile.poll_interval = 16'd32;
+    profile.timeout[TO_READ] = 24'd100_000;
+    profile.timeout[TO_PROGRAM] = 24'd400_000;
+    profile.timeout[TO_ERASE] = 24'd4_000_000;
+    profile.timeout[TO_RESET] = 24'd400_000;
+    profile.timeout[TO_FEATURE] = 24'd10_000;
+    profile.timeout[TO_SUSPEND] = 24'd100_000;
+    profile.timeout[TO_RESUME] = 24'd100_000;
+    profile.timeout[TO_STATUS] = 24'd10_000;
+    profile.susp_bit = 3'd2;
+    profile.page_bits = 4'd8;
+    profile.block_bits = 5'd12;
+    return profile;
+  endfunction
+
+endpackage

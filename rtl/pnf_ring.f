@@ -1,0 +1,20 @@
+rtl/common/pnf_pkg.sv
+rtl/common/pnf_seq_default_pkg.sv
+rtl/common/pnf_ram_1p.sv
+rtl/common/pnf_ram_1r1w.sv
+rtl/cfg/pnf_cfg.sv
+rtl/fe/pnf_fe.sv
+rtl/fe/pnf_ring_if.sv
+rtl/sched/pnf_sched.sv
+rtl/chan/pnf_seq.sv
+rtl/chan/pnf_phy_if.sv
+rtl/chan/pnf_pbuf.sv
+rtl/chan/pnf_chan.sv
+rtl/dmover/pnf_dmover.sv
+rtl/dmover/pnf_axi_master.sv
+rtl/bch/pnf_bch_enc_pool.sv
+rtl/bch/pnf_bch_dec_pool.sv
+rtl/rrm/pnf_rrm.sv
+rtl/cmpl/pnf_cmpl.sv
+rtl/top/pnf_core.sv
+rtl/top/pnf_ring_top.sv
