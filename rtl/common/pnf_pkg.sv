@@ -115,7 +115,8 @@ package pnf_pkg;
     ST_OFFLINE          = 4'd8,
     ST_LUN_FAILED       = 4'd9,
     ST_ABORTED_BY_RESET = 4'd10,
-    ST_HOST_ERROR       = 4'd11
+    ST_HOST_ERROR       = 4'd11,
+    ST_DATA_REQUEST     = 4'd12
   } pnf_status_e;
 
   // 64-byte submission descriptor, dword 0 in the least significant bits

@@ -1,0 +1,23 @@
+BUILD ?= build
+JOBS ?= 4
+RING_F := rtl/pnf_ring.f
+RING_TOP := pnf_ring_top
+
+.PHONY: all lint test elab model mutants clean
+
+all: lint test elab
+
+lint:
+	bash scripts/lint.sh $(RING_F) $(RING_TOP) $(BUILD)/lint
+
+elab:
+	bash scripts/elab.sh $(RING_F) $(RING_TOP) $(BUILD)/elab
+
+test:
+	python3 scripts/run_suites.py --build $(BUILD)/test --jobs $(JOBS)
+
+model:
+	bash model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,144 @@
+Design review
+=============
+
+The architecture was given, with the requirements, to reviewers who had no part
+in it. They worked concrete cases through it and reported only faults they could
+show with a failing case. A second reading of the plan against the requirements
+added the cases R-1 to R-6. Each row gives the case, its severity, the fix that
+is now part of the design, and the test or run that covers it. A test named
+here exists in the suite. Where no test exists yet, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR-1
+     - A read to one block enters a pipelined CAM compare while the chain tail
+       of that block retires, so it links to a retired entry and never becomes
+       a chain head. In the mirror case a read posted two clocks after a
+       program to the same block misses it, passes it and returns the old data.
+     - high
+     - Enqueue is one atomic clock with a same-clock retire forwarded.
+     - not yet in the suite
+   * - DR-2
+     - Two LUNs share a CE. LUN 0's data-out is preempted by LUN 1's read
+       command and resumes with 05h-column-E0h, which addresses LUN 1, so the
+       rest of the page comes from the wrong LUN.
+     - high
+     - Data-out resumes with 06h, five address cycles and E0h. Data-in resumes
+       with 85h and five address cycles.
+     - not yet in the suite
+   * - DR-3
+     - A read whose wait for ready ended with a 70h poll starts data-out with
+       the die still in status mode and reads C0h for the whole page.
+     - high
+     - Ready is polled with 78h and the row address, and every data-out after
+       a status read starts with the 06h reselect.
+     - not yet in the suite
+   * - DR-4
+     - READ_ID or a retry EFh for LUN 1 goes out while LUN 0 of the CE is
+       erasing. An FFh die reset to one LUN also resets its CE mate, whose
+       program then completes as a success although it was lost.
+     - high
+     - Entry points carry a LUN or target scope. Target-scope operations wait
+       for both LUNs and hold both. A target reset ends every operation on both
+       LUNs with ABORTED_BY_RESET.
+     - not yet in the suite
+   * - DR-5
+     - Reads to a LUN arrive faster than they finish, so one erase suspension
+       never ends, or the frozen erase times out and a healthy die is reset.
+     - high
+     - A per-LUN cap on reads per suspension, then resume. The parked
+       operation's busy timer is frozen.
+     - not yet in the suite
+   * - DR-6
+     - The erase finishes with FAIL just before the suspend command lands. The
+       operation is parked anyway and the resumed erase completes as a success.
+     - high
+     - Status is read after the suspend program. If the part does not report
+       "suspended", the operation completes with that status and the read runs
+       without park or resume.
+     - not yet in the suite
+   * - DR-7
+     - A staged program under memory back-pressure is aborted with read bursts
+       outstanding. Its buffer is reused and the late bursts land in the next
+       program's data.
+     - high
+     - Buffers and tags are released only after every request that targets
+       them has drained. Late data of an aborted command is dropped.
+     - not yet in the suite
+   * - DR-8
+     - With R/B# held low by the CE mate, the read after a suspend waits for a
+       poll interval, a running chunk, the poll and another chunk, well over the
+       600-clock limit.
+     - high
+     - Data chunks end at a fixed 256-clock budget. A LUN waiting for its
+       suspension polls every 32 clocks at most. The ready poll, the confirming
+       status and the read's command are one bus hold ahead of other short
+       segments.
+     - not yet in the suite
+   * - DR-9
+     - With two buffers per channel, a buffer release tail of 1,400 clocks
+       already misses the 90% data-bus target.
+     - medium
+     - The release tail stays under 1,000 clocks. Decoders take jobs oldest
+       first, host writes of a slot start when it is corrected, and the buffer
+       is released when its last beat has left.
+     - not yet in the suite
+   * - R-1
+     - A read needing retries on a CE whose retry feature write has target
+       scope waits for both LUNs to be idle, while its own LUN holds a parked
+       erase that cannot resume until the read ends. The same happens when
+       reads on both LUNs of one CE fail together.
+     - high
+     - Each CE is granted to one recovery at a time, and new dispatches to it
+       wait. A parked operation is resumed and finished before the retry loop
+       starts.
+     - not yet in the suite
+   * - R-2
+     - An abort retires a program chained behind a running erase. Its table
+       entry is reused by a later read to another block, which the erase then
+       releases early as its stale successor, so the read passes a program to
+       its own block.
+     - high
+     - A marked entry retires only once it is a chain head, and keeps its
+       table entry and tag until then. A marked entry is never picked.
+     - not yet in the suite
+   * - R-3
+     - In the stream build a program that waits for its LUN holds the channel's
+       staging place, while the head of the write-data stream belongs to
+       another program that cannot be staged.
+     - high
+     - The block asks for each program's data with a data-request entry on the
+       completion stream, and the host sends write data in request order.
+     - not built yet (stream build)
+   * - R-4
+     - An AXI error response on program data or on a read's data write has no
+       outcome, so bad data is programmed, or a read reports success for data
+       that never reached memory.
+     - high
+     - Status HOST_ERROR. A program with a read error is never started. A read
+       with a write error completes HOST_ERROR. Descriptor-fetch and
+       completion-write errors stop the ring and raise an error bit.
+     - not yet in the suite
+   * - R-5
+     - A die reset during a retry loop leaves the die at a retry offset, and
+       the next read of a healthy page runs at that offset.
+     - medium
+     - After a die reset that interrupts a recovery, entry 0 of the read's
+       epoch is written to the LUN before it takes new work.
+     - not yet in the suite
+   * - R-6
+     - A commit lands between the scheduler's scope check and the sequencer's
+       first fetch, so the operation runs with the scope of the other bank and
+       a target-scope feature write reaches a busy CE mate.
+     - high
+     - The scheduler takes the epoch in the clock it checks the scope and
+       passes it with the operation. The sequencer never reads the channel's
+       current epoch.
+     - not yet in the suite

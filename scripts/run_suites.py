@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Run the test suites listed in dv/suites.txt and sum their results.
+
+Each suite command gets its own build folder as its last argument and must end
+its output with a line 'N passed, N failed'. A suite that exits non-zero with no
+failing test, prints no such line or runs past its time limit counts as one
+failure. Tests named in dv/known_issues.txt may fail without failing the run;
+they are still run and reported.
+"""
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+RESULT = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+FAILED_TEST = re.compile(r"^FAIL[: ]\s*(\S+)")
+
+
+def read_list(path):
+    entries = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("#"):
+                entries.append(line)
+    return entries
+
+
+def run_suite(name, command, build, timeout):
+    folder = os.path.join(build, name)
+    os.makedirs(folder, exist_ok=True)
+    log_path = os.path.join(build, name + ".log")
+    start = time.time()
+    with open(log_path, "w") as log:
+        try:
+            proc = subprocess.run(command.split() + [folder], stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=timeout)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+    elapsed = time.time() - start
+    passed, failed, failing = 0, 0, []
+    found = False
+    with open(log_path, errors="replace") as log:
+        for line in log:
+            match = RESULT.match(line)
+            if match:
+                passed, failed = int(match.group(1)), int(match.group(2))
+                found = True
+            test = FAILED_TEST.match(line)
+            if test:
+                failing.append(test.group(1))
+    problem = None
+    if code == "timeout":
+        problem = "time limit of %d s reached" % timeout
+    elif not found:
+        problem = "no result line (exit %s)" % code
+    elif code != 0 and failed == 0:
+        problem = "exit %s with no failing test" % code
+    if problem:
+        failed += 1
+        failing.append(name)
+    return name, passed, failed, failing, problem, elapsed, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2))
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+
+    suites = []
+    for entry in read_list("dv/suites.txt"):
+        name, command = entry.split(None, 1)
+        if not args.only or name in args.only:
+            suites.append((name, command))
+    known = {}
+    for entry in read_list("dv/known_issues.txt"):
+        key, reason = [part.strip() for part in entry.split("|", 1)]
+        known[key] = reason
+
+    os.makedirs(args.build, exist_ok=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        jobs = [pool.submit(run_suite, name, command, args.build, args.timeout)
+                for name, command in suites]
+        for job in concurrent.futures.as_completed(jobs):
+            results.append(job.result())
+
+    total_passed, unexpected, known_failed = 0, 0, 0
+    for name, passed, failed, failing, problem, elapsed, log_path in sorted(results):
+        waived = [test for test in failing
+                  if test in known or name + ":" + test in known or name in known]
+        other = failed - len(waived) if failed >= len(waived) else 0
+        if failed and not failing:
+            other = failed
+        total_passed += passed
+        unexpected += other
+        known_failed += len(waived)
+        state = "ok" if failed == 0 else ("known issue" if other == 0 else "FAILED")
+        print("%-14s %4d passed %4d failed  %6.1f s  %s%s" % (
+            name, passed, failed, elapsed, state, " (" + problem + ")" if problem else ""))
+        for test in failing:
+            tag = "known" if test in waived else "new"
+            print("    failing (%s): %s   log: %s" % (tag, test, log_path))
+    print("known issues failing as listed in dv/known_issues.txt: %d" % known_failed)
+    print("%d passed, %d failed" % (total_passed, unexpected))
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

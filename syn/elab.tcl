@@ -1,0 +1,12 @@
+set filelist [lindex $argv 0]
+set top [lindex $argv 1]
+set dump [lindex $argv 2]
+
+yosys read_slang -f $filelist --top $top
+yosys hierarchy -check -top $top
+yosys proc
+yosys flatten
+yosys opt_clean
+yosys check -assert
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+yosys write_rtlil $dump
