@@ -1,11 +1,17 @@
 rtl/common/pnf_pkg.sv
 rtl/common/pnf_seq_default_pkg.sv
+rtl/chan/pnf_seq_pkg.sv
 rtl/common/pnf_ram_1p.sv
 rtl/common/pnf_ram_1r1w.sv
 rtl/cfg/pnf_cfg.sv
 rtl/fe/pnf_fe.sv
 rtl/fe/pnf_ring_if.sv
 rtl/sched/pnf_sched.sv
+rtl/chan/pnf_scram.sv
+rtl/chan/pnf_seq_rr.sv
+rtl/chan/pnf_seq_ctx.sv
+rtl/chan/pnf_seq_exec.sv
+rtl/chan/pnf_seq_dp.sv
 rtl/chan/pnf_seq.sv
 rtl/chan/pnf_phy_if.sv
 rtl/chan/pnf_pbuf.sv

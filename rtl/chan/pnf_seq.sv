@@ -1,5 +1,6 @@
 module pnf_seq
   import pnf_pkg::*;
+  import pnf_seq_pkg::*;
 #(
   parameter int unsigned NUM_CE = RING_NUM_CE
 ) (
@@ -51,4 +52,535 @@ module pnf_seq
   input  logic [NUM_CE-1:0] phy_seq_rb_n,
   input  logic              phy_seq_idle
 );
+
+  localparam int unsigned NUM_LUNS = NUM_CE * LUNS_PER_CE;
+  localparam int unsigned NUM_CTX = NUM_LUNS * CTX_PER_LUN;
+  localparam int unsigned IDX_W = $clog2(NUM_CTX);
+
+  // context array
+  pnf_seq_ctx_op_t  [NUM_CTX-1:0] ctx_op_q;
+  pnf_ctx_state_e   [NUM_CTX-1:0] ctx_state;
+  pnf_seq_ctx_dyn_t [NUM_CTX-1:0] ctx_dyn;
+  pnf_seq_evt_e     [NUM_CTX-1:0] ctx_evt_kind;
+  pnf_status_e      [NUM_CTX-1:0] ctx_evt_status;
+  logic             [NUM_CTX-1:0] ctx_req_short;
+  logic             [NUM_CTX-1:0] ctx_req_long;
+  logic             [NUM_CTX-1:0] ctx_req_poll;
+  logic             [NUM_CTX-1:0] ctx_busy;
+  logic             [NUM_CTX-1:0] ctx_abort_pending;
+  logic             [NUM_CTX-1:0] ctx_free;
+  logic             [NUM_CTX-1:0] ctx_done;
+  logic             [NUM_CTX-1:0] ctx_install;
+  logic             [NUM_CTX-1:0] ctx_abort_set;
+  logic             [NUM_CTX-1:0] ctx_hold_set;
+  logic             [NUM_CTX-1:0] ctx_park_set;
+  logic             [NUM_CTX-1:0] ctx_wake_set;
+  logic             [NUM_CTX-1:0] ctx_grant;
+  logic             [NUM_CTX-1:0] ctx_wb;
+  logic             [NUM_CTX-1:0] ctx_positioned_clear;
+  logic             [NUM_CTX-1:0] ctx_ready_seen;
+  logic             [NUM_CTX-1:0] ctx_evt_taken;
+  logic             [NUM_LUNS-1:0] lun_busy;
+
+  // executor interface
+  logic             exec_idle;
+  logic [CTX_W-1:0] exec_ctx;
+  logic             exec_owner_clear;
+  logic [CTX_W-1:0] exec_owner_clear_ctx;
+  logic             exec_ready_seen;
+  logic             exec_wb_valid;
+  pnf_seq_wb_t      exec_wb;
+  logic             arb_valid;
+  logic [CTX_W-1:0] arb_ctx;
+  logic             arb_poll;
+  logic             other_req;
+  logic [IDX_W-1:0] exec_idx;
+
+  assign exec_idx = exec_ctx[IDX_W-1:0];
+
+  // initialization resets
+  typedef enum logic [1:0] {
+    INIT_WAIT_CFG,
+    INIT_ISSUE,
+    INIT_WAIT_IDLE,
+    INIT_DONE
+  } init_state_e;
+
+  init_state_e       init_q;
+  logic [CE_W:0]     init_ce_q;
+  logic [MAX_CE-1:0] ce_enable;
+  logic          init_inject;
+  logic          op_valid_q;
+  logic          dispatch;
+
+  assign ce_enable = MAX_CE'(cfg_ce_enable);
+  assign init_inject = (init_q == INIT_ISSUE) && !op_valid_q && (init_ce_q < (CE_W + 1)'(NUM_CE))
+                       && ce_enable[init_ce_q[CE_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q <= INIT_WAIT_CFG;
+      init_ce_q <= '0;
+    end else begin
+      case (init_q)
+        INIT_WAIT_CFG: begin
+          if (cfg_init_done) begin
+            init_q <= INIT_ISSUE;
+          end
+        end
+        INIT_ISSUE: begin
+          if (init_ce_q == (CE_W + 1)'(NUM_CE)) begin
+            init_q <= INIT_WAIT_IDLE;
+          end else if (init_inject || !ce_enable[init_ce_q[CE_W-1:0]]) begin
+            init_ce_q <= init_ce_q + 1'b1;
+          end
+        end
+        INIT_WAIT_IDLE: begin
+          if (!op_valid_q && (&ctx_free)) begin
+            init_q <= INIT_DONE;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign seq_init_done = (init_q == INIT_DONE);
+
+  // op register
+  pnf_seq_ctx_op_t   op_q;
+  logic [CLUN_W-1:0] op_lun_q;
+  logic [3:0]        accept_page_bits;
+  logic [4:0]        accept_block_bits;
+  logic              accept;
+
+  assign seq_sched_ready = seq_init_done && !op_valid_q;
+  assign accept = sched_seq_valid && seq_sched_ready;
+  assign accept_page_bits = cfg_profile[sched_seq_op.epoch[0]].page_bits;
+  assign accept_block_bits = cfg_profile[sched_seq_op.epoch[0]].block_bits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_q <= 1'b0;
+      op_q <= '0;
+      op_lun_q <= '0;
+    end else if (accept) begin
+      op_valid_q <= 1'b1;
+      op_lun_q <= sched_seq_op.lun;
+      op_q <= '{
+          tag: sched_seq_op.tag,
+          entry: sched_seq_op.entry,
+          epoch: sched_seq_op.epoch,
+          row: row_address(sched_seq_op.lun[0], sched_seq_op.block, sched_seq_op.page,
+                           accept_page_bits, accept_block_bits),
+          buf_id: sched_seq_op.buf_id,
+          scramble: sched_seq_op.scramble,
+          internal: 1'b0,
+          feat_addr: sched_seq_op.feat_addr,
+          feat_param: sched_seq_op.feat_param,
+          retry_step: sched_seq_op.retry_step,
+          slot_mask: sched_seq_op.slot_mask
+      };
+    end else if (init_inject) begin
+      op_valid_q <= 1'b1;
+      op_lun_q <= {init_ce_q[CE_W-1:0], 1'b0};
+      op_q <= '0;
+      op_q.entry <= EP_RESET;
+      op_q.internal <= 1'b1;
+    end else if (dispatch) begin
+      op_valid_q <= 1'b0;
+    end
+  end
+
+  // multi-plane pair fields are not used by the sequencer
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic op_pair_unused;
+  assign op_pair_unused = ^{sched_seq_op.pair_valid, sched_seq_op.pair_tag, sched_seq_op.pair_block,
+                            sched_seq_op.pair_buf_id};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // dispatch into a context
+  pnf_entry_t       op_entry;
+  logic             op_reset;
+  logic [IDX_W-1:0] slot0;
+  logic [IDX_W-1:0] slot1;
+  logic [IDX_W-1:0] mate0;
+  logic [IDX_W-1:0] mate1;
+  logic [IDX_W-1:0] free_slot;
+  logic [IDX_W-1:0] other_slot;
+  logic             any_free;
+  logic             affected_quiet;
+  logic             modify_ok;
+  logic             install;
+
+  assign op_entry = cfg_entries[op_q.epoch[0]][op_q.entry];
+  assign op_reset = (op_q.entry == EP_RESET) || (op_q.entry == EP_LUN_RESET);
+  assign slot0 = IDX_W'({op_lun_q, 1'b0});
+  assign slot1 = IDX_W'({op_lun_q, 1'b1});
+  assign mate0 = IDX_W'({op_lun_q ^ CLUN_W'(1), 1'b0});
+  assign mate1 = IDX_W'({op_lun_q ^ CLUN_W'(1), 1'b1});
+  assign any_free = ctx_free[slot0] || ctx_free[slot1];
+  assign free_slot = ctx_free[slot0] ? slot0 : slot1;
+  assign other_slot = ctx_free[slot0] ? slot1 : slot0;
+  assign affected_quiet = ctx_free[slot0] && ctx_free[slot1]
+                          && (!op_entry.target_scope || (ctx_free[mate0] && ctx_free[mate1]));
+
+  // a context the arbiter is granting this clock is never changed by dispatch
+  assign modify_ok = !arb_valid;
+
+  always_comb begin
+    install = 1'b0;
+    if (op_valid_q) begin
+      if (op_reset) begin
+        install = affected_quiet;
+      end else if (op_q.entry == EP_SUSPEND) begin
+        install = any_free && modify_ok && (ctx_state[other_slot] != CTX_EXEC);
+      end else begin
+        install = any_free;
+      end
+    end
+  end
+
+  assign dispatch = install;
+
+  always_comb begin
+    ctx_install = '0;
+    ctx_abort_set = '0;
+    ctx_hold_set = '0;
+    if (install) begin
+      ctx_install[op_reset ? slot0 : free_slot] = 1'b1;
+      if ((op_q.entry == EP_SUSPEND) && (ctx_state[other_slot] == CTX_WAIT_RDY)) begin
+        ctx_hold_set[other_slot] = 1'b1;
+      end
+    end
+    if (op_valid_q && op_reset && modify_ok) begin
+      ctx_abort_set[slot0] = 1'b1;
+      ctx_abort_set[slot1] = 1'b1;
+      if (op_entry.target_scope) begin
+        ctx_abort_set[mate0] = 1'b1;
+        ctx_abort_set[mate1] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_op_q <= '0;
+    end else if (install) begin
+      ctx_op_q[op_reset ? slot0 : free_slot] <= op_q;
+    end
+  end
+
+  // suspend and resume act on the other context of the lun
+  always_comb begin
+    ctx_park_set = '0;
+    ctx_wake_set = '0;
+    if (exec_wb_valid && (exec_wb.state == CTX_DONE)) begin
+      if (exec_wb.evt_kind == EVT_SUSPENDED) begin
+        ctx_park_set[exec_idx ^ IDX_W'(1)] = 1'b1;
+      end
+      if ((exec_wb.evt_kind == EVT_NOT_SUSPENDED) || (exec_wb.evt_kind == EVT_RESUMED)) begin
+        ctx_wake_set[exec_idx ^ IDX_W'(1)] = 1'b1;
+      end
+    end
+  end
+
+  // contexts
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    assign ctx_grant[c] = arb_valid && (arb_ctx == CTX_W'(c));
+    assign ctx_wb[c] = exec_wb_valid && (exec_ctx == CTX_W'(c));
+    assign ctx_positioned_clear[c] = exec_owner_clear && (exec_owner_clear_ctx == CTX_W'(c));
+    assign ctx_ready_seen[c] = exec_ready_seen && (exec_ctx == CTX_W'(c));
+    assign ctx_free[c] = (ctx_state[c] == CTX_FREE);
+    assign ctx_done[c] = (ctx_state[c] == CTX_DONE);
+
+    pnf_seq_ctx u_ctx (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctx_install         (ctx_install[c]),
+      .ctx_install_invalid (!op_entry.valid),
+      .ctx_install_pc      (op_entry.pc),
+      .ctx_abort_set       (ctx_abort_set[c]),
+      .ctx_hold_set        (ctx_hold_set[c]),
+      .ctx_park_set        (ctx_park_set[c]),
+      .ctx_wake_set        (ctx_wake_set[c]),
+      .ctx_grant           (ctx_grant[c]),
+      .exec_wb_valid       (ctx_wb[c]),
+      .exec_wb             (exec_wb),
+      .ctx_positioned_clear(ctx_positioned_clear[c]),
+      .ctx_ready_seen      (ctx_ready_seen[c]),
+      .ctx_evt_taken       (ctx_evt_taken[c]),
+      .rb_n                (phy_seq_rb_n[c/(LUNS_PER_CE*CTX_PER_LUN)]),
+      .mate_busy           (lun_busy[(c/CTX_PER_LUN)^1]),
+      .ctx_state           (ctx_state[c]),
+      .ctx_req_short       (ctx_req_short[c]),
+      .ctx_req_long        (ctx_req_long[c]),
+      .ctx_req_poll        (ctx_req_poll[c]),
+      .ctx_busy            (ctx_busy[c]),
+      .ctx_abort_pending   (ctx_abort_pending[c]),
+      .ctx_dyn             (ctx_dyn[c]),
+      .ctx_evt_kind        (ctx_evt_kind[c]),
+      .ctx_evt_status      (ctx_evt_status[c])
+    );
+  end
+
+  for (genvar l = 0; l < NUM_LUNS; l++) begin : g_lun_busy
+    assign lun_busy[l] = ctx_busy[2*l] | ctx_busy[2*l+1];
+  end
+
+  // segment arbiter
+  logic [NUM_CTX-1:0] short_req;
+  logic [IDX_W-1:0]   short_ptr_q;
+  logic [IDX_W-1:0]   short_idx;
+  logic               short_any;
+  logic [IDX_W-1:0]   long_ptr_q;
+  logic [IDX_W-1:0]   long_idx;
+  logic               long_any;
+  logic               pick_long;
+  logic [2:0]         starve_q;
+
+  assign short_req = ctx_req_short | ctx_req_poll;
+
+  pnf_seq_rr #(
+    .N(NUM_CTX)
+  ) u_rr_short (
+    .rr_req(short_req),
+    .rr_ptr(short_ptr_q),
+    .rr_any(short_any),
+    .rr_idx(short_idx)
+  );
+
+  pnf_seq_rr #(
+    .N(NUM_CTX)
+  ) u_rr_long (
+    .rr_req(ctx_req_long),
+    .rr_ptr(long_ptr_q),
+    .rr_any(long_any),
+    .rr_idx(long_idx)
+  );
+
+  assign pick_long = long_any && (!short_any || (starve_q >= 3'(STARVE_LIMIT)));
+  assign arb_valid = exec_idle && (short_any || long_any);
+  assign arb_ctx = CTX_W'(pick_long ? long_idx : short_idx);
+  assign arb_poll = !pick_long && ctx_req_poll[short_idx];
+  assign other_req = short_any || long_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_ptr_q <= '0;
+      long_ptr_q <= '0;
+      starve_q <= '0;
+    end else if (arb_valid) begin
+      if (pick_long) begin
+        long_ptr_q <= long_idx + 1'b1;
+        starve_q <= '0;
+      end else begin
+        short_ptr_q <= short_idx + 1'b1;
+        if (long_any && (starve_q != 3'(STARVE_LIMIT))) begin
+          starve_q <= starve_q + 3'd1;
+        end
+      end
+    end
+  end
+
+  // executor and data path
+  logic                      exec_dp_rdata_valid;
+  logic                      exec_dp_start;
+  logic                      exec_dp_din;
+  logic                      exec_dp_restore;
+  pnf_seq_pos_t              exec_dp_pos;
+  logic [SLOTS_PER_PAGE-1:0] exec_dp_mask;
+  logic [31:0]               exec_dp_scram;
+  logic [TAG_W-1:0]          exec_dp_tag;
+  logic                      exec_dp_buf_id;
+  logic [ROW_W-1:0]          exec_dp_row;
+  logic                      exec_dp_scramble;
+  logic                      exec_dp_stop;
+  logic                      exec_dp_beat_take;
+  logic                      dp_exec_beat_valid;
+  logic [DQ_W-1:0]           dp_exec_beat;
+  logic                      dp_exec_idle;
+  logic                      dp_exec_dm_space;
+  logic [31:0]               dp_exec_scram;
+  logic                      evt_dm_valid;
+  logic                      dm_evt_ready;
+  pnf_seq_dm_evt_t           evt_dm;
+
+  pnf_seq_exec u_exec (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cfg_profile         (cfg_profile),
+    .cfg_entries         (cfg_entries),
+    .seq_cfg_mi_req      (seq_cfg_mi_req),
+    .seq_cfg_mi_bank     (seq_cfg_mi_bank),
+    .seq_cfg_mi_pc       (seq_cfg_mi_pc),
+    .cfg_seq_mi_data     (cfg_seq_mi_data),
+    .seq_cfg_retry_req   (seq_cfg_retry_req),
+    .seq_cfg_retry_bank  (seq_cfg_retry_bank),
+    .seq_cfg_retry_lun   (seq_cfg_retry_lun),
+    .seq_cfg_retry_step  (seq_cfg_retry_step),
+    .cfg_seq_retry_data  (cfg_seq_retry_data),
+    .exec_idle           (exec_idle),
+    .arb_exec_valid      (arb_valid),
+    .arb_exec_ctx        (arb_ctx),
+    .arb_exec_poll       (arb_poll),
+    .exec_ctx            (exec_ctx),
+    .ctx_exec_op         (ctx_op_q[exec_idx]),
+    .ctx_exec_dyn        (ctx_dyn[exec_idx]),
+    .ctx_exec_abort      (ctx_abort_pending[exec_idx]),
+    .ctx_exec_mate_entry (ctx_op_q[exec_idx^IDX_W'(1)].entry),
+    .ctx_exec_other_req  (other_req),
+    .exec_owner_clear    (exec_owner_clear),
+    .exec_owner_clear_ctx(exec_owner_clear_ctx),
+    .exec_ready_seen     (exec_ready_seen),
+    .exec_wb_valid       (exec_wb_valid),
+    .exec_wb             (exec_wb),
+    .seq_phy_valid       (seq_phy_valid),
+    .phy_seq_ready       (phy_seq_ready),
+    .seq_phy_cyc         (seq_phy_cyc),
+    .phy_seq_rdata_valid (phy_seq_rdata_valid),
+    .phy_seq_rdata       (phy_seq_rdata),
+    .phy_seq_idle        (phy_seq_idle),
+    .exec_dp_rdata_valid (exec_dp_rdata_valid),
+    .exec_dp_start       (exec_dp_start),
+    .exec_dp_din         (exec_dp_din),
+    .exec_dp_restore     (exec_dp_restore),
+    .exec_dp_pos         (exec_dp_pos),
+    .exec_dp_mask        (exec_dp_mask),
+    .exec_dp_scram       (exec_dp_scram),
+    .exec_dp_tag         (exec_dp_tag),
+    .exec_dp_buf_id      (exec_dp_buf_id),
+    .exec_dp_row         (exec_dp_row),
+    .exec_dp_scramble    (exec_dp_scramble),
+    .exec_dp_stop        (exec_dp_stop),
+    .exec_dp_beat_take   (exec_dp_beat_take),
+    .dp_exec_beat_valid  (dp_exec_beat_valid),
+    .dp_exec_beat        (dp_exec_beat),
+    .dp_exec_idle        (dp_exec_idle),
+    .dp_exec_dm_space    (dp_exec_dm_space),
+    .dp_exec_scram       (dp_exec_scram)
+  );
+
+  pnf_seq_dp u_dp (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .exec_dp_start       (exec_dp_start),
+    .exec_dp_din         (exec_dp_din),
+    .exec_dp_restore     (exec_dp_restore),
+    .exec_dp_pos         (exec_dp_pos),
+    .exec_dp_mask        (exec_dp_mask),
+    .exec_dp_scram       (exec_dp_scram),
+    .exec_dp_tag         (exec_dp_tag),
+    .exec_dp_buf_id      (exec_dp_buf_id),
+    .exec_dp_row         (exec_dp_row),
+    .exec_dp_scramble    (exec_dp_scramble),
+    .exec_dp_stop        (exec_dp_stop),
+    .exec_dp_beat_take   (exec_dp_beat_take),
+    .dp_exec_beat_valid  (dp_exec_beat_valid),
+    .dp_exec_beat        (dp_exec_beat),
+    .exec_dp_rdata_valid (exec_dp_rdata_valid),
+    .phy_seq_rdata       (phy_seq_rdata),
+    .dp_exec_idle        (dp_exec_idle),
+    .dp_exec_dm_space    (dp_exec_dm_space),
+    .dp_exec_scram       (dp_exec_scram),
+    .evt_dm_valid        (evt_dm_valid),
+    .dm_evt_ready        (dm_evt_ready),
+    .evt_dm              (evt_dm),
+    .seq_pbuf_valid      (seq_pbuf_valid),
+    .pbuf_seq_ready      (pbuf_seq_ready),
+    .seq_pbuf_req        (seq_pbuf_req),
+    .pbuf_seq_rvalid     (pbuf_seq_rvalid),
+    .pbuf_seq_rdata      (pbuf_seq_rdata),
+    .seq_dmover_evt_valid(seq_dmover_evt_valid),
+    .dmover_seq_evt_ready(dmover_seq_evt_ready),
+    .seq_dmover_evt      (seq_dmover_evt)
+  );
+
+  // terminal events
+  logic [IDX_W-1:0]   evt_ptr_q;
+  logic [IDX_W-1:0]   evt_idx;
+  logic               evt_any;
+  logic               evt_pick_valid_q;
+  logic [IDX_W-1:0]   evt_pick_q;
+  logic               evt_out_valid_q;
+  pnf_seq_evt_t       evt_out_q;
+  logic [TAG_W-1:0]   evt_tag;
+  pnf_entry_e         evt_entry;
+  logic               evt_internal;
+  logic               evt_buf_id;
+  logic               evt_read;
+  logic               evt_need_dm;
+  logic               evt_emit;
+  logic               evt_pick;
+
+  pnf_seq_rr #(
+    .N(NUM_CTX)
+  ) u_rr_evt (
+    .rr_req(ctx_done),
+    .rr_ptr(evt_ptr_q),
+    .rr_any(evt_any),
+    .rr_idx(evt_idx)
+  );
+
+  assign evt_pick = evt_any && !evt_pick_valid_q && !evt_out_valid_q;
+  assign evt_tag = ctx_op_q[evt_pick_q].tag;
+  assign evt_entry = ctx_op_q[evt_pick_q].entry;
+  assign evt_internal = ctx_op_q[evt_pick_q].internal;
+  assign evt_buf_id = ctx_op_q[evt_pick_q].buf_id;
+  assign evt_read = (evt_entry == EP_READ) || (evt_entry == EP_RETRY_READ);
+  assign evt_need_dm = evt_read && !evt_internal
+                       && ((ctx_evt_kind[evt_pick_q] == EVT_TIMEOUT)
+                           || (ctx_evt_kind[evt_pick_q] == EVT_RESET_ABORT));
+  assign evt_emit = evt_pick_valid_q && (!evt_need_dm || dm_evt_ready);
+  assign evt_dm_valid = evt_pick_valid_q && evt_need_dm;
+  assign evt_dm = '{
+      kind: DM_DOUT_ABORT,
+      status: ctx_evt_status[evt_pick_q],
+      tag: evt_tag,
+      buf_id: evt_buf_id,
+      slot: '0
+  };
+
+  always_comb begin
+    ctx_evt_taken = '0;
+    ctx_evt_taken[evt_pick_q] = evt_emit;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_ptr_q <= '0;
+      evt_pick_valid_q <= 1'b0;
+      evt_pick_q <= '0;
+      evt_out_valid_q <= 1'b0;
+      evt_out_q <= '0;
+    end else begin
+      if (evt_pick) begin
+        evt_pick_valid_q <= 1'b1;
+        evt_pick_q <= evt_idx;
+        evt_ptr_q <= evt_idx + 1'b1;
+      end else if (evt_emit) begin
+        evt_pick_valid_q <= 1'b0;
+      end
+
+      if (evt_emit && !evt_internal) begin
+        evt_out_valid_q <= 1'b1;
+        evt_out_q <= '{
+            tag: evt_tag,
+            lun: CLUN_W'(evt_pick_q >> 1),
+            entry: evt_entry,
+            kind: ctx_evt_kind[evt_pick_q],
+            status: ctx_evt_status[evt_pick_q],
+            nand_status: ctx_dyn[evt_pick_q].nand_status,
+            result: ctx_dyn[evt_pick_q].result
+        };
+      end else if (seq_sched_evt_valid && sched_seq_evt_ready) begin
+        evt_out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign seq_sched_evt_valid = evt_out_valid_q;
+  assign seq_sched_evt = evt_out_q;
+
 endmodule

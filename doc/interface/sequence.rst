@@ -1,0 +1,237 @@
+Sequence table
+--------------
+
+Every NAND operation runs as a small program. Each bank of each channel holds
+a sequence table of 64 microinstructions and an entry-point table of 16
+entries. An operation starts at the program counter of its entry point in the
+bank of its epoch, and it runs until it reaches END. Every fetch, retry-table
+read and bus cycle of the operation uses that bank, including the reselection
+preambles that the sequencer inserts, so one operation never mixes two
+epochs.
+
+Entry points
+~~~~~~~~~~~~
+
+An entry holds a valid bit, a scope bit and a 6-bit program counter. An
+operation whose entry is not valid does nothing on the bus and ends with
+``EVT_DONE`` and status ``INVALID``. A target-scope entry acts on both LUNs of
+its CE. The scheduler dispatches it only when both LUNs are idle, except a
+reset, and a reset of target scope stops the operations of both LUNs.
+
+=======  ======================  ===============  =====  ===========================
+number   entry point             reset program    scope  used for
+=======  ======================  ===============  =====  ===========================
+0        ``EP_READ``             0                LUN    page read
+1        ``EP_PROGRAM``          6                LUN    page program
+2        ``EP_ERASE``            13               LUN    block erase
+3        ``EP_READ_ID``          19               target 90h read ID
+4        ``EP_READ_STATUS``      23               LUN    78h read status
+5        ``EP_RESET``            25               target FFh reset, initialization
+6        ``EP_SUSPEND``          not valid        LUN    suspend of a program or erase
+7        ``EP_RESUME``           not valid        LUN    resume of a parked operation
+8        ``EP_RETRY_READ``       not valid        LUN    one read-retry step
+9        ``EP_MP_FIRST``         not valid        LUN    first plane of a pair
+10       ``EP_MP_SECOND``        not valid        LUN    second plane of a pair
+11       ``EP_FEATURE``          35               target EFh set features
+12       ``EP_RESEL_DOUT``       28               LUN    preamble of a resumed data-out
+13       ``EP_RESEL_DIN``        32               LUN    preamble of a resumed data-in
+14       ``EP_RETRY_RESTORE``    not valid        LUN    default retry entry after a loop
+15       ``EP_LUN_RESET``        38               target reset after a busy timeout
+=======  ======================  ===============  =====  ===========================
+
+Entries 12 and 13 are never dispatched. The sequencer runs them as preambles of
+a data transfer, and their END returns to the transfer.
+
+Microinstruction format
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A microinstruction is 32 bits. Bits 31:28 hold the opcode and bits 27:0 the
+argument. Argument bits that the table does not name must be zero. An opcode
+that the table does not list ends the operation with ``EVT_DONE`` and status
+``INVALID``.
+
+======  ==================  =========================================================
+opcode  name                argument
+======  ==================  =========================================================
+0       ``END``             none
+1       ``CMD``             7:0 command byte
+2       ``ADDR``            9:8 mode (0 full, 1 row, 2 literal, 3 column), 7:0 literal
+3       ``DIN``             none
+4       ``DOUT``            9:8 destination (0 page, 1 failed slots, 2 result)
+5       ``WAIT_READY``      2:0 timeout class
+6       ``STATUS_POLL``     0 use 78h with the row address (else 70h), 1 loop until
+                            RDY, 2 record the status
+7       ``FEATURE_WRITE``   7:0 command byte, 15:8 feature address, 17:16 parameter
+                            source, 18 one LUN address cycle before the feature address
+8       ``DELAY``           15:0 clocks
+======  ==================  =========================================================
+
+Microinstructions
+~~~~~~~~~~~~~~~~~
+
+``CMD`` sends one command cycle.
+
+``ADDR`` sends address cycles, each least significant byte first. A full
+address is the two column cycles followed by the three row cycles, a row
+address is the three row cycles alone, a column address is the two column
+cycles, and a literal is one cycle carrying bits 7:0. The row is
+``row_address`` of the operation's LUN bit, block and page with ``page_bits``
+and ``block_bits`` of the operation's profile. The column is the byte column of
+the operation's transfer position, 1,152 * slot + 32 * word, which is 0 until
+a transfer has been cut.
+
+``DIN`` sends the 4,608 beats of the page from the operation's page buffer.
+``DOUT`` with destination 0 reads the 4,608 beats of the page into the page
+buffer. With destination 1 it reads only the slots set in the operation's
+``slot_mask``, starting each slot that does not follow the previous one with
+the data-out reselect preamble at the slot's column, and the other slots of the
+buffer are left untouched. With destination 2 it reads one beat into the
+operation's result (the ID bytes of a read ID, byte 0 in bits 7:0). A page
+beat carries page bytes 4j to 4j + 3 of the beat's column, the lowest in bits
+7:0, and beat j of slot k is bits 32 * (j mod 8) + 31 to 32 * (j mod 8) of
+buffer word 36k + j / 8.
+
+``WAIT_READY`` waits until the LUN is ready. The timeout class selects the
+profile's ``timeout`` field. When that many clocks pass first, the operation
+ends with ``EVT_TIMEOUT`` and status ``TIMEOUT``, and a read also gets a
+``DM_DOUT_ABORT``. Ready is taken from the CE's R/B# when the other LUN of the
+CE has no operation waiting. Otherwise the sequencer sends 78h with the row
+address and a status read every ``poll_interval`` clocks and takes RDY
+(bit 6). A suspend operation polls at least every 32 clocks.
+
+``STATUS_POLL`` sends 70h, or 78h and the row address, and reads the status
+byte. With bit 1 set and RDY clear it repeats after ``poll_interval`` clocks,
+and the operation times out after ``timeout[TO_STATUS]`` clocks without RDY.
+With bit 2 set the byte is recorded. The last recorded byte is reported as
+``nand_status`` and decides the outcome.
+
+``FEATURE_WRITE`` sends the command byte, the optional LUN address cycle (0 or
+1, the LUN within its CE), the feature address and one data-in beat that
+carries the four parameter bytes, P1 in bits 7:0. With parameter source 0 the
+feature address and the parameter are the operation's ``feat_addr`` and
+``feat_param``, and bits 15:8 are ignored. With source 1 the parameter is the
+retry-table entry of the LUN at the operation's ``retry_step``, with source 2
+it is entry 0, and with source 3 it is zero. Sources 1 to 3 take the feature
+address from bits 15:8.
+
+``DELAY`` waits the given number of clocks without holding the bus. A delay of
+zero does nothing.
+
+``END`` ends the operation and sends its event.
+
+Implicit gaps
+~~~~~~~~~~~~~
+
+The sequencer places the profile's gaps itself, as idle cycles with only the
+operation's chip enable asserted. A gap of zero is left out.
+
+=========  ==========================================================================
+gap        placed
+=========  ==========================================================================
+``t_wb``   at the start of every ``WAIT_READY``, before R/B# or a poll is looked at,
+           and after the last cycle of a resume operation
+``t_whr``  between a status command (and its address) and the status read, and before
+           a result read
+``t_adl``  between the last address cycle and the first data-in beat, also before the
+           parameter beat of a feature write
+``t_ccs``  between the closing command of the data-out reselect preamble and data-out
+``t_rr``   before a data-out that starts without a preamble
+=========  ==========================================================================
+
+Data transfers and reselection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A transfer runs in chunks of 256 clocks, preamble and gap included, and a
+chunk always ends on a 32-byte word boundary and holds at least one word. When
+a chunk ends and another operation of the channel waits for the bus, the
+transfer stops and resumes later. A transfer whose LUN has since seen another
+operation's bus cycles, or has read status, starts again with a preamble. For
+data-out this is ``EP_RESEL_DOUT`` (06h, the full address of the resume
+column, E0h) followed by ``t_ccs``. For data-in it is ``EP_RESEL_DIN`` (85h and
+the full address) followed by ``t_adl``. Software that replaces these entries
+must leave the LUN selected with its column pointer at the resume column. The
+same preamble starts a data-out that follows a 78h poll, because the LUN is
+then in status mode.
+
+Outcome
+~~~~~~~
+
+Each operation ends with exactly one event. A read or retry read that reaches
+END gives ``EVT_DOUT_DONE``, a suspend gives ``EVT_SUSPENDED`` when the
+recorded status has the profile's ``susp_bit`` set and ``EVT_NOT_SUSPENDED``
+otherwise, a resume gives ``EVT_RESUMED``, and every other operation gives
+``EVT_DONE``. The status of a program, erase or multi-plane operation, and of a
+suspend that found the operation finished, comes from the recorded status
+byte:
+
+=================================  =====================
+recorded status byte               status
+=================================  =====================
+bit 7 (WP) is 0                    ``WRITE_PROTECTED``
+else bit 0 (FAIL) is 1             ``PROGRAM_FAIL`` or ``ERASE_FAIL``
+else, or nothing recorded          ``SUCCESS``
+=================================  =====================
+
+The result of a read status operation is the recorded status byte, and that
+of a read ID is the beat read with destination 2.
+
+Reset contents
+~~~~~~~~~~~~~~
+
+Both banks of every channel start with this table. Every other address holds
+END.
+
+===  ==========================  ===  ==========================
+pc   microinstruction            pc   microinstruction
+===  ==========================  ===  ==========================
+0    CMD 00h                     20   ADDR literal 00h
+1    ADDR full                   21   DOUT result
+2    CMD 30h                     22   END
+3    WAIT_READY ``TO_READ``      23   STATUS_POLL 78h, record
+4    DOUT page                   24   END
+5    END                         25   CMD FFh
+6    CMD 80h                     26   WAIT_READY ``TO_RESET``
+7    ADDR full                   27   END
+8    DIN                         28   CMD 06h
+9    CMD 10h                     29   ADDR full
+10   WAIT_READY ``TO_PROGRAM``   30   CMD E0h
+11   STATUS_POLL 78h, loop,      31   END
+     record
+12   END                         32   CMD 85h
+13   CMD 60h                     33   ADDR full
+14   ADDR row                    34   END
+15   CMD D0h                     35   FEATURE_WRITE EFh, operand
+16   WAIT_READY ``TO_ERASE``     36   WAIT_READY ``TO_FEATURE``
+17   STATUS_POLL 78h, loop,      37   END
+     record
+18   END                         38   CMD FFh
+19   CMD 90h                     39   WAIT_READY ``TO_RESET``
+===  ==========================  ===  ==========================
+
+The timeout classes are ``TO_READ`` 0, ``TO_PROGRAM`` 1, ``TO_ERASE`` 2,
+``TO_RESET`` 3, ``TO_FEATURE`` 4, ``TO_SUSPEND`` 5, ``TO_RESUME`` 6 and
+``TO_STATUS`` 7.
+
+Scrambler
+~~~~~~~~~
+
+When an operation has the SCRAMBLE flag, every page beat of ``DIN`` and of
+``DOUT`` to the page buffer is XORed with a 32-bit keystream word. Command,
+address, status, feature and result cycles are never scrambled. The keystream
+restarts at every slot, so it depends only on the row address and on the
+position within the page, and not on how the transfer was cut.
+
+The generator is a 32-bit Galois shift register with the primitive polynomial
+x^32 + x^22 + x^2 + x + 1. One step of the register value s is::
+
+   s = (s >> 1) ^ (s[0] ? 32'hE000_0200 : 32'h0)
+
+and A(s) denotes 32 such steps. The seed of slot k (0 to 15) of the page at
+row address r is::
+
+   seed = {r[23:0] ^ 24'h9E_3779, k[3:0], 4'b0001}
+
+which is never zero. Beat j of the slot (j = 0 to 287, page column
+1,152 * k + 4 * j) is XORed with A^(j+1)(seed), so the first beat of a slot
+uses the seed advanced once. For example, with r = 0 and k = 0 the seed is
+9E37_7901h and the first two keystream words are 6ED2_1D8Eh and BEF7_3DD3h.

@@ -1,0 +1,269 @@
+Channel sequencer
+=================
+
+Each channel has one sequencer, ``pnf_seq``. It keeps a context for every
+operation that the scheduler has handed to the channel, runs the operation's
+microcode from the sequence table of the operation's epoch, and drives the one
+PHY bus that the channel's 16 LUNs share. The sequence table, the implicit gaps
+and the scrambler keystream seen by software are specified in the sequence
+table section of the interface specification. This document describes how the
+sequencer implements them.
+
+Structure
+---------
+
+=====================  ==============================================================
+module                 contents
+=====================  ==============================================================
+``pnf_seq``            op register, dispatch, initialization, contexts, segment
+                       arbiter, event unit
+``pnf_seq_ctx``        one context: state, busy timers, fields saved between runs
+``pnf_seq_exec``       microcode executor, bus cycle queue, chunking, reselection
+``pnf_seq_dp``         page-buffer side of data transfers, data-mover event queue
+``pnf_scram``          keystream register
+``pnf_seq_rr``         round-robin priority encoder
+``pnf_seq_pkg``        types, constants, column and address helpers, keystream step
+``pnf_seq_chk``        bound assertions
+=====================  ==============================================================
+
+One executor runs one context at a time and owns the bus while it does. A
+context runs from the point where it becomes runnable to the point where it
+must wait (``WAIT_READY``, ``DELAY``, a looping ``STATUS_POLL`` that saw busy,
+the end of a data chunk) or ends. Such a run is a bus segment. Every context
+waits on its own timers in parallel, so the executor is never blocked by a
+LUN that is busy.
+
+Contexts
+--------
+
+A context is indexed ``{ce, lun, k}``, with two contexts (k = 0 and 1) for each
+of the 16 LUNs. Normally a LUN uses one of them. The second holds a suspend or
+resume operation, or the read that runs while a program or erase is parked.
+The fixed fields of the op (tag, entry, epoch, row address, buffer, scramble
+flag, feature fields, retry step, slot mask and an internal flag) are written
+at dispatch. The row address is computed there from ``page_bits`` and
+``block_bits`` of the op's profile.
+
+=================  ===============================================================
+state              meaning
+=================  ===============================================================
+``CTX_FREE``       no operation
+``CTX_RUN``        waiting for the bus, as a short segment or as a data chunk
+``CTX_EXEC``       owned by the executor
+``CTX_WAIT_RDY``   LUN busy, watching R/B#, the poll interval and the timeout
+``CTX_POLL_WAIT``  looping status poll saw busy, waiting ``poll_interval``
+``CTX_DELAY``      counting a ``DELAY``
+``CTX_HOLD``       busy operation frozen while a suspend runs on the other context
+``CTX_PARKED``     suspended operation, timeout frozen
+``CTX_DONE``       event waiting for the event unit
+=================  ===============================================================
+
+The executor loads the variable fields of a context when it takes it (program
+counter, transfer position, saved keystream, positioned flag, recorded status
+byte, result) and writes them back when the run ends, together with the next
+state and its timer values.
+
+Dispatch
+--------
+
+``seq_sched_ready`` is high when initialization has finished and the op
+register is empty, so one op is taken at most every other clock. An op leaves
+the register for a free context of its LUN. A reset (``EP_RESET`` or
+``EP_LUN_RESET``) first requests an abort of every busy context of its LUN, and
+of the other LUN of the CE when its entry has target scope, and waits until
+those contexts are free before it starts. A suspend waits while the other
+context of its LUN is in the executor, and it moves that context from
+``CTX_WAIT_RDY`` to ``CTX_HOLD`` in the clock it is installed. Dispatch changes
+another context only in a clock in which the arbiter grants nothing, so a
+grant and a hold or abort never meet.
+
+Arbitration
+-----------
+
+The arbiter grants a context when the executor is idle or releasing. Contexts
+that need the bus for commands, addresses, status polls or the busy polls of
+``WAIT_READY`` are short requests, and data chunks are long requests. Each
+class has a round-robin priority encoder. A short request wins over a long
+one, except that after four short grants in a row while a long request waits,
+the long request is granted.
+
+A run that was granted as short and reaches ``DIN`` or ``DOUT`` releases the bus
+as a long request if any other context is requesting, so that waiting commands
+go ahead of the first chunk.
+
+Executor
+--------
+
+The executor fetches a microinstruction with ``seq_cfg_mi_req``, decodes it in
+the next clock and pushes the resulting bus cycles into a two-entry queue in
+front of ``pnf_phy_if``. Address bytes come from a shift register loaded at
+decode. A fetch of the next microinstruction takes one clock, which costs
+nothing beside the seven-clock command and address cycles of the reset profile.
+
+Before a run ends in ``WAIT_READY`` the executor pushes ``t_wb`` and then waits
+until the cycle queue is empty and ``phy_seq_idle`` has been high for three
+clocks. Only then may the context look at R/B#, because ``phy_seq_rb_n`` lags
+the bus by a flop and the PHY may report idle one clock late. A resume
+operation ends the same way, so that the parked operation does not take the
+suspended LUN's R/B# as the end of its busy time.
+
+Status and result reads wait for their data word before the executor goes on.
+Data-out and status words return in order with no back-pressure. The executor
+counts read cycles that have not returned and routes a returning word to
+itself during a status or result read and to the data path otherwise.
+
+Chunking and reselection
+------------------------
+
+A data transfer counts clocks from the start of its chunk, the reselect
+preamble included. At every word boundary after the first word of the chunk it
+checks whether another word (eight beats at the profile's data cycle) still
+fits in 256 clocks. When it does not and another context is requesting, the
+chunk stops. The executor then waits until every data-out word has returned
+and been written, saves the transfer position and the keystream register in
+the context, and releases the bus as a long request. When nobody is
+requesting, the chunk count restarts and the transfer goes on without a break.
+
+The executor tracks the context that last used the bus. When it grants
+another context, it clears the previous owner's positioned flag. The flag is
+also cleared by a status read and by a skip between masked slots, and it is
+set by a full or column address. A chunk that starts without the flag runs the
+``EP_RESEL_DOUT`` or ``EP_RESEL_DIN`` preamble from the op's bank and then
+``t_ccs`` or ``t_adl``. A chunk that starts with the flag set runs ``t_rr``
+(data-out) or ``t_adl`` (data-in).
+
+Data path
+---------
+
+For data-out the data path XORs each returned beat with the keystream (when
+the op scrambles), packs eight beats into a word and writes word 36k + w of
+the op's buffer. After the page buffer accepts the 36th word of a slot, it
+queues ``DM_SLOT_LANDED``. The NAND side of the page buffer is always ready, so
+one write register is enough, because a word takes at least eight clocks to
+fill.
+
+For data-in it reads words ahead into a four-word queue, keeping reads in
+flight and queued words at four or fewer, and hands out one beat per clock.
+When a chunk stops, the queue is emptied and reads still in flight are dropped,
+and the next chunk reads again from its resume word.
+
+The data-mover event queue holds four entries. The executor starts a slot only
+when at most two entries are used and no landed event is waiting, and a read
+abort from the event unit is queued only when two entries stay free for
+landing slots. A read abort therefore always follows the landed events of the
+same read.
+
+The keystream register holds the word for the next beat. At the start of a
+chunk it is loaded from the seed of the slot (at word 0) or from the value
+saved in the context. Every beat advances it by 32 steps, and the last beat of
+a slot loads it with the next slot's seed advanced once. The 32-step advance is
+a fixed XOR network of at most 32 inputs per bit.
+
+Busy tracking and timeouts
+--------------------------
+
+A context waiting in ``CTX_WAIT_RDY`` ignores R/B# for three clocks after it
+enters the state. After that, R/B# high ends the wait. When R/B# is low and the
+other LUN of the CE is busy, the context requests a poll segment each time its
+interval counter reaches zero. The poll sends 78h, the row address, ``t_whr``
+and a status read. RDY set continues the run at the next microinstruction, RDY
+clear returns the context to waiting with a new interval. A LUN counts as busy
+from the end of its ``WAIT_READY`` or looping poll until ready is seen, and
+not while parked.
+
+The timeout counter is loaded with the profile's ``timeout`` of the class when
+``WAIT_READY`` releases the bus and counts down in ``CTX_WAIT_RDY`` and
+``CTX_POLL_WAIT``. It stops in ``CTX_HOLD`` and ``CTX_PARKED``. At zero the
+context ends with ``EVT_TIMEOUT``. Clocks spent in a poll segment are not
+counted.
+
+Die reset
+---------
+
+An abort request is a sticky flag per context. A context that is waiting,
+delayed, held or parked ends at once with ``EVT_RESET_ABORT``. The context in
+the executor stops before its next bus cycle, in a data chunk before its next
+beat, waits for returning words and the data-in flush, and then ends the same
+way. The event unit sends ``DM_DOUT_ABORT`` with the same status for a read or
+retry read that ends with ``EVT_TIMEOUT`` or ``EVT_RESET_ABORT``. The reset
+operation itself starts only when all affected contexts are free, so its
+event follows theirs.
+
+Suspend and resume
+------------------
+
+A suspend operation runs the table's suspend program in the LUN's second
+context while the first is held. At its END the recorded status decides. With
+the profile's ``susp_bit`` set, the event is ``EVT_SUSPENDED`` and the held
+context is parked. Otherwise the event is ``EVT_NOT_SUSPENDED`` with the status
+that the finished operation would report, and the held context goes back to
+waiting. It then sees ready, reads status and ends with its own ``EVT_DONE``.
+A resume operation runs its program and ends with ``EVT_RESUMED``, and the
+parked context goes back to waiting with its remaining timeout.
+
+Initialization
+--------------
+
+After ``cfg_init_done`` the sequencer puts an internal ``EP_RESET`` op with
+epoch 0 into the op register for each CE enabled in ``cfg_ce_enable``, in CE
+order. These ops run like any other but raise no event. ``seq_init_done``
+rises when the last of them has finished, and ``seq_sched_ready`` stays low
+until then.
+
+Events
+------
+
+A round-robin encoder picks one context in ``CTX_DONE``. In the next clock the
+event is built from that context and placed in the output register, and the
+context is freed. Internal ops are freed without an event. One event leaves at
+most every third clock, which is far above the rate at which operations end.
+
+Assertions
+----------
+
+``pnf_seq_chk`` is bound into ``pnf_seq``. It checks that every valid/ready
+payload of the sequencer's interfaces is held until it is taken, that ready is
+low before ``seq_init_done``, that every bus cycle pushed by the executor
+carries the epoch and CE of the context that runs, that no command other than
+70h, 78h or FFh reaches a LUN whose other context is busy (reset, suspend,
+resume and read status excepted, and for read ID and set features the other
+LUN of the CE too), that a finished context is freed only by its event, that
+no data word or landed event is overwritten, that the data-mover queue never
+overflows and that no word returns unrequested.
+
+Verification
+------------
+
+``dv/unit/seq/run.sh`` builds the unit testbench with Verilator and runs it.
+The testbench contains its own PHY stub (cycle lengths from the profile, read
+data four clocks after the cycle, R/B# per CE through one flop, busy starting
+ten clocks after the confirm command) and a NAND command decoder that checks
+command and address sequences, the busy-LUN rule, the ``t_wb``, ``t_whr``,
+``t_adl``, ``t_ccs`` and ``t_rr`` gaps, and data against a sparse array. The
+scrambled data are checked against the keystream computed independently from
+the interface specification. The tests cover initialization with a disabled
+CE, scrambled program and read, two reads on one CE with commands of other
+CEs cutting their data-out, erase and program failure, write protection, read
+ID, read status, invalid entries, the 78h poll path, a retry read of three
+slots, a busy timeout followed by the automatic die reset, a target reset in
+mid data-out with a program on the other LUN, a suspend and resume around a
+read, and a suspend that arrives after the program has finished.
+
+Known limitations
+-----------------
+
+==============================================  ==========================================
+limitation                                      reason
+==============================================  ==========================================
+Multi-plane pair fields (``pair_*``) are not    the pair is run as two separate ops
+used.
+The read that follows a suspension is a         the confirming status and the read's
+separate op, so the suspend latency includes    command are not yet one bus hold
+its dispatch and arbitration.
+Suspend segments have no priority over other    as above
+short segments.
+Clocks spent in a busy poll do not count        a poll segment is about 50 clocks against
+toward the timeout.                             timeouts of thousands
+An op is taken at most every other clock.       the op register is freed in the clock
+                                                after dispatch
+==============================================  ==========================================

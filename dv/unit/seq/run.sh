@@ -1,0 +1,47 @@
+#!/bin/sh
+build=${1:-/tmp/seq}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+rtl="$root/rtl/common/pnf_pkg.sv
+  $root/rtl/common/pnf_seq_default_pkg.sv
+  $root/rtl/common/pnf_ram_1p.sv
+  $root/rtl/chan/pnf_seq_pkg.sv
+  $root/rtl/chan/pnf_scram.sv
+  $root/rtl/chan/pnf_seq_rr.sv
+  $root/rtl/chan/pnf_seq_ctx.sv
+  $root/rtl/chan/pnf_seq_exec.sv
+  $root/rtl/chan/pnf_seq_dp.sv
+  $root/rtl/chan/pnf_seq.sv
+  $root/rtl/chan/pnf_seq_chk.sv"
+chan="$root/rtl/chan/pnf_phy_if.sv
+  $root/rtl/chan/pnf_pbuf.sv
+  $root/rtl/chan/pnf_chan.sv
+  $root/dv/models/pnf_nand_model_pkg.sv
+  $root/dv/models/pnf_phy_model.sv"
+mkdir -p "$build"
+
+# the unit alone, then the channel with the nand and phy models
+build_one() {
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -Mdir "$build/$1" --top-module "$1" $2 > "$build/$1.build.log" 2>&1
+}
+build_one tb_pnf_seq "$rtl $root/dv/unit/seq/tb_pnf_seq.sv" &
+build_one tb_pnf_seq_chan "$rtl $chan $root/dv/unit/seq/tb_pnf_seq_chan.sv" &
+wait
+
+passed=0
+failed=0
+for tb in tb_pnf_seq tb_pnf_seq_chan; do
+  if [ -x "$build/$tb/V$tb" ]; then
+    "$build/$tb/V$tb" > "$build/$tb.log" 2>&1
+  else
+    cat "$build/$tb.build.log"
+    echo "0 passed, 1 failed" > "$build/$tb.log"
+  fi
+  grep -E '^(PASS|FAIL)' "$build/$tb.log"
+  counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/$tb.log" | tail -1)
+  [ -n "$counts" ] || counts="0 passed, 1 failed"
+  passed=$((passed + $(echo "$counts" | cut -d' ' -f1)))
+  failed=$((failed + $(echo "$counts" | cut -d' ' -f3)))
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

@@ -1,0 +1,453 @@
+module tb_pnf_seq_chan;
+  import pnf_pkg::*;
+  import pnf_seq_default_pkg::*;
+  import pnf_nand_model_pkg::*;
+
+  localparam int unsigned NUM_CE = RING_NUM_CE;
+  localparam longint unsigned WATCHDOG = 2_000_000;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned now;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    now <= now + 1;
+  end
+
+  // channel
+  logic                    cfg_init_done;
+  pnf_profile_t     [1:0]  cfg_profile;
+  pnf_entry_table_t [1:0]  cfg_entries;
+  logic [NUM_CE-1:0]       cfg_ce_enable;
+  logic                    seq_cfg_mi_req;
+  logic                    seq_cfg_mi_bank;
+  logic [SEQ_PC_W-1:0]     seq_cfg_mi_pc;
+  logic [31:0]             cfg_seq_mi_data;
+  logic                    seq_cfg_retry_req;
+  logic                    seq_cfg_retry_bank;
+  logic [CLUN_W-1:0]       seq_cfg_retry_lun;
+  logic [RETRY_STEP_W-1:0] seq_cfg_retry_step;
+  logic [31:0]             cfg_seq_retry_data;
+  logic                    seq_init_done;
+  logic                    sched_seq_valid;
+  logic                    seq_sched_ready;
+  pnf_seq_op_t             sched_seq_op;
+  logic                    seq_sched_evt_valid;
+  logic                    sched_seq_evt_ready;
+  pnf_seq_evt_t            seq_sched_evt;
+  logic                    seq_dmover_evt_valid;
+  logic                    dmover_seq_evt_ready;
+  pnf_seq_dm_evt_t         seq_dmover_evt;
+  logic                    dmover_pbuf_valid;
+  logic                    pbuf_dmover_ready;
+  pnf_pbuf_req_t           dmover_pbuf_req;
+  logic                    pbuf_dmover_rvalid;
+  logic [WORD_BITS-1:0]    pbuf_dmover_rdata;
+  logic                    pbuf_dec_ready;
+  logic                    pbuf_dec_rvalid;
+  logic [WORD_BITS-1:0]    pbuf_dec_rdata;
+  logic                    pbuf_enc_ready;
+  logic                    pbuf_enc_rvalid;
+  logic [WORD_BITS-1:0]    pbuf_enc_rdata;
+  logic [NUM_CE-1:0]       phy_ce_n;
+  logic                    phy_cle;
+  logic                    phy_ale;
+  logic                    phy_we_n;
+  logic                    phy_re_n;
+  logic                    phy_wp_n;
+  logic                    phy_dq_oe;
+  logic [DQ_W-1:0]         phy_dq_out;
+  logic                    phy_dq_out_valid;
+  logic [DQ_W-1:0]         phy_dq_in;
+  logic                    phy_dq_in_valid;
+  logic [NUM_CE-1:0]       phy_rb_n;
+  logic [EPOCH_W-1:0]      phy_epoch;
+  pnf_cyc_type_e           phy_cyc_type;
+  logic [1:0]              phy_phase;
+  logic                    phy_phase_start;
+
+  pnf_chan #(
+    .NUM_CE(NUM_CE)
+  ) u_chan (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cfg_init_done       (cfg_init_done),
+    .cfg_profile         (cfg_profile),
+    .cfg_entries         (cfg_entries),
+    .cfg_ce_enable       (cfg_ce_enable),
+    .cfg_wp              (1'b0),
+    .seq_cfg_mi_req      (seq_cfg_mi_req),
+    .seq_cfg_mi_bank     (seq_cfg_mi_bank),
+    .seq_cfg_mi_pc       (seq_cfg_mi_pc),
+    .cfg_seq_mi_data     (cfg_seq_mi_data),
+    .seq_cfg_retry_req   (seq_cfg_retry_req),
+    .seq_cfg_retry_bank  (seq_cfg_retry_bank),
+    .seq_cfg_retry_lun   (seq_cfg_retry_lun),
+    .seq_cfg_retry_step  (seq_cfg_retry_step),
+    .cfg_seq_retry_data  (cfg_seq_retry_data),
+    .seq_init_done       (seq_init_done),
+    .sched_seq_valid     (sched_seq_valid),
+    .seq_sched_ready     (seq_sched_ready),
+    .sched_seq_op        (sched_seq_op),
+    .seq_sched_evt_valid (seq_sched_evt_valid),
+    .sched_seq_evt_ready (sched_seq_evt_ready),
+    .seq_sched_evt       (seq_sched_evt),
+    .seq_dmover_evt_valid(seq_dmover_evt_valid),
+    .dmover_seq_evt_ready(dmover_seq_evt_ready),
+    .seq_dmover_evt      (seq_dmover_evt),
+    .dec_pbuf_valid      (1'b0),
+    .pbuf_dec_ready      (pbuf_dec_ready),
+    .dec_pbuf_req        ('0),
+    .pbuf_dec_rvalid     (pbuf_dec_rvalid),
+    .pbuf_dec_rdata      (pbuf_dec_rdata),
+    .enc_pbuf_valid      (1'b0),
+    .pbuf_enc_ready      (pbuf_enc_ready),
+    .enc_pbuf_req        ('0),
+    .pbuf_enc_rvalid     (pbuf_enc_rvalid),
+    .pbuf_enc_rdata      (pbuf_enc_rdata),
+    .dmover_pbuf_valid   (dmover_pbuf_valid),
+    .pbuf_dmover_ready   (pbuf_dmover_ready),
+    .dmover_pbuf_req     (dmover_pbuf_req),
+    .pbuf_dmover_rvalid  (pbuf_dmover_rvalid),
+    .pbuf_dmover_rdata   (pbuf_dmover_rdata),
+    .phy_ce_n            (phy_ce_n),
+    .phy_cle             (phy_cle),
+    .phy_ale             (phy_ale),
+    .phy_we_n            (phy_we_n),
+    .phy_re_n            (phy_re_n),
+    .phy_wp_n            (phy_wp_n),
+    .phy_dq_oe           (phy_dq_oe),
+    .phy_dq_out          (phy_dq_out),
+    .phy_dq_out_valid    (phy_dq_out_valid),
+    .phy_dq_in           (phy_dq_in),
+    .phy_dq_in_valid     (phy_dq_in_valid),
+    .phy_rb_n            (phy_rb_n),
+    .phy_epoch           (phy_epoch),
+    .phy_cyc_type        (phy_cyc_type),
+    .phy_phase           (phy_phase),
+    .phy_phase_start     (phy_phase_start)
+  );
+
+  pnf_phy_model #(
+    .NUM_CE(NUM_CE)
+  ) u_phy (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .phy_ce_n        (phy_ce_n),
+    .phy_cle         (phy_cle),
+    .phy_ale         (phy_ale),
+    .phy_we_n        (phy_we_n),
+    .phy_re_n        (phy_re_n),
+    .phy_wp_n        (phy_wp_n),
+    .phy_dq_oe       (phy_dq_oe),
+    .phy_dq_out      (phy_dq_out),
+    .phy_dq_out_valid(phy_dq_out_valid),
+    .phy_dq_in       (phy_dq_in),
+    .phy_dq_in_valid (phy_dq_in_valid),
+    .phy_rb_n        (phy_rb_n),
+    .phy_epoch       (phy_epoch),
+    .phy_cyc_type    (phy_cyc_type),
+    .phy_phase       (phy_phase),
+    .phy_phase_start (phy_phase_start)
+  );
+
+  int unsigned passed;
+  int unsigned failed;
+
+  task automatic check(input bit ok, input string name);
+    if (ok) begin
+      passed++;
+      $display("PASS chan %s", name);
+    end else begin
+      failed++;
+      $display("FAIL chan %s", name);
+    end
+  endtask
+
+  // configuration
+  always @(posedge clk) begin
+    if (seq_cfg_mi_req) begin
+      cfg_seq_mi_data <= default_mi(seq_cfg_mi_pc);
+    end
+    cfg_seq_retry_data <= '0;
+  end
+
+  // events
+  pnf_seq_evt_t evt_log [$];
+  int unsigned  landed [int unsigned];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sched_seq_evt_ready <= 1'b0;
+      dmover_seq_evt_ready <= 1'b0;
+    end else begin
+      sched_seq_evt_ready <= ($urandom_range(99) < 80);
+      dmover_seq_evt_ready <= ($urandom_range(99) < 80);
+      if (seq_sched_evt_valid && sched_seq_evt_ready) begin
+        evt_log.push_back(seq_sched_evt);
+      end
+      if (seq_dmover_evt_valid && dmover_seq_evt_ready && (seq_dmover_evt.kind == DM_SLOT_LANDED)) begin
+        landed[seq_dmover_evt.tag] = (landed.exists(seq_dmover_evt.tag) ? landed[seq_dmover_evt.tag] : 0)
+                                     | (1 << seq_dmover_evt.slot);
+      end
+    end
+  end
+
+  // page buffer access through the data-mover port
+  logic [WORD_BITS-1:0] read_back [BUF_WORDS];
+
+  task automatic buffer_write(input bit b, input int unsigned seed);
+    for (int w = 0; w < BUF_WORDS; w++) begin
+      @(negedge clk);
+      dmover_pbuf_valid = 1'b1;
+      dmover_pbuf_req.we = 1'b1;
+      dmover_pbuf_req.buf_id = b;
+      dmover_pbuf_req.addr = BUF_ADDR_W'(w);
+      for (int k = 0; k < 8; k++) begin
+        dmover_pbuf_req.wdata[k*32+:32] = $urandom(seed + w * 8 + k);
+      end
+      while (!pbuf_dmover_ready) begin
+        @(negedge clk);
+      end
+    end
+    @(negedge clk);
+    dmover_pbuf_valid = 1'b0;
+  endtask
+
+  task automatic buffer_read(input bit b);
+    int unsigned got;
+    got = 0;
+    fork
+      begin
+        for (int w = 0; w < BUF_WORDS; w++) begin
+          @(negedge clk);
+          dmover_pbuf_valid = 1'b1;
+          dmover_pbuf_req.we = 1'b0;
+          dmover_pbuf_req.buf_id = b;
+          dmover_pbuf_req.addr = BUF_ADDR_W'(w);
+          while (!pbuf_dmover_ready) begin
+            @(negedge clk);
+          end
+        end
+        @(negedge clk);
+        dmover_pbuf_valid = 1'b0;
+      end
+      begin
+        while (got < BUF_WORDS) begin
+          @(posedge clk);
+          if (pbuf_dmover_rvalid) begin
+            read_back[got] = pbuf_dmover_rdata;
+            got++;
+          end
+        end
+      end
+    join
+  endtask
+
+  function automatic logic [31:0] keystream_seed(input logic [ROW_W-1:0] row, input int unsigned slot);
+    return {row ^ 24'h9E3779, 4'(slot), 4'b0001};
+  endfunction
+
+  function automatic logic [31:0] advance(input logic [31:0] s);
+    logic [31:0] v;
+    v = s;
+    repeat (32) begin
+      v = v[0] ? ((v >> 1) ^ 32'hE000_0200) : (v >> 1);
+    end
+    return v;
+  endfunction
+
+  task automatic send_op(input pnf_seq_op_t op);
+    @(negedge clk);
+    sched_seq_valid = 1'b1;
+    sched_seq_op = op;
+    while (!seq_sched_ready) begin
+      @(negedge clk);
+    end
+    @(negedge clk);
+    sched_seq_valid = 1'b0;
+  endtask
+
+  task automatic wait_evt(input int unsigned tag, output pnf_seq_evt_t evt);
+    bit found;
+    found = 1'b0;
+    while (!found) begin
+      foreach (evt_log[i]) begin
+        if (evt_log[i].tag == TAG_W'(tag)) begin
+          evt = evt_log[i];
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  function automatic pnf_seq_op_t make_op(input int unsigned tag, input pnf_entry_e entry,
+                                          input int unsigned ce, input int unsigned lun,
+                                          input int unsigned block, input int unsigned page);
+    pnf_seq_op_t op;
+    op = '0;
+    op.tag = TAG_W'(tag);
+    op.entry = entry;
+    op.lun = CLUN_W'(ce * 2 + lun);
+    op.block = BLOCK_W'(block);
+    op.page = PAGE_W'(page);
+    op.slot_mask = '1;
+    return op;
+  endfunction
+
+  pnf_seq_evt_t evt;
+  pnf_seq_evt_t evt2;
+  page_t        page;
+  page_t        page2;
+  logic [WORD_BITS-1:0] written [BUF_WORDS];
+  int unsigned  bad;
+
+  initial begin
+    rst_n = 1'b0;
+    now = 0;
+    cfg_init_done = 1'b0;
+    cfg_ce_enable = '1;
+    sched_seq_valid = 1'b0;
+    sched_seq_op = '0;
+    dmover_pbuf_valid = 1'b0;
+    dmover_pbuf_req = '0;
+    for (int b = 0; b < 2; b++) begin
+      cfg_profile[b] = default_profile();
+      cfg_entries[b] = default_entries();
+    end
+    void'($urandom(11));
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    cfg_init_done = 1'b1;
+    while (!seq_init_done) begin
+      @(posedge clk);
+    end
+    check(u_phy.total_errors() == 0, "init resets accepted by the nand model");
+
+    // scrambled program and read back
+    buffer_write(1'b0, 100);
+    for (int w = 0; w < BUF_WORDS; w++) begin
+      for (int k = 0; k < 8; k++) begin
+        written[w][k*32+:32] = $urandom(100 + w * 8 + k);
+      end
+    end
+    begin
+      pnf_seq_op_t op;
+      logic [ROW_W-1:0] row;
+      op = make_op(1, EP_PROGRAM, 2, 1, 5, 7);
+      op.scramble = 1'b1;
+      send_op(op);
+      wait_evt(1, evt);
+      check((evt.kind == EVT_DONE) && (evt.status == ST_SUCCESS), "program succeeds");
+      row = ROW_W'((1 << 20) | (5 << 8) | 7);
+      page = u_phy.target[2].read_page(1, row);
+      bad = 0;
+      for (int s = 0; s < SLOTS_PER_PAGE; s++) begin
+        logic [31:0] ks;
+        ks = advance(keystream_seed(row, s));
+        for (int j = 0; j < BEATS_PER_SLOT; j++) begin
+          int unsigned beat;
+          beat = s * BEATS_PER_SLOT + j;
+          if (page[beat] != (written[beat/8][(beat%8)*32+:32] ^ ks)) begin
+            bad++;
+          end
+          ks = advance(ks);
+        end
+      end
+      check(bad == 0, "nand model holds the scrambled page");
+
+      op = make_op(2, EP_READ, 2, 1, 5, 7);
+      op.scramble = 1'b1;
+      op.buf_id = 1'b1;
+      send_op(op);
+      wait_evt(2, evt);
+      check(evt.kind == EVT_DOUT_DONE, "read finishes");
+      buffer_read(1'b1);
+      bad = 0;
+      for (int w = 0; w < BUF_WORDS; w++) begin
+        if (read_back[w] != written[w]) begin
+          bad++;
+        end
+      end
+      check((bad == 0) && (landed[2] == 32'hFFFF), "read returns the programmed page");
+    end
+
+    // two reads on one ce while a program runs on another ce
+    begin
+      pnf_seq_op_t op;
+      logic [ROW_W-1:0] row0;
+      logic [ROW_W-1:0] row1;
+      row0 = ROW_W'((0 << 20) | (9 << 8) | 1);
+      row1 = ROW_W'((1 << 20) | (10 << 8) | 2);
+      page = new[BEATS_PER_PAGE];
+      page2 = new[BEATS_PER_PAGE];
+      foreach (page[i]) begin
+        page[i] = $urandom(300 + i);
+        page2[i] = $urandom(400 + i);
+      end
+      u_phy.target[5].write_page(0, row0, page);
+      u_phy.target[5].write_page(1, row1, page2);
+      op = make_op(3, EP_READ, 5, 0, 9, 1);
+      op.buf_id = 1'b0;
+      send_op(op);
+      op = make_op(4, EP_READ, 5, 1, 10, 2);
+      op.buf_id = 1'b1;
+      send_op(op);
+      repeat (5000) @(posedge clk);
+      op = make_op(5, EP_ERASE, 6, 0, 3, 0);
+      send_op(op);
+      op = make_op(6, EP_READ_ID, 7, 0, 0, 0);
+      send_op(op);
+      wait_evt(3, evt);
+      wait_evt(4, evt2);
+      check((evt.kind == EVT_DOUT_DONE) && (evt2.kind == EVT_DOUT_DONE), "interleaved reads finish");
+      buffer_read(1'b0);
+      bad = 0;
+      for (int w = 0; w < BUF_WORDS; w++) begin
+        for (int k = 0; k < 8; k++) begin
+          if (read_back[w][k*32+:32] != page[w*8+k]) begin
+            bad++;
+          end
+        end
+      end
+      buffer_read(1'b1);
+      for (int w = 0; w < BUF_WORDS; w++) begin
+        for (int k = 0; k < 8; k++) begin
+          if (read_back[w][k*32+:32] != page2[w*8+k]) begin
+            bad++;
+          end
+        end
+      end
+      check(bad == 0, "interleaved read data");
+      wait_evt(5, evt);
+      check((evt.kind == EVT_DONE) && (evt.status == ST_SUCCESS), "erase on another ce succeeds");
+      wait_evt(6, evt);
+      check(evt.result == 32'hB655_D7EC, $sformatf("read id bytes (%08h)", evt.result));
+      op = make_op(7, EP_READ_STATUS, 5, 1, 0, 0);
+      send_op(op);
+      wait_evt(7, evt);
+      check(evt.result == 32'hC0, "read status");
+    end
+
+    check(u_phy.total_errors() == 0, $sformatf("phy and nand models saw no error (%0d)", u_phy.total_errors()));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    wait (now == WATCHDOG);
+    $display("FAIL chan watchdog at %0d clocks", now);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule
