@@ -3,6 +3,8 @@ rtl/common/pnf_seq_default_pkg.sv
 rtl/chan/pnf_seq_pkg.sv
 rtl/common/pnf_ram_1p.sv
 rtl/common/pnf_ram_1r1w.sv
+rtl/cfg/pnf_cfg_pkg.sv
+rtl/cfg/pnf_cfg_chan.sv
 rtl/cfg/pnf_cfg.sv
 rtl/fe/pnf_fe.sv
 rtl/fe/pnf_ring_if.sv

@@ -302,6 +302,7 @@ module pnf_core
     .cfg_irq_clear        (cfg_irq_clear),
     .fe_cfg_irq_status    (fe_cfg_irq_status),
     .fe_cfg_tags_free     (fe_cfg_tags_free),
+    .host_fe_error        (ring_cfg_sq_head[15] | ring_cfg_cq_tail[15]),
     .irq                  (irq)
   );
 

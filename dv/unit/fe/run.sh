@@ -1,0 +1,42 @@
+#!/bin/sh
+build=${1:?build folder}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+mkdir -p "$build"
+total_passed=0
+total_failed=0
+
+# front end in the ring and stream geometries, the ring interface and the completion unit
+run_bench() {
+  name=$1
+  top=$2
+  shift 2
+  verilator --binary --timing --assert --build-jobs 4 -Wno-fatal -Wno-lint -Wno-style \
+    -Mdir "$build/$name" --top-module "$top" "$@" > "$build/$name.build.log" 2>&1 || {
+    cat "$build/$name.build.log"
+    total_failed=$((total_failed + 1))
+    echo "FAIL $name build"
+    return
+  }
+  "$build/$name/V$top" > "$build/$name.log" 2>&1
+  cat "$build/$name.log"
+  result=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/$name.log" | tail -n 1)
+  if [ -z "$result" ]; then
+    total_failed=$((total_failed + 1))
+    echo "FAIL $name no result"
+    return
+  fi
+  total_passed=$((total_passed + $(echo "$result" | cut -d' ' -f1)))
+  total_failed=$((total_failed + $(echo "$result" | cut -d' ' -f3)))
+}
+
+common="$root/rtl/common/pnf_pkg.sv $root/rtl/common/pnf_ram_1r1w.sv"
+fe="$root/rtl/fe/pnf_fe.sv $root/rtl/fe/pnf_fe_chk.sv $root/dv/unit/fe/tb_pnf_fe.sv"
+run_bench fe_ring tb_pnf_fe $common $fe
+run_bench fe_stream tb_pnf_fe -GNUM_CH=4 -GNUM_CE=4 -GSEED=7 $common $fe
+run_bench ring_if tb_pnf_ring_if $common "$root/rtl/fe/pnf_ring_if.sv" \
+  "$root/rtl/fe/pnf_ring_if_chk.sv" "$root/dv/unit/fe/tb_pnf_ring_if.sv"
+run_bench cmpl tb_pnf_cmpl $common "$root/rtl/cmpl/pnf_cmpl.sv" \
+  "$root/rtl/cmpl/pnf_cmpl_chk.sv" "$root/dv/unit/fe/tb_pnf_cmpl.sv"
+
+echo "$total_passed passed, $total_failed failed"
+[ "$total_failed" -eq 0 ]
