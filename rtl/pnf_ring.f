@@ -12,6 +12,7 @@ rtl/sched/pnf_sched.sv
 rtl/chan/pnf_scram.sv
 rtl/chan/pnf_seq_rr.sv
 rtl/chan/pnf_seq_ctx.sv
+rtl/chan/pnf_seq_dec.sv
 rtl/chan/pnf_seq_exec.sv
 rtl/chan/pnf_seq_dp.sv
 rtl/chan/pnf_seq.sv

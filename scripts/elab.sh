@@ -15,8 +15,9 @@ if ! TMPDIR=/tmp yosys -c syn/elab.tcl -- "$filelist" "$top" "$dump" > "$log" 2>
   exit 1
 fi
 
-# slang drives an undriven variable with x, so an x constant on a connection is an undriven net
-if grep -nE "^ +connect .*[0-9]+'[x]+" "$dump" > "$build/elab_${top}_undriven.txt"; then
+# slang drives an undriven variable with x, which shows as a module-level connection to an x
+# constant; x inputs inside cells are the don't-care arms of nested conditionals
+if grep -nE "^  connect .*[0-9]+'x+" "$dump" > "$build/elab_${top}_undriven.txt"; then
   head -n 20 "$build/elab_${top}_undriven.txt"
   echo "elab: $top has undriven nets"
   exit 1

@@ -97,7 +97,11 @@ ends with ``EVT_TIMEOUT`` and status ``TIMEOUT``, and a read also gets a
 ``DM_DOUT_ABORT``. Ready is taken from the CE's R/B# when the other LUN of the
 CE has no operation waiting. Otherwise the sequencer sends 78h with the row
 address and a status read every ``poll_interval`` clocks and takes RDY
-(bit 6). A suspend operation polls at least every 32 clocks.
+(bit 6). A suspend operation polls at least every 32 clocks. An operation
+for a LUN whose suspend is still running is held until the suspend ends. When
+the suspend reports the operation suspended, the held operation starts in the
+same bus hold as the suspend's last status read, ahead of every other waiting
+operation.
 
 ``STATUS_POLL`` sends 70h, or 78h and the row address, and reads the status
 byte. With bit 1 set and RDY clear it repeats after ``poll_interval`` clocks,
@@ -143,9 +147,11 @@ Data transfers and reselection
 
 A transfer runs in chunks of 256 clocks, preamble and gap included, and a
 chunk always ends on a 32-byte word boundary and holds at least one word. When
-a chunk ends and another operation of the channel waits for the bus, the
-transfer stops and resumes later. A transfer whose LUN has since seen another
-operation's bus cycles, or has read status, starts again with a preamble. For
+a chunk ends and another operation of the channel waits to send commands,
+addresses or a status read, the transfer stops and resumes later. Another
+waiting transfer never stops it. A transfer whose CE has since carried another
+operation's bus cycles, or whose LUN has read status, starts again with a
+preamble. For
 data-out this is ``EP_RESEL_DOUT`` (06h, the full address of the resume
 column, E0h) followed by ``t_ccs``. For data-in it is ``EP_RESEL_DIN`` (85h and
 the full address) followed by ``t_adl``. Software that replaces these entries

@@ -129,5 +129,8 @@ test                        what it checks
                             round trip, interleaved programs and reads on both LUNs
                             of a CE with reselection, a read while the CE mate
                             programs, and a busy timeout of read, program, erase,
-                            set features and reset, all data compared
+                            set features and reset, all data compared, and in
+                            ``tb_pnf_chan_perf`` the suspend-to-read latency and the
+                            data bus busy fraction of sustained reads (figures in the
+                            sequencer document)
 ==========================  ===========================================================

@@ -19,6 +19,7 @@ module                 contents
                        arbiter, event unit
 ``pnf_seq_ctx``        one context: state, busy timers, fields saved between runs
 ``pnf_seq_exec``       microcode executor, bus cycle queue, chunking, reselection
+``pnf_seq_dec``        microinstruction decode for the executor
 ``pnf_seq_dp``         page-buffer side of data transfers, data-mover event queue
 ``pnf_scram``          keystream register
 ``pnf_seq_rr``         round-robin priority encoder
@@ -67,8 +68,10 @@ Dispatch
 --------
 
 ``seq_sched_ready`` is high when initialization has finished and the op
-register is empty, so one op is taken at most every other clock. An op leaves
-the register for a free context of its LUN. A reset (``EP_RESET`` or
+register is empty or its op leaves in the same clock, so one op is taken every
+clock while the ops find their contexts free. The ready never looks at
+``sched_seq_valid`` or at the offered op. An op leaves the register for a free
+context of its LUN. A reset (``EP_RESET`` or
 ``EP_LUN_RESET``) first requests an abort of every busy context of its LUN, and
 of the other LUN of the CE when its entry has target scope, and waits until
 those contexts are free before it starts. A suspend waits while the other
@@ -77,19 +80,41 @@ context of its LUN is in the executor, and it moves that context from
 another context only in a clock in which the arbiter grants nothing, so a
 grant and a hold or abort never meet.
 
+An op for a LUN with a suspend in progress moves from the op register to a
+follow register, one per channel, so that ops for other LUNs are not blocked
+behind it. It is installed when the suspend context is free and the other
+context of the LUN is free or parked. A read therefore never overtakes the
+status read of an operation that finished before its suspend took effect. A
+second op behind a suspend waits in the op register.
+
 Arbitration
 -----------
 
 The arbiter grants a context when the executor is idle or releasing. Contexts
 that need the bus for commands, addresses, status polls or the busy polls of
-``WAIT_READY`` are short requests, and data chunks are long requests. Each
-class has a round-robin priority encoder. A short request wins over a long
-one, except that after four short grants in a row while a long request waits,
-the long request is granted.
+``WAIT_READY`` are short requests, and data chunks are long requests. A read
+that leaves ``WAIT_READY`` on R/B# asks as a long request, because its next
+step is the data-out. Each class has a round-robin priority encoder. A short
+request wins over a long one, except that after four short grants in a row
+while a long request waits, the long request is granted.
+
+A context that runs a suspend operation is urgent. Its short and poll requests
+go ahead of every other request, the starving long request included.
 
 A run that was granted as short and reaches ``DIN`` or ``DOUT`` releases the bus
-as a long request if any other context is requesting, so that waiting commands
-go ahead of the first chunk.
+as a long request if a short request waits, so that waiting commands go ahead
+of the first chunk.
+
+Suspend hold
+~~~~~~~~~~~~
+
+When a suspend operation ends with ``EVT_SUSPENDED`` and the follow register
+holds an op for the same LUN, the arbiter grants nothing else until that op has
+been installed into the freed context, and then grants it at once. The ready
+poll or R/B# rise, the confirming status read and the read's 00h, address and
+30h thus form one bus hold, which can be stretched only by
+``sched_seq_evt_ready`` being low, because the suspend context is freed by its
+event.
 
 Executor
 --------
@@ -118,14 +143,17 @@ Chunking and reselection
 A data transfer counts clocks from the start of its chunk, the reselect
 preamble included. At every word boundary after the first word of the chunk it
 checks whether another word (eight beats at the profile's data cycle) still
-fits in 256 clocks. When it does not and another context is requesting, the
-chunk stops. The executor then waits until every data-out word has returned
+fits in 256 clocks. When it does not and a short request waits, the chunk
+stops. A waiting data transfer never cuts a running one, so a page that has
+started streaming finishes before the next page starts and the page buffers
+free up in the order they were filled. The executor then waits until every data-out word has returned
 and been written, saves the transfer position and the keystream register in
 the context, and releases the bus as a long request. When nobody is
 requesting, the chunk count restarts and the transfer goes on without a break.
 
-The executor tracks the context that last used the bus. When it grants
-another context, it clears the previous owner's positioned flag. The flag is
+A grant clears the positioned flag of every other context on the granted
+context's CE, because any command to that CE can move the column pointer or
+change the LUN that drives data. Traffic on other CEs leaves the flag alone. The flag is
 also cleared by a status read and by a skip between masked slots, and it is
 set by a full or column address. A chunk that starts without the flag runs the
 ``EP_RESEL_DOUT`` or ``EP_RESEL_DIN`` preamble from the op's bank and then
@@ -172,10 +200,11 @@ from the end of its ``WAIT_READY`` or looping poll until ready is seen, and
 not while parked.
 
 The timeout counter is loaded with the profile's ``timeout`` of the class when
-``WAIT_READY`` releases the bus and counts down in ``CTX_WAIT_RDY`` and
-``CTX_POLL_WAIT``. It stops in ``CTX_HOLD`` and ``CTX_PARKED``. At zero the
-context ends with ``EVT_TIMEOUT``. Clocks spent in a poll segment are not
-counted.
+``WAIT_READY`` releases the bus, or with ``timeout[TO_STATUS]`` when a looping
+``STATUS_POLL`` first sees busy. It counts down in every clock of the busy wait,
+including the clocks spent waiting for a poll grant and in the poll segment
+itself, until ready is seen. It stops in ``CTX_HOLD`` and ``CTX_PARKED``. At
+zero the context ends with ``EVT_TIMEOUT`` when it is next waiting.
 
 Die reset
 ---------
@@ -249,6 +278,27 @@ slots, a busy timeout followed by the automatic die reset, a target reset in
 mid data-out with a program on the other LUN, a suspend and resume around a
 read, and a suspend that arrives after the program has finished.
 
+``dv/unit/chan/run.sh`` also runs ``tb_pnf_chan_perf``, which measures the two
+channel targets with ``pnf_chan`` and the NAND and PHY models. The suspend case
+erases LUN 0 of CE 0 while LUN 1 of the same CE programs and CEs 1 and 2
+stream data-out, then sends ``EP_SUSPEND`` and the read back to back, eight
+times at random offsets per profile. It measures the clocks from the model's
+``suspend_ready_at`` to ``read_started_at`` of the LUN. The throughput case
+reads 24 pages on LUN 0 of CEs 4 to 7 with ``t_r`` of 4,000 clocks. A stand-in
+scheduler sends the next read as soon as one of the two buffers is free, and a
+buffer is freed 600 clocks after its last slot has landed. Busy clocks are those
+that start a data-in or data-out cycle, counted from the fifth page on.
+
+======================================  =========  ===========
+measurement                             limit      result
+======================================  =========  ===========
+suspend to read, reset profile          600        434 clocks
+suspend to read, two-clock data cycle   600        452 clocks
+data bus busy, sustained reads          90% min    96.1%
+======================================  =========  ===========
+
+The figures come from ``bash dv/unit/chan/run.sh <build>``, which prints them.
+
 Known limitations
 -----------------
 
@@ -257,13 +307,6 @@ limitation                                      reason
 ==============================================  ==========================================
 Multi-plane pair fields (``pair_*``) are not    the pair is run as two separate ops
 used.
-The read that follows a suspension is a         the confirming status and the read's
-separate op, so the suspend latency includes    command are not yet one bus hold
-its dispatch and arbitration.
-Suspend segments have no priority over other    as above
-short segments.
-Clocks spent in a busy poll do not count        a poll segment is about 50 clocks against
-toward the timeout.                             timeouts of thousands
-An op is taken at most every other clock.       the op register is freed in the clock
-                                                after dispatch
+The follow register holds one op per channel.   a second suspension on the channel waits
+                                                for the first read to be installed
 ==============================================  ==========================================

@@ -76,6 +76,7 @@ module pnf_phy_if
   logic               run_last_clock;
   logic [VEC_W-1:0]   run_vec;
   logic [7:0]         next_phase_count;
+  logic [DQ_W-1:0]    run_dq;
 
   logic [NUM_CE-1:0] ce_select;
 
@@ -96,31 +97,40 @@ module pnf_phy_if
   // phase table lookup at intake
   // The phases are copied into the queue entry, so the runner never indexes
   // the profile and a cycle keeps the bank it was accepted with.
+  pnf_cyc_timing_t [NUM_CYC_TYPES-1:0] intake_cyc;
+  pnf_cyc_timing_t    intake_timing;
+  logic [COUNT_W-1:0] intake_count;
+
+  assign intake_cyc = cfg_profile[seq_phy_cyc.epoch[0]].cyc;
+
+  always_comb begin
+    intake_timing = '0;
+    unique case (seq_phy_cyc.ctype)
+      CYC_CMD: intake_timing = intake_cyc[CYC_CMD];
+      CYC_ADDR: intake_timing = intake_cyc[CYC_ADDR];
+      CYC_DIN: intake_timing = intake_cyc[CYC_DIN];
+      CYC_DOUT: intake_timing = intake_cyc[CYC_DOUT];
+      CYC_STAT: intake_timing = intake_cyc[CYC_STAT];
+      default: intake_timing[0].vec = IDLE_VEC;
+    endcase
+  end
+
+  // a cycle never takes zero clocks
+  assign intake_count = (seq_phy_cyc.ctype == CYC_IDLE) ? seq_phy_cyc.idle_count
+                                                        : COUNT_W'(intake_timing[0].count);
+
   always_comb begin
     intake_entry.ctype = seq_phy_cyc.ctype;
     intake_entry.ce = seq_phy_cyc.ce;
     intake_entry.epoch = seq_phy_cyc.epoch;
     intake_entry.data = seq_phy_cyc.data;
-    intake_entry.timing = '0;
+    intake_entry.timing = intake_timing;
+    intake_entry.first_count = (intake_count == '0) ? COUNT_W'(1) : intake_count;
     intake_entry.last_phase = '0;
-    if (seq_phy_cyc.ctype == CYC_IDLE) begin
-      intake_entry.timing[0].vec = IDLE_VEC;
-      intake_entry.first_count = seq_phy_cyc.idle_count;
-    end else begin
-      if (seq_phy_cyc.ctype < CYC_IDLE) begin
-        intake_entry.timing = cfg_profile[seq_phy_cyc.epoch[0]].cyc[seq_phy_cyc.ctype];
+    for (int p = 1; p < NUM_PHASES; p++) begin
+      if (intake_entry.last_phase == PHASE_W'(p - 1) && intake_timing[p].count != 8'd0) begin
+        intake_entry.last_phase = PHASE_W'(p);
       end
-      intake_entry.first_count = COUNT_W'(intake_entry.timing[0].count);
-      for (int p = 1; p < NUM_PHASES; p++) begin
-        if (intake_entry.last_phase == PHASE_W'(p - 1) && intake_entry.timing[p].count != 8'd0) begin
-          intake_entry.last_phase = PHASE_W'(p);
-        end
-      end
-    end
-
-    // a cycle never takes zero clocks
-    if (intake_entry.first_count == '0) begin
-      intake_entry.first_count = COUNT_W'(1);
     end
   end
 
@@ -137,11 +147,7 @@ module pnf_phy_if
       if (queue_pop) begin
         queue_rd_ptr_q <= !queue_rd_ptr_q;
       end
-      if (intake_fire && !queue_pop) begin
-        queue_count_q <= queue_count_q + 2'd1;
-      end else if (!intake_fire && queue_pop) begin
-        queue_count_q <= queue_count_q - 2'd1;
-      end
+      queue_count_q <= queue_count_q + 2'(intake_fire) - 2'(queue_pop);
     end
   end
 
@@ -164,21 +170,23 @@ module pnf_phy_if
       run_left_q <= '0;
       run_first_q <= 1'b0;
     end else begin
+      if (run_valid_q) begin
+        run_left_q <= run_left_q - COUNT_W'(1);
+        run_first_q <= 1'b0;
+      end
+      if (run_valid_q && (run_left_q == COUNT_W'(1)) && !run_last_clock) begin
+        run_phase_q <= run_phase_q + PHASE_W'(1);
+        run_left_q <= COUNT_W'(next_phase_count);
+        run_first_q <= 1'b1;
+      end
+      if (run_valid_q && run_last_clock) begin
+        run_valid_q <= 1'b0;
+      end
       if (queue_pop) begin
         run_valid_q <= 1'b1;
         run_phase_q <= '0;
         run_left_q <= queue_q[queue_rd_ptr_q].first_count;
         run_first_q <= 1'b1;
-      end else if (run_valid_q && run_last_clock) begin
-        run_valid_q <= 1'b0;
-        run_first_q <= 1'b0;
-      end else if (run_valid_q && run_left_q == COUNT_W'(1)) begin
-        run_phase_q <= run_phase_q + PHASE_W'(1);
-        run_left_q <= COUNT_W'(next_phase_count);
-        run_first_q <= 1'b1;
-      end else if (run_valid_q) begin
-        run_left_q <= run_left_q - COUNT_W'(1);
-        run_first_q <= 1'b0;
       end
     end
   end
@@ -194,6 +202,14 @@ module pnf_phy_if
     for (int c = 0; c < NUM_CE; c++) begin
       ce_select[c] = (run_q.ce == CE_W'(c));
     end
+  end
+
+  always_comb begin
+    unique case (run_q.ctype)
+      CYC_CMD, CYC_ADDR: run_dq = DQ_W'(run_q.data[7:0]);
+      CYC_DIN: run_dq = run_q.data;
+      default: run_dq = '0;
+    endcase
   end
 
   // pin register
@@ -216,35 +232,19 @@ module pnf_phy_if
     end else begin
       out_active_q <= run_valid_q;
       phy_wp_n <= !cfg_wp;
+      phy_ce_n <= (run_valid_q && run_vec[VEC_CE]) ? ~ce_select : '1;
+      phy_cle <= run_valid_q && run_vec[VEC_CLE];
+      phy_ale <= run_valid_q && run_vec[VEC_ALE];
+      phy_we_n <= !run_valid_q || run_vec[VEC_WE_N];
+      phy_re_n <= !run_valid_q || run_vec[VEC_RE_N];
+      phy_dq_oe <= run_valid_q && run_vec[VEC_DQ_OE];
+      phy_dq_out <= run_valid_q ? run_dq : '0;
+      phy_dq_out_valid <= run_valid_q && (run_q.ctype == CYC_DIN) && run_first_q && (run_phase_q == '0);
+      phy_cyc_type <= run_valid_q ? run_q.ctype : CYC_IDLE;
+      phy_phase <= run_valid_q ? run_phase_q : '0;
+      phy_phase_start <= run_valid_q && run_first_q;
       if (run_valid_q) begin
-        phy_ce_n <= run_vec[VEC_CE] ? ~ce_select : '1;
-        phy_cle <= run_vec[VEC_CLE];
-        phy_ale <= run_vec[VEC_ALE];
-        phy_we_n <= run_vec[VEC_WE_N];
-        phy_re_n <= run_vec[VEC_RE_N];
-        phy_dq_oe <= run_vec[VEC_DQ_OE];
-        unique case (run_q.ctype)
-          CYC_CMD, CYC_ADDR: phy_dq_out <= DQ_W'(run_q.data[7:0]);
-          CYC_DIN: phy_dq_out <= run_q.data;
-          default: phy_dq_out <= '0;
-        endcase
-        phy_dq_out_valid <= (run_q.ctype == CYC_DIN) && run_first_q && (run_phase_q == '0);
         phy_epoch <= run_q.epoch;
-        phy_cyc_type <= run_q.ctype;
-        phy_phase <= run_phase_q;
-        phy_phase_start <= run_first_q;
-      end else begin
-        phy_ce_n <= '1;
-        phy_cle <= 1'b0;
-        phy_ale <= 1'b0;
-        phy_we_n <= 1'b1;
-        phy_re_n <= 1'b1;
-        phy_dq_oe <= 1'b0;
-        phy_dq_out <= '0;
-        phy_dq_out_valid <= 1'b0;
-        phy_cyc_type <= CYC_IDLE;
-        phy_phase <= '0;
-        phy_phase_start <= 1'b0;
       end
     end
   end

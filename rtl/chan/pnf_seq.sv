@@ -56,6 +56,7 @@ module pnf_seq
   localparam int unsigned NUM_LUNS = NUM_CE * LUNS_PER_CE;
   localparam int unsigned NUM_CTX = NUM_LUNS * CTX_PER_LUN;
   localparam int unsigned IDX_W = $clog2(NUM_CTX);
+  localparam int unsigned CTX_PER_CE = LUNS_PER_CE * CTX_PER_LUN;
 
   // context array
   pnf_seq_ctx_op_t  [NUM_CTX-1:0] ctx_op_q;
@@ -70,6 +71,8 @@ module pnf_seq
   logic             [NUM_CTX-1:0] ctx_abort_pending;
   logic             [NUM_CTX-1:0] ctx_free;
   logic             [NUM_CTX-1:0] ctx_done;
+  logic             [NUM_CTX-1:0] ctx_other_quiet;
+  logic             [NUM_CTX-1:0] ctx_suspend;
   logic             [NUM_CTX-1:0] ctx_install;
   logic             [NUM_CTX-1:0] ctx_abort_set;
   logic             [NUM_CTX-1:0] ctx_hold_set;
@@ -81,19 +84,18 @@ module pnf_seq
   logic             [NUM_CTX-1:0] ctx_ready_seen;
   logic             [NUM_CTX-1:0] ctx_evt_taken;
   logic             [NUM_LUNS-1:0] lun_busy;
+  logic             [NUM_LUNS-1:0] lun_suspending;
 
   // executor interface
   logic             exec_idle;
   logic [CTX_W-1:0] exec_ctx;
-  logic             exec_owner_clear;
-  logic [CTX_W-1:0] exec_owner_clear_ctx;
   logic             exec_ready_seen;
   logic             exec_wb_valid;
   pnf_seq_wb_t      exec_wb;
   logic             arb_valid;
   logic [CTX_W-1:0] arb_ctx;
   logic             arb_poll;
-  logic             other_req;
+  logic             short_waiting;
   logic [IDX_W-1:0] exec_idx;
 
   assign exec_idx = exec_ctx[IDX_W-1:0];
@@ -109,40 +111,34 @@ module pnf_seq
   init_state_e       init_q;
   logic [CE_W:0]     init_ce_q;
   logic [MAX_CE-1:0] ce_enable;
-  logic          init_inject;
-  logic          op_valid_q;
-  logic          dispatch;
+  logic              init_ce_last;
+  logic              init_ce_on;
+  logic              init_inject;
+  logic              op_valid_q;
+  logic              op_leave;
 
   assign ce_enable = MAX_CE'(cfg_ce_enable);
-  assign init_inject = (init_q == INIT_ISSUE) && !op_valid_q && (init_ce_q < (CE_W + 1)'(NUM_CE))
-                       && ce_enable[init_ce_q[CE_W-1:0]];
+  assign init_ce_last = (init_ce_q == (CE_W + 1)'(NUM_CE));
+  assign init_ce_on = ce_enable[init_ce_q[CE_W-1:0]];
+  assign init_inject = (init_q == INIT_ISSUE) && !op_valid_q && !init_ce_last && init_ce_on;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_q <= INIT_WAIT_CFG;
       init_ce_q <= '0;
     end else begin
-      case (init_q)
-        INIT_WAIT_CFG: begin
-          if (cfg_init_done) begin
-            init_q <= INIT_ISSUE;
-          end
-        end
-        INIT_ISSUE: begin
-          if (init_ce_q == (CE_W + 1)'(NUM_CE)) begin
-            init_q <= INIT_WAIT_IDLE;
-          end else if (init_inject || !ce_enable[init_ce_q[CE_W-1:0]]) begin
-            init_ce_q <= init_ce_q + 1'b1;
-          end
-        end
-        INIT_WAIT_IDLE: begin
-          if (!op_valid_q && (&ctx_free)) begin
-            init_q <= INIT_DONE;
-          end
-        end
-        default: begin
-        end
-      endcase
+      if ((init_q == INIT_WAIT_CFG) && cfg_init_done) begin
+        init_q <= INIT_ISSUE;
+      end
+      if ((init_q == INIT_ISSUE) && !init_ce_last && (init_inject || !init_ce_on)) begin
+        init_ce_q <= init_ce_q + 1'b1;
+      end
+      if ((init_q == INIT_ISSUE) && init_ce_last) begin
+        init_q <= INIT_WAIT_IDLE;
+      end
+      if ((init_q == INIT_WAIT_IDLE) && !op_valid_q && (&ctx_free)) begin
+        init_q <= INIT_DONE;
+      end
     end
   end
 
@@ -150,46 +146,58 @@ module pnf_seq
 
   // op register
   pnf_seq_ctx_op_t   op_q;
+  pnf_seq_ctx_op_t   accept_op;
+  pnf_seq_ctx_op_t   init_op;
   logic [CLUN_W-1:0] op_lun_q;
   logic [3:0]        accept_page_bits;
   logic [4:0]        accept_block_bits;
   logic              accept;
 
-  assign seq_sched_ready = seq_init_done && !op_valid_q;
+  // the register is free again in the clock its op leaves, so one op per clock gets in
+  assign seq_sched_ready = seq_init_done && (!op_valid_q || op_leave);
   assign accept = sched_seq_valid && seq_sched_ready;
   assign accept_page_bits = cfg_profile[sched_seq_op.epoch[0]].page_bits;
   assign accept_block_bits = cfg_profile[sched_seq_op.epoch[0]].block_bits;
+
+  always_comb begin
+    accept_op = '{
+        tag: sched_seq_op.tag,
+        entry: sched_seq_op.entry,
+        epoch: sched_seq_op.epoch,
+        row: row_address(sched_seq_op.lun[0], sched_seq_op.block, sched_seq_op.page,
+                         accept_page_bits, accept_block_bits),
+        buf_id: sched_seq_op.buf_id,
+        scramble: sched_seq_op.scramble,
+        internal: 1'b0,
+        feat_addr: sched_seq_op.feat_addr,
+        feat_param: sched_seq_op.feat_param,
+        retry_step: sched_seq_op.retry_step,
+        slot_mask: sched_seq_op.slot_mask
+    };
+    init_op = '0;
+    init_op.entry = EP_RESET;
+    init_op.internal = 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_valid_q <= 1'b0;
       op_q <= '0;
       op_lun_q <= '0;
-    end else if (accept) begin
-      op_valid_q <= 1'b1;
-      op_lun_q <= sched_seq_op.lun;
-      op_q <= '{
-          tag: sched_seq_op.tag,
-          entry: sched_seq_op.entry,
-          epoch: sched_seq_op.epoch,
-          row: row_address(sched_seq_op.lun[0], sched_seq_op.block, sched_seq_op.page,
-                           accept_page_bits, accept_block_bits),
-          buf_id: sched_seq_op.buf_id,
-          scramble: sched_seq_op.scramble,
-          internal: 1'b0,
-          feat_addr: sched_seq_op.feat_addr,
-          feat_param: sched_seq_op.feat_param,
-          retry_step: sched_seq_op.retry_step,
-          slot_mask: sched_seq_op.slot_mask
-      };
-    end else if (init_inject) begin
-      op_valid_q <= 1'b1;
-      op_lun_q <= {init_ce_q[CE_W-1:0], 1'b0};
-      op_q <= '0;
-      op_q.entry <= EP_RESET;
-      op_q.internal <= 1'b1;
-    end else if (dispatch) begin
-      op_valid_q <= 1'b0;
+    end else begin
+      if (op_leave) begin
+        op_valid_q <= 1'b0;
+      end
+      if (init_inject) begin
+        op_valid_q <= 1'b1;
+        op_lun_q <= {init_ce_q[CE_W-1:0], 1'b0};
+        op_q <= init_op;
+      end
+      if (accept) begin
+        op_valid_q <= 1'b1;
+        op_lun_q <= sched_seq_op.lun;
+        op_q <= accept_op;
+      end
     end
   end
 
@@ -200,9 +208,29 @@ module pnf_seq
                             sched_seq_op.pair_buf_id};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // op waiting behind a suspend of its lun
+  logic              follow_valid_q;
+  pnf_seq_ctx_op_t   follow_q;
+  logic [CLUN_W-1:0] follow_lun_q;
+  logic [IDX_W-1:0]  follow_slot0;
+  logic [IDX_W-1:0]  follow_slot1;
+  logic [IDX_W-1:0]  follow_free_slot;
+  logic              follow_install;
+  logic              follow_park;
+
+  assign follow_slot0 = IDX_W'({follow_lun_q, 1'b0});
+  assign follow_slot1 = IDX_W'({follow_lun_q, 1'b1});
+  assign follow_free_slot = ctx_free[follow_slot0] ? follow_slot0 : follow_slot1;
+  // the other context must be free or parked, so a read never overtakes the
+  // status read of an op that finished before its suspend took effect
+  assign follow_install = follow_valid_q && !lun_suspending[follow_lun_q]
+                          && (ctx_free[follow_slot0] || ctx_free[follow_slot1])
+                          && ctx_other_quiet[follow_free_slot];
+
   // dispatch into a context
   pnf_entry_t       op_entry;
   logic             op_reset;
+  logic             op_special;
   logic [IDX_W-1:0] slot0;
   logic [IDX_W-1:0] slot1;
   logic [IDX_W-1:0] mate0;
@@ -213,9 +241,14 @@ module pnf_seq
   logic             affected_quiet;
   logic             modify_ok;
   logic             install;
+  logic             install_reset;
+  logic             install_suspend;
+  logic             install_other;
+  logic [IDX_W-1:0] install_slot;
 
   assign op_entry = cfg_entries[op_q.epoch[0]][op_q.entry];
   assign op_reset = (op_q.entry == EP_RESET) || (op_q.entry == EP_LUN_RESET);
+  assign op_special = op_reset || (op_q.entry == EP_SUSPEND) || (op_q.entry == EP_RESUME);
   assign slot0 = IDX_W'({op_lun_q, 1'b0});
   assign slot1 = IDX_W'({op_lun_q, 1'b1});
   assign mate0 = IDX_W'({op_lun_q ^ CLUN_W'(1), 1'b0});
@@ -229,78 +262,103 @@ module pnf_seq
   // a context the arbiter is granting this clock is never changed by dispatch
   assign modify_ok = !arb_valid;
 
-  always_comb begin
-    install = 1'b0;
-    if (op_valid_q) begin
-      if (op_reset) begin
-        install = affected_quiet;
-      end else if (op_q.entry == EP_SUSPEND) begin
-        install = any_free && modify_ok && (ctx_state[other_slot] != CTX_EXEC);
-      end else begin
-        install = any_free;
+  assign install_reset = op_valid_q && op_reset && affected_quiet;
+  assign install_suspend = op_valid_q && (op_q.entry == EP_SUSPEND) && any_free && modify_ok
+                           && (ctx_state[other_slot] != CTX_EXEC);
+  assign install_other = op_valid_q && !op_special && any_free && !lun_suspending[op_lun_q];
+  assign install = (install_reset || install_suspend || install_other
+                    || (op_valid_q && (op_q.entry == EP_RESUME) && any_free)) && !follow_install;
+  assign follow_park = op_valid_q && !op_special && lun_suspending[op_lun_q] && !follow_valid_q;
+  assign op_leave = install || follow_park;
+  assign install_slot = op_reset ? slot0 : free_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      follow_valid_q <= 1'b0;
+      follow_q <= '0;
+      follow_lun_q <= '0;
+    end else begin
+      if (follow_install) begin
+        follow_valid_q <= 1'b0;
+      end
+      if (follow_park) begin
+        follow_valid_q <= 1'b1;
+        follow_q <= op_q;
+        follow_lun_q <= op_lun_q;
       end
     end
   end
 
-  assign dispatch = install;
-
   always_comb begin
-    ctx_install = '0;
     ctx_abort_set = '0;
     ctx_hold_set = '0;
-    if (install) begin
-      ctx_install[op_reset ? slot0 : free_slot] = 1'b1;
-      if ((op_q.entry == EP_SUSPEND) && (ctx_state[other_slot] == CTX_WAIT_RDY)) begin
-        ctx_hold_set[other_slot] = 1'b1;
-      end
-    end
-    if (op_valid_q && op_reset && modify_ok) begin
-      ctx_abort_set[slot0] = 1'b1;
-      ctx_abort_set[slot1] = 1'b1;
-      if (op_entry.target_scope) begin
-        ctx_abort_set[mate0] = 1'b1;
-        ctx_abort_set[mate1] = 1'b1;
-      end
-    end
+    ctx_hold_set[other_slot] = install && (op_q.entry == EP_SUSPEND)
+                               && (ctx_state[other_slot] == CTX_WAIT_RDY);
+    ctx_abort_set[slot0] = op_valid_q && op_reset && modify_ok;
+    ctx_abort_set[slot1] = op_valid_q && op_reset && modify_ok;
+    ctx_abort_set[mate0] = op_valid_q && op_reset && modify_ok && op_entry.target_scope;
+    ctx_abort_set[mate1] = op_valid_q && op_reset && modify_ok && op_entry.target_scope;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_op_q <= '0;
-    end else if (install) begin
-      ctx_op_q[op_reset ? slot0 : free_slot] <= op_q;
+    end else begin
+      if (install) begin
+        ctx_op_q[install_slot] <= op_q;
+      end
+      if (follow_install) begin
+        ctx_op_q[follow_free_slot] <= follow_q;
+      end
     end
   end
 
+  // entry of the op being installed
+  // a reset never waits behind a suspend, so the scope of a following op is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  pnf_entry_t          follow_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                install_entry_valid;
+  logic [SEQ_PC_W-1:0] install_entry_pc;
+
+  assign follow_entry = cfg_entries[follow_q.epoch[0]][follow_q.entry];
+  assign install_entry_valid = follow_install ? follow_entry.valid : op_entry.valid;
+  assign install_entry_pc = follow_install ? follow_entry.pc : op_entry.pc;
+
   // suspend and resume act on the other context of the lun
+  logic wb_done;
+
+  assign wb_done = exec_wb_valid && (exec_wb.state == CTX_DONE);
+
   always_comb begin
     ctx_park_set = '0;
     ctx_wake_set = '0;
-    if (exec_wb_valid && (exec_wb.state == CTX_DONE)) begin
-      if (exec_wb.evt_kind == EVT_SUSPENDED) begin
-        ctx_park_set[exec_idx ^ IDX_W'(1)] = 1'b1;
-      end
-      if ((exec_wb.evt_kind == EVT_NOT_SUSPENDED) || (exec_wb.evt_kind == EVT_RESUMED)) begin
-        ctx_wake_set[exec_idx ^ IDX_W'(1)] = 1'b1;
-      end
-    end
+    ctx_park_set[exec_idx ^ IDX_W'(1)] = wb_done && (exec_wb.evt_kind == EVT_SUSPENDED);
+    ctx_wake_set[exec_idx ^ IDX_W'(1)] = wb_done && ((exec_wb.evt_kind == EVT_NOT_SUSPENDED)
+                                                     || (exec_wb.evt_kind == EVT_RESUMED));
   end
 
   // contexts
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     assign ctx_grant[c] = arb_valid && (arb_ctx == CTX_W'(c));
     assign ctx_wb[c] = exec_wb_valid && (exec_ctx == CTX_W'(c));
-    assign ctx_positioned_clear[c] = exec_owner_clear && (exec_owner_clear_ctx == CTX_W'(c));
+    // another lun or context on the same ce moves the die's column pointer
+    assign ctx_positioned_clear[c] = arb_valid && (arb_ctx != CTX_W'(c))
+                                     && (arb_ctx[CTX_W-1:2] == CE_W'(c / CTX_PER_CE));
     assign ctx_ready_seen[c] = exec_ready_seen && (exec_ctx == CTX_W'(c));
     assign ctx_free[c] = (ctx_state[c] == CTX_FREE);
     assign ctx_done[c] = (ctx_state[c] == CTX_DONE);
+    assign ctx_other_quiet[c] = (ctx_state[c^1] == CTX_FREE) || (ctx_state[c^1] == CTX_PARKED);
+    assign ctx_install[c] = (install && (install_slot == IDX_W'(c)))
+                            || (follow_install && (follow_free_slot == IDX_W'(c)));
+    assign ctx_suspend[c] = (ctx_op_q[c].entry == EP_SUSPEND);
 
     pnf_seq_ctx u_ctx (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ctx_install         (ctx_install[c]),
-      .ctx_install_invalid (!op_entry.valid),
-      .ctx_install_pc      (op_entry.pc),
+      .ctx_install_invalid (!install_entry_valid),
+      .ctx_install_pc      (install_entry_pc),
       .ctx_abort_set       (ctx_abort_set[c]),
       .ctx_hold_set        (ctx_hold_set[c]),
       .ctx_park_set        (ctx_park_set[c]),
@@ -311,7 +369,7 @@ module pnf_seq
       .ctx_positioned_clear(ctx_positioned_clear[c]),
       .ctx_ready_seen      (ctx_ready_seen[c]),
       .ctx_evt_taken       (ctx_evt_taken[c]),
-      .rb_n                (phy_seq_rb_n[c/(LUNS_PER_CE*CTX_PER_LUN)]),
+      .rb_n                (phy_seq_rb_n[c/CTX_PER_CE]),
       .mate_busy           (lun_busy[(c/CTX_PER_LUN)^1]),
       .ctx_state           (ctx_state[c]),
       .ctx_req_short       (ctx_req_short[c]),
@@ -325,12 +383,42 @@ module pnf_seq
     );
   end
 
-  for (genvar l = 0; l < NUM_LUNS; l++) begin : g_lun_busy
+  for (genvar l = 0; l < NUM_LUNS; l++) begin : g_lun
     assign lun_busy[l] = ctx_busy[2*l] | ctx_busy[2*l+1];
+    assign lun_suspending[l] = (ctx_suspend[2*l] && !ctx_free[2*l])
+                               || (ctx_suspend[2*l+1] && !ctx_free[2*l+1]);
+  end
+
+  // bus hold from a confirmed suspension to the read behind it
+  logic             handoff_q;
+  logic [IDX_W-1:0] handoff_ctx_q;
+  logic             handoff_start;
+  logic             handoff_end;
+
+  assign handoff_start = wb_done && (exec_wb.evt_kind == EVT_SUSPENDED) && follow_valid_q
+                         && (follow_lun_q == exec_ctx[CTX_W-1:1]);
+  assign handoff_end = handoff_q && (ctx_grant[handoff_ctx_q]
+                                     || (!follow_valid_q && !ctx_req_short[handoff_ctx_q]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handoff_q <= 1'b0;
+      handoff_ctx_q <= '0;
+    end else begin
+      if (handoff_end) begin
+        handoff_q <= 1'b0;
+      end
+      if (handoff_start) begin
+        handoff_q <= 1'b1;
+        handoff_ctx_q <= exec_idx;
+      end
+    end
   end
 
   // segment arbiter
   logic [NUM_CTX-1:0] short_req;
+  logic [NUM_CTX-1:0] urgent_req;
+  logic               urgent_any;
   logic [IDX_W-1:0]   short_ptr_q;
   logic [IDX_W-1:0]   short_idx;
   logic               short_any;
@@ -339,8 +427,12 @@ module pnf_seq
   logic               long_any;
   logic               pick_long;
   logic [2:0]         starve_q;
+  logic               normal_grant;
 
-  assign short_req = ctx_req_short | ctx_req_poll;
+  // a lun waiting for its suspension goes ahead of every other segment
+  assign urgent_req = (ctx_req_short | ctx_req_poll) & ctx_suspend;
+  assign urgent_any = |urgent_req;
+  assign short_req = urgent_any ? urgent_req : (ctx_req_short | ctx_req_poll);
 
   pnf_seq_rr #(
     .N(NUM_CTX)
@@ -360,26 +452,28 @@ module pnf_seq
     .rr_idx(long_idx)
   );
 
-  assign pick_long = long_any && (!short_any || (starve_q >= 3'(STARVE_LIMIT)));
-  assign arb_valid = exec_idle && (short_any || long_any);
-  assign arb_ctx = CTX_W'(pick_long ? long_idx : short_idx);
-  assign arb_poll = !pick_long && ctx_req_poll[short_idx];
-  assign other_req = short_any || long_any;
+  assign pick_long = long_any && !urgent_any && (!short_any || (starve_q >= 3'(STARVE_LIMIT)));
+  assign normal_grant = exec_idle && !handoff_q && (short_any || long_any);
+  assign arb_valid = normal_grant || (exec_idle && handoff_q && ctx_req_short[handoff_ctx_q]);
+  assign arb_ctx = CTX_W'(handoff_q ? handoff_ctx_q : (pick_long ? long_idx : short_idx));
+  assign arb_poll = !handoff_q && !pick_long && ctx_req_poll[short_idx];
+  assign short_waiting = short_any || handoff_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       short_ptr_q <= '0;
       long_ptr_q <= '0;
       starve_q <= '0;
-    end else if (arb_valid) begin
-      if (pick_long) begin
+    end else begin
+      if (normal_grant && pick_long) begin
         long_ptr_q <= long_idx + 1'b1;
         starve_q <= '0;
-      end else begin
+      end
+      if (normal_grant && !pick_long) begin
         short_ptr_q <= short_idx + 1'b1;
-        if (long_any && (starve_q != 3'(STARVE_LIMIT))) begin
-          starve_q <= starve_q + 3'd1;
-        end
+      end
+      if (normal_grant && !pick_long && long_any && (starve_q != 3'(STARVE_LIMIT))) begin
+        starve_q <= starve_q + 3'd1;
       end
     end
   end
@@ -430,9 +524,7 @@ module pnf_seq
     .ctx_exec_dyn        (ctx_dyn[exec_idx]),
     .ctx_exec_abort      (ctx_abort_pending[exec_idx]),
     .ctx_exec_mate_entry (ctx_op_q[exec_idx^IDX_W'(1)].entry),
-    .ctx_exec_other_req  (other_req),
-    .exec_owner_clear    (exec_owner_clear),
-    .exec_owner_clear_ctx(exec_owner_clear_ctx),
+    .ctx_exec_short_req  (short_waiting),
     .exec_ready_seen     (exec_ready_seen),
     .exec_wb_valid       (exec_wb_valid),
     .exec_wb             (exec_wb),
@@ -505,6 +597,7 @@ module pnf_seq
   logic [IDX_W-1:0]   evt_pick_q;
   logic               evt_out_valid_q;
   pnf_seq_evt_t       evt_out_q;
+  pnf_seq_evt_t       evt_out;
   logic [TAG_W-1:0]   evt_tag;
   pnf_entry_e         evt_entry;
   logic               evt_internal;
@@ -547,6 +640,18 @@ module pnf_seq
     ctx_evt_taken[evt_pick_q] = evt_emit;
   end
 
+  always_comb begin
+    evt_out = '{
+        tag: evt_tag,
+        lun: CLUN_W'(evt_pick_q >> 1),
+        entry: evt_entry,
+        kind: ctx_evt_kind[evt_pick_q],
+        status: ctx_evt_status[evt_pick_q],
+        nand_status: ctx_dyn[evt_pick_q].nand_status,
+        result: ctx_dyn[evt_pick_q].result
+    };
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_ptr_q <= '0;
@@ -555,27 +660,21 @@ module pnf_seq
       evt_out_valid_q <= 1'b0;
       evt_out_q <= '0;
     end else begin
+      if (evt_emit) begin
+        evt_pick_valid_q <= 1'b0;
+      end
       if (evt_pick) begin
         evt_pick_valid_q <= 1'b1;
         evt_pick_q <= evt_idx;
         evt_ptr_q <= evt_idx + 1'b1;
-      end else if (evt_emit) begin
-        evt_pick_valid_q <= 1'b0;
       end
 
+      if (seq_sched_evt_valid && sched_seq_evt_ready) begin
+        evt_out_valid_q <= 1'b0;
+      end
       if (evt_emit && !evt_internal) begin
         evt_out_valid_q <= 1'b1;
-        evt_out_q <= '{
-            tag: evt_tag,
-            lun: CLUN_W'(evt_pick_q >> 1),
-            entry: evt_entry,
-            kind: ctx_evt_kind[evt_pick_q],
-            status: ctx_evt_status[evt_pick_q],
-            nand_status: ctx_dyn[evt_pick_q].nand_status,
-            result: ctx_dyn[evt_pick_q].result
-        };
-      end else if (seq_sched_evt_valid && sched_seq_evt_ready) begin
-        evt_out_valid_q <= 1'b0;
+        evt_out_q <= evt_out;
       end
     end
   end

@@ -42,10 +42,12 @@ module pnf_seq_ctx
   pnf_ctx_state_e       state_q;
   pnf_ctx_state_e       state_d;
   pnf_seq_ctx_dyn_t     dyn_q;
+  pnf_seq_ctx_dyn_t     install_dyn;
   logic [TIMEOUT_W-1:0] timeout_q;
   logic [15:0]          interval_q;
   logic [1:0]           settle_q;
   logic                 timing_q;
+  logic                 wait_q;
   logic                 abort_q;
   pnf_seq_evt_e         evt_kind_q;
   pnf_status_e          evt_status_q;
@@ -53,12 +55,33 @@ module pnf_seq_ctx
   pnf_status_e          evt_status_d;
 
   logic waiting;
+  logic polling;
+  logic delaying;
+  logic holding;
+  logic parked;
   logic counting;
   logic stoppable;
+  logic settled;
+  logic expired;
+  logic interval_done;
+  logic wb_waits;
+  logic ready_run;
+  logic timed_out;
 
   assign waiting = (state_q == CTX_WAIT_RDY);
-  assign counting = waiting | (state_q == CTX_POLL_WAIT) | (state_q == CTX_DELAY);
+  assign polling = (state_q == CTX_POLL_WAIT);
+  assign delaying = (state_q == CTX_DELAY);
+  assign holding = (state_q == CTX_HOLD);
+  assign parked = (state_q == CTX_PARKED);
+  assign counting = waiting | polling | delaying;
   assign stoppable = (state_q != CTX_FREE) && (state_q != CTX_EXEC) && (state_q != CTX_DONE);
+  assign settled = (settle_q == 2'd0);
+  assign expired = (timeout_q == '0);
+  assign interval_done = (interval_q == '0);
+  assign wb_waits = (exec_wb.state == CTX_WAIT_RDY) || (exec_wb.state == CTX_POLL_WAIT);
+  assign ready_run = (waiting && settled && rb_n) || (polling && !expired && interval_done)
+                     || (delaying && interval_done);
+  assign timed_out = (waiting && settled && !rb_n && expired) || (polling && expired);
 
   // state
   always_comb begin
@@ -66,71 +89,42 @@ module pnf_seq_ctx
     evt_kind_d = evt_kind_q;
     evt_status_d = evt_status_q;
 
-    case (state_q)
-      CTX_WAIT_RDY: begin
-        if (settle_q == 2'd0) begin
-          if (rb_n) begin
-            state_d = CTX_RUN;
-          end else if (timeout_q == '0) begin
-            state_d = CTX_DONE;
-            evt_kind_d = EVT_TIMEOUT;
-            evt_status_d = ST_TIMEOUT;
-          end
-        end
-        if (ctx_hold_set) begin
-          state_d = CTX_HOLD;
-        end
-      end
-      CTX_POLL_WAIT: begin
-        if (timeout_q == '0) begin
-          state_d = CTX_DONE;
-          evt_kind_d = EVT_TIMEOUT;
-          evt_status_d = ST_TIMEOUT;
-        end else if (interval_q == '0) begin
-          state_d = CTX_RUN;
-        end
-      end
-      CTX_DELAY: begin
-        if (interval_q == '0) begin
-          state_d = CTX_RUN;
-        end
-      end
-      CTX_HOLD: begin
-        if (ctx_park_set) begin
-          state_d = CTX_PARKED;
-        end else if (ctx_wake_set) begin
-          state_d = CTX_WAIT_RDY;
-        end
-      end
-      CTX_PARKED: begin
-        if (ctx_wake_set) begin
-          state_d = CTX_WAIT_RDY;
-        end
-      end
-      default: begin
-      end
-    endcase
+    if (ready_run) begin
+      state_d = CTX_RUN;
+    end
+    if (timed_out) begin
+      state_d = CTX_DONE;
+      evt_kind_d = EVT_TIMEOUT;
+      evt_status_d = ST_TIMEOUT;
+    end
+    if (waiting && ctx_hold_set) begin
+      state_d = CTX_HOLD;
+    end
+
+    // suspension
+    if ((holding || parked) && ctx_wake_set) begin
+      state_d = CTX_WAIT_RDY;
+    end
+    if (holding && ctx_park_set) begin
+      state_d = CTX_PARKED;
+    end
 
     if (abort_q && stoppable) begin
       state_d = CTX_DONE;
       evt_kind_d = EVT_RESET_ABORT;
       evt_status_d = ST_ABORTED_BY_RESET;
     end
-
     if (ctx_grant) begin
       state_d = CTX_EXEC;
     end
-
     if (exec_wb_valid) begin
       state_d = exec_wb.state;
       evt_kind_d = exec_wb.evt_kind;
       evt_status_d = exec_wb.evt_status;
     end
-
     if (ctx_evt_taken) begin
       state_d = CTX_FREE;
     end
-
     if (ctx_install) begin
       state_d = ctx_install_invalid ? CTX_DONE : CTX_RUN;
       evt_kind_d = EVT_DONE;
@@ -154,20 +148,25 @@ module pnf_seq_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_q <= 1'b0;
-    end else if (ctx_install || (state_d == CTX_DONE) || (state_d == CTX_FREE)) begin
-      abort_q <= 1'b0;
-    end else if (ctx_abort_set) begin
-      abort_q <= 1'b1;
+    end else begin
+      if (ctx_abort_set) begin
+        abort_q <= 1'b1;
+      end
+      if (ctx_install || (state_d == CTX_DONE) || (state_d == CTX_FREE)) begin
+        abort_q <= 1'b0;
+      end
     end
   end
 
   // executor fields
+  always_comb begin
+    install_dyn = '0;
+    install_dyn.pc = ctx_install_pc;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dyn_q <= '0;
-    end else if (ctx_install) begin
-      dyn_q <= '0;
-      dyn_q.pc <= ctx_install_pc;
     end else begin
       if (exec_wb_valid) begin
         dyn_q <= exec_wb.dyn;
@@ -175,32 +174,55 @@ module pnf_seq_ctx
       if (ctx_positioned_clear) begin
         dyn_q.positioned <= 1'b0;
       end
+      if (ctx_install) begin
+        dyn_q <= install_dyn;
+      end
     end
   end
 
   // busy timers
+  // A busy wait keeps its timeout running through the poll segments it asks
+  // for, so a LUN that is slow to grant the bus still times out on schedule.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeout_q <= '0;
       interval_q <= '0;
       settle_q <= '0;
-    end else if (exec_wb_valid) begin
-      if (exec_wb.timeout_load) begin
-        timeout_q <= exec_wb.timeout_value;
-      end
-      interval_q <= exec_wb.interval;
-      settle_q <= 2'(RB_SETTLE);
     end else begin
-      if (ctx_wake_set) begin
-        settle_q <= 2'(RB_SETTLE);
-      end else if (waiting && (settle_q != 2'd0)) begin
-        settle_q <= settle_q - 2'd1;
-      end
-      if (counting && (state_q != CTX_DELAY) && (timeout_q != '0)) begin
+      if (!exec_wb_valid && wait_q && !holding && !parked && !expired) begin
         timeout_q <= timeout_q - 1'b1;
       end
-      if (counting && (interval_q != '0)) begin
+      if (exec_wb_valid && exec_wb.timeout_load) begin
+        timeout_q <= exec_wb.timeout_value;
+      end
+
+      if (!exec_wb_valid && counting && !interval_done) begin
         interval_q <= interval_q - 16'd1;
+      end
+      if (exec_wb_valid) begin
+        interval_q <= exec_wb.interval;
+      end
+
+      if (waiting && !settled) begin
+        settle_q <= settle_q - 2'd1;
+      end
+      if (exec_wb_valid || ctx_wake_set) begin
+        settle_q <= 2'(RB_SETTLE);
+      end
+    end
+  end
+
+  // busy wait in progress, polls included
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= 1'b0;
+    end else begin
+      if ((waiting && (state_d == CTX_RUN)) || ctx_ready_seen || ctx_install
+          || (state_d == CTX_DONE) || (state_d == CTX_FREE)) begin
+        wait_q <= 1'b0;
+      end
+      if (exec_wb_valid) begin
+        wait_q <= wb_waits;
       end
     end
   end
@@ -209,13 +231,17 @@ module pnf_seq_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timing_q <= 1'b0;
-    end else if (exec_wb_valid) begin
-      timing_q <= (exec_wb.state == CTX_WAIT_RDY) || (exec_wb.state == CTX_POLL_WAIT);
-    end else if (ctx_ready_seen || ctx_install || (state_d == CTX_DONE) || (state_d == CTX_FREE)
-                 || (state_d == CTX_RUN) || (state_d == CTX_PARKED)) begin
-      timing_q <= 1'b0;
-    end else if (state_d == CTX_WAIT_RDY) begin
-      timing_q <= 1'b1;
+    end else begin
+      if (state_d == CTX_WAIT_RDY) begin
+        timing_q <= 1'b1;
+      end
+      if (ctx_ready_seen || ctx_install || (state_d == CTX_DONE) || (state_d == CTX_FREE)
+          || (state_d == CTX_RUN) || (state_d == CTX_PARKED)) begin
+        timing_q <= 1'b0;
+      end
+      if (exec_wb_valid) begin
+        timing_q <= wb_waits;
+      end
     end
   end
 
@@ -227,7 +253,6 @@ module pnf_seq_ctx
   assign ctx_busy = timing_q;
   assign ctx_req_short = (state_q == CTX_RUN) && !dyn_q.long_req && !abort_q;
   assign ctx_req_long = (state_q == CTX_RUN) && dyn_q.long_req && !abort_q;
-  assign ctx_req_poll = waiting && (settle_q == 2'd0) && !rb_n && (interval_q == '0) && mate_busy
-                        && (timeout_q != '0) && !abort_q;
+  assign ctx_req_poll = waiting && settled && !rb_n && interval_done && mate_busy && !expired && !abort_q;
 
 endmodule

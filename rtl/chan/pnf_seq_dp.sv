@@ -93,15 +93,19 @@ module pnf_seq_dp
     if (!rst_n) begin
       cur_pos_q <= '0;
       cur_beat_q <= '0;
-    end else if (exec_dp_start) begin
-      cur_pos_q <= exec_dp_pos;
-      cur_beat_q <= '0;
-    end else if (beat_event) begin
-      cur_beat_q <= cur_beat_q + 1'b1;
-      if (slot_done) begin
-        cur_pos_q <= '{slot: next_pick.slot, word: '0};
-      end else if (word_done) begin
+    end else begin
+      if (beat_event) begin
+        cur_beat_q <= cur_beat_q + 1'b1;
+      end
+      if (beat_event && word_done) begin
         cur_pos_q.word <= cur_pos_q.word + 1'b1;
+      end
+      if (beat_event && slot_done) begin
+        cur_pos_q <= '{slot: next_pick.slot, word: '0};
+      end
+      if (exec_dp_start) begin
+        cur_pos_q <= exec_dp_pos;
+        cur_beat_q <= '0;
       end
     end
   end
@@ -111,15 +115,7 @@ module pnf_seq_dp
   logic [31:0]       lane_mask;
   logic [SLOT_W-1:0] scram_slot;
 
-  always_comb begin
-    if (exec_dp_start) begin
-      scram_slot = exec_dp_pos.slot;
-    end else if (next_pick.found) begin
-      scram_slot = next_pick.slot;
-    end else begin
-      scram_slot = cur_pos_q.slot;
-    end
-  end
+  assign scram_slot = exec_dp_start ? exec_dp_pos.slot : (next_pick.found ? next_pick.slot : cur_pos_q.slot);
 
   pnf_scram u_scram (
     .clk                (clk),
@@ -170,14 +166,17 @@ module pnf_seq_dp
       wr_data_q <= '0;
       wr_land_q <= 1'b0;
       wr_slot_q <= '0;
-    end else if (exec_dp_rdata_valid && !din_q && word_done) begin
-      wr_valid_q <= 1'b1;
-      wr_addr_q <= word_addr_of(cur_pos_q);
-      wr_data_q <= pack_word;
-      wr_land_q <= (cur_pos_q.word == WORD_IDX_W'(WORDS_PER_SLOT - 1));
-      wr_slot_q <= cur_pos_q.slot;
-    end else if (wr_fire) begin
-      wr_valid_q <= 1'b0;
+    end else begin
+      if (wr_fire) begin
+        wr_valid_q <= 1'b0;
+      end
+      if (exec_dp_rdata_valid && !din_q && word_done) begin
+        wr_valid_q <= 1'b1;
+        wr_addr_q <= word_addr_of(cur_pos_q);
+        wr_data_q <= pack_word;
+        wr_land_q <= (cur_pos_q.word == WORD_IDX_W'(WORDS_PER_SLOT - 1));
+        wr_slot_q <= cur_pos_q.slot;
+      end
     end
   end
 
@@ -213,28 +212,26 @@ module pnf_seq_dp
       din_wr_q <= '0;
     end else begin
       rd_pending_q <= rd_pending_q + 2'(rd_fire) - 2'(pbuf_seq_rvalid);
+      din_count_q <= din_count_q + DIN_CNT_W'(din_push) - DIN_CNT_W'(din_pop);
+      if (rd_fire) begin
+        rd_addr_q <= rd_addr_q + 1'b1;
+      end
+      if (din_push) begin
+        din_wr_q <= din_wr_q + 1'b1;
+      end
+      if (din_pop) begin
+        din_rd_q <= din_rd_q + 1'b1;
+      end
+
+      // a stopped chunk drops its queue, the next one reads again from its resume word
+      if (exec_dp_stop || exec_dp_start) begin
+        din_active_q <= exec_dp_start && exec_dp_din;
+        din_count_q <= '0;
+        din_rd_q <= '0;
+        din_wr_q <= '0;
+      end
       if (exec_dp_start) begin
-        din_active_q <= exec_dp_din;
         rd_addr_q <= word_addr_of(exec_dp_pos);
-        din_count_q <= '0;
-        din_rd_q <= '0;
-        din_wr_q <= '0;
-      end else if (exec_dp_stop) begin
-        din_active_q <= 1'b0;
-        din_count_q <= '0;
-        din_rd_q <= '0;
-        din_wr_q <= '0;
-      end else begin
-        if (rd_fire) begin
-          rd_addr_q <= rd_addr_q + 1'b1;
-        end
-        if (din_push) begin
-          din_wr_q <= din_wr_q + 1'b1;
-        end
-        if (din_pop) begin
-          din_rd_q <= din_rd_q + 1'b1;
-        end
-        din_count_q <= din_count_q + DIN_CNT_W'(din_push) - DIN_CNT_W'(din_pop);
       end
     end
   end
@@ -280,23 +277,22 @@ module pnf_seq_dp
   assign dm_push = land_push || (evt_dm_valid && dm_evt_ready);
   assign dm_pop = seq_dmover_evt_valid && dmover_seq_evt_ready;
 
-  always_comb begin
-    if (land_pending_q) begin
-      dm_in = '{kind: DM_SLOT_LANDED, status: ST_SUCCESS, tag: tag_q, buf_id: buf_id_q, slot: land_slot_q};
-    end else begin
-      dm_in = evt_dm;
-    end
-  end
+  assign dm_in = land_pending_q
+                 ? '{kind: DM_SLOT_LANDED, status: ST_SUCCESS, tag: tag_q, buf_id: buf_id_q, slot: land_slot_q}
+                 : evt_dm;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       land_pending_q <= 1'b0;
       land_slot_q <= '0;
-    end else if (wr_fire && wr_land_q) begin
-      land_pending_q <= 1'b1;
-      land_slot_q <= wr_slot_q;
-    end else if (land_push) begin
-      land_pending_q <= 1'b0;
+    end else begin
+      if (land_push) begin
+        land_pending_q <= 1'b0;
+      end
+      if (wr_fire && wr_land_q) begin
+        land_pending_q <= 1'b1;
+        land_slot_q <= wr_slot_q;
+      end
     end
   end
 

@@ -28,9 +28,7 @@ module pnf_seq_exec
   input  pnf_seq_ctx_dyn_t ctx_exec_dyn,
   input  logic             ctx_exec_abort,
   input  pnf_entry_e       ctx_exec_mate_entry,
-  input  logic             ctx_exec_other_req,
-  output logic             exec_owner_clear,
-  output logic [CTX_W-1:0] exec_owner_clear_ctx,
+  input  logic             ctx_exec_short_req,
   output logic             exec_ready_seen,
   output logic             exec_wb_valid,
   output pnf_seq_wb_t      exec_wb,
@@ -64,52 +62,29 @@ module pnf_seq_exec
   input  logic [31:0]               dp_exec_scram
 );
 
-  typedef enum logic [4:0] {
-    X_IDLE,
-    X_LOAD,
-    X_FETCH,
-    X_NEXT,
-    X_DECODE,
-    X_RETRY,
-    X_CMD,
-    X_ADDR,
-    X_GAP,
-    X_STAT,
-    X_STAT_WAIT,
-    X_RESULT,
-    X_RESULT_WAIT,
-    X_PARAM,
-    X_DATA_START,
-    X_DATA_SETUP,
-    X_DATA,
-    X_DATA_STOP,
-    X_DATA_END,
-    X_DRAIN,
-    X_ABORT,
-    X_RELEASE
-  } exec_state_e;
-
-  exec_state_e state_q;
-  exec_state_e after_cmd_q;
-  exec_state_e after_addr_q;
-  exec_state_e after_gap_q;
+  pnf_exec_state_e state_q;
+  pnf_exec_state_e state_d;
 
   logic [CTX_W-1:0] ctx_q;
   logic             poll_q;
+  logic             poll_d;
   logic             short_q;
   // the internal flag of the op is only read by the event unit
   /* verilator lint_off UNUSEDSIGNAL */
   pnf_seq_ctx_op_t  op_q;
   /* verilator lint_on UNUSEDSIGNAL */
   pnf_seq_ctx_dyn_t dyn_q;
+  pnf_seq_ctx_dyn_t dyn_d;
   pnf_mi_t          mi_q;
-  logic [7:0]       cmd_q;
-  logic [39:0]      addr_q;
-  logic [2:0]       addr_left_q;
-  logic [15:0]      gap_q;
-  logic [31:0]      param_q;
+  pnf_seq_seg_t     seg_q;
+  pnf_seq_seg_t     seg_d;
+  pnf_seq_rel_t     rel_q;
+  pnf_seq_rel_t     rel_d;
   logic             resel_q;
+  logic             resel_d;
   logic [SEQ_PC_W-1:0] ret_pc_q;
+  logic [SEQ_PC_W-1:0] ret_pc_d;
+  logic [1:0]       drain_q;
 
   // transfer
   logic                      din_q;
@@ -121,27 +96,16 @@ module pnf_seq_exec
   logic                      chunk_word_q;
   logic                      skip_stop_q;
 
-  // release
-  pnf_ctx_state_e       rel_state_q;
-  logic                 rel_timeout_load_q;
-  logic [TIMEOUT_W-1:0] rel_timeout_q;
-  logic [15:0]          rel_interval_q;
-  pnf_seq_evt_e         rel_kind_q;
-  pnf_status_e          rel_status_q;
-
-  // bus
-  logic [CTX_W-1:0] owner_q;
-  logic             owner_valid_q;
   logic [7:0]       outstanding_q;
-  logic [1:0]       drain_q;
-
-  pnf_entry_table_t entries;
+  logic [SEQ_PC_W-1:0] resel_din_pc;
+  logic [SEQ_PC_W-1:0] resel_dout_pc;
   logic             bank;
   pnf_mi_t          mi_in;
   logic [CE_W-1:0]  ce;
 
   assign bank = op_q.epoch[0];
-  assign entries = cfg_entries[bank];
+  assign resel_din_pc = cfg_entries[bank][EP_RESEL_DIN].pc;
+  assign resel_dout_pc = cfg_entries[bank][EP_RESEL_DOUT].pc;
   assign mi_in = pnf_mi_t'(cfg_seq_mi_data);
   assign ce = ctx_q[CTX_W-1:2];
 
@@ -166,12 +130,8 @@ module pnf_seq_exec
       cyc_rd_q <= 1'b0;
       cyc_wr_q <= 1'b0;
     end else begin
-      if (cyc_push) begin
-        cyc_wr_q <= ~cyc_wr_q;
-      end
-      if (cyc_pop) begin
-        cyc_rd_q <= ~cyc_rd_q;
-      end
+      cyc_wr_q <= cyc_wr_q ^ cyc_push;
+      cyc_rd_q <= cyc_rd_q ^ cyc_pop;
       cyc_count_q <= cyc_count_q + 2'(cyc_push) - 2'(cyc_pop);
     end
   end
@@ -183,64 +143,80 @@ module pnf_seq_exec
   end
 
   // issue decisions
-  logic        at_word_start;
-  logic        at_slot_start;
-  logic        budget_out;
-  logic        data_stop;
-  logic        beat_ok;
-  logic        beat_fire;
-  logic        word_end;
-  logic        slot_end;
+  logic           at_word_start;
+  logic           at_slot_start;
+  logic           budget_out;
+  logic           data_stop;
+  logic           beat_ok;
+  logic           beat_fire;
+  logic           word_end;
+  logic           slot_end;
+  logic           slot_skip;
+  logic           failed_dout;
   pnf_slot_pick_t next_pick;
   pnf_slot_pick_t first_pick;
-  logic        drained;
-  logic        stat_take;
-  logic [7:0]  stat_byte;
-  logic        susp_seen;
-  pnf_status_e op_status;
-  pnf_entry_e  status_entry;
-  logic [15:0] wait_interval;
+  logic           first_moves;
+  logic           drained;
+  logic           drain_ok;
+  logic           stat_take;
+  logic           stat_ready;
+  logic [7:0]     stat_byte;
+  logic           stat_record;
+  logic           poll_busy;
+  logic           loop_busy;
+  logic           stop_save;
+  logic           susp_seen;
+  logic           status_op;
+  pnf_status_e    op_status;
+  pnf_seq_evt_e   end_kind;
+  pnf_entry_e     status_entry;
+  logic [15:0]    wait_interval;
 
   assign at_word_start = (iss_beat_q == '0);
   assign at_slot_start = at_word_start && (iss_pos_q.word == '0);
   assign budget_out = at_word_start && chunk_word_q
                       && ((14'(elapsed_q) + 14'(word_clocks_q)) > 14'(CHUNK_CLOCKS));
-  assign data_stop = ctx_exec_abort || (budget_out && ctx_exec_other_req);
+  // only commands and polls cut a transfer, so two data-outs never alternate chunk by chunk
+  assign data_stop = ctx_exec_abort || (budget_out && ctx_exec_short_req);
   assign beat_ok = din_q ? dp_exec_beat_valid : (!at_slot_start || dp_exec_dm_space);
   assign beat_fire = (state_q == X_DATA) && !data_stop && beat_ok && cyc_space;
   assign word_end = (iss_beat_q == BEAT_IDX_W'(BEATS_PER_WORD - 1));
   assign slot_end = word_end && (iss_pos_q.word == WORD_IDX_W'(WORDS_PER_SLOT - 1));
   assign next_pick = next_slot_after(mask_q, iss_pos_q.slot);
+  assign slot_skip = next_pick.found && (next_pick.slot != (iss_pos_q.slot + 1'b1));
+  assign failed_dout = (mi_q.op == MI_DOUT) && (mi_q.arg[9:8] == DOUT_FAILED);
+  assign first_pick = first_slot_from(failed_dout ? op_q.slot_mask : '1, dyn_q.pos.slot);
+  assign first_moves = first_pick.found && (first_pick.slot != dyn_q.pos.slot);
   assign drained = (outstanding_q == '0) && dp_exec_idle;
+  assign drain_ok = (cyc_count_q == '0) && phy_seq_idle && drained;
+  assign stop_save = drained && !ctx_exec_abort;
 
   assign stat_take = phy_seq_rdata_valid
                      && ((state_q == X_STAT_WAIT) || (state_q == X_RESULT_WAIT));
   assign stat_byte = phy_seq_rdata[7:0];
+  assign stat_ready = stat_byte[SR_RDY];
+  assign stat_record = (state_q == X_STAT_WAIT) && stat_take && !poll_q && mi_q.arg[2];
+  assign poll_busy = stat_take && poll_q && !stat_ready;
+  assign loop_busy = stat_take && !poll_q && mi_q.arg[1] && !stat_ready;
   assign exec_dp_rdata_valid = phy_seq_rdata_valid && !stat_take;
 
   // status of a finished program or erase
   assign status_entry = (op_q.entry == EP_SUSPEND) ? ctx_exec_mate_entry : op_q.entry;
   assign susp_seen = dyn_q.status_valid && dyn_q.nand_status[cfg_profile[bank].susp_bit];
-
-  always_comb begin
-    op_status = ST_SUCCESS;
-    if (dyn_q.status_valid && ((status_entry == EP_PROGRAM) || (status_entry == EP_ERASE)
-                               || (status_entry == EP_MP_FIRST) || (status_entry == EP_MP_SECOND))) begin
-      if (!dyn_q.nand_status[SR_WP_N]) begin
-        op_status = ST_WRITE_PROTECTED;
-      end else if (dyn_q.nand_status[SR_FAIL]) begin
-        op_status = (status_entry == EP_ERASE) ? ST_ERASE_FAIL : ST_PROGRAM_FAIL;
-      end
-    end
-  end
+  assign status_op = dyn_q.status_valid
+                     && ((status_entry == EP_PROGRAM) || (status_entry == EP_ERASE)
+                         || (status_entry == EP_MP_FIRST) || (status_entry == EP_MP_SECOND));
+  assign op_status = !status_op ? ST_SUCCESS
+                   : !dyn_q.nand_status[SR_WP_N] ? ST_WRITE_PROTECTED
+                   : !dyn_q.nand_status[SR_FAIL] ? ST_SUCCESS
+                   : (status_entry == EP_ERASE) ? ST_ERASE_FAIL : ST_PROGRAM_FAIL;
+  assign end_kind = ((op_q.entry == EP_READ) || (op_q.entry == EP_RETRY_READ)) ? EVT_DOUT_DONE
+                  : (op_q.entry == EP_SUSPEND) ? (susp_seen ? EVT_SUSPENDED : EVT_NOT_SUSPENDED)
+                  : (op_q.entry == EP_RESUME) ? EVT_RESUMED : EVT_DONE;
 
   // a lun waiting for its suspend polls at least every 32 clocks
-  always_comb begin
-    wait_interval = cfg_profile[bank].poll_interval;
-    if ((op_q.entry == EP_SUSPEND) && (cfg_profile[bank].poll_interval > SUSPEND_POLL_MAX)) begin
-      wait_interval = SUSPEND_POLL_MAX;
-    end
-  end
+  assign wait_interval = ((op_q.entry == EP_SUSPEND) && (cfg_profile[bank].poll_interval > SUSPEND_POLL_MAX))
+                         ? SUSPEND_POLL_MAX : cfg_profile[bank].poll_interval;
 
   // cycle to queue
   always_comb begin
@@ -252,17 +228,17 @@ module pnf_seq_exec
       X_CMD: begin
         cyc_push = cyc_space && !ctx_exec_abort;
         cyc_in.ctype = CYC_CMD;
-        cyc_in.data = 32'(cmd_q);
+        cyc_in.data = 32'(seg_q.cmd);
       end
       X_ADDR: begin
         cyc_push = cyc_space && !ctx_exec_abort;
         cyc_in.ctype = CYC_ADDR;
-        cyc_in.data = 32'(addr_q[7:0]);
+        cyc_in.data = 32'(seg_q.addr[7:0]);
       end
       X_GAP: begin
-        cyc_push = cyc_space && !ctx_exec_abort && (gap_q != '0);
+        cyc_push = cyc_space && !ctx_exec_abort && (seg_q.gap != '0);
         cyc_in.ctype = CYC_IDLE;
-        cyc_in.idle_count = gap_q;
+        cyc_in.idle_count = seg_q.gap;
       end
       X_STAT: begin
         cyc_push = cyc_space;
@@ -275,7 +251,7 @@ module pnf_seq_exec
       X_PARAM: begin
         cyc_push = cyc_space;
         cyc_in.ctype = CYC_DIN;
-        cyc_in.data = param_q;
+        cyc_in.data = seg_q.param;
       end
       X_DATA: begin
         cyc_push = beat_fire;
@@ -300,26 +276,259 @@ module pnf_seq_exec
   assign seq_cfg_retry_lun = ctx_q[CTX_W-1:1];
   assign seq_cfg_retry_step = (feat_source == FPARAM_RETRY_STEP) ? op_q.retry_step : '0;
 
+  // microinstruction decode
+  pnf_exec_state_e  dec_state;
+  pnf_seq_ctx_dyn_t dec_dyn;
+  pnf_seq_seg_t     dec_seg;
+  pnf_seq_rel_t     dec_rel;
+  logic             dec_resel;
+
+  pnf_seq_dec u_dec (
+    .dec_op_code      (mi_in.op),
+    .dec_arg          (mi_in.arg[18:0]),
+    .dec_entry        (op_q.entry),
+    .dec_row          (op_q.row),
+    .dec_feat_addr    (op_q.feat_addr),
+    .dec_feat_param   (op_q.feat_param),
+    .dec_dyn_in       (dyn_q),
+    .dec_seg_in       (seg_q),
+    .dec_rel_in       (rel_q),
+    .dec_resel_in     (resel_q),
+    .dec_ret_pc       (ret_pc_q),
+    .dec_din          (din_q),
+    .dec_lun          (ctx_q[1]),
+    .dec_yield        (short_q && ctx_exec_short_req),
+    .dec_t_wb         (cfg_profile[bank].t_wb),
+    .dec_t_whr        (cfg_profile[bank].t_whr),
+    .dec_t_adl        (cfg_profile[bank].t_adl),
+    .dec_t_ccs        (cfg_profile[bank].t_ccs),
+    .dec_timeout      (cfg_profile[bank].timeout[mi_in.arg[2:0]]),
+    .dec_op_status    (op_status),
+    .dec_end_kind     (end_kind),
+    .dec_wait_interval(wait_interval),
+    .dec_retry        (seq_cfg_retry_req),
+    .dec_state        (dec_state),
+    .dec_dyn          (dec_dyn),
+    .dec_seg          (dec_seg),
+    .dec_rel          (dec_rel),
+    .dec_resel        (dec_resel)
+  );
+
   // main sequence
+  always_comb begin
+    state_d = state_q;
+    poll_d = poll_q;
+    dyn_d = dyn_q;
+    seg_d = seg_q;
+    rel_d = rel_q;
+    resel_d = resel_q;
+    ret_pc_d = ret_pc_q;
+
+    case (state_q)
+      X_IDLE, X_RELEASE: begin
+        state_d = arb_exec_valid ? X_LOAD : X_IDLE;
+        poll_d = arb_exec_valid ? arb_exec_poll : poll_q;
+      end
+
+      // a busy poll goes straight to 78h with the row address
+      X_LOAD: begin
+        dyn_d = ctx_exec_dyn;
+        resel_d = 1'b0;
+        rel_d.timeout_load = 1'b0;
+        seg_d.cmd = NAND_LUN_STATUS;
+        seg_d.addr = 40'(ctx_exec_op.row);
+        seg_d.addr_left = 3'd3;
+        seg_d.after_cmd = X_ADDR;
+        seg_d.after_addr = X_GAP;
+        seg_d.gap = cfg_profile[ctx_exec_op.epoch[0]].t_whr;
+        seg_d.after_gap = X_STAT;
+        state_d = ctx_exec_abort ? X_ABORT : (poll_q ? X_CMD : X_FETCH);
+      end
+
+      X_FETCH: begin
+        state_d = ctx_exec_abort ? X_ABORT : X_DECODE;
+      end
+
+      X_NEXT: begin
+        dyn_d.pc = dyn_q.pc + 1'b1;
+        state_d = ctx_exec_abort ? X_ABORT : X_DECODE;
+      end
+
+      X_DECODE: begin
+        state_d = dec_state;
+        dyn_d = dec_dyn;
+        seg_d = dec_seg;
+        rel_d = dec_rel;
+        resel_d = dec_resel;
+      end
+
+      X_RETRY: begin
+        seg_d.param = cfg_seq_retry_data;
+        state_d = X_CMD;
+      end
+
+      X_CMD: begin
+        state_d = ctx_exec_abort ? X_ABORT : (cyc_space ? seg_q.after_cmd : X_CMD);
+      end
+
+      X_ADDR: begin
+        seg_d.addr = (cyc_space && !ctx_exec_abort) ? (seg_q.addr >> 8) : seg_q.addr;
+        seg_d.addr_left = (cyc_space && !ctx_exec_abort) ? (seg_q.addr_left - 3'd1) : seg_q.addr_left;
+        state_d = ctx_exec_abort ? X_ABORT
+                : (cyc_space && (seg_q.addr_left == 3'd1)) ? seg_q.after_addr : X_ADDR;
+      end
+
+      X_GAP: begin
+        state_d = ctx_exec_abort ? X_ABORT
+                : (cyc_space || (seg_q.gap == '0)) ? seg_q.after_gap : X_GAP;
+      end
+
+      X_STAT: begin
+        dyn_d.positioned = dyn_q.positioned && !cyc_space;
+        state_d = cyc_space ? X_STAT_WAIT : X_STAT;
+      end
+
+      // busy polls and looping status polls release the bus until their next try
+      X_STAT_WAIT: begin
+        poll_d = poll_q && !stat_take;
+        dyn_d.nand_status = stat_record ? stat_byte : dyn_q.nand_status;
+        dyn_d.status_valid = dyn_q.status_valid || stat_record;
+        dyn_d.poll_loop = (stat_take && !poll_q) ? loop_busy : dyn_q.poll_loop;
+        rel_d.state = poll_busy ? CTX_WAIT_RDY : (loop_busy ? CTX_POLL_WAIT : rel_q.state);
+        rel_d.timeout_load = poll_busy ? 1'b0 : (loop_busy ? !dyn_q.poll_loop : rel_q.timeout_load);
+        rel_d.timeout = loop_busy ? cfg_profile[bank].timeout[TO_STATUS] : rel_q.timeout;
+        rel_d.interval = poll_busy ? wait_interval : (loop_busy ? cfg_profile[bank].poll_interval : rel_q.interval);
+        state_d = !stat_take ? X_STAT_WAIT
+                : poll_q ? (stat_ready ? X_FETCH : X_RELEASE)
+                : loop_busy ? X_RELEASE : X_NEXT;
+      end
+
+      X_RESULT: begin
+        state_d = cyc_space ? X_RESULT_WAIT : X_RESULT;
+      end
+
+      X_RESULT_WAIT: begin
+        dyn_d.result = stat_take ? phy_seq_rdata : dyn_q.result;
+        state_d = stat_take ? X_NEXT : X_RESULT_WAIT;
+      end
+
+      X_PARAM: begin
+        state_d = cyc_space ? X_NEXT : X_PARAM;
+      end
+
+      X_DATA_START: begin
+        dyn_d.pos = !first_pick.found ? '0
+                  : first_moves ? '{slot: first_pick.slot, word: '0} : dyn_q.pos;
+        dyn_d.positioned = dyn_q.positioned && !first_moves;
+        state_d = first_pick.found ? X_DATA_SETUP : X_NEXT;
+      end
+
+      // an unpositioned lun first runs the reselect preamble of the op's bank
+      X_DATA_SETUP: begin
+        resel_d = resel_q || !dyn_q.positioned;
+        ret_pc_d = dyn_q.positioned ? ret_pc_q : dyn_q.pc;
+        dyn_d.pc = dyn_q.positioned ? dyn_q.pc
+                 : (din_q ? resel_din_pc : resel_dout_pc);
+        seg_d.gap = !dyn_q.positioned ? seg_q.gap : (din_q ? cfg_profile[bank].t_adl : cfg_profile[bank].t_rr);
+        seg_d.after_gap = dyn_q.positioned ? X_DATA : seg_q.after_gap;
+        state_d = dyn_q.positioned ? X_GAP : X_FETCH;
+      end
+
+      X_DATA: begin
+        state_d = data_stop ? X_DATA_STOP
+                : (beat_fire && slot_end && !next_pick.found) ? X_DATA_END
+                : (beat_fire && slot_end && slot_skip) ? X_DATA_STOP : X_DATA;
+      end
+
+      // a cut chunk saves its position and keystream in the context
+      X_DATA_STOP: begin
+        dyn_d.pos = stop_save ? iss_pos_q : dyn_q.pos;
+        dyn_d.scram = stop_save ? dp_exec_scram : dyn_q.scram;
+        dyn_d.long_req = dyn_q.long_req || stop_save;
+        dyn_d.positioned = dyn_q.positioned && !(stop_save && skip_stop_q);
+        rel_d.state = stop_save ? CTX_RUN : rel_q.state;
+        state_d = !drained ? X_DATA_STOP : (ctx_exec_abort ? X_ABORT : X_RELEASE);
+      end
+
+      X_DATA_END: begin
+        dyn_d.pos = drained ? '0 : dyn_q.pos;
+        dyn_d.long_req = dyn_q.long_req && !drained;
+        state_d = drained ? X_NEXT : X_DATA_END;
+      end
+
+      // the phy must be seen idle on three clocks in a row before r/b# is trusted
+      X_DRAIN: begin
+        state_d = (drain_ok && (drain_q == 2'd2)) ? X_RELEASE : X_DRAIN;
+      end
+
+      X_ABORT: begin
+        rel_d.state = drained ? CTX_DONE : rel_q.state;
+        rel_d.kind = drained ? EVT_RESET_ABORT : rel_q.kind;
+        rel_d.status = drained ? ST_ABORTED_BY_RESET : rel_q.status;
+        state_d = drained ? X_RELEASE : X_ABORT;
+      end
+
+      default: begin
+        state_d = X_IDLE;
+      end
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= X_IDLE;
-      after_cmd_q <= X_IDLE;
-      after_addr_q <= X_IDLE;
-      after_gap_q <= X_IDLE;
-      ctx_q <= '0;
       poll_q <= 1'b0;
-      short_q <= 1'b0;
-      op_q <= '0;
       dyn_q <= '0;
-      mi_q <= '0;
-      cmd_q <= '0;
-      addr_q <= '0;
-      addr_left_q <= '0;
-      gap_q <= '0;
-      param_q <= '0;
+      seg_q <= '{after_cmd: X_IDLE, after_addr: X_IDLE, after_gap: X_IDLE, default: '0};
+      rel_q <= '{state: CTX_FREE, kind: EVT_DONE, status: ST_SUCCESS, default: '0};
       resel_q <= 1'b0;
       ret_pc_q <= '0;
+    end else begin
+      state_q <= state_d;
+      poll_q <= poll_d;
+      dyn_q <= dyn_d;
+      seg_q <= seg_d;
+      rel_q <= rel_d;
+      resel_q <= resel_d;
+      ret_pc_q <= ret_pc_d;
+    end
+  end
+
+  // granted context and its op
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_q <= '0;
+      op_q <= '0;
+      short_q <= 1'b0;
+      mi_q <= '0;
+      drain_q <= '0;
+    end else begin
+      if (exec_idle && arb_exec_valid) begin
+        ctx_q <= arb_exec_ctx;
+      end
+      if (state_q == X_LOAD) begin
+        op_q <= ctx_exec_op;
+        short_q <= !ctx_exec_dyn.long_req;
+      end
+      if ((state_q == X_DATA_END) && drained) begin
+        short_q <= 1'b0;
+      end
+      if (state_q == X_DECODE) begin
+        mi_q <= mi_in;
+      end
+      drain_q <= ((state_q == X_DRAIN) && drain_ok) ? (drain_q + 2'd1) : 2'd0;
+    end
+  end
+
+  // transfer position and chunk budget
+  logic [9:0] din_beat_clocks;
+  logic [9:0] dout_beat_clocks;
+
+  assign din_beat_clocks = beat_clocks(cfg_profile[bank].cyc[CYC_DIN]);
+  assign dout_beat_clocks = beat_clocks(cfg_profile[bank].cyc[CYC_DOUT]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       din_q <= 1'b0;
       mask_q <= '0;
       iss_pos_q <= '0;
@@ -328,412 +537,40 @@ module pnf_seq_exec
       word_clocks_q <= '0;
       chunk_word_q <= 1'b0;
       skip_stop_q <= 1'b0;
-      rel_state_q <= CTX_FREE;
-      rel_timeout_load_q <= 1'b0;
-      rel_timeout_q <= '0;
-      rel_interval_q <= '0;
-      rel_kind_q <= EVT_DONE;
-      rel_status_q <= ST_SUCCESS;
-      drain_q <= '0;
     end else begin
       if (elapsed_q != '1) begin
         elapsed_q <= elapsed_q + 1'b1;
       end
+      if ((state_q == X_DATA_SETUP) || ((state_q == X_DATA) && !data_stop && budget_out)) begin
+        elapsed_q <= '0;
+      end
 
-      case (state_q)
-        X_IDLE, X_RELEASE: begin
-          state_q <= X_IDLE;
-          if (arb_exec_valid) begin
-            ctx_q <= arb_exec_ctx;
-            poll_q <= arb_exec_poll;
-            state_q <= X_LOAD;
-          end
-        end
+      if (state_q == X_DATA_START) begin
+        din_q <= (mi_q.op == MI_DIN);
+        mask_q <= failed_dout ? op_q.slot_mask : '1;
+        word_clocks_q <= 13'((mi_q.op == MI_DIN) ? din_beat_clocks : dout_beat_clocks) << 3;
+      end
 
-        X_LOAD: begin
-          op_q <= ctx_exec_op;
-          dyn_q <= ctx_exec_dyn;
-          short_q <= !ctx_exec_dyn.long_req;
-          resel_q <= 1'b0;
-          rel_timeout_load_q <= 1'b0;
-          if (ctx_exec_abort) begin
-            state_q <= X_ABORT;
-          end else if (poll_q) begin
-            cmd_q <= NAND_LUN_STATUS;
-            addr_q <= 40'(ctx_exec_op.row);
-            addr_left_q <= 3'd3;
-            after_cmd_q <= X_ADDR;
-            after_addr_q <= X_GAP;
-            gap_q <= cfg_profile[ctx_exec_op.epoch[0]].t_whr;
-            after_gap_q <= X_STAT;
-            state_q <= X_CMD;
-          end else begin
-            state_q <= X_FETCH;
-          end
-        end
+      if (state_q == X_DATA_SETUP) begin
+        chunk_word_q <= 1'b0;
+        skip_stop_q <= 1'b0;
+        iss_pos_q <= dyn_q.pos;
+        iss_beat_q <= '0;
+      end
 
-        X_FETCH: begin
-          state_q <= ctx_exec_abort ? X_ABORT : X_DECODE;
-        end
-
-        X_NEXT: begin
-          dyn_q.pc <= dyn_q.pc + 1'b1;
-          state_q <= ctx_exec_abort ? X_ABORT : X_DECODE;
-        end
-
-        X_DECODE: begin
-          mi_q <= mi_in;
-          case (mi_in.op)
-            MI_END: begin
-              if (resel_q) begin
-                resel_q <= 1'b0;
-                dyn_q.positioned <= 1'b1;
-                dyn_q.pc <= ret_pc_q;
-                gap_q <= din_q ? cfg_profile[bank].t_adl : cfg_profile[bank].t_ccs;
-                after_gap_q <= X_DATA;
-                state_q <= X_GAP;
-              end else begin
-                rel_state_q <= CTX_DONE;
-                rel_status_q <= op_status;
-                if (op_q.entry == EP_READ_STATUS) begin
-                  dyn_q.result <= 32'(dyn_q.nand_status);
-                end
-                if ((op_q.entry == EP_READ) || (op_q.entry == EP_RETRY_READ)) begin
-                  rel_kind_q <= EVT_DOUT_DONE;
-                end else if (op_q.entry == EP_SUSPEND) begin
-                  rel_kind_q <= susp_seen ? EVT_SUSPENDED : EVT_NOT_SUSPENDED;
-                end else if (op_q.entry == EP_RESUME) begin
-                  rel_kind_q <= EVT_RESUMED;
-                end else begin
-                  rel_kind_q <= EVT_DONE;
-                end
-                // the parked op must not see r/b# before the resumed array is busy
-                if (op_q.entry == EP_RESUME) begin
-                  gap_q <= cfg_profile[bank].t_wb;
-                  after_gap_q <= X_DRAIN;
-                  drain_q <= '0;
-                  state_q <= X_GAP;
-                end else begin
-                  state_q <= X_RELEASE;
-                end
-              end
-            end
-
-            MI_CMD: begin
-              cmd_q <= mi_in.arg[7:0];
-              after_cmd_q <= X_NEXT;
-              state_q <= X_CMD;
-            end
-
-            MI_ADDR: begin
-              after_addr_q <= X_NEXT;
-              state_q <= X_ADDR;
-              case (pnf_addr_mode_e'(mi_in.arg[9:8]))
-                ADDR_FULL: begin
-                  addr_q <= {op_q.row, column_of(dyn_q.pos)};
-                  addr_left_q <= 3'd5;
-                  dyn_q.positioned <= 1'b1;
-                end
-                ADDR_ROW: begin
-                  addr_q <= 40'(op_q.row);
-                  addr_left_q <= 3'd3;
-                end
-                ADDR_LITERAL: begin
-                  addr_q <= 40'(mi_in.arg[7:0]);
-                  addr_left_q <= 3'd1;
-                end
-                default: begin
-                  addr_q <= 40'(column_of(dyn_q.pos));
-                  addr_left_q <= 3'd2;
-                  dyn_q.positioned <= 1'b1;
-                end
-              endcase
-            end
-
-            MI_DIN, MI_DOUT: begin
-              if ((mi_in.op == MI_DOUT) && (mi_in.arg[9:8] == DOUT_RESULT)) begin
-                gap_q <= cfg_profile[bank].t_whr;
-                after_gap_q <= X_RESULT;
-                state_q <= X_GAP;
-              end else if (short_q && ctx_exec_other_req) begin
-                // let the waiting short segments go before the first chunk
-                dyn_q.long_req <= 1'b1;
-                rel_state_q <= CTX_RUN;
-                state_q <= X_RELEASE;
-              end else begin
-                state_q <= X_DATA_START;
-              end
-            end
-
-            MI_WAIT_READY: begin
-              rel_state_q <= CTX_WAIT_RDY;
-              rel_timeout_load_q <= 1'b1;
-              rel_timeout_q <= cfg_profile[bank].timeout[mi_in.arg[2:0]];
-              rel_interval_q <= wait_interval;
-              dyn_q.pc <= dyn_q.pc + 1'b1;
-              gap_q <= cfg_profile[bank].t_wb;
-              after_gap_q <= X_DRAIN;
-              drain_q <= '0;
-              state_q <= X_GAP;
-            end
-
-            MI_STATUS_POLL: begin
-              cmd_q <= mi_in.arg[0] ? NAND_LUN_STATUS : NAND_STATUS;
-              addr_q <= 40'(op_q.row);
-              addr_left_q <= 3'd3;
-              after_cmd_q <= mi_in.arg[0] ? X_ADDR : X_GAP;
-              after_addr_q <= X_GAP;
-              gap_q <= cfg_profile[bank].t_whr;
-              after_gap_q <= X_STAT;
-              state_q <= X_CMD;
-            end
-
-            MI_FEATURE_WRITE: begin
-              cmd_q <= mi_in.arg[7:0];
-              param_q <= (feat_source == FPARAM_OPERAND) ? op_q.feat_param : '0;
-              if (mi_in.arg[18]) begin
-                addr_q <= {24'd0, (feat_source == FPARAM_OPERAND) ? op_q.feat_addr : mi_in.arg[15:8],
-                           7'd0, ctx_q[1]};
-                addr_left_q <= 3'd2;
-              end else begin
-                addr_q <= 40'((feat_source == FPARAM_OPERAND) ? op_q.feat_addr : mi_in.arg[15:8]);
-                addr_left_q <= 3'd1;
-              end
-              after_cmd_q <= X_ADDR;
-              after_addr_q <= X_GAP;
-              gap_q <= cfg_profile[bank].t_adl;
-              after_gap_q <= X_PARAM;
-              state_q <= seq_cfg_retry_req ? X_RETRY : X_CMD;
-            end
-
-            MI_DELAY: begin
-              if (mi_in.arg[15:0] == '0) begin
-                state_q <= X_NEXT;
-              end else begin
-                rel_state_q <= CTX_DELAY;
-                rel_interval_q <= mi_in.arg[15:0];
-                dyn_q.pc <= dyn_q.pc + 1'b1;
-                state_q <= X_RELEASE;
-              end
-            end
-
-            default: begin
-              rel_state_q <= CTX_DONE;
-              rel_kind_q <= EVT_DONE;
-              rel_status_q <= ST_INVALID;
-              state_q <= X_RELEASE;
-            end
-          endcase
-        end
-
-        X_RETRY: begin
-          param_q <= cfg_seq_retry_data;
-          state_q <= X_CMD;
-        end
-
-        X_CMD: begin
-          if (ctx_exec_abort) begin
-            state_q <= X_ABORT;
-          end else if (cyc_space) begin
-            state_q <= after_cmd_q;
-          end
-        end
-
-        X_ADDR: begin
-          if (ctx_exec_abort) begin
-            state_q <= X_ABORT;
-          end else if (cyc_space) begin
-            addr_q <= addr_q >> 8;
-            addr_left_q <= addr_left_q - 3'd1;
-            if (addr_left_q == 3'd1) begin
-              state_q <= after_addr_q;
-            end
-          end
-        end
-
-        X_GAP: begin
-          if (ctx_exec_abort) begin
-            state_q <= X_ABORT;
-          end else if (cyc_space || (gap_q == '0)) begin
-            state_q <= after_gap_q;
-          end
-        end
-
-        X_STAT: begin
-          if (cyc_space) begin
-            dyn_q.positioned <= 1'b0;
-            state_q <= X_STAT_WAIT;
-          end
-        end
-
-        X_STAT_WAIT: begin
-          if (stat_take) begin
-            if (poll_q) begin
-              poll_q <= 1'b0;
-              if (stat_byte[SR_RDY]) begin
-                state_q <= X_FETCH;
-              end else begin
-                rel_state_q <= CTX_WAIT_RDY;
-                rel_timeout_load_q <= 1'b0;
-                rel_interval_q <= wait_interval;
-                state_q <= X_RELEASE;
-              end
-            end else begin
-              if (mi_q.arg[2]) begin
-                dyn_q.nand_status <= stat_byte;
-                dyn_q.status_valid <= 1'b1;
-              end
-              if (mi_q.arg[1] && !stat_byte[SR_RDY]) begin
-                rel_state_q <= CTX_POLL_WAIT;
-                rel_timeout_load_q <= !dyn_q.poll_loop;
-                rel_timeout_q <= cfg_profile[bank].timeout[TO_STATUS];
-                rel_interval_q <= cfg_profile[bank].poll_interval;
-                dyn_q.poll_loop <= 1'b1;
-                state_q <= X_RELEASE;
-              end else begin
-                dyn_q.poll_loop <= 1'b0;
-                state_q <= X_NEXT;
-              end
-            end
-          end
-        end
-
-        X_RESULT: begin
-          if (cyc_space) begin
-            state_q <= X_RESULT_WAIT;
-          end
-        end
-
-        X_RESULT_WAIT: begin
-          if (stat_take) begin
-            dyn_q.result <= phy_seq_rdata;
-            state_q <= X_NEXT;
-          end
-        end
-
-        X_PARAM: begin
-          if (cyc_space) begin
-            state_q <= X_NEXT;
-          end
-        end
-
-        X_DATA_START: begin
-          din_q <= (mi_q.op == MI_DIN);
-          mask_q <= ((mi_q.op == MI_DOUT) && (mi_q.arg[9:8] == DOUT_FAILED)) ? op_q.slot_mask : '1;
-          word_clocks_q <= 13'(beat_clocks(cfg_profile[bank].cyc[(mi_q.op == MI_DIN) ? CYC_DIN : CYC_DOUT])) << 3;
-          if (!first_pick.found) begin
-            dyn_q.pos <= '0;
-            state_q <= X_NEXT;
-          end else begin
-            if (first_pick.slot != dyn_q.pos.slot) begin
-              dyn_q.pos <= '{slot: first_pick.slot, word: '0};
-              dyn_q.positioned <= 1'b0;
-            end
-            state_q <= X_DATA_SETUP;
-          end
-        end
-
-        X_DATA_SETUP: begin
-          elapsed_q <= '0;
-          chunk_word_q <= 1'b0;
-          skip_stop_q <= 1'b0;
-          iss_pos_q <= dyn_q.pos;
-          iss_beat_q <= '0;
-          if (!dyn_q.positioned) begin
-            resel_q <= 1'b1;
-            ret_pc_q <= dyn_q.pc;
-            dyn_q.pc <= entries[din_q ? EP_RESEL_DIN : EP_RESEL_DOUT].pc;
-            state_q <= X_FETCH;
-          end else begin
-            gap_q <= din_q ? cfg_profile[bank].t_adl : cfg_profile[bank].t_rr;
-            after_gap_q <= X_DATA;
-            state_q <= X_GAP;
-          end
-        end
-
-        X_DATA: begin
-          if (data_stop) begin
-            state_q <= X_DATA_STOP;
-          end else begin
-            if (budget_out) begin
-              elapsed_q <= '0;
-            end
-            if (beat_fire) begin
-              iss_beat_q <= iss_beat_q + 1'b1;
-              if (word_end) begin
-                chunk_word_q <= 1'b1;
-                if (slot_end) begin
-                  iss_pos_q <= '{slot: next_pick.slot, word: '0};
-                  if (!next_pick.found) begin
-                    state_q <= X_DATA_END;
-                  end else if (next_pick.slot != (iss_pos_q.slot + 1'b1)) begin
-                    skip_stop_q <= 1'b1;
-                    state_q <= X_DATA_STOP;
-                  end
-                end else begin
-                  iss_pos_q.word <= iss_pos_q.word + 1'b1;
-                end
-              end
-            end
-          end
-        end
-
-        X_DATA_STOP: begin
-          if (drained) begin
-            if (ctx_exec_abort) begin
-              state_q <= X_ABORT;
-            end else begin
-              dyn_q.pos <= iss_pos_q;
-              dyn_q.scram <= dp_exec_scram;
-              dyn_q.long_req <= 1'b1;
-              if (skip_stop_q) begin
-                dyn_q.positioned <= 1'b0;
-              end
-              rel_state_q <= CTX_RUN;
-              state_q <= X_RELEASE;
-            end
-          end
-        end
-
-        X_DATA_END: begin
-          if (drained) begin
-            dyn_q.pos <= '0;
-            dyn_q.long_req <= 1'b0;
-            short_q <= 1'b0;
-            state_q <= X_NEXT;
-          end
-        end
-
-        // the phy must be seen idle on three clocks in a row before r/b# is trusted
-        X_DRAIN: begin
-          if ((cyc_count_q == '0) && phy_seq_idle && drained) begin
-            drain_q <= drain_q + 2'd1;
-            if (drain_q == 2'd2) begin
-              state_q <= X_RELEASE;
-            end
-          end else begin
-            drain_q <= '0;
-          end
-        end
-
-        X_ABORT: begin
-          if (drained && (outstanding_q == '0)) begin
-            rel_state_q <= CTX_DONE;
-            rel_kind_q <= EVT_RESET_ABORT;
-            rel_status_q <= ST_ABORTED_BY_RESET;
-            state_q <= X_RELEASE;
-          end
-        end
-
-        default: begin
-          state_q <= X_IDLE;
-        end
-      endcase
+      if (beat_fire) begin
+        iss_beat_q <= iss_beat_q + 1'b1;
+      end
+      if (beat_fire && word_end) begin
+        chunk_word_q <= 1'b1;
+        iss_pos_q.word <= iss_pos_q.word + 1'b1;
+      end
+      if (beat_fire && slot_end) begin
+        iss_pos_q <= '{slot: next_pick.slot, word: '0};
+        skip_stop_q <= slot_skip;
+      end
     end
   end
-
-  assign first_pick = first_slot_from(
-      ((mi_q.op == MI_DOUT) && (mi_q.arg[9:8] == DOUT_FAILED)) ? op_q.slot_mask : '1, dyn_q.pos.slot);
 
   // read cycles whose data has not come back
   always_ff @(posedge clk or negedge rst_n) begin
@@ -746,36 +583,22 @@ module pnf_seq_exec
     end
   end
 
-  // bus owner
-  assign exec_idle = (state_q == X_IDLE) || (state_q == X_RELEASE);
-  assign exec_owner_clear = exec_idle && arb_exec_valid && owner_valid_q && (owner_q != arb_exec_ctx);
-  assign exec_owner_clear_ctx = owner_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owner_q <= '0;
-      owner_valid_q <= 1'b0;
-    end else if (exec_idle && arb_exec_valid) begin
-      owner_q <= arb_exec_ctx;
-      owner_valid_q <= 1'b1;
-    end
-  end
-
   // write back
   always_comb begin
     exec_wb = '0;
-    exec_wb.state = rel_state_q;
+    exec_wb.state = rel_q.state;
     exec_wb.dyn = dyn_q;
-    exec_wb.timeout_load = rel_timeout_load_q;
-    exec_wb.timeout_value = rel_timeout_q;
-    exec_wb.interval = rel_interval_q;
-    exec_wb.evt_kind = rel_kind_q;
-    exec_wb.evt_status = rel_status_q;
+    exec_wb.timeout_load = rel_q.timeout_load;
+    exec_wb.timeout_value = rel_q.timeout;
+    exec_wb.interval = rel_q.interval;
+    exec_wb.evt_kind = rel_q.kind;
+    exec_wb.evt_status = rel_q.status;
   end
 
+  assign exec_idle = (state_q == X_IDLE) || (state_q == X_RELEASE);
   assign exec_wb_valid = (state_q == X_RELEASE);
   assign exec_ctx = ctx_q;
-  assign exec_ready_seen = (state_q == X_STAT_WAIT) && stat_take && poll_q && stat_byte[SR_RDY];
+  assign exec_ready_seen = (state_q == X_STAT_WAIT) && stat_take && stat_ready && (poll_q || mi_q.arg[1]);
 
   // data path control
   assign exec_dp_start = (state_q == X_DATA_SETUP);

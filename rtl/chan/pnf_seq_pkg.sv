@@ -45,6 +45,31 @@ package pnf_seq_pkg;
     CTX_DONE      = 4'd8
   } pnf_ctx_state_e;
 
+  typedef enum logic [4:0] {
+    X_IDLE,
+    X_LOAD,
+    X_FETCH,
+    X_NEXT,
+    X_DECODE,
+    X_RETRY,
+    X_CMD,
+    X_ADDR,
+    X_GAP,
+    X_STAT,
+    X_STAT_WAIT,
+    X_RESULT,
+    X_RESULT_WAIT,
+    X_PARAM,
+    X_DATA_START,
+    X_DATA_SETUP,
+    X_DATA,
+    X_DATA_STOP,
+    X_DATA_END,
+    X_DRAIN,
+    X_ABORT,
+    X_RELEASE
+  } pnf_exec_state_e;
+
   // resume point of a data transfer
   typedef struct packed {
     logic [SLOT_W-1:0]     slot;
@@ -88,6 +113,28 @@ package pnf_seq_pkg;
     pnf_seq_evt_e         evt_kind;
     pnf_status_e          evt_status;
   } pnf_seq_wb_t;
+
+  // command, address and gap cycles of the running segment
+  typedef struct packed {
+    logic [7:0]      cmd;
+    logic [39:0]     addr;
+    logic [2:0]      addr_left;
+    logic [15:0]     gap;
+    logic [31:0]     param;
+    pnf_exec_state_e after_cmd;
+    pnf_exec_state_e after_addr;
+    pnf_exec_state_e after_gap;
+  } pnf_seq_seg_t;
+
+  // context state written back when the executor lets go
+  typedef struct packed {
+    pnf_ctx_state_e       state;
+    logic                 timeout_load;
+    logic [TIMEOUT_W-1:0] timeout;
+    logic [15:0]          interval;
+    pnf_seq_evt_e         kind;
+    pnf_status_e          status;
+  } pnf_seq_rel_t;
 
   typedef struct packed {
     logic              found;

@@ -184,7 +184,7 @@ module tb_pnf_chan;
 
   function automatic void fail(input string what);
     fails++;
-    $display("FAIL cycle %0d: %s", cycle, what);
+    $display("FAIL %s (cycle %0d)", what, cycle);
   endfunction
 
   // configuration memory, data valid the clock after the request

@@ -1,5 +1,5 @@
 #!/bin/sh
-build=${1:-/tmp/seq}
+build=${1:?build folder}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 rtl="$root/rtl/common/pnf_pkg.sv
   $root/rtl/common/pnf_seq_default_pkg.sv
@@ -8,6 +8,7 @@ rtl="$root/rtl/common/pnf_pkg.sv
   $root/rtl/chan/pnf_scram.sv
   $root/rtl/chan/pnf_seq_rr.sv
   $root/rtl/chan/pnf_seq_ctx.sv
+  $root/rtl/chan/pnf_seq_dec.sv
   $root/rtl/chan/pnf_seq_exec.sv
   $root/rtl/chan/pnf_seq_dp.sv
   $root/rtl/chan/pnf_seq.sv
@@ -28,18 +29,25 @@ build_one tb_pnf_seq "$rtl $root/dv/unit/seq/tb_pnf_seq.sv" &
 build_one tb_pnf_seq_chan "$rtl $chan $root/dv/unit/seq/tb_pnf_seq_chan.sv" &
 wait
 
+# a build error is not a test result, so it ends the run without a count line
+for tb in tb_pnf_seq tb_pnf_seq_chan; do
+  if [ ! -x "$build/$tb/V$tb" ]; then
+    cat "$build/$tb.build.log"
+    echo "build of $tb failed"
+    exit 2
+  fi
+done
+
 passed=0
 failed=0
 for tb in tb_pnf_seq tb_pnf_seq_chan; do
-  if [ -x "$build/$tb/V$tb" ]; then
-    "$build/$tb/V$tb" > "$build/$tb.log" 2>&1
-  else
-    cat "$build/$tb.build.log"
-    echo "0 passed, 1 failed" > "$build/$tb.log"
-  fi
+  "$build/$tb/V$tb" > "$build/$tb.log" 2>&1
   grep -E '^(PASS|FAIL)' "$build/$tb.log"
   counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/$tb.log" | tail -1)
-  [ -n "$counts" ] || counts="0 passed, 1 failed"
+  if [ -z "$counts" ]; then
+    echo "FAIL $tb ended without a count"
+    counts="0 passed, 1 failed"
+  fi
   passed=$((passed + $(echo "$counts" | cut -d' ' -f1)))
   failed=$((failed + $(echo "$counts" | cut -d' ' -f3)))
 done
