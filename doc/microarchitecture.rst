@@ -90,6 +90,14 @@ therefore cannot change the scope or the bank that the op runs with.
 ``sched_cfg_bank_busy[ch][b]`` is high while any such op of bank ``b`` is on
 channel ``ch``. A read counts until its retry loop ends.
 
+Suspension is dispatched as two ops. The scheduler sends the ``EP_SUSPEND`` op
+and then, without waiting for its event, the read for the same LUN. The
+sequencer keeps the read in a follow register until the suspension is
+confirmed, so that the confirming status read and the read's command cycles are
+one bus hold. If the suspend ends with ``EVT_NOT_SUSPENDED``, the read runs
+after the finished op's own status read. A read that is sent only after
+``EVT_SUSPENDED`` also runs, without the bus hold.
+
 Sequencer events
 ~~~~~~~~~~~~~~~~
 
