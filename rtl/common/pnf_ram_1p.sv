@@ -15,12 +15,14 @@ module pnf_ram_1p #(
   logic [WIDTH-1:0] mem [DEPTH];
 
   always_ff @(posedge clk) begin
-    if (ram_en) begin
-      if (ram_we) begin
-        mem[ram_addr] <= ram_wdata;
-      end else begin
-        ram_rdata <= mem[ram_addr];
-      end
+    if (ram_en && ram_we) begin
+      mem[ram_addr] <= ram_wdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_en && !ram_we) begin
+      ram_rdata <= mem[ram_addr];
     end
   end
 
