@@ -13,8 +13,8 @@ verilator --binary --timing --assert --build-jobs 4 -Wno-fatal -Wno-lint -Wno-st
   "$root/rtl/cfg/pnf_cfg_chk.sv" \
   "$root/dv/unit/cfg/tb_pnf_cfg.sv" > "$build/build.log" 2>&1 || {
   cat "$build/build.log"
-  echo "0 passed, 1 failed"
-  exit 1
+  echo "build failed"
+  exit 2
 }
 "$build/obj/Vtb_pnf_cfg" | tee "$build/sim.log"
 grep -q '^PASS pnf_cfg' "$build/sim.log"

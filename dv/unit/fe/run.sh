@@ -13,9 +13,8 @@ run_bench() {
   verilator --binary --timing --assert --build-jobs 4 -Wno-fatal -Wno-lint -Wno-style \
     -Mdir "$build/$name" --top-module "$top" "$@" > "$build/$name.build.log" 2>&1 || {
     cat "$build/$name.build.log"
-    total_failed=$((total_failed + 1))
-    echo "FAIL $name build"
-    return
+    echo "build failed: $name"
+    exit 2
   }
   "$build/$name/V$top" > "$build/$name.log" 2>&1
   cat "$build/$name.log"

@@ -9,6 +9,6 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   "$root/rtl/common/pnf_ram_1p.sv" \
   "$root/rtl/chan/pnf_pbuf.sv" \
   "$root/rtl/chan/pnf_pbuf_chk.sv" \
-  "$root/dv/unit/pbuf/tb_pnf_pbuf.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; echo "0 passed, 1 failed"; exit 1; }
+  "$root/dv/unit/pbuf/tb_pnf_pbuf.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; echo "build failed"; exit 2; }
 "$build/obj/Vtb_pnf_pbuf" | tee "$build/sim.log"
 grep -q '^PASS pnf_pbuf' "$build/sim.log"

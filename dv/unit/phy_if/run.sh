@@ -9,6 +9,6 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   "$root/rtl/common/pnf_seq_default_pkg.sv" \
   "$root/rtl/chan/pnf_phy_if.sv" \
   "$root/rtl/chan/pnf_phy_if_chk.sv" \
-  "$root/dv/unit/phy_if/tb_pnf_phy_if.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; echo "0 passed, 1 failed"; exit 1; }
+  "$root/dv/unit/phy_if/tb_pnf_phy_if.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; echo "build failed"; exit 2; }
 "$build/obj/Vtb_pnf_phy_if" | tee "$build/sim.log"
 grep -q '^PASS pnf_phy_if' "$build/sim.log"
