@@ -21,6 +21,10 @@ rtl/chan/pnf_pbuf.sv
 rtl/chan/pnf_chan.sv
 rtl/dmover/pnf_dmover.sv
 rtl/dmover/pnf_axi_master.sv
+rtl/bch/pnf_bch_enc_tables_pkg.sv
+rtl/bch/pnf_bch_enc_stage.sv
+rtl/bch/pnf_bch_enc_mul.sv
+rtl/bch/pnf_bch_enc_core.sv
 rtl/bch/pnf_bch_enc_pool.sv
 rtl/bch/pnf_bch_dec_pool.sv
 rtl/rrm/pnf_rrm.sv
