@@ -1,6 +1,7 @@
 rtl/common/pnf_pkg.sv
 rtl/common/pnf_seq_default_pkg.sv
 rtl/chan/pnf_seq_pkg.sv
+rtl/sched/pnf_sched_pkg.sv
 rtl/common/pnf_ram_1p.sv
 rtl/common/pnf_ram_1r1w.sv
 rtl/cfg/pnf_cfg_pkg.sv
@@ -8,6 +9,8 @@ rtl/cfg/pnf_cfg_chan.sv
 rtl/cfg/pnf_cfg.sv
 rtl/fe/pnf_fe.sv
 rtl/fe/pnf_ring_if.sv
+rtl/sched/pnf_sched_rr.sv
+rtl/sched/pnf_sched_table.sv
 rtl/sched/pnf_sched.sv
 rtl/chan/pnf_scram.sv
 rtl/chan/pnf_seq_rr.sv

@@ -1,0 +1,45 @@
+#!/bin/sh
+# usage: dv/unit/sched/run.sh [build folder]
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+out=${1:-/tmp/sched_tb}
+mkdir -p "$out"
+
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
+  --top-module tb_sched -Mdir "$out/obj" -o tb_sched \
+  -I"$here" \
+  "$root/rtl/common/pnf_pkg.sv" \
+  "$root/rtl/common/pnf_seq_default_pkg.sv" \
+  "$root/rtl/common/pnf_ram_1r1w.sv" \
+  "$root/rtl/sched/pnf_sched_pkg.sv" \
+  "$root/rtl/sched/pnf_sched_rr.sv" \
+  "$root/rtl/sched/pnf_sched_table.sv" \
+  "$root/rtl/sched/pnf_sched.sv" \
+  "$root/rtl/sched/pnf_sched_chk.sv" \
+  "$here/tb_sched.sv" > "$out/build.log" 2>&1 || { cat "$out/build.log"; echo "build failed"; exit 2; }
+
+tests="dr1_back_to_back dr1_retire_same_clock read_bypass no_bypass_same_block bypass_limit
+target_scope_hold die_reset_at_once abort_stale_link epoch_latched timeout_reset_failed
+op_waits_assign final_before_dout scope_failed_mate staged_failed_lun host_error"
+
+passed=0
+failed=0
+one() {
+  log="$out/$1$2.log"
+  "$out/obj/tb_sched" +TEST=$1 $3 > "$log" 2>&1
+  if grep -q "^PASS" "$log" && ! grep -q -E "^(ERROR|FAIL|%Error)|Assertion failed" "$log"; then
+    passed=$((passed + 1))
+    echo "PASS $1$2"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $1$2 (see $log)"
+  fi
+}
+for t in $tests; do
+  one $t "" ""
+done
+for s in 1 2 3 4; do
+  one random "_$s" "+SEED=$s"
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,166 @@
+module pnf_sched_chk
+  import pnf_pkg::*;
+  import pnf_sched_pkg::*;
+#(
+  parameter int unsigned NUM_CH = RING_NUM_CH,
+  localparam int unsigned NUM_LUNS = NUM_CH * LUNS_PER_CH
+) (
+  input logic clk,
+  // reset also gates the assertions, which lint reads as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_n,
+  /* verilator lint_on SYNCASYNCNET */
+
+  input logic [TAG_W-1:0] enq_tag,
+
+  input logic        [NUM_CH-1:0] sched_seq_valid,
+  input logic        [NUM_CH-1:0] seq_sched_ready,
+  input pnf_seq_op_t [NUM_CH-1:0] sched_seq_op,
+
+  input logic            sched_dmover_assign_valid,
+  input logic            dmover_sched_assign_ready,
+  input pnf_buf_assign_t sched_dmover_assign,
+  input logic            dmover_sched_release_valid,
+  input logic            sched_dmover_release_ready,
+  input logic [CH_W-1:0] release_ch,
+  input logic            release_buf,
+
+  input logic      sched_cmpl_valid,
+  input logic      cmpl_sched_ready,
+  input pnf_done_t sched_cmpl_done,
+
+  input logic                         enq_valid,
+  input logic [NUM_TAGS-1:0]          entry_valid,
+  input logic [NUM_TAGS-1:0]          entry_head,
+  input logic [NUM_TAGS-1:0]          entry_marked,
+  input logic [NUM_TAGS-1:0][GLUN_W-1:0]  entry_lun,
+  input logic [NUM_TAGS-1:0][BLOCK_W-1:0] entry_block,
+  input pnf_opclass_e [NUM_TAGS-1:0]      entry_class,
+  input pnf_sched_phase_e [NUM_TAGS-1:0]  entry_phase,
+  input logic                         set_valid,
+  input logic [TAG_W-1:0]             set_tag,
+  input logic                         retire_valid,
+  input logic [TAG_W-1:0]             retire_tag,
+  input pnf_sched_lun_t [NUM_LUNS-1:0] lun_q,
+  input logic [NUM_CH-1:0][BUFS_PER_CH-1:0] buf_busy_q,
+  input logic [NUM_CH-1:0][1:0][TAG_W+1:0] bank_count_q
+);
+
+  // handshakes hold their payload
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_op
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid[c] && !seq_sched_ready[c] |=> sched_seq_valid[c] && $stable(sched_seq_op[c]))
+      else $error("op %0d dropped or changed before it was taken", c);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_dmover_assign_valid && !dmover_sched_assign_ready
+      |=> sched_dmover_assign_valid && $stable(sched_dmover_assign))
+    else $error("assign dropped or changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_cmpl_valid && !cmpl_sched_ready |=> sched_cmpl_valid && $stable(sched_cmpl_done))
+    else $error("completion dropped or changed before it was taken");
+
+  // intake never lands on a live entry
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enq_valid |-> !entry_valid[enq_tag])
+    else $error("enqueue of tag %0d onto a live entry", enq_tag);
+
+  // only heads leave the queue, and a marked entry only through the sweep
+  assert property (@(posedge clk) disable iff (!rst_n)
+    set_valid && entry_phase[set_tag] == PH_QUEUED |-> entry_head[set_tag] && !entry_marked[set_tag])
+    else $error("tag %0d left the queue while not an unmarked head", set_tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_valid |-> entry_valid[retire_tag])
+    else $error("retire of free tag %0d", retire_tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_valid && entry_marked[retire_tag] |-> entry_head[retire_tag])
+    else $error("marked tag %0d retired behind its chain", retire_tag);
+
+  // per-block order: a running or staged entry has no older entry of its block
+  always @(posedge clk) begin
+    if (rst_n && set_valid && entry_phase[set_tag] == PH_QUEUED) begin
+      for (int i = 0; i < NUM_TAGS; i++) begin
+        if (i != int'(set_tag) && entry_valid[i] && entry_phase[i] != PH_QUEUED
+            && entry_class[i] != CLS_RESET && entry_class[set_tag] != CLS_RESET
+            && entry_lun[i] == entry_lun[set_tag] && entry_block[i] == entry_block[set_tag]) begin
+          $error("tag %0d leaves the queue while tag %0d of its block is out", set_tag, i);
+        end
+      end
+    end
+  end
+
+  // no array op to a LUN that is held
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_busy
+    logic [GLUN_W-1:0] glun;
+    assign glun = GLUN_W'(c * LUNS_PER_CH) + GLUN_W'(sched_seq_op[c].lun);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid[c] && seq_sched_ready[c]
+      && sched_seq_op[c].entry inside {EP_READ, EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_FEATURE}
+      |-> lun_q[glun].own_valid && lun_q[glun].own_tag == sched_seq_op[c].tag
+          && !lun_q[glun].resetting)
+      else $error("op %0d to LUN %0d that it does not hold", sched_seq_op[c].tag, glun);
+  end
+
+  // buffers: reserved only when free, returned only when held
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmover_sched_release_valid && sched_dmover_release_ready
+      |-> buf_busy_q[release_ch][release_buf])
+    else $error("release of a free buffer");
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_buf
+    for (genvar b = 0; b < BUFS_PER_CH; b++) begin : g_one
+      assert property (@(posedge clk) disable iff (!rst_n)
+        sched_dmover_assign_valid && !$past(sched_dmover_assign_valid) && sched_dmover_assign.ch == c
+        && sched_dmover_assign.buf_id == b |-> $past(!buf_busy_q[c][b]))
+        else $error("buffer %0d of channel %0d assigned while busy", b, c);
+    end
+
+    // bank counts never wrap
+    for (genvar k = 0; k < 2; k++) begin : g_bank
+      assert property (@(posedge clk) disable iff (!rst_n)
+        bank_count_q[c][k] <= (TAG_W + 2)'(NUM_TAGS + LUNS_PER_CH))
+        else $error("bank %0d count of channel %0d out of range", k, c);
+    end
+  end
+
+endmodule
+
+bind pnf_sched pnf_sched_chk #(
+  .NUM_CH(NUM_CH)
+) u_sched_chk (
+  .clk                       (clk),
+  .rst_n                     (rst_n),
+  .enq_tag                   (fe_sched_entry.tag),
+  .sched_seq_valid           (sched_seq_valid),
+  .seq_sched_ready           (seq_sched_ready),
+  .sched_seq_op              (sched_seq_op),
+  .sched_dmover_assign_valid (sched_dmover_assign_valid),
+  .dmover_sched_assign_ready (dmover_sched_assign_ready),
+  .sched_dmover_assign       (sched_dmover_assign),
+  .dmover_sched_release_valid(dmover_sched_release_valid),
+  .sched_dmover_release_ready(sched_dmover_release_ready),
+  .release_ch                (dmover_sched_release.ch),
+  .release_buf               (dmover_sched_release.buf_id),
+  .sched_cmpl_valid          (sched_cmpl_valid),
+  .cmpl_sched_ready          (cmpl_sched_ready),
+  .sched_cmpl_done           (sched_cmpl_done),
+  .enq_valid                 (enq_valid),
+  .entry_valid               (entry_valid),
+  .entry_head                (entry_head),
+  .entry_marked              (entry_marked),
+  .entry_lun                 (entry_lun),
+  .entry_block               (entry_block),
+  .entry_class               (entry_class),
+  .entry_phase               (entry_phase),
+  .set_valid                 (set_valid),
+  .set_tag                   (set_tag),
+  .retire_valid              (retire_valid),
+  .retire_tag                (retire_tag),
+  .lun_q                     (lun_q),
+  .buf_busy_q                (buf_busy_q),
+  .bank_count_q              (bank_count_q)
+);

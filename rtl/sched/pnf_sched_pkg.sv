@@ -1,0 +1,97 @@
+package pnf_sched_pkg;
+
+  import pnf_pkg::*;
+
+  // class groups with their own eligible counters
+  typedef enum logic [1:0] {
+    GRP_READ    = 2'd0,
+    GRP_PROGRAM = 2'd1,
+    GRP_OTHER   = 2'd2,
+    GRP_RESET   = 2'd3
+  } pnf_sched_group_e;
+
+  typedef enum logic [1:0] {
+    PH_QUEUED  = 2'd0,
+    PH_STAGING = 2'd1,
+    PH_STAGED  = 2'd2,
+    PH_RUNNING = 2'd3
+  } pnf_sched_phase_e;
+
+  // what a pick does with the entry it finds
+  typedef enum logic [2:0] {
+    ACT_READ  = 3'd0,
+    ACT_STAGE = 3'd1,
+    ACT_OTHER = 3'd2,
+    ACT_RESET = 3'd3,
+    ACT_FAIL  = 3'd4
+  } pnf_sched_action_e;
+
+  localparam int unsigned COUNT_W = TAG_W + 1;
+
+  typedef struct packed {
+    logic [PAGE_W-1:0]    page;
+    logic [T_LEVEL_W-1:0] t_level;
+    logic                 scramble;
+    logic [7:0]           feat_addr;
+    logic [31:0]          feat_param;
+  } pnf_sched_payload_t;
+
+  typedef struct packed {
+    logic                own_valid;
+    logic [TAG_W-1:0]    own_tag;
+    pnf_opclass_e        own_class;
+    logic                own_scope;
+    logic [EPOCH_W-1:0]  own_epoch;
+    logic                own_buf;
+    logic [PAGE_W-1:0]   own_page;
+    logic                own_scramble;
+    logic                seq_busy;
+    logic                final_early;
+    logic                mate_hold;
+    logic                resetting;
+    logic                reset_scope;
+    logic                reset_pending;
+    logic [TAG_W-1:0]    reset_tag;
+    logic [EPOCH_W-1:0]  reset_epoch;
+    logic                failed;
+    logic [3:0]          consecutive_reads;
+    logic                retry_pending;
+    logic                retry_restore;
+    logic [RETRY_STEP_W-1:0]   retry_step;
+    logic [SLOTS_PER_PAGE-1:0] retry_mask;
+  } pnf_sched_lun_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic                ready;
+    logic [TAG_W-1:0]    tag;
+    logic [CLUN_W-1:0]   lun;
+    logic                buf_id;
+    logic [EPOCH_W-1:0]  epoch;
+    logic [BLOCK_W-1:0]  block;
+    logic [PAGE_W-1:0]   page;
+    logic                scramble;
+  } pnf_sched_staged_t;
+
+  function automatic pnf_sched_group_e group_of(input pnf_opclass_e opclass);
+    unique case (opclass)
+      CLS_READ: return GRP_READ;
+      CLS_PROGRAM: return GRP_PROGRAM;
+      CLS_RESET: return GRP_RESET;
+      default: return GRP_OTHER;
+    endcase
+  endfunction
+
+  function automatic pnf_entry_e entry_of(input pnf_opclass_e opclass);
+    unique case (opclass)
+      CLS_READ: return EP_READ;
+      CLS_PROGRAM: return EP_PROGRAM;
+      CLS_ERASE: return EP_ERASE;
+      CLS_READ_ID: return EP_READ_ID;
+      CLS_STATUS: return EP_READ_STATUS;
+      CLS_RESET: return EP_RESET;
+      default: return EP_FEATURE;
+    endcase
+  endfunction
+
+endpackage
