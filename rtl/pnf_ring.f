@@ -2,6 +2,7 @@ rtl/common/pnf_pkg.sv
 rtl/common/pnf_seq_default_pkg.sv
 rtl/chan/pnf_seq_pkg.sv
 rtl/sched/pnf_sched_pkg.sv
+rtl/dmover/pnf_dmover_pkg.sv
 rtl/common/pnf_ram_1p.sv
 rtl/common/pnf_ram_1r1w.sv
 rtl/cfg/pnf_cfg_pkg.sv
@@ -22,6 +23,13 @@ rtl/chan/pnf_seq.sv
 rtl/chan/pnf_phy_if.sv
 rtl/chan/pnf_pbuf.sv
 rtl/chan/pnf_chan.sv
+rtl/dmover/pnf_dmover_fifo.sv
+rtl/dmover/pnf_dmover_arb.sv
+rtl/dmover/pnf_dmover_age.sv
+rtl/dmover/pnf_dmover_merge.sv
+rtl/dmover/pnf_dmover_buf.sv
+rtl/dmover/pnf_dmover_rd.sv
+rtl/dmover/pnf_dmover_wr.sv
 rtl/dmover/pnf_dmover.sv
 rtl/dmover/pnf_axi_master.sv
 rtl/bch/pnf_bch_enc_tables_pkg.sv

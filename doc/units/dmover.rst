@@ -1,0 +1,314 @@
+Data mover, AXI master and read recovery
+========================================
+
+The data mover (``pnf_dmover``) moves pages between host memory and the page
+buffers. It stages program data into a buffer and runs the encoder over it, and
+for a read it runs the decoder over each landed slot and writes the corrected
+data to the host. The read-recovery manager (``pnf_rrm``) decides after each
+pass over a page whether the read is final or needs another retry step. In the
+ring build the data mover and the ring interface reach host memory through one
+AXI4 master (``pnf_axi_master``).
+
+Data mover
+----------
+
+Structure
+~~~~~~~~~
+
+The data mover keeps one context per page buffer (``pnf_dmover_buf``, 16 in
+the ring build), indexed ``{ch, buf_id}``. A context holds the command, a
+cursor into host memory and the counts of its outstanding requests. Shared
+engines serve all contexts:
+
+=====================  =======================================================
+submodule              job
+=====================  =======================================================
+``pnf_dmover_buf``     per-buffer state, host cursor, burst offers, slot and
+                       decode bookkeeping, completion and release
+``pnf_dmover_rd``      host read data into the page buffer, the metadata beat
+                       into word 32 of each slot, list beats into the list RAM
+``pnf_dmover_wr``      page buffer reads behind each host write burst, the
+                       metadata gather and the write data FIFO
+``pnf_dmover_arb``     round-robin arbiter with a registered pointer
+``pnf_dmover_age``     oldest-first arbiter for host write bursts
+``pnf_dmover_merge``   arbiter with an output register for result streams
+``pnf_dmover_fifo``    flop FIFO
+=====================  =======================================================
+
+An assignment from the scheduler starts a context at once and then fetches the
+descriptor through ``dmover_fe_desc``. Only one descriptor fetch is in flight,
+so an assignment waits while the previous descriptor has not returned (four
+clocks or more). Sequencer events are taken one per clock round robin over the
+channels. A ``DM_SLOT_LANDED`` event whose tag matches the context queues a
+decoder job in a 16-entry FIFO, so jobs reach the decoder pool oldest first.
+Events for a tag that no context runs are accepted and dropped.
+
+Host memory is reached through the hmem client port. Each context offers one
+burst at a time. A round-robin arbiter grants host reads and an oldest-first
+arbiter grants host writes, each at most one burst per clock. Every burst gets
+a free ID of the 32 that the port carries, separately for reads and writes, and
+the ID returns to the pool with the last read beat or with the write response.
+Read data can therefore return out of order between bursts. The data mover
+never asks for more than 32 reads or 32 writes at once, and the AXI master
+limits the total.
+
+Bursts
+~~~~~~
+
+A context walks its page with a cursor (host address, words left in the current
+segment, segment index). Without SG the page is one segment of 512 words at
+``data_ptr``. A burst ends at the first of these points:
+
+* the next 4 KiB boundary of host memory,
+* the end of the current SG segment,
+* the end of the slot (host writes) or of the page (host reads).
+
+Host writes of a read are therefore at most 32 beats, and host reads of a
+program at most 128 beats. When a segment is used up, the context reads the
+next entry from the list RAM before it offers the next burst.
+
+Scatter-gather lists
+~~~~~~~~~~~~~~~~~~~~
+
+With ``FLAG_SG`` set, the context first reads the list at ``data_ptr`` (one beat
+per two entries, split at a 4 KiB boundary). Each beat is written to the list
+RAM, a ``pnf_ram_1p`` of 256 words of 256 bits that holds 16 beats (32 entries)
+per buffer, and its entries are checked as they arrive. An entry breaks the
+rules when its address or length is not a multiple of 32, its length is 0 or
+above 16,384, or the lengths do not add up to 16,384. A broken list, or an error
+response on a list beat, makes the command complete without any host data
+transfer:
+
+==========  ==================================================================
+command     outcome of a broken list
+==========  ==================================================================
+read        The NAND read and its decoding go on, so the recovery manager and
+            the scheduler see the read end normally. No host write is issued
+            and the done record has status ``INVALID`` (``HOST_ERROR`` if a
+            list beat had an error response).
+program     No data or metadata is read and no encoder job runs. The staged
+            event carries ``host_error`` = 1, so the program completes
+            ``HOST_ERROR``.
+==========  ==================================================================
+
+A list of more than 32 entries is rejected at intake, and the data mover treats
+such a count as a broken list.
+
+Program staging
+~~~~~~~~~~~~~~~
+
+A program context first reads the metadata beat at ``meta_ptr`` and then the
+512 data words. Host word ``w`` of the page goes to buffer word
+``36 * (w / 32) + w mod 32``. The metadata beat is written as 16 words: word 32
+of slot ``k`` gets metadata bytes ``2k`` and ``2k+1`` in lanes 0 and 1 and zero
+in the other 30 bytes. The metadata beat is read first so that slots complete
+while the data arrives.
+
+A slot is complete when its 33 words are in the buffer. Its encoder job is then
+queued, in the order slots complete, in a FIFO of ``NUM_CH * 16`` entries. This
+depth holds every slot of one staged program per channel, which the scheduler
+never exceeds. When the 16 encoder jobs are done and no host read is
+outstanding, the context sends ``dmover_sched_staged`` with ``host_error`` set
+if any read beat of the command had an error response. The data is staged even
+after an error. The scheduler frees a program buffer itself.
+
+Reads and decoding
+~~~~~~~~~~~~~~~~~~
+
+For a read, each landed slot is decoded and its result recorded per slot. Slots
+are written to the host in slot order. Slot ``k`` is written once it and every
+earlier slot have decoded without failure, so writing stops at the first failed
+slot. The slot's 32 data words are read from the page buffer, one read per
+clock while the write data FIFO has room, and each returned word becomes one W
+beat.
+
+When every slot expected in the current pass has a result, the context sends a
+``pnf_page_result_t`` to the recovery manager. The first pass expects all 16
+slots. A retry pass expects the slots that failed before, which are the slots
+the sequencer re-reads. ``retry_step`` counts the page results already sent,
+``fail_map`` holds the slots still failing and ``max_corrected`` the largest
+corrected count of any slot that decoded.
+
+The final record from the recovery manager lets the context write the remaining
+slots. Failed slots of the final map are passed over without a write, the other
+slots are written in order, and the metadata beat follows. It is gathered from
+lanes 0 and 1 of word 32 of all 16 slots, so the pairs of failed slots hold what
+the NAND returned. After the last write response the context posts its done
+record:
+
+=================  ============================================================
+field              value
+=================  ============================================================
+``status``         ``HOST_ERROR`` if a write response had an error, else
+                   ``INVALID`` for a broken list, else ``UNCORRECTABLE`` if the
+                   final fail map is not zero, else ``SUCCESS``
+``retry_steps``    ``retry_steps`` of the final record
+``fail_map``       fail map of the final record
+``max_corrected``  largest corrected count of a slot that decoded
+``lun_valid``      1
+``glun``           ``{ch, lun}``
+``info``           0
+=================  ============================================================
+
+The release (``dmover_sched_release``) is offered only after the completion
+unit has accepted the done record. By then no page buffer read, decoder job,
+list read or host burst of the command is outstanding.
+
+Aborted reads
+~~~~~~~~~~~~~
+
+``DM_DOUT_ABORT`` for the running tag stops the context. It queues no further
+decoder job, offers no further burst and sends no page result. Decoder jobs,
+list reads and host writes already issued drain, and their results are counted
+and dropped. The done record then carries the status of the event
+(``TIMEOUT`` or ``ABORTED_BY_RESET``), ``retry_steps`` equal to the number of
+page results sent, a zero fail map and the largest corrected count so far. The
+recovery manager is not told, because a page result of the aborted pass was
+never sent.
+
+Throughput
+~~~~~~~~~~
+
+One page buffer read is issued per clock over all channels, so the W channel
+can carry one beat per clock. A page buffer read that finds the port busy holds
+the read engine until the page buffer takes it, which is at most a few clocks
+because the page buffer serves its shared ports round robin. The write data FIFO
+has eight places, and a read takes its place at issue, so returning data never
+waits. Up to four write bursts are queued in address order ahead of the W
+channel.
+
+Host writes are granted oldest command first. When the write channel is busy,
+the command whose page landed first finishes first, which keeps the release
+tail short. The sustained-read test of the unit testbench lands all eight
+channels at 90% bus load with decoders of 432 clocks latency and measures:
+
+==============================================  ==========================
+measure                                         result
+==============================================  ==========================
+W channel load                                  0.80 beats per clock
+                                                (206 of 256 bits)
+longest tail, last slot landed to release       907 clocks
+==============================================  ==========================
+
+AXI master
+----------
+
+``pnf_axi_master`` joins two hmem clients (0 is the ring interface, 1 is the
+data mover) on one AXI4 master. The AXI ID is ``{client, client id}``. Every
+burst is INCR with ``size`` 5, ``cache`` 4'b0011 and ``prot`` 0. A client must
+give 32-byte aligned addresses and never cross a 4 KiB boundary in one burst,
+which the bound checker asserts.
+
+Address requests of both clients, reads and writes, share one round-robin
+arbiter with a registered pointer, so at most one burst is granted per clock.
+The AR and AW channels each have a two-entry output FIFO.
+
+Outstanding bursts
+~~~~~~~~~~~~~~~~~~
+
+At most 32 bursts are outstanding, reads and writes together. A burst counts
+from its grant until the client takes its last read beat or its write response.
+Each client has four slots in reserve. A client may take a slot only while the
+free slots exceed what the other client still holds in reserve, so the ring
+interface can always issue four bursts however many the data mover holds.
+
+Write data
+~~~~~~~~~~
+
+The client number of each granted write is queued in address order (32
+entries), and W beats are taken only from the client at the head of that queue
+until its last beat. The number is queued at grant, before the slave takes the
+address, because a slave may wait for write data before it accepts the address.
+A client must therefore send the W beats of a burst only after its AW has been
+accepted, and in the order of its AW requests. W goes out through a two-entry
+FIFO.
+
+Responses
+~~~~~~~~~
+
+Read beats and write responses are routed by the client bit of the ID into a
+buffer per client. ``rready`` and ``bready`` follow the buffer of the client the
+ID names.
+
+===========  ======================  ============================================
+buffer       depth                   behaviour under client back-pressure
+===========  ======================  ============================================
+read data    4 beats per client      A client that holds ``r_ready`` low for more
+                                     than four beats stalls the R channel, and
+                                     the other client's read data waits too.
+write resp.  32 per client           Never full, so ``bready`` stays high and a
+                                     stalled client blocks no one.
+===========  ======================  ============================================
+
+The read data limit is inherent, because an AXI slave must hold a beat it has
+presented. Both clients take read data within a few clocks. The data mover
+stalls only while a page buffer port is busy, and the ring interface always
+accepts.
+
+Read recovery
+-------------
+
+``pnf_rrm`` keeps one context per page buffer. A page result is accepted when
+the context of its buffer is idle, which is always the case because the data
+mover sends the next page result of a buffer only after the decision on the
+previous one has been carried out. The decision uses the retry table length
+``cfg_ch_retry_len[ch][epoch[0]]`` of the bank the read's epoch names, read when
+the page result is accepted:
+
+=============================================  ===================================
+page result                                    action
+=============================================  ===================================
+``fail_map`` = 0                               final, ``retry_steps`` =
+                                               ``retry_step``
+``fail_map`` /= 0, ``retry_step`` < length     retry request for step
+                                               ``retry_step + 1`` with
+                                               ``slot_mask`` = ``fail_map``
+``fail_map`` /= 0, ``retry_step`` >= length    final with the fail map
+                                               (uncorrectable)
+=============================================  ===================================
+
+A final of a read with ``retry_step`` above 0 is preceded by a retry request
+with ``restore`` = 1, ``retry_step`` = 0 and ``slot_mask`` = 0. The final is
+offered only after the scheduler has accepted the restore, so the scheduler
+always queues the restore of entry 0 before it ends the read's hold on the LUN.
+The final record goes to the scheduler and to the data mover from one register,
+and each side takes it at its own pace. The next final is loaded when both have
+taken the previous one.
+
+Retry requests and finals of different buffers are arbitrated round robin.
+
+Verification
+------------
+
+Each unit has a testbench in ``dv/unit`` whose ``run.sh`` takes a build folder,
+runs fixed seeds with the bound checkers on and prints the pass and fail counts.
+
+=================  ============================================================
+testbench          what it covers
+=================  ============================================================
+``axi_master``     Both clients issue random reads and writes (up to 128 and 32
+                   beats) with random IDs against an AXI slave model that
+                   reorders read data and write responses between IDs, injects
+                   SLVERR and applies random back-pressure. Read data, final
+                   memory contents, response codes, attributes, W order and the
+                   32-burst limit are checked. One client stalls its write
+                   responses for 3,000 clocks while the other must keep
+                   completing writes.
+``dmover``         Eight ``pnf_pbuf`` channels with a sequencer model, decoder
+                   and encoder models and an hmem model with reordering, errors
+                   and back-pressure. 160 random reads and programs per seed,
+                   direct and SG (1 to 32 segments, crossing 4 KiB), with
+                   correctable slots, retries that succeed at step 1 to 4,
+                   uncorrectable slots, aborted reads, broken lists and error
+                   responses. Host memory, page buffer contents, encoder jobs,
+                   page results and done records are checked against the plan.
+                   A fourth run measures the sustained-read throughput and the
+                   release tail.
+``rrm``            3,000 reads over 16 buffers with random fail maps, retry
+                   table lengths that change under traffic and random ready on
+                   all three outputs. Every retry, restore and final is checked
+                   against a reference decision, and the restore must be taken
+                   before either final.
+=================  ============================================================
+
+No unit testbench resets the block in mid-traffic.

@@ -1,0 +1,45 @@
+#!/bin/sh
+# usage: run.sh <build folder>
+set -e
+build=${1:?build folder}
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+mkdir -p "$build"
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --top-module tb_pnf_dmover -Mdir "$build/obj" -o tb \
+  "$root/rtl/common/pnf_pkg.sv" \
+  "$root/rtl/common/pnf_ram_1p.sv" \
+  "$root/rtl/chan/pnf_pbuf.sv" \
+  "$root/rtl/chan/pnf_pbuf_chk.sv" \
+  "$root/rtl/dmover/pnf_dmover_pkg.sv" \
+  "$root/rtl/dmover/pnf_dmover_fifo.sv" \
+  "$root/rtl/dmover/pnf_dmover_arb.sv" \
+  "$root/rtl/dmover/pnf_dmover_merge.sv" \
+  "$root/rtl/dmover/pnf_dmover_age.sv" \
+  "$root/rtl/dmover/pnf_dmover_buf.sv" \
+  "$root/rtl/dmover/pnf_dmover_rd.sv" \
+  "$root/rtl/dmover/pnf_dmover_wr.sv" \
+  "$root/rtl/dmover/pnf_dmover.sv" \
+  "$root/rtl/dmover/pnf_dmover_chk.sv" \
+  "$here/tb_pnf_dmover.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; echo "build failed"; exit 2; }
+passed=0
+failed=0
+for run in "+seed=1" "+seed=2" "+seed=3" "+seed=4 +throughput"; do
+  name=$(echo "$run" | tr -c 'a-z0-9\n' '_')
+  "$build/obj/tb" $run > "$build/$name.log" 2>&1 || true
+  grep -E "^(PASS|FAIL)|write beats" "$build/$name.log" || true
+  p=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\1/p' "$build/$name.log")
+  f=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\2/p' "$build/$name.log")
+  if [ -z "$p" ]; then
+    tail -5 "$build/$name.log"
+    p=0
+    f=1
+  fi
+  if grep -q "Assertion failed" "$build/$name.log"; then
+    f=$((f + 1))
+  fi
+  passed=$((passed + p))
+  failed=$((failed + f))
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

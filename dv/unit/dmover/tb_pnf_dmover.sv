@@ -1,0 +1,1278 @@
+module tb_pnf_dmover;
+  import pnf_pkg::*;
+
+  localparam int unsigned NUM_CH = 8;
+  localparam int unsigned NUM_BUFS = NUM_CH * BUFS_PER_CH;
+  localparam int unsigned NEVER = 99;
+  localparam int unsigned ERROR_BIT = 40;
+  localparam logic [63:0] HOST_BASE = 64'h0000_0010_0000_0000;
+
+  typedef struct {
+    int unsigned addr;
+    int unsigned len;
+  } sg_entry_t;
+
+  // one command of the plan
+  typedef struct {
+    logic                 is_program;
+    logic [TAG_W-1:0]     tag;
+    logic [T_LEVEL_W-1:0] t_level;
+    logic [CLUN_W-1:0]    lun;
+    logic [EPOCH_W-1:0]   epoch;
+    logic                 sg;
+    logic                 sg_bad;
+    logic [63:0]          data_ptr;
+    logic [63:0]          meta_ptr;
+    logic [63:0]          list_ptr;
+    int unsigned          sg_count;
+    logic [63:0]          word_addr [512];
+    int unsigned          fail_until [16];
+    int unsigned          corrected [16];
+    int unsigned          retry_len;
+    int                   abort_after;
+    logic                 host_error;
+  } cmd_t;
+
+  logic clk;
+  logic rst_n;
+
+  // dut ports
+  logic            sched_dmover_assign_valid;
+  logic            dmover_sched_assign_ready;
+  pnf_buf_assign_t sched_dmover_assign;
+  logic            dmover_sched_staged_valid;
+  logic            sched_dmover_staged_ready;
+  pnf_buf_event_t  dmover_sched_staged;
+  logic            dmover_sched_release_valid;
+  logic            sched_dmover_release_ready;
+  pnf_buf_event_t  dmover_sched_release;
+  logic            [NUM_CH-1:0] seq_dmover_evt_valid;
+  logic            [NUM_CH-1:0] dmover_seq_evt_ready;
+  pnf_seq_dm_evt_t [NUM_CH-1:0] seq_dmover_evt;
+  logic             dmover_fe_desc_valid;
+  logic             fe_dmover_desc_ready;
+  logic [TAG_W-1:0] dmover_fe_desc_tag;
+  logic             fe_dmover_desc_rvalid;
+  pnf_desc_t        fe_dmover_desc;
+  logic         dmover_enc_job_valid;
+  logic         enc_dmover_job_ready;
+  pnf_ecc_job_t dmover_enc_job;
+  logic         enc_dmover_done_valid;
+  logic         dmover_enc_done_ready;
+  pnf_ecc_job_t enc_dmover_done;
+  logic            dmover_dec_job_valid;
+  logic            dec_dmover_job_ready;
+  pnf_ecc_job_t    dmover_dec_job;
+  logic            dec_dmover_result_valid;
+  logic            dmover_dec_result_ready;
+  pnf_dec_result_t dec_dmover_result;
+  logic             dmover_rrm_page_valid;
+  logic             rrm_dmover_page_ready;
+  pnf_page_result_t dmover_rrm_page;
+  logic             rrm_dmover_final_valid;
+  logic             dmover_rrm_final_ready;
+  pnf_read_final_t  rrm_dmover_final;
+  logic      dmover_cmpl_valid;
+  logic      cmpl_dmover_ready;
+  pnf_done_t dmover_cmpl_done;
+  logic          [NUM_CH-1:0]                dmover_pbuf_valid;
+  logic          [NUM_CH-1:0]                pbuf_dmover_ready;
+  pnf_pbuf_req_t [NUM_CH-1:0]                dmover_pbuf_req;
+  logic          [NUM_CH-1:0]                pbuf_dmover_rvalid;
+  logic          [NUM_CH-1:0][WORD_BITS-1:0] pbuf_dmover_rdata;
+  logic            dmover_hmem_ar_valid;
+  logic            hmem_dmover_ar_ready;
+  pnf_hmem_req_t   dmover_hmem_ar;
+  logic            hmem_dmover_r_valid;
+  logic            dmover_hmem_r_ready;
+  pnf_hmem_rdata_t hmem_dmover_r;
+  logic            dmover_hmem_aw_valid;
+  logic            hmem_dmover_aw_ready;
+  pnf_hmem_req_t   dmover_hmem_aw;
+  logic            dmover_hmem_w_valid;
+  logic            hmem_dmover_w_ready;
+  pnf_hmem_wdata_t dmover_hmem_w;
+  logic            hmem_dmover_b_valid;
+  logic            dmover_hmem_b_ready;
+  pnf_hmem_wresp_t hmem_dmover_b;
+
+  // other page buffer ports
+  logic          [NUM_CH-1:0]                seq_pbuf_valid;
+  logic          [NUM_CH-1:0]                pbuf_seq_ready;
+  pnf_pbuf_req_t [NUM_CH-1:0]                seq_pbuf_req;
+  logic          [NUM_CH-1:0]                pbuf_seq_rvalid;
+  logic          [NUM_CH-1:0][WORD_BITS-1:0] pbuf_seq_rdata;
+  logic          [NUM_CH-1:0]                dec_pbuf_valid;
+  logic          [NUM_CH-1:0]                pbuf_dec_ready;
+  pnf_pbuf_req_t [NUM_CH-1:0]                dec_pbuf_req;
+  logic          [NUM_CH-1:0]                pbuf_dec_rvalid;
+  logic          [NUM_CH-1:0][WORD_BITS-1:0] pbuf_dec_rdata;
+  logic          [NUM_CH-1:0]                enc_pbuf_valid;
+  logic          [NUM_CH-1:0]                pbuf_enc_ready;
+  pnf_pbuf_req_t [NUM_CH-1:0]                enc_pbuf_req;
+  logic          [NUM_CH-1:0]                pbuf_enc_rvalid;
+  logic          [NUM_CH-1:0][WORD_BITS-1:0] pbuf_enc_rdata;
+
+  pnf_dmover #(
+    .NUM_CH(NUM_CH)
+  ) dut (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .sched_dmover_assign_valid (sched_dmover_assign_valid),
+    .dmover_sched_assign_ready (dmover_sched_assign_ready),
+    .sched_dmover_assign       (sched_dmover_assign),
+    .dmover_sched_staged_valid (dmover_sched_staged_valid),
+    .sched_dmover_staged_ready (sched_dmover_staged_ready),
+    .dmover_sched_staged       (dmover_sched_staged),
+    .dmover_sched_release_valid(dmover_sched_release_valid),
+    .sched_dmover_release_ready(sched_dmover_release_ready),
+    .dmover_sched_release      (dmover_sched_release),
+    .seq_dmover_evt_valid      (seq_dmover_evt_valid),
+    .dmover_seq_evt_ready      (dmover_seq_evt_ready),
+    .seq_dmover_evt            (seq_dmover_evt),
+    .dmover_fe_desc_valid      (dmover_fe_desc_valid),
+    .fe_dmover_desc_ready      (fe_dmover_desc_ready),
+    .dmover_fe_desc_tag        (dmover_fe_desc_tag),
+    .fe_dmover_desc_rvalid     (fe_dmover_desc_rvalid),
+    .fe_dmover_desc            (fe_dmover_desc),
+    .dmover_enc_job_valid      (dmover_enc_job_valid),
+    .enc_dmover_job_ready      (enc_dmover_job_ready),
+    .dmover_enc_job            (dmover_enc_job),
+    .enc_dmover_done_valid     (enc_dmover_done_valid),
+    .dmover_enc_done_ready     (dmover_enc_done_ready),
+    .enc_dmover_done           (enc_dmover_done),
+    .dmover_dec_job_valid      (dmover_dec_job_valid),
+    .dec_dmover_job_ready      (dec_dmover_job_ready),
+    .dmover_dec_job            (dmover_dec_job),
+    .dec_dmover_result_valid   (dec_dmover_result_valid),
+    .dmover_dec_result_ready   (dmover_dec_result_ready),
+    .dec_dmover_result         (dec_dmover_result),
+    .dmover_rrm_page_valid     (dmover_rrm_page_valid),
+    .rrm_dmover_page_ready     (rrm_dmover_page_ready),
+    .dmover_rrm_page           (dmover_rrm_page),
+    .rrm_dmover_final_valid    (rrm_dmover_final_valid),
+    .dmover_rrm_final_ready    (dmover_rrm_final_ready),
+    .rrm_dmover_final          (rrm_dmover_final),
+    .dmover_cmpl_valid         (dmover_cmpl_valid),
+    .cmpl_dmover_ready         (cmpl_dmover_ready),
+    .dmover_cmpl_done          (dmover_cmpl_done),
+    .dmover_pbuf_valid         (dmover_pbuf_valid),
+    .pbuf_dmover_ready         (pbuf_dmover_ready),
+    .dmover_pbuf_req           (dmover_pbuf_req),
+    .pbuf_dmover_rvalid        (pbuf_dmover_rvalid),
+    .pbuf_dmover_rdata         (pbuf_dmover_rdata),
+    .dmover_hmem_ar_valid      (dmover_hmem_ar_valid),
+    .hmem_dmover_ar_ready      (hmem_dmover_ar_ready),
+    .dmover_hmem_ar            (dmover_hmem_ar),
+    .hmem_dmover_r_valid       (hmem_dmover_r_valid),
+    .dmover_hmem_r_ready       (dmover_hmem_r_ready),
+    .hmem_dmover_r             (hmem_dmover_r),
+    .dmover_hmem_aw_valid      (dmover_hmem_aw_valid),
+    .hmem_dmover_aw_ready      (hmem_dmover_aw_ready),
+    .dmover_hmem_aw            (dmover_hmem_aw),
+    .dmover_hmem_w_valid       (dmover_hmem_w_valid),
+    .hmem_dmover_w_ready       (hmem_dmover_w_ready),
+    .dmover_hmem_w             (dmover_hmem_w),
+    .hmem_dmover_b_valid       (hmem_dmover_b_valid),
+    .dmover_hmem_b_ready       (dmover_hmem_b_ready),
+    .hmem_dmover_b             (hmem_dmover_b)
+  );
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_pbuf
+    pnf_pbuf u_pbuf (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_pbuf_valid    (seq_pbuf_valid[ch]),
+      .pbuf_seq_ready    (pbuf_seq_ready[ch]),
+      .seq_pbuf_req      (seq_pbuf_req[ch]),
+      .pbuf_seq_rvalid   (pbuf_seq_rvalid[ch]),
+      .pbuf_seq_rdata    (pbuf_seq_rdata[ch]),
+      .dec_pbuf_valid    (dec_pbuf_valid[ch]),
+      .pbuf_dec_ready    (pbuf_dec_ready[ch]),
+      .dec_pbuf_req      (dec_pbuf_req[ch]),
+      .pbuf_dec_rvalid   (pbuf_dec_rvalid[ch]),
+      .pbuf_dec_rdata    (pbuf_dec_rdata[ch]),
+      .enc_pbuf_valid    (enc_pbuf_valid[ch]),
+      .pbuf_enc_ready    (pbuf_enc_ready[ch]),
+      .enc_pbuf_req      (enc_pbuf_req[ch]),
+      .pbuf_enc_rvalid   (pbuf_enc_rvalid[ch]),
+      .pbuf_enc_rdata    (pbuf_enc_rdata[ch]),
+      .dmover_pbuf_valid (dmover_pbuf_valid[ch]),
+      .pbuf_dmover_ready (pbuf_dmover_ready[ch]),
+      .dmover_pbuf_req   (dmover_pbuf_req[ch]),
+      .pbuf_dmover_rvalid(pbuf_dmover_rvalid[ch]),
+      .pbuf_dmover_rdata (pbuf_dmover_rdata[ch])
+    );
+  end
+
+  // test state
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned cycle;
+  int unsigned seed;
+  int unsigned ready_percent;
+  int unsigned mem_latency;
+  int unsigned land_interval;
+  int unsigned land_gap;
+  int unsigned dec_latency_min;
+  int unsigned dec_latency_max;
+  logic        throughput_mode;
+
+  cmd_t        cmds [$];
+  cmd_t        cur [NUM_BUFS];
+  logic        buf_busy [NUM_BUFS];
+  int          buf_queue [NUM_BUFS][$];
+  int unsigned buf_pass [NUM_BUFS];
+  logic        buf_done_seen [NUM_BUFS];
+  int unsigned buf_last_land [NUM_BUFS];
+  int unsigned tail_max;
+  int unsigned cmds_finished;
+  int unsigned tag_to_cmd [256];
+  int unsigned enc_jobs_seen [NUM_BUFS];
+
+  logic [255:0] memory [logic [63:0]];
+  logic [63:0]  next_free;
+
+  function automatic void check(input logic condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 30) begin
+        $display("FAIL cycle %0d: %s", cycle, what);
+      end
+    end
+  endfunction
+
+  function automatic logic [255:0] hash_word(input logic [63:0] a, input logic [63:0] b);
+    logic [255:0] value;
+    for (int i = 0; i < 8; i++) begin
+      value[32*i +: 32] = a[31:0] * 32'h9e37_79b1 ^ (b[31:0] + 32'(i)) * 32'h85eb_ca6b
+                          ^ a[63:32] ^ (b[63:32] << i);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [255:0] host_word(input logic [63:0] word_addr);
+    return memory.exists(word_addr) ? memory[word_addr] : hash_word(word_addr, 64'h55);
+  endfunction
+
+  // nand side contents of a read slot
+  function automatic logic [255:0] slot_word(input logic [TAG_W-1:0] tag, input int slot, input int word);
+    return hash_word(64'(tag) * 64 + 64'(slot), 64'(word) + 64'h1000);
+  endfunction
+
+  function automatic logic [255:0] parity_word(input logic [255:0] folded, input int word);
+    return folded ^ hash_word(64'(word), 64'h77);
+  endfunction
+
+  // host memory allocation
+  function automatic logic [63:0] alloc(input int unsigned bytes, input logic align_4k);
+    logic [63:0] addr;
+    addr = next_free + 64'($urandom_range(7)) * 32;
+    if (align_4k) begin
+      addr = (addr + 4095) & ~64'd4095;
+    end
+    next_free = addr + ((64'(bytes) + 31) & ~64'd31);
+    return addr;
+  endfunction
+
+  function automatic cmd_t make_cmd(input logic is_program, input logic [TAG_W-1:0] tag,
+                                    input logic sg, input logic sg_bad);
+    cmd_t c;
+    c.is_program = is_program;
+    c.tag = tag;
+    c.t_level = 4'($urandom_range(1, 9));
+    c.lun = CLUN_W'($urandom());
+    c.epoch = EPOCH_W'($urandom());
+    c.sg = sg;
+    c.sg_bad = sg_bad;
+    c.host_error = 1'b0;
+    c.abort_after = -1;
+    c.retry_len = $urandom_range(1, 5);
+    c.meta_ptr = alloc(32, 1'b0);
+    if (sg) begin
+      int unsigned left;
+      int unsigned count;
+      int unsigned lens [$];
+      left = 512;
+      count = $urandom_range(1, 32);
+      for (int i = 0; i < count - 1 && left > 1; i++) begin
+        int unsigned len;
+        len = $urandom_range(1, (left > 128) ? 128 : left - 1);
+        if ($urandom_range(3) == 0) begin
+          len = (left > 1) ? 1 : len;
+        end
+        lens.push_back(len);
+        left -= len;
+      end
+      lens.push_back(left);
+      c.sg_count = lens.size();
+      c.list_ptr = alloc(16 * c.sg_count, 1'b0);
+      c.data_ptr = c.list_ptr;
+      begin
+        int unsigned w;
+        w = 0;
+        for (int e = 0; e < lens.size(); e++) begin
+          logic [63:0] base;
+          logic [255:0] beat;
+          int unsigned length;
+          base = alloc(lens[e] * 32, 1'b0);
+          length = lens[e] * 32;
+          if (sg_bad && e == 0) begin
+            length = length + 32;
+          end
+          beat = host_word((c.list_ptr >> 5) + 64'(e / 2));
+          beat[128*(e%2) +: 128] = {32'd0, 32'(length), base};
+          memory[(c.list_ptr >> 5) + 64'(e / 2)] = beat;
+          for (int i = 0; i < int'(lens[e]); i++) begin
+            c.word_addr[w] = (base >> 5) + 64'(i);
+            w++;
+          end
+        end
+      end
+    end else begin
+      c.sg_count = 0;
+      c.data_ptr = alloc(16384, $urandom_range(1) == 0);
+      for (int w = 0; w < 512; w++) begin
+        c.word_addr[w] = (c.data_ptr >> 5) + 64'(w);
+      end
+    end
+    for (int s = 0; s < 16; s++) begin
+      int unsigned roll;
+      roll = $urandom_range(99);
+      c.fail_until[s] = (roll < 80) ? 0 : (roll < 95) ? $urandom_range(1, 4) : NEVER;
+      c.corrected[s] = $urandom_range(0, 72);
+    end
+    return c;
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // scheduler: assignments
+  int assign_queue [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sched_dmover_assign_valid <= 1'b0;
+    end else begin
+      if (sched_dmover_assign_valid && dmover_sched_assign_ready) begin
+        sched_dmover_assign_valid <= 1'b0;
+      end
+      if ((!sched_dmover_assign_valid || dmover_sched_assign_ready) && assign_queue.size() != 0) begin
+        int b;
+        b = assign_queue.pop_front();
+        sched_dmover_assign_valid <= 1'b1;
+        sched_dmover_assign <= '{
+          ch: CH_W'(b >> 1),
+          buf_id: 1'(b),
+          tag: cur[b].tag,
+          is_program: cur[b].is_program,
+          t_level: cur[b].t_level,
+          lun: cur[b].lun,
+          epoch: cur[b].epoch
+        };
+      end
+    end
+  end
+
+  // descriptor reads
+  logic [1:0]       desc_pipe;
+  logic [TAG_W-1:0] desc_tag_pipe [2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fe_dmover_desc_ready <= 1'b0;
+      fe_dmover_desc_rvalid <= 1'b0;
+      desc_pipe <= '0;
+    end else begin
+      fe_dmover_desc_ready <= ($urandom_range(99) < 60);
+      desc_pipe <= {desc_pipe[0], dmover_fe_desc_valid && fe_dmover_desc_ready};
+      desc_tag_pipe[0] <= dmover_fe_desc_tag;
+      desc_tag_pipe[1] <= desc_tag_pipe[0];
+      fe_dmover_desc_rvalid <= 1'b0;
+      if (desc_pipe[0]) begin
+        cmd_t c;
+        pnf_desc_t d;
+        c = cmds[tag_to_cmd[desc_tag_pipe[0]]];
+        d = '0;
+        d.opcode = c.is_program ? OPC_PROGRAM : OPC_READ;
+        d.flags[FLAG_SG] = c.sg;
+        d.t_level = c.t_level;
+        d.data_ptr = c.data_ptr;
+        d.meta_ptr = c.meta_ptr;
+        d.sg_count = 8'(c.sg_count);
+        fe_dmover_desc_rvalid <= 1'b1;
+        fe_dmover_desc <= d;
+      end
+    end
+  end
+
+  // sequencer: slot landing per channel
+  typedef struct {
+    int          buf_index;
+    logic [15:0] slots;
+    int unsigned pass;
+    int          abort_after;
+  } land_job_t;
+
+  land_job_t   land_queue [NUM_CH][$];
+  logic        land_active [NUM_CH];
+  land_job_t   land_job [NUM_CH];
+  int unsigned land_slot [NUM_CH];
+  int unsigned land_word [NUM_CH];
+  int unsigned land_wait [NUM_CH];
+  int unsigned land_count [NUM_CH];
+  pnf_seq_dm_evt_t evt_queue [NUM_CH][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_pbuf_valid <= '0;
+      seq_dmover_evt_valid <= '0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        land_active[ch] = 1'b0;
+      end
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        // events
+        if (seq_dmover_evt_valid[ch] && dmover_seq_evt_ready[ch]) begin
+          seq_dmover_evt_valid[ch] <= 1'b0;
+        end
+        if ((!seq_dmover_evt_valid[ch] || dmover_seq_evt_ready[ch]) && evt_queue[ch].size() != 0) begin
+          seq_dmover_evt_valid[ch] <= 1'b1;
+          seq_dmover_evt[ch] <= evt_queue[ch].pop_front();
+        end
+
+        // nand writes
+        if (seq_pbuf_valid[ch] && pbuf_seq_ready[ch]) begin
+          seq_pbuf_valid[ch] <= 1'b0;
+        end
+        if (!land_active[ch] && land_queue[ch].size() != 0) begin
+          land_job[ch] = land_queue[ch].pop_front();
+          land_active[ch] = 1'b1;
+          land_slot[ch] = 0;
+          land_word[ch] = 0;
+          land_wait[ch] = throughput_mode ? land_gap : $urandom_range(10, 60);
+          land_count[ch] = 0;
+          while (land_slot[ch] < 16 && !land_job[ch].slots[land_slot[ch]]) begin
+            land_slot[ch]++;
+          end
+        end
+        if (land_active[ch] && !(seq_pbuf_valid[ch] && !pbuf_seq_ready[ch])) begin
+          if (land_wait[ch] != 0) begin
+            land_wait[ch]--;
+          end else if (land_job[ch].abort_after >= 0 && int'(land_count[ch]) == land_job[ch].abort_after) begin
+            pnf_seq_dm_evt_t evt;
+            evt.kind = DM_DOUT_ABORT;
+            evt.status = ($urandom_range(1) == 0) ? ST_TIMEOUT : ST_ABORTED_BY_RESET;
+            evt.tag = cur[land_job[ch].buf_index].tag;
+            evt.buf_id = 1'(land_job[ch].buf_index);
+            evt.slot = '0;
+            evt_queue[ch].push_back(evt);
+            land_active[ch] = 1'b0;
+          end else begin
+            int b;
+            int s;
+            int w;
+            logic [255:0] data;
+            cmd_t c;
+            b = land_job[ch].buf_index;
+            s = land_slot[ch];
+            w = land_word[ch];
+            c = cur[b];
+            data = slot_word(c.tag, s, w);
+            if (w == 32) begin
+              data[255:16] = hash_word(64'(c.tag), 64'(s))[255:16];
+            end
+            if (c.fail_until[s] > land_job[ch].pass && w == 5) begin
+              data = ~data;
+            end else if (c.corrected[s] != 0 && w == 3) begin
+              data[7:0] = ~data[7:0];
+            end
+            seq_pbuf_valid[ch] <= 1'b1;
+            seq_pbuf_req[ch] <= '{we: 1'b1, buf_id: 1'(b), addr: BUF_ADDR_W'(36 * s + w), wdata: data};
+            land_wait[ch] = land_interval - 1;
+            land_word[ch]++;
+            if (land_word[ch] == 36) begin
+              pnf_seq_dm_evt_t evt;
+              evt.kind = DM_SLOT_LANDED;
+              evt.status = ST_SUCCESS;
+              evt.tag = c.tag;
+              evt.buf_id = 1'(b);
+              evt.slot = SLOT_W'(s);
+              evt_queue[ch].push_back(evt);
+              buf_last_land[b] = cycle;
+              land_count[ch]++;
+              land_word[ch] = 0;
+              land_slot[ch]++;
+              while (land_slot[ch] < 16 && !land_job[ch].slots[land_slot[ch]]) begin
+                land_slot[ch]++;
+              end
+              if (land_slot[ch] >= 16) begin
+                land_active[ch] = 1'b0;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // decoder pool: four decoders, jobs oldest first
+  typedef struct {
+    pnf_ecc_job_t job;
+    int unsigned  due;
+  } dec_work_t;
+
+  dec_work_t       dec_busy [$];
+  pnf_dec_result_t dec_results [$];
+  pnf_pbuf_req_t   dec_writes [NUM_CH][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_dmover_job_ready <= 1'b0;
+      dec_dmover_result_valid <= 1'b0;
+      dec_pbuf_valid <= '0;
+    end else begin
+      if (dmover_dec_job_valid && dec_dmover_job_ready) begin
+        dec_work_t work;
+        int b;
+        work.job = dmover_dec_job;
+        work.due = cycle + $urandom_range(dec_latency_min, dec_latency_max);
+        b = {dmover_dec_job.ch, dmover_dec_job.buf_id};
+        check(buf_busy[b] && !cur[b].is_program, "decoder job for a read buffer");
+        check(dmover_dec_job.t_level == cur[b].t_level, "decoder job t level");
+        dec_busy.push_back(work);
+      end
+      // four decoders of three stages each hold up to twelve slots
+      dec_dmover_job_ready <= (dec_busy.size() + (dmover_dec_job_valid && dec_dmover_job_ready ? 1 : 0)) < 12;
+
+      // finished decodes correct the slot in place
+      for (int i = 0; i < dec_busy.size(); i++) begin
+        if (dec_busy[i].due <= cycle) begin
+          pnf_ecc_job_t job;
+          pnf_dec_result_t result;
+          int b;
+          int s;
+          cmd_t c;
+          job = dec_busy[i].job;
+          b = {job.ch, job.buf_id};
+          s = job.slot;
+          c = cur[b];
+          result.ch = job.ch;
+          result.buf_id = job.buf_id;
+          result.slot = job.slot;
+          if (c.fail_until[s] > buf_pass[b]) begin
+            result.fail = 1'b1;
+            result.corrected = '0;
+          end else begin
+            result.fail = 1'b0;
+            result.corrected = NERR_W'(c.corrected[s]);
+            if (c.corrected[s] != 0) begin
+              dec_writes[job.ch].push_back('{we: 1'b1, buf_id: job.buf_id, addr: BUF_ADDR_W'(36 * s + 3),
+                                              wdata: slot_word(c.tag, s, 3)});
+            end
+            if (c.fail_until[s] != 0) begin
+              dec_writes[job.ch].push_back('{we: 1'b1, buf_id: job.buf_id, addr: BUF_ADDR_W'(36 * s + 5),
+                                              wdata: slot_word(c.tag, s, 5)});
+            end
+          end
+          dec_busy[i].due = 32'hffff_ffff;
+          dec_results.push_back(result);
+        end
+      end
+
+      // a result goes out once its corrections are in the buffer
+      if (dec_dmover_result_valid && dmover_dec_result_ready) begin
+        dec_dmover_result_valid <= 1'b0;
+      end
+      if ((!dec_dmover_result_valid || dmover_dec_result_ready) && dec_results.size() != 0
+          && dec_writes[dec_results[0].ch].size() == 0 && !dec_pbuf_valid[dec_results[0].ch]) begin
+        pnf_dec_result_t result;
+        result = dec_results.pop_front();
+        dec_dmover_result_valid <= 1'b1;
+        dec_dmover_result <= result;
+        for (int i = 0; i < dec_busy.size(); i++) begin
+          if (dec_busy[i].due == 32'hffff_ffff && dec_busy[i].job.ch == result.ch
+              && dec_busy[i].job.buf_id == result.buf_id && dec_busy[i].job.slot == result.slot) begin
+            dec_busy.delete(i);
+            break;
+          end
+        end
+      end
+
+      // decoder port: corrections, otherwise reads that compete with the host side
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!(dec_pbuf_valid[ch] && !pbuf_dec_ready[ch])) begin
+          dec_pbuf_valid[ch] <= 1'b0;
+          if (dec_writes[ch].size() != 0) begin
+            dec_pbuf_valid[ch] <= 1'b1;
+            dec_pbuf_req[ch] <= dec_writes[ch].pop_front();
+          end else if (!throughput_mode && $urandom_range(99) < 25) begin
+            dec_pbuf_valid[ch] <= 1'b1;
+            dec_pbuf_req[ch] <= '{we: 1'b0, buf_id: 1'($urandom()), addr: BUF_ADDR_W'($urandom_range(575)), wdata: '0};
+          end
+        end
+      end
+    end
+  end
+
+  // encoder pool: two encoders that read words 0 to 32 and write 33 to 35
+  typedef struct {
+    logic         active;
+    pnf_ecc_job_t job;
+    int unsigned  issued;
+    int unsigned  returned;
+    logic [255:0] folded;
+    int unsigned  written;
+  } enc_work_t;
+
+  enc_work_t     enc_unit [2];
+  pnf_ecc_job_t  enc_job_queue [$];
+  pnf_ecc_job_t  enc_done_queue [$];
+  int            enc_port_owner [NUM_CH];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enc_dmover_job_ready <= 1'b0;
+      enc_dmover_done_valid <= 1'b0;
+      enc_pbuf_valid <= '0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        enc_port_owner[ch] = -1;
+      end
+      for (int e = 0; e < 2; e++) begin
+        enc_unit[e].active = 1'b0;
+      end
+    end else begin
+      if (dmover_enc_job_valid && enc_dmover_job_ready) begin
+        int b;
+        b = {dmover_enc_job.ch, dmover_enc_job.buf_id};
+        check(buf_busy[b] && cur[b].is_program, "encoder job for a program buffer");
+        check(dmover_enc_job.t_level == cur[b].t_level, "encoder job t level");
+        enc_jobs_seen[b]++;
+        enc_job_queue.push_back(dmover_enc_job);
+      end
+      enc_dmover_job_ready <= (enc_job_queue.size() < 2) && ($urandom_range(99) < 80);
+
+      for (int e = 0; e < 2; e++) begin
+        if (!enc_unit[e].active && enc_job_queue.size() != 0) begin
+          enc_unit[e].active = 1'b1;
+          enc_unit[e].job = enc_job_queue.pop_front();
+          enc_unit[e].issued = 0;
+          enc_unit[e].returned = 0;
+          enc_unit[e].folded = '0;
+          enc_unit[e].written = 0;
+        end
+      end
+
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (pbuf_enc_rvalid[ch] && enc_port_owner[ch] >= 0) begin
+          enc_unit[enc_port_owner[ch]].folded = enc_unit[enc_port_owner[ch]].folded ^ pbuf_enc_rdata[ch];
+          enc_unit[enc_port_owner[ch]].returned++;
+        end
+        if (enc_pbuf_valid[ch] && pbuf_enc_ready[ch]) begin
+          enc_pbuf_valid[ch] <= 1'b0;
+        end
+      end
+
+      for (int e = 0; e < 2; e++) begin
+        int ch;
+        int s;
+        ch = enc_unit[e].job.ch;
+        s = enc_unit[e].job.slot;
+        if (enc_unit[e].active && enc_port_owner[ch] == -1) begin
+          enc_port_owner[ch] = e;
+        end
+        if (enc_unit[e].active && enc_port_owner[ch] == e && !(enc_pbuf_valid[ch] && !pbuf_enc_ready[ch])) begin
+          if (enc_unit[e].issued < 33) begin
+            enc_pbuf_valid[ch] <= 1'b1;
+            enc_pbuf_req[ch] <= '{we: 1'b0, buf_id: enc_unit[e].job.buf_id,
+                                  addr: BUF_ADDR_W'(36 * s + int'(enc_unit[e].issued)), wdata: '0};
+            enc_unit[e].issued++;
+          end else if (enc_unit[e].returned == 33 && enc_unit[e].written < 3) begin
+            enc_pbuf_valid[ch] <= 1'b1;
+            enc_pbuf_req[ch] <= '{we: 1'b1, buf_id: enc_unit[e].job.buf_id,
+                                  addr: BUF_ADDR_W'(36 * s + 33 + int'(enc_unit[e].written)),
+                                  wdata: parity_word(enc_unit[e].folded, 33 + int'(enc_unit[e].written))};
+            enc_unit[e].written++;
+          end else if (enc_unit[e].written == 3 && !enc_pbuf_valid[ch]) begin
+            enc_done_queue.push_back(enc_unit[e].job);
+            enc_unit[e].active = 1'b0;
+            enc_port_owner[ch] = -1;
+          end
+        end
+      end
+
+      if (enc_dmover_done_valid && dmover_enc_done_ready) begin
+        enc_dmover_done_valid <= 1'b0;
+      end
+      if ((!enc_dmover_done_valid || dmover_enc_done_ready) && enc_done_queue.size() != 0) begin
+        enc_dmover_done_valid <= 1'b1;
+        enc_dmover_done <= enc_done_queue.pop_front();
+      end
+    end
+  end
+
+  // recovery manager model
+  pnf_read_final_t final_queue [$];
+  int unsigned     final_due [$];
+
+  function automatic logic [15:0] fail_map_at(input cmd_t c, input int unsigned pass);
+    logic [15:0] map;
+    for (int s = 0; s < 16; s++) begin
+      map[s] = c.fail_until[s] > pass;
+    end
+    return map;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rrm_dmover_page_ready <= 1'b0;
+      rrm_dmover_final_valid <= 1'b0;
+    end else begin
+      if (dmover_rrm_page_valid && rrm_dmover_page_ready) begin
+        pnf_page_result_t page;
+        int b;
+        cmd_t c;
+        logic [15:0] expected_fail;
+        page = dmover_rrm_page;
+        b = {page.ch, page.buf_id};
+        c = cur[b];
+        expected_fail = fail_map_at(c, buf_pass[b]);
+        check(buf_busy[b] && !c.is_program, "page result for a read buffer");
+        check(page.tag == c.tag && page.lun == c.lun && page.epoch == c.epoch, "page result context");
+        check(page.retry_step == RETRY_STEP_W'(buf_pass[b]), $sformatf("page result step %0d, expected %0d", page.retry_step, buf_pass[b]));
+        check(page.fail_map == expected_fail, $sformatf("page fail map %h, expected %h", page.fail_map, expected_fail));
+        check(c.abort_after < 0, "no page result after an abort");
+        if (page.fail_map == '0 || buf_pass[b] >= c.retry_len) begin
+          final_queue.push_back('{ch: page.ch, buf_id: page.buf_id, tag: page.tag,
+                                  retry_steps: (RETRY_STEP_W + 1)'(buf_pass[b]), fail_map: page.fail_map});
+          final_due.push_back(cycle + $urandom_range(2, 30));
+        end else begin
+          land_job_t job;
+          buf_pass[b]++;
+          job.buf_index = b;
+          job.slots = page.fail_map;
+          job.pass = buf_pass[b];
+          job.abort_after = -1;
+          land_queue[page.ch].push_back(job);
+        end
+      end
+      rrm_dmover_page_ready <= ($urandom_range(99) < 50);
+
+      if (rrm_dmover_final_valid && dmover_rrm_final_ready) begin
+        rrm_dmover_final_valid <= 1'b0;
+      end
+      if ((!rrm_dmover_final_valid || dmover_rrm_final_ready) && final_queue.size() != 0
+          && final_due[0] <= cycle) begin
+        rrm_dmover_final_valid <= 1'b1;
+        rrm_dmover_final <= final_queue.pop_front();
+        void'(final_due.pop_front());
+      end
+    end
+  end
+
+  // completion unit and scheduler
+  function automatic void check_read_data(input int b);
+    cmd_t c;
+    logic [15:0] fail;
+    logic [255:0] meta_expected;
+    c = cur[b];
+    fail = fail_map_at(c, buf_pass[b]);
+    for (int s = 0; s < 16; s++) begin
+      for (int w = 0; w < 32; w++) begin
+        logic [63:0] addr;
+        addr = c.word_addr[32 * s + w];
+        if (fail[s] || c.sg_bad) begin
+          check(!memory.exists(addr) || memory[addr] == hash_word(addr, 64'h55),
+                $sformatf("tag %0d slot %0d left alone", c.tag, s));
+        end else begin
+          check(memory.exists(addr) && memory[addr] == slot_word(c.tag, s, w),
+                $sformatf("tag %0d slot %0d word %0d in host memory", c.tag, s, w));
+        end
+      end
+      meta_expected[16*s +: 16] = slot_word(c.tag, s, 32)[15:0];
+    end
+    if (!c.sg_bad) begin
+      check(memory.exists(c.meta_ptr >> 5) && memory[c.meta_ptr >> 5] == meta_expected,
+            $sformatf("tag %0d metadata beat", c.tag));
+    end
+  endfunction
+
+  function automatic void check_program_data(input int b);
+    cmd_t c;
+    int ch;
+    c = cur[b];
+    ch = b >> 1;
+    for (int s = 0; s < 16; s++) begin
+      logic [255:0] folded;
+      logic [255:0] meta_word;
+      folded = '0;
+      for (int w = 0; w < 32; w++) begin
+        logic [255:0] got;
+        got = read_pbuf(ch, b % 2, 36 * s + w);
+        folded = folded ^ got;
+        check(got == host_word(c.word_addr[32 * s + w]),
+              $sformatf("tag %0d program slot %0d word %0d", c.tag, s, w));
+      end
+      meta_word = '0;
+      meta_word[15:0] = host_word(c.meta_ptr >> 5)[16*s +: 16];
+      folded = folded ^ read_pbuf(ch, b % 2, 36 * s + 32);
+      check(read_pbuf(ch, b % 2, 36 * s + 32) == meta_word, $sformatf("tag %0d program slot %0d metadata", c.tag, s));
+      for (int w = 33; w < 36; w++) begin
+        check(read_pbuf(ch, b % 2, 36 * s + w) == parity_word(folded, w),
+              $sformatf("tag %0d program slot %0d parity word %0d", c.tag, s, w));
+      end
+    end
+  endfunction
+
+  // shadow of the page buffers, kept from every accepted write
+  logic [255:0] shadow [NUM_CH][2][576];
+
+  function automatic logic [255:0] read_pbuf(input int ch, input int buf_id, input int addr);
+    return shadow[ch][buf_id][addr];
+  endfunction
+
+  always @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (seq_pbuf_valid[ch] && pbuf_seq_ready[ch] && seq_pbuf_req[ch].we) begin
+        shadow[ch][seq_pbuf_req[ch].buf_id][seq_pbuf_req[ch].addr] = seq_pbuf_req[ch].wdata;
+      end
+      if (dec_pbuf_valid[ch] && pbuf_dec_ready[ch] && dec_pbuf_req[ch].we) begin
+        shadow[ch][dec_pbuf_req[ch].buf_id][dec_pbuf_req[ch].addr] = dec_pbuf_req[ch].wdata;
+      end
+      if (enc_pbuf_valid[ch] && pbuf_enc_ready[ch] && enc_pbuf_req[ch].we) begin
+        shadow[ch][enc_pbuf_req[ch].buf_id][enc_pbuf_req[ch].addr] = enc_pbuf_req[ch].wdata;
+      end
+      if (dmover_pbuf_valid[ch] && pbuf_dmover_ready[ch] && dmover_pbuf_req[ch].we) begin
+        shadow[ch][dmover_pbuf_req[ch].buf_id][dmover_pbuf_req[ch].addr] = dmover_pbuf_req[ch].wdata;
+      end
+    end
+  end
+
+  function automatic void finish_buffer(input int b);
+    if (cur[b].is_program) begin
+      check(enc_jobs_seen[b] == (cur[b].sg_bad || cur[b].host_error ? enc_jobs_seen[b] : 16),
+            $sformatf("tag %0d encoder jobs %0d", cur[b].tag, enc_jobs_seen[b]));
+    end
+    buf_busy[b] = 1'b0;
+    cmds_finished++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmpl_dmover_ready <= 1'b0;
+      sched_dmover_staged_ready <= 1'b0;
+      sched_dmover_release_ready <= 1'b0;
+    end else begin
+      if (dmover_cmpl_valid && cmpl_dmover_ready) begin
+        pnf_done_t done;
+        int b;
+        int found;
+        cmd_t c;
+        pnf_status_e expected;
+        logic [15:0] fail;
+        done = dmover_cmpl_done;
+        found = -1;
+        for (int i = 0; i < NUM_BUFS; i++) begin
+          if (buf_busy[i] && !cur[i].is_program && cur[i].tag == done.tag && !buf_done_seen[i]) begin
+            found = i;
+          end
+        end
+        check(found >= 0, $sformatf("done record for tag %0d matches a read", done.tag));
+        if (found >= 0) begin
+          b = found;
+          c = cur[b];
+          fail = fail_map_at(c, buf_pass[b]);
+          if (c.abort_after >= 0) begin
+            check(done.status == ST_TIMEOUT || done.status == ST_ABORTED_BY_RESET,
+                  $sformatf("tag %0d aborted read status %0d", c.tag, done.status));
+          end else begin
+            expected = c.host_error ? ST_HOST_ERROR : c.sg_bad ? ST_INVALID
+                     : (fail != 0) ? ST_UNCORRECTABLE : ST_SUCCESS;
+            check(done.status == expected, $sformatf("tag %0d status %0d, expected %0d", c.tag, done.status, expected));
+            check(done.fail_map == fail, $sformatf("tag %0d fail map %h, expected %h", c.tag, done.fail_map, fail));
+            check(done.retry_steps == 8'(buf_pass[b]), $sformatf("tag %0d retry steps %0d", c.tag, done.retry_steps));
+            begin
+              int unsigned max_corr;
+              max_corr = 0;
+              for (int s = 0; s < 16; s++) begin
+                if (!fail[s] && c.corrected[s] > max_corr) begin
+                  max_corr = c.corrected[s];
+                end
+              end
+              check(done.max_corrected == 8'(max_corr), $sformatf("tag %0d max corrected %0d, expected %0d",
+                    c.tag, done.max_corrected, max_corr));
+            end
+            check_read_data(b);
+          end
+          check(done.lun_valid && done.glun == {CH_W'(b >> 1), c.lun}, "done record lun");
+          buf_done_seen[b] = 1'b1;
+        end
+      end
+      cmpl_dmover_ready <= ($urandom_range(99) < ready_percent);
+
+      if (dmover_sched_release_valid && sched_dmover_release_ready) begin
+        int b;
+        b = {dmover_sched_release.ch, dmover_sched_release.buf_id};
+        check(buf_busy[b] && !cur[b].is_program && buf_done_seen[b], "release after the done record");
+        if (!throughput_mode || cycle - buf_last_land[b] > tail_max) begin
+          if (cur[b].abort_after < 0 && cycle - buf_last_land[b] > tail_max) begin
+            tail_max = cycle - buf_last_land[b];
+          end
+        end
+        finish_buffer(b);
+      end
+      sched_dmover_release_ready <= ($urandom_range(99) < ready_percent);
+
+      if (dmover_sched_staged_valid && sched_dmover_staged_ready) begin
+        int b;
+        b = {dmover_sched_staged.ch, dmover_sched_staged.buf_id};
+        check(buf_busy[b] && cur[b].is_program, "staged event for a program buffer");
+        if ($test$plusargs("debug")) $display("staged tag %0d sg %0d cnt %0d bad %0d herr %0d", cur[b].tag, cur[b].sg, cur[b].sg_count, cur[b].sg_bad, cur[b].host_error);
+        check(dmover_sched_staged.host_error == (cur[b].host_error || cur[b].sg_bad),
+              $sformatf("tag %0d staged host error %0d", cur[b].tag, dmover_sched_staged.host_error));
+        if (!cur[b].host_error && !cur[b].sg_bad) begin
+          check_program_data(b);
+        end
+        finish_buffer(b);
+      end
+      sched_dmover_staged_ready <= ($urandom_range(99) < ready_percent);
+
+      // next command on each free buffer
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (!buf_busy[b] && buf_queue[b].size() != 0) begin
+          int index;
+          index = buf_queue[b].pop_front();
+          cur[b] = cmds[index];
+          tag_to_cmd[cur[b].tag] = index;
+          buf_busy[b] = 1'b1;
+          buf_pass[b] = 0;
+          buf_done_seen[b] = 1'b0;
+          enc_jobs_seen[b] = 0;
+          assign_queue.push_back(b);
+          if (!cur[b].is_program) begin
+            land_job_t job;
+            job.buf_index = b;
+            job.slots = '1;
+            job.pass = 0;
+            job.abort_after = cur[b].abort_after;
+            land_queue[b >> 1].push_back(job);
+          end
+        end
+      end
+    end
+  end
+
+  // host memory model
+  typedef struct {
+    logic [HMEM_ID_W-1:0] id;
+    logic [63:0]          addr;
+    int unsigned          len;
+    int unsigned          beat;
+    int unsigned          due;
+  } burst_t;
+
+  burst_t      mem_reads [$];
+  burst_t      mem_writes [$];
+  burst_t      mem_bq [$];
+  int unsigned w_beats_total;
+  int unsigned w_window_start;
+  int unsigned w_window_beats;
+
+  function automatic void check_request(input pnf_hmem_req_t req, input string what);
+    check(req.addr[4:0] == '0, {what, " aligned"});
+    check(32'(req.addr[11:5]) + 32'(req.len) < 128, {what, " inside 4 KiB"});
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hmem_dmover_ar_ready <= 1'b0;
+      hmem_dmover_aw_ready <= 1'b0;
+      hmem_dmover_w_ready <= 1'b0;
+      hmem_dmover_r_valid <= 1'b0;
+      hmem_dmover_b_valid <= 1'b0;
+    end else begin
+      if (dmover_hmem_ar_valid && hmem_dmover_ar_ready) begin
+        burst_t burst;
+        check_request(dmover_hmem_ar, "read burst");
+        burst.id = dmover_hmem_ar.id;
+        burst.addr = dmover_hmem_ar.addr;
+        burst.len = dmover_hmem_ar.len;
+        burst.beat = 0;
+        burst.due = cycle + mem_latency;
+        foreach (mem_reads[i]) begin
+          check(mem_reads[i].id != burst.id, "read id reused while outstanding");
+        end
+        mem_reads.push_back(burst);
+      end
+      if (dmover_hmem_aw_valid && hmem_dmover_aw_ready) begin
+        burst_t burst;
+        check_request(dmover_hmem_aw, "write burst");
+        burst.id = dmover_hmem_aw.id;
+        burst.addr = dmover_hmem_aw.addr;
+        burst.len = dmover_hmem_aw.len;
+        burst.beat = 0;
+        burst.due = 0;
+        mem_writes.push_back(burst);
+      end
+      check(mem_reads.size() <= 32, "at most 32 reads outstanding");
+
+      if (dmover_hmem_w_valid && hmem_dmover_w_ready) begin
+        check(mem_writes.size() != 0, "write data follows its address");
+        if (mem_writes.size() != 0) begin
+          memory[(mem_writes[0].addr >> 5) + 64'(mem_writes[0].beat)] = dmover_hmem_w.data;
+          check(dmover_hmem_w.strb == '1, "full strobes");
+          check(dmover_hmem_w.last == (mem_writes[0].beat == mem_writes[0].len), "write last");
+          w_beats_total++;
+          if (cycle >= w_window_start) begin
+            w_window_beats++;
+          end
+          if (mem_writes[0].beat == mem_writes[0].len) begin
+            burst_t burst;
+            burst = mem_writes.pop_front();
+            burst.due = cycle + mem_latency / 2;
+            mem_bq.push_back(burst);
+          end else begin
+            mem_writes[0].beat++;
+          end
+        end
+      end
+      hmem_dmover_ar_ready <= ($urandom_range(99) < ready_percent);
+      hmem_dmover_aw_ready <= ($urandom_range(99) < ready_percent);
+      // like the axi master, write data is taken only behind its address
+      hmem_dmover_w_ready <= ($urandom_range(99) < ready_percent) && (mem_writes.size() != 0);
+
+      if (hmem_dmover_r_valid && dmover_hmem_r_ready) begin
+        hmem_dmover_r_valid <= 1'b0;
+        for (int i = 0; i < mem_reads.size(); i++) begin
+          if (mem_reads[i].id == hmem_dmover_r.id) begin
+            mem_reads[i].beat++;
+            if (mem_reads[i].beat > mem_reads[i].len) begin
+              mem_reads.delete(i);
+            end
+            break;
+          end
+        end
+      end
+      if ((!hmem_dmover_r_valid || dmover_hmem_r_ready) && mem_reads.size() != 0
+          && $urandom_range(99) < ready_percent) begin
+        int pick;
+        pick = $urandom_range(mem_reads.size() - 1);
+        if (mem_reads[pick].due <= cycle) begin
+          logic [63:0] addr;
+          addr = (mem_reads[pick].addr >> 5) + 64'(mem_reads[pick].beat);
+          hmem_dmover_r_valid <= 1'b1;
+          hmem_dmover_r <= '{data: host_word(addr), last: (mem_reads[pick].beat == mem_reads[pick].len),
+                             resp: mem_reads[pick].addr[ERROR_BIT] ? 2'b10 : 2'b00, id: mem_reads[pick].id};
+        end
+      end
+
+      if (hmem_dmover_b_valid && dmover_hmem_b_ready) begin
+        hmem_dmover_b_valid <= 1'b0;
+      end
+      if ((!hmem_dmover_b_valid || dmover_hmem_b_ready) && mem_bq.size() != 0) begin
+        int pick;
+        pick = $urandom_range(mem_bq.size() - 1);
+        if (mem_bq[pick].due <= cycle) begin
+          hmem_dmover_b_valid <= 1'b1;
+          hmem_dmover_b <= '{resp: mem_bq[pick].addr[ERROR_BIT] ? 2'b10 : 2'b00, id: mem_bq[pick].id};
+          mem_bq.delete(pick);
+        end
+      end
+    end
+  end
+
+  // trace for debugging
+  always @(posedge clk) begin
+    if ($test$plusargs("debug") && rst_n) begin
+      if (dut.u_rd.evt_list) begin
+        $display("%0d list beat buf %0d index %0d lo %0d/%0d hi %0d/%0d error %0d", cycle, dut.u_rd.evt_buf,
+                 dut.u_rd.evt_list_info.index, dut.u_rd.evt_list_info.bad_lo, dut.u_rd.evt_list_info.words_lo,
+                 dut.u_rd.evt_list_info.bad_hi, dut.u_rd.evt_list_info.words_hi, dut.u_rd.evt_error);
+      end
+      if (dmover_hmem_ar_valid && hmem_dmover_ar_ready) begin
+        $display("%0d ar id %0d addr %h len %0d", cycle, dmover_hmem_ar.id, dmover_hmem_ar.addr, dmover_hmem_ar.len);
+      end
+      if (sched_dmover_assign_valid && dmover_sched_assign_ready) begin
+        $display("%0d assign buf %0d tag %0d program %0d", cycle, {sched_dmover_assign.ch, sched_dmover_assign.buf_id},
+                 sched_dmover_assign.tag, sched_dmover_assign.is_program);
+      end
+    end
+  end
+
+  // state of every busy buffer when the watchdog fires
+  logic dump_state;
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : g_dump
+    always @(posedge clk) begin
+      if (dump_state && buf_busy[b]) begin
+        $display("buffer %0d tag %0d program %0d sg %0d bad %0d abort %0d pass %0d: state %0d rd_out %0d wr_out %0d dec_out %0d pos %0d final %0d meta %0d good %h got %h expect %h wait %0d ram %0d%0d",
+                 b, cur[b].tag, cur[b].is_program, cur[b].sg, cur[b].sg_bad, cur[b].abort_after, buf_pass[b],
+                 dut.g_buf[b].u_buf.state_q, dut.g_buf[b].u_buf.rd_out_q, dut.g_buf[b].u_buf.wr_out_q,
+                 dut.g_buf[b].u_buf.dec_out_q, dut.g_buf[b].u_buf.pos_q, dut.g_buf[b].u_buf.final_q,
+                 dut.g_buf[b].u_buf.meta_done_q, dut.g_buf[b].u_buf.good_q, dut.g_buf[b].u_buf.got_q,
+                 dut.g_buf[b].u_buf.expect_q, dut.g_buf[b].u_buf.cur_wait_q, dut.g_buf[b].u_buf.ram_req_q,
+                 dut.g_buf[b].u_buf.ram_inflight_q);
+      end
+    end
+  end
+
+  // tail breakdown per buffer
+  int unsigned t_dec [NUM_BUFS];
+  int unsigned t_page [NUM_BUFS];
+  int unsigned t_aw [NUM_BUFS];
+  int unsigned t_b [NUM_BUFS];
+  int unsigned t_done [NUM_BUFS];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dec_dmover_result_valid) t_dec[{dec_dmover_result.ch, dec_dmover_result.buf_id}] = cycle;
+      if (dmover_rrm_page_valid && rrm_dmover_page_ready) t_page[{dmover_rrm_page.ch, dmover_rrm_page.buf_id}] = cycle;
+      if (dmover_hmem_aw_valid && hmem_dmover_aw_ready) t_aw[dut.wr_id_buf_q[dmover_hmem_aw.id]] = cycle;
+      if (hmem_dmover_b_valid) t_b[dut.wr_id_buf_q[hmem_dmover_b.id]] = cycle;
+      if (dmover_sched_release_valid && sched_dmover_release_ready && $test$plusargs("debug")) begin
+        int b;
+        b = {dmover_sched_release.ch, dmover_sched_release.buf_id};
+        $display("tail buffer %0d: land %0d dec +%0d page +%0d aw +%0d b +%0d release +%0d", b, buf_last_land[b],
+                 t_dec[b] - buf_last_land[b], t_page[b] - buf_last_land[b], t_aw[b] - buf_last_land[b],
+                 t_b[b] - buf_last_land[b], cycle - buf_last_land[b]);
+      end
+    end
+  end
+
+  // plan
+  task automatic add_cmd(input int b, input cmd_t c);
+    cmds.push_back(c);
+    buf_queue[b].push_back(cmds.size() - 1);
+  endtask
+
+  task automatic build_random_plan(input int count);
+    int tag;
+    tag = 0;
+    for (int i = 0; i < count; i++) begin
+      cmd_t c;
+      int b;
+      logic is_program;
+      logic sg;
+      logic sg_bad;
+      int roll;
+      b = $urandom_range(NUM_BUFS - 1);
+      is_program = ($urandom_range(99) < 35);
+      sg = ($urandom_range(99) < 40);
+      sg_bad = sg && ($urandom_range(99) < 8);
+      c = make_cmd(is_program, TAG_W'(tag), sg, sg_bad);
+      tag = (tag + 1) % 256;
+      roll = $urandom_range(99);
+      if (!is_program && !sg_bad && roll < 8) begin
+        c.abort_after = $urandom_range(0, 15);
+      end else if (roll < 14 && !sg_bad) begin
+        // an error response on the metadata pointer
+        c.meta_ptr[ERROR_BIT] = 1'b1;
+        c.host_error = 1'b1;
+      end
+      add_cmd(b, c);
+    end
+  endtask
+
+  task automatic build_throughput_plan(input int per_buffer);
+    int tag;
+    tag = 0;
+    for (int i = 0; i < per_buffer; i++) begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        cmd_t c;
+        c = make_cmd(1'b0, TAG_W'(tag), 1'b0, 1'b0);
+        for (int s = 0; s < 16; s++) begin
+          c.fail_until[s] = 0;
+        end
+        tag = (tag + 1) % 256;
+        add_cmd(b, c);
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned watchdog;
+    int unsigned total;
+    string mode;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    throughput_mode = $test$plusargs("throughput");
+    dump_state = 1'b0;
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    tail_max = 0;
+    cmds_finished = 0;
+    w_beats_total = 0;
+    w_window_beats = 0;
+    next_free = HOST_BASE;
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      buf_busy[b] = 1'b0;
+      buf_pass[b] = 0;
+      buf_last_land[b] = 0;
+    end
+    if (throughput_mode) begin
+      ready_percent = 100;
+      mem_latency = 60;
+      land_interval = 8;
+      // one page in ten clocks of bus time is lost to commands and array reads
+      land_gap = 512;
+      dec_latency_min = 432;
+      dec_latency_max = 432;
+      build_throughput_plan(6);
+      w_window_start = 20000;
+      watchdog = 400000;
+    end else begin
+      ready_percent = 70;
+      mem_latency = 30;
+      land_interval = 2;
+      dec_latency_min = 20;
+      dec_latency_max = 200;
+      build_random_plan(160);
+      w_window_start = 0;
+      watchdog = 1500000;
+    end
+    total = cmds.size();
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    while (cmds_finished < total && cycle < watchdog) begin
+      @(posedge clk);
+    end
+    check(cmds_finished == total, $sformatf("%0d of %0d commands finished before the watchdog", cmds_finished, total));
+    if (cmds_finished != total) begin
+      dump_state = 1'b1;
+      @(posedge clk);
+      dump_state = 1'b0;
+    end
+    repeat (20) @(posedge clk);
+    check(mem_reads.size() == 0 && mem_writes.size() == 0 && mem_bq.size() == 0, "host memory idle at the end");
+
+    if (throughput_mode) begin
+      real utilization;
+      utilization = real'(w_window_beats) / real'(cycle - w_window_start);
+      $display("write beats per clock %0.3f (%0d bits of 256), longest tail %0d clocks",
+               utilization, int'(utilization * 256.0), tail_max);
+      check(tail_max < 1000, $sformatf("release tail %0d clocks", tail_max));
+    end
+    mode = throughput_mode ? " throughput" : "";
+    if (failed == 0) begin
+      $display("PASS tb_pnf_dmover seed %0d%s", seed, mode);
+    end else begin
+      $display("FAIL tb_pnf_dmover seed %0d%s", seed, mode);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

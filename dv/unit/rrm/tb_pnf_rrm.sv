@@ -1,0 +1,273 @@
+module tb_pnf_rrm;
+  import pnf_pkg::*;
+
+  localparam int unsigned NUM_CH = 8;
+  localparam int unsigned NUM_BUFS = NUM_CH * BUFS_PER_CH;
+  localparam int unsigned READS = 3000;
+  localparam int unsigned WATCHDOG = 400000;
+
+  typedef struct {
+    logic                      expect_retry;
+    logic                      expect_final;
+    pnf_retry_req_t            retry;
+    pnf_read_final_t           final_rec;
+  } action_t;
+
+  logic clk;
+  logic rst_n;
+
+  logic             dmover_rrm_page_valid;
+  logic             rrm_dmover_page_ready;
+  pnf_page_result_t dmover_rrm_page;
+  logic             rrm_dmover_final_valid;
+  logic             dmover_rrm_final_ready;
+  pnf_read_final_t  rrm_dmover_final;
+  logic             rrm_sched_retry_valid;
+  logic             sched_rrm_retry_ready;
+  pnf_retry_req_t   rrm_sched_retry;
+  logic             rrm_sched_final_valid;
+  logic             sched_rrm_final_ready;
+  pnf_read_final_t  rrm_sched_final;
+  logic [NUM_CH-1:0][1:0][RETRY_STEP_W-1:0] cfg_ch_retry_len;
+
+  pnf_rrm #(
+    .NUM_CH(NUM_CH)
+  ) dut (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .dmover_rrm_page_valid (dmover_rrm_page_valid),
+    .rrm_dmover_page_ready (rrm_dmover_page_ready),
+    .dmover_rrm_page       (dmover_rrm_page),
+    .rrm_dmover_final_valid(rrm_dmover_final_valid),
+    .dmover_rrm_final_ready(dmover_rrm_final_ready),
+    .rrm_dmover_final      (rrm_dmover_final),
+    .rrm_sched_retry_valid (rrm_sched_retry_valid),
+    .sched_rrm_retry_ready (sched_rrm_retry_ready),
+    .rrm_sched_retry       (rrm_sched_retry),
+    .rrm_sched_final_valid (rrm_sched_final_valid),
+    .sched_rrm_final_ready (sched_rrm_final_ready),
+    .rrm_sched_final       (rrm_sched_final),
+    .cfg_ch_retry_len      (cfg_ch_retry_len)
+  );
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned cycle;
+  int unsigned reads_started;
+  int unsigned reads_finished;
+  int unsigned retries_seen;
+  int unsigned restores_seen;
+  int unsigned table_ends_seen;
+
+  // per buffer: current read and what the manager must do next
+  logic [TAG_W-1:0]          buf_tag [NUM_BUFS];
+  logic [CLUN_W-1:0]         buf_lun [NUM_BUFS];
+  logic [EPOCH_W-1:0]        buf_epoch [NUM_BUFS];
+  int unsigned               buf_step [NUM_BUFS];
+  logic [SLOTS_PER_PAGE-1:0] buf_fail [NUM_BUFS];
+  logic                      buf_waiting [NUM_BUFS];
+  int unsigned               buf_next_page [NUM_BUFS];
+  action_t                   buf_action [NUM_BUFS];
+  logic                      buf_final_sched [NUM_BUFS];
+  logic                      buf_final_dmover [NUM_BUFS];
+  int unsigned               page_queue [$];
+
+  function automatic void check(input logic condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) begin
+        $display("FAIL cycle %0d: %s", cycle, what);
+      end
+    end
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // reference decision
+  function automatic action_t decide(input pnf_page_result_t page);
+    action_t action;
+    int unsigned len;
+    len = cfg_ch_retry_len[page.ch][page.epoch[0]];
+    action.retry = '0;
+    action.final_rec = '0;
+    action.expect_retry = 1'b0;
+    action.expect_final = 1'b0;
+    if (page.fail_map != '0 && page.retry_step < len) begin
+      action.expect_retry = 1'b1;
+      action.retry = '{tag: page.tag, ch: page.ch, lun: page.lun, retry_step: page.retry_step + 1'b1,
+                       slot_mask: page.fail_map, restore: 1'b0};
+    end else begin
+      action.expect_final = 1'b1;
+      action.final_rec = '{ch: page.ch, buf_id: page.buf_id, tag: page.tag,
+                           retry_steps: (RETRY_STEP_W + 1)'(page.retry_step), fail_map: page.fail_map};
+      if (page.retry_step != 0) begin
+        action.expect_retry = 1'b1;
+        action.retry = '{tag: page.tag, ch: page.ch, lun: page.lun, retry_step: '0,
+                         slot_mask: '0, restore: 1'b1};
+      end
+    end
+    return action;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dmover_rrm_page_valid <= 1'b0;
+      sched_rrm_retry_ready <= 1'b0;
+      sched_rrm_final_ready <= 1'b0;
+      dmover_rrm_final_ready <= 1'b0;
+    end else begin
+      // page results
+      if (dmover_rrm_page_valid && rrm_dmover_page_ready) begin
+        int b;
+        b = {dmover_rrm_page.ch, dmover_rrm_page.buf_id};
+        buf_action[b] = decide(dmover_rrm_page);
+        buf_final_sched[b] = 1'b0;
+        buf_final_dmover[b] = 1'b0;
+        if (buf_action[b].expect_retry && !buf_action[b].retry.restore) begin
+          retries_seen++;
+        end
+        if (buf_action[b].expect_final && dmover_rrm_page.fail_map != '0) begin
+          table_ends_seen++;
+        end
+        dmover_rrm_page_valid <= 1'b0;
+      end
+      if (!(dmover_rrm_page_valid && !rrm_dmover_page_ready) && page_queue.size() != 0) begin
+        int b;
+        b = page_queue.pop_front();
+        dmover_rrm_page_valid <= 1'b1;
+        dmover_rrm_page <= '{ch: CH_W'(b >> 1), buf_id: 1'(b), tag: buf_tag[b], lun: buf_lun[b],
+                             epoch: buf_epoch[b], retry_step: RETRY_STEP_W'(buf_step[b]),
+                             fail_map: buf_fail[b], max_corrected: NERR_W'($urandom())};
+      end
+
+      // retry requests
+      if (rrm_sched_retry_valid && sched_rrm_retry_ready) begin
+        int found;
+        found = -1;
+        for (int b = 0; b < NUM_BUFS; b++) begin
+          if (buf_waiting[b] && buf_action[b].expect_retry && buf_action[b].retry == rrm_sched_retry) begin
+            found = b;
+          end
+        end
+        check(found >= 0, $sformatf("retry request tag %0d step %0d restore %0d expected",
+              rrm_sched_retry.tag, rrm_sched_retry.retry_step, rrm_sched_retry.restore));
+        if (found >= 0) begin
+          buf_action[found].expect_retry = 1'b0;
+          if (rrm_sched_retry.restore) begin
+            restores_seen++;
+          end else begin
+            // the scheduler runs the step and the slots come back with fewer failures
+            buf_step[found]++;
+            buf_fail[found] = buf_fail[found] & 16'($urandom());
+            buf_waiting[found] = 1'b0;
+            buf_next_page[found] = cycle + $urandom_range(5, 100);
+          end
+        end
+      end
+      sched_rrm_retry_ready <= ($urandom_range(99) < 60);
+
+      // final records
+      if (rrm_sched_final_valid && sched_rrm_final_ready) begin
+        int b;
+        b = {rrm_sched_final.ch, rrm_sched_final.buf_id};
+        check(buf_waiting[b] && buf_action[b].expect_final && !buf_final_sched[b]
+              && rrm_sched_final == buf_action[b].final_rec, "final record to the scheduler");
+        check(!buf_action[b].expect_retry, "restore accepted before the final record");
+        buf_final_sched[b] = 1'b1;
+      end
+      if (rrm_dmover_final_valid && dmover_rrm_final_ready) begin
+        int b;
+        b = {rrm_dmover_final.ch, rrm_dmover_final.buf_id};
+        check(buf_waiting[b] && buf_action[b].expect_final && !buf_final_dmover[b]
+              && rrm_dmover_final == buf_action[b].final_rec, "final record to the data mover");
+        check(!buf_action[b].expect_retry, "restore accepted before the final record");
+        buf_final_dmover[b] = 1'b1;
+      end
+      sched_rrm_final_ready <= ($urandom_range(99) < 50);
+      dmover_rrm_final_ready <= ($urandom_range(99) < 50);
+
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (buf_waiting[b] && buf_final_sched[b] && buf_final_dmover[b]) begin
+          buf_waiting[b] = 1'b0;
+          buf_final_sched[b] = 1'b0;
+          buf_final_dmover[b] = 1'b0;
+          reads_finished++;
+          buf_next_page[b] = 32'hffff_ffff;
+        end
+        // a new read on a free buffer
+        if (!buf_waiting[b] && buf_next_page[b] == 32'hffff_ffff && reads_started < READS) begin
+          buf_tag[b] = 8'($urandom());
+          buf_lun[b] = CLUN_W'($urandom());
+          buf_epoch[b] = EPOCH_W'($urandom());
+          buf_step[b] = 0;
+          buf_fail[b] = ($urandom_range(99) < 50) ? 16'($urandom()) : '0;
+          buf_next_page[b] = cycle + $urandom_range(5, 100);
+          reads_started++;
+        end
+        if (!buf_waiting[b] && buf_next_page[b] != 32'hffff_ffff && buf_next_page[b] <= cycle) begin
+          buf_waiting[b] = 1'b1;
+          page_queue.push_back(b);
+        end
+      end
+
+      // tables change under traffic
+      if ($urandom_range(99) < 2) begin
+        cfg_ch_retry_len[$urandom_range(NUM_CH - 1)][$urandom_range(1)] <= RETRY_STEP_W'($urandom());
+      end
+    end
+  end
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    reads_started = 0;
+    reads_finished = 0;
+    retries_seen = 0;
+    restores_seen = 0;
+    table_ends_seen = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        cfg_ch_retry_len[ch][bank] = RETRY_STEP_W'($urandom_range(0, 8));
+      end
+    end
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      buf_waiting[b] = 1'b0;
+      buf_final_sched[b] = 1'b0;
+      buf_final_dmover[b] = 1'b0;
+      buf_next_page[b] = 32'hffff_ffff;
+    end
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (reads_finished < READS && cycle < WATCHDOG) begin
+      @(posedge clk);
+    end
+    check(reads_finished == READS, $sformatf("%0d of %0d reads finished", reads_finished, READS));
+    check(retries_seen > 100 && restores_seen > 100 && table_ends_seen > 10,
+          $sformatf("coverage: %0d retries, %0d restores, %0d table ends", retries_seen, restores_seen, table_ends_seen));
+    $display("%0d retries, %0d restores, %0d table ends", retries_seen, restores_seen, table_ends_seen);
+    if (failed == 0) begin
+      $display("PASS tb_pnf_rrm seed %0d", seed);
+    end else begin
+      $display("FAIL tb_pnf_rrm seed %0d", seed);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
