@@ -14,14 +14,6 @@ package pnf_seq_default_pkg;
   localparam logic [SEQ_PC_W-1:0] PC_FEATURE = 6'd35;
   localparam logic [SEQ_PC_W-1:0] PC_LUN_RESET = 6'd38;
 
-  // status poll argument bits
-  localparam int unsigned POLL_LUN_ADDR = 0;
-  localparam int unsigned POLL_LOOP = 1;
-  localparam int unsigned POLL_RECORD = 2;
-
-  // feature write argument fields
-  localparam int unsigned FEAT_LUN_CYCLE = 18;
-
   function automatic logic [31:0] mi_cmd(input logic [7:0] cmd_byte);
     return {MI_CMD, 20'd0, cmd_byte};
   endfunction
