@@ -37,6 +37,14 @@ rtl/bch/pnf_bch_enc_stage.sv
 rtl/bch/pnf_bch_enc_mul.sv
 rtl/bch/pnf_bch_enc_core.sv
 rtl/bch/pnf_bch_enc_pool.sv
+rtl/bch/pnf_bch_gf_pkg.sv
+rtl/bch/pnf_bch_dec_tables_pkg.sv
+rtl/bch/pnf_bch_dec_pkg.sv
+rtl/bch/pnf_bch_dec_syn.sv
+rtl/bch/pnf_bch_dec_bm.sv
+rtl/bch/pnf_bch_dec_chien.sv
+rtl/bch/pnf_bch_dec_fix.sv
+rtl/bch/pnf_bch_dec.sv
 rtl/bch/pnf_bch_dec_pool.sv
 rtl/rrm/pnf_rrm.sv
 rtl/cmpl/pnf_cmpl.sv
