@@ -12,6 +12,10 @@ rtl/fe/pnf_fe.sv
 rtl/fe/pnf_ring_if.sv
 rtl/sched/pnf_sched_rr.sv
 rtl/sched/pnf_sched_table.sv
+rtl/sched/pnf_sched_event.sv
+rtl/sched/pnf_sched_pick.sv
+rtl/sched/pnf_sched_lun.sv
+rtl/sched/pnf_sched_chan.sv
 rtl/sched/pnf_sched.sv
 rtl/chan/pnf_scram.sv
 rtl/chan/pnf_seq_rr.sv

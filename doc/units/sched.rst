@@ -3,19 +3,36 @@ Die scheduler
 
 ``pnf_sched`` holds every command between intake and the channel
 sequencers. It keeps the per-block order of commands, picks one LUN at a time
-for dispatch, reserves page buffers, counts ops against the configuration
-bank of their epoch and sweeps aborted channels. It is built from
-``pnf_sched_table`` (command table and enqueue CAM), ``pnf_sched_rr``
-(round-robin arbiters), a payload memory (``pnf_ram_1r1w``, 256 words) and
-the control in ``pnf_sched`` itself. Its types are in ``pnf_sched_pkg``.
+for dispatch, suspends erases and programs for waiting reads, reserves page
+buffers, counts ops against the configuration bank of their epoch and sweeps
+aborted channels. Its types are in ``pnf_sched_pkg``.
+
+=====================  ==============================================================
+module                 contents
+=====================  ==============================================================
+``pnf_sched``          payload memory, pick commit, event decode, retire and
+                       completion registers, buffer assign register, CE recovery grants
+``pnf_sched_table``    command table, enqueue CAM, eligible counters, pick CAM, sweep
+``pnf_sched_event``    input registers, event arbitration and the event stage register
+``pnf_sched_pick``     request round robin and pick stages P1 to P3
+``pnf_sched_lun``      state of one LUN, its next-state logic and its pick request
+``pnf_sched_chan``     op and follow registers, staged program, buffers and bank
+                       counts of one channel, direct dispatch
+``pnf_sched_rr``       round-robin arbiter
+``pnf_sched_chk``      bound assertions
+=====================  ==============================================================
+
+Every LUN and every table entry has its own flops and next-state logic in a
+generate loop. Updates reach them as strobes decoded from the event, commit and
+dispatch indices, so no state array is written through a variable index.
 
 Command table
 -------------
 
 The table has one entry per tag. The fields that the CAMs compare are held in
-flops, the rest of the descriptor (page, t, scramble flag, feature address and
-parameter) is written to the payload memory at intake and read once, when the
-entry is picked.
+flops, and the rest of the descriptor (page, t, scramble flag, feature address
+and parameter) is written to the payload memory at intake and read once, when
+the entry is picked.
 
 ===============  ==============================================================
 field            meaning
@@ -32,7 +49,7 @@ field            meaning
 ===============  ==============================================================
 
 Entries with the same (LUN, block) form a chain in arrival order. Intake is a
-single clock: the CAM compares the new key with every valid tail, the matching
+single clock. The CAM compares the new key with every valid tail, the matching
 tail gives up its tail flag and points to the new tag, and the new entry
 becomes the tail. It is a head when no tail matched, or when the matching tail
 retires in the same clock, in which case the link is not written. Die-reset
@@ -46,8 +63,9 @@ loaded. At most one entry retires per clock, and a retiring entry makes its
 successor a head.
 
 ``sched_fe_ready`` is low while a sequencer event, a final record or a staged
-notice waits in its input register. A tag therefore always leaves the table
-before the completion unit can return it to the front end.
+notice waits in its input register or in the event stage. A tag therefore
+always leaves the table before the completion unit can return it to the front
+end.
 
 Per-LUN state
 -------------
@@ -57,9 +75,11 @@ Each of the ``NUM_CH * 16`` LUNs has the following state.
 =======================  =======================================================
 field                    meaning
 =======================  =======================================================
-``own_*``                op that holds the LUN: tag, class, epoch, buffer, page
+``own_*``                op in the LUN's active context: tag, class, epoch,
+                         buffer, block, page
 ``own_scope``            the op is target scope and also holds the CE mate
-``seq_busy``             the sequencer has an op of this LUN in a context
+``own_retried``          a retry step of the read has been dispatched
+``seq_busy``             the sequencer has the active op in a context
 ``final_early``          rrm's final arrived before the read's last event
 ``mate_hold``            held by a target-scope op of the CE mate
 ``resetting``            a die reset covers this LUN
@@ -67,12 +87,18 @@ field                    meaning
 ``failed``               the die reset itself timed out
 ``consecutive_reads``    reads picked in a row, saturating at 15
 ``retry_*``              a retry request waiting for dispatch
+``park_*``               erase or program moved aside by a suspension: tag,
+                         class, epoch, buffer, block, page and ``park_state``
+``suspend_count``        suspensions of the current erase or program
+``reads_served``         reads dispatched in the current suspension
+``restore_*``            a default-offset restore owed after a die reset
 =======================  =======================================================
 
-A LUN is free when no op holds it, it is not held by its mate, no reset is
-pending or running, it has not failed and its CE is not granted to a read
-recovery. A read holds its LUN from dispatch until it is final, including the
-decode and retry time after ``EVT_DOUT_DONE``.
+A LUN is free when no op holds it, nothing is parked on it, it is not held by
+its mate, no reset is pending or running, it has not failed, no restore is owed
+on either LUN of its CE and its CE is not granted to a read recovery. A read
+holds its LUN from dispatch until it is final, including the decode and retry
+time after ``EVT_DOUT_DONE``.
 
 Eligible counters per LUN (reads, programs, other ops, resets) count the
 unmarked heads in phase ``QUEUED``. They rise when an entry enters as a head or
@@ -83,46 +109,91 @@ high.
 Pick pipeline
 -------------
 
-===========  ==================================================================
-stage        work
-===========  ==================================================================
-P0           round robin over all LUNs that have an action, one grant a clock
-P1           LUN CAM over the table for the groups of the chosen action
-P2           priority encoder over the match vector, payload memory read
-P3           all conditions checked again on the current state, then commit
-===========  ==================================================================
+Each LUN registers a pick request and its action every clock. A channel takes
+part in the round robin when its sequencer has finished initialization, its op
+and follow registers are empty, no pick of it is in flight and it is not being
+aborted or taken offline. The round robin runs inside each channel over its 16
+LUNs and then over the channels, and only the granted channel's pointer moves.
 
-A channel has at most one pick in flight, and P0 only considers channels whose
-sequencer has finished initialization, whose op register is empty and that are
-not being aborted or taken offline. P3 repeats every check of P0 against the
-state of its own clock. A pick whose conditions no longer hold is dropped and
-the LUN comes round again. Retires need no bypass into the pipeline, because an
-entry in the match vector was eligible and cannot retire before P3 reads the
-table again.
-
-For the chosen LUN P0 takes the first action that applies:
+For its request a LUN takes the first action that applies:
 
 1. refuse with ``LUN_FAILED`` when the LUN has failed,
 2. die reset when a reset descriptor waits and neither LUN of the CE is being
    reset,
-3. read when the LUN is free, a buffer and the assign register are free, and
-   the bypass limit is not reached,
-4. other op (erase, read ID, status, feature) when the LUN is free,
-5. stage a program when the channel has no staged program, a buffer is free
-   and the LUN is idle or busy with a read.
+3. read when the LUN is free or serves reads in a suspension, a buffer and the
+   assign register are free, and the bypass limit is not reached,
+4. suspend for a read under the same buffer and bypass conditions, when the
+   LUN runs an erase or program that may be suspended,
+5. other op (erase, read ID, status, feature) when the LUN is free,
+6. stage a program when the channel has no staged program, a buffer is free
+   and the LUN is idle or busy with a read, with nothing parked and no restore
+   owed.
+
+P1 compares the LUN with every table entry in the groups of the chosen action,
+P2 encodes the lowest matching tag, reads the payload memory and takes the
+entry's class and block, and P3 checks every condition again on the state of
+its own clock before it commits. A pick whose conditions no longer hold is
+dropped and the LUN comes round again. Retires need no bypass into the
+pipeline, because an entry in the match vector was eligible and cannot retire
+before P3 reads the table again.
 
 The bypass limit is reached when ``consecutive_reads`` is at least
 ``cfg_lun_limits[lun].bypass_limit`` and the LUN has an eligible non-read op or
-a staged program. Any non-read dispatch clears the count. Note that a staged
-program holds one of the two buffers of its channel, so reads of one LUN leave
-a gap while their buffer drains, and a staged program usually goes in the first
-gap, before the limit is reached.
+a staged program. Any non-read dispatch clears the count, and reads served in a
+suspension count as well. Note that a staged program holds one of the two
+buffers of its channel, so reads of one LUN leave a gap while their buffer
+drains, and a staged program usually goes in the first gap, before the limit is
+reached.
 
-Three per-channel paths bypass the pick pipeline and load the op register
-directly when it is empty and P3 does not commit to that channel: the
-automatic die reset after a timeout, retry steps, and staged programs. A staged
-program goes when its LUN is free and no read of that LUN can go first (no
-eligible read, no free buffer, or the bypass limit reached).
+Direct dispatch
+~~~~~~~~~~~~~~~
+
+Some ops are loaded into a channel's op register without the pick pipeline,
+when the register is empty and P3 does not commit to that channel. In order of
+priority:
+
+======================  ============================================================
+op                      when
+======================  ============================================================
+``EP_LUN_RESET``        after a busy timeout, as soon as no reset covers the CE
+owed restore            no reset covers the CE and neither LUN of the CE has an op
+                        in the sequencer
+``EP_RESUME``           the parked op's suspension has ended (see below)
+retry step or restore   a retry request waits and its LUN holds the CE's recovery
+                        grant with the CE quiet
+staged program          the LUN is free and no read of that LUN can go first
+======================  ============================================================
+
+Within one kind the lowest LUN of the channel goes first. At most one staged
+program is dispatched per clock over all channels, because it shares the
+table's phase port with the P3 commit.
+
+Stages
+~~~~~~
+
+The event path and the pick path are pipelined so that no stage holds more
+than one wide reduction or one wide one-hot write.
+
+==========  ===================================================================
+stage       contents
+==========  ===================================================================
+input       one register per event source (sequencer events of each channel,
+            rrm final, staged notice), retry requests and buffer releases
+E0          round robin over the event sources, LUN index of the event (for a
+            final, from the table entry of its tag) into the event stage register
+E1          LUN update from the decoded LUN strobe, read finalize, retire and
+            completion register load
+R           per-LUN pick request and action registers
+P0          round robin over 16 LUNs per channel, then over channels
+P1          LUN CAM over the 256 table entries, registered match vector
+P2          256-input priority encoder, payload read, class and block of the
+            found entry
+P3          recheck against current state, commit, op and assign registers
+==========  ===================================================================
+
+An event reaches the LUN state one clock later than it would without E0, and a
+pick request is one clock old when it is granted. Neither changes a decision,
+because E1 and P3 read the state of their own clock.
 
 Buffers
 -------
@@ -132,13 +203,69 @@ commits. The assign record goes out first and the read's op is held in the op
 register, invisible to the sequencer, until the data mover has taken the
 assign. A read's buffer returns with ``dmover_sched_release``.
 
-A program is staged when it is picked with action 5. It reserves a buffer and
+A program is staged when it is picked with action 6. It reserves a buffer and
 sends an assign with ``is_program`` set. ``dmover_sched_staged`` marks it
 ready. The scheduler frees a program's buffer itself at the program's terminal
-event, or when a staged program is refused: after a staged notice with
-``host_error`` (completed with ``HOST_ERROR``), or when a ready staged program
-is marked by an abort (``ABORTED``) or its LUN has failed (``LUN_FAILED``). A
-staged program that is marked before its staged notice waits for the notice.
+event, parked or not, or when a staged program is refused: after a staged
+notice with ``host_error`` (completed with ``HOST_ERROR``), or when a ready
+staged program is marked by an abort (``ABORTED``) or its LUN has failed
+(``LUN_FAILED``). A staged program that is marked before its staged notice
+waits for the notice.
+
+Suspension
+----------
+
+A LUN may suspend its erase or program for a read when all of the following
+hold:
+
+* the op is in the sequencer, or has been resumed and the LUN holds no read,
+* an eligible read waits for the LUN (it is to another block, because a read
+  to the op's block is chained behind it),
+* ``suspend_count`` is below ``cfg_lun_limits[lun].suspend_limit`` and
+  ``reads_per_suspend`` is not zero,
+* ``EP_SUSPEND`` and ``EP_RESUME`` are valid in the bank of the op's epoch,
+* the LUN is not resetting, failed, in recovery or owed a restore.
+
+The commit reserves the read's buffer and loads the assign register, moves the
+op into the LUN's park record, increments ``suspend_count``, sets
+``reads_served`` to 1 and makes the read the LUN's active op. The channel's op
+register receives ``EP_SUSPEND`` with the parked op's tag, epoch and row, and
+the follow register the read. The suspend waits for the assign to be taken,
+and the read is moved into the op register as soon as the suspend has been
+taken, so the sequencer holds it until the suspension is confirmed.
+
+=================  ========================  ==========================================
+park state         entered on                next
+=================  ========================  ==========================================
+``SUSPENDING``     suspend commit            ``EVT_SUSPENDED`` or ``EVT_NOT_SUSPENDED``
+``PARKED``         ``EVT_SUSPENDED``         ``EP_RESUME`` dispatched
+``RESUMING``       ``EP_RESUME``             ``EVT_RESUMED``
+``RUNNING``        ``EVT_RESUMED``           another suspension, or the op's end
+``FINISHING``      ``EVT_NOT_SUSPENDED``     the op's end
+=================  ========================  ==========================================
+
+While the op is parked, further reads of the LUN are dispatched one at a time
+as ordinary picks, each after the previous read is final, until
+``reads_served`` reaches ``reads_per_suspend``. ``EP_RESUME`` is dispatched
+when nothing holds the LUN and either that cap is reached or no read may be
+picked, even if reads still wait. It is also dispatched when the LUN's CE is
+granted to a read recovery, as soon as the LUN's read is not in the sequencer.
+A resumed op may be suspended again while ``suspend_count`` is below the limit.
+At the limit, reads wait until the op ends. The count is cleared when the next
+erase or program takes the LUN.
+
+``EVT_NOT_SUSPENDED`` means the op finished before the suspend took effect. Its
+status travels on the op's own ``EVT_DONE``, which the sequencer sends after
+it and which the completion unit posts, so the scheduler retires the op at that
+event only. No resume is sent, and the read runs after the op's status read.
+
+The op leaves the park record at its terminal event (``EVT_DONE``,
+``EVT_TIMEOUT`` or ``EVT_RESET_ABORT``) in any park state. A die reset of the
+LUN therefore ends a parked op with ``ABORTED_BY_RESET`` and nothing is
+resumed. A timeout of the suspend or resume op itself requests the automatic
+die reset with the parked op's tag. Staged programs are never picked for a LUN
+that is erasing, programming or parked, and a free LUN excludes a parked one,
+so no other op can reach the die while its op is parked.
 
 Epochs and bank counts
 ----------------------
@@ -148,10 +275,11 @@ At P3 the scheduler reads the entry point's scope from bank
 assign record in the same clock. The entry then counts against that bank of
 its channel until it retires. A program latches its epoch when it is staged and
 keeps it until it runs, so a commit between staging and dispatch does not move
-it to the new bank. Retry steps use the epoch of their read. An automatic die
-reset counts against the bank of the epoch current at its dispatch until its
-terminal event. ``sched_cfg_bank_busy[ch][b]`` is high while the count of bank
-``b`` is not zero.
+it to the new bank. Retry steps, suspend and resume use the epoch of the op
+they belong to. An automatic die reset counts against the bank of the epoch
+current at its dispatch, and an owed restore against the bank of its read's
+epoch, until their terminal events. ``sched_cfg_bank_busy[ch][b]`` is high
+while the count of bank ``b`` is not zero.
 
 Target scope, die reset and failed LUNs
 ---------------------------------------
@@ -163,46 +291,60 @@ terminal event.
 A die-reset descriptor is dispatched at once, whatever the two LUNs are doing,
 and marks both LUNs of the CE (when ``EP_RESET`` has target scope) as
 resetting until the reset's own terminal event. Ops that the reset stops come
-back as ``EVT_RESET_ABORT`` and are final. After ``EVT_TIMEOUT`` of any op the
-scheduler dispatches ``EP_LUN_RESET`` with the timed-out op's tag as soon as no
-reset covers the CE. When a reset ends with ``EVT_TIMEOUT`` the LUN is failed
-(``sched_cfg_lun_failed``). Every later command to it, staged programs
-included, completes with ``LUN_FAILED`` until ``cfg_lun_clear_failed``.
+back as ``EVT_RESET_ABORT`` and are final, parked ops included. After
+``EVT_TIMEOUT`` of any op the scheduler dispatches ``EP_LUN_RESET`` with the
+timed-out op's tag as soon as no reset covers the CE. When a reset ends with
+``EVT_TIMEOUT`` the LUN is failed (``sched_cfg_lun_failed``). Every later
+command to it, staged programs included, completes with ``LUN_FAILED`` until
+``cfg_lun_clear_failed``.
+
+A read whose retry step or restore is stopped by a reset or a timeout, after at
+least one retry step was dispatched, leaves the die at a retry offset. Its LUN
+then owes a restore. Once no reset covers the CE and neither LUN has an op in
+the sequencer, ``EP_RETRY_RESTORE`` is dispatched with the read's tag and
+epoch, and neither LUN of the CE takes new work before its terminal event. A
+restore that times out is not repeated, and a failed LUN owes none.
 
 Abort and offline
 -----------------
 
 While ``cfg_ch_abort`` (a pulse) or ``cfg_ch_offline`` (a level) is high,
 every entry of the channel that is not running is marked, including one that
-enters in that clock, and nothing new is dispatched to the channel. Marked
-entries never run. A marked entry is retired with ``ABORTED`` only when it is a
-chain head, so an entry behind a running op keeps its tag and its place until
-that op is final. The sweep retires one marked head a clock when no event
-retires in that clock. ``sched_cfg_sweep_busy[ch]`` is high while marked
-entries of the channel remain. Ops already handed to the sequencer finish
-normally.
+enters in that clock, and nothing new is picked on the channel. Marked entries
+never run. A marked entry is retired with ``ABORTED`` only when it is a chain
+head, so an entry behind a running op keeps its tag and its place until that
+op is final. The sweep retires one marked head a clock when no event retires
+in that clock. ``sched_cfg_sweep_busy[ch]`` is high while marked entries of
+the channel remain. Ops already handed to the sequencer finish normally, and
+so do suspensions, resumes and restores, which are not table entries.
 
 Read recovery
 -------------
 
 A retry request from ``pnf_rrm`` is stored on its LUN. Its CE is granted to one
-recovery at a time, and while the grant stands no new op is dispatched to
-either LUN of the CE. The retry step (``EP_RETRY_READ`` with ``retry_step`` and
-``slot_mask``, or ``EP_RETRY_RESTORE`` when ``restore`` is set) is dispatched
-once neither LUN of the CE has an op in the sequencer and no reset is pending.
-The grant ends when the read is final. A final record that arrives while the
-read or a retry step is still in the sequencer is held in ``final_early`` and
-takes effect at that op's last event.
+recovery at a time, and while the grant stands no new op is picked for either
+LUN of the CE. Parked ops of the CE are resumed and run to their end. The retry
+step (``EP_RETRY_READ`` with ``retry_step`` and ``slot_mask``, or
+``EP_RETRY_RESTORE`` when ``restore`` is set) is dispatched once neither LUN of
+the CE has an op in the sequencer or a parked op, and no reset is pending or
+restore owed. The grant ends when the read is final. A final record that
+arrives while the read or a retry step is still in the sequencer is held in
+``final_early`` and takes effect at that op's last event. When both LUNs of a
+CE need recovery, the second waits for the first read to be final, which needs
+only the first LUN's own steps.
 
 Not implemented
 ---------------
 
-Suspension is not built. The scheduler never issues ``EP_SUSPEND`` or
-``EP_RESUME``, a read waits for an erase or program of its LUN to finish, and
-the suspend count, reads served per suspension and the parked record are not
-kept. Multi-plane grouping is not built, so ``multi_plane`` is ignored and
-``pair_valid`` is always low. The message model below covers suspension, so
-the rules it checked are given there.
+Multi-plane grouping is not built, so ``multi_plane`` is ignored and
+``pair_valid`` is always low. A die reset that lands while a recovering read
+is between two retry steps (decoding, with no op in the sequencer) does not
+stop the read. Its loop goes on, writes the next step's offset and ends with
+its own restore, so the LUN still takes no new work at a retry offset, but the
+read completes with its decode result and not ``ABORTED_BY_RESET``. The
+scheduler cannot tell whether the sequencer has reached the busy wait of the
+op it suspends, so it relies on the sequencer to suspend only an op that waits
+for ready.
 
 Models
 ------
@@ -211,13 +353,13 @@ Two Murphi models in ``model/`` are run by ``model/run.sh`` (``make model``).
 Each run must end without error, and each takes well under five minutes with
 eight threads.
 
-=================  ================================================  ===========
-run                contents                                          states
-=================  ================================================  ===========
-``msg_faults``     message model, two commands, every fault           461,214
-``msg_three``      message model, three commands, aborts and retries  4,134,998
-``pipe``           table and pick pipeline, clock by clock            414,340
-=================  ================================================  ===========
+=================  ==================================================  ===========
+run                contents                                            states
+=================  ==================================================  ===========
+``msg_faults``     message model, two commands, every fault            461,214
+``msg_three``      message model, three commands, aborts and retries   4,134,998
+``pipe``           table and pick pipeline, clock by clock             414,340
+=================  ==================================================  ===========
 
 The message model has two tags, one CE with two LUNs, two blocks, two buffers,
 two epochs and two banks. The front end, scheduler, sequencer (active and
@@ -261,48 +403,91 @@ a marked entry freed behind a running op; its reused   a marked entry retires on
 tag joins no chain and runs ahead of an older op
 an enqueue links to a tail that retires in its clock   the retire is forwarded, the new entry is a      ``dr1_retire_same_clock``
 (pipeline model, with the forward removed)             head
-recovery needs a quiet CE while a parked op waits for  grant the CE, resume parked ops, then retry      not built
+recovery needs a quiet CE while a parked op waits for  grant the CE, resume parked ops, then retry      ``r1_parked_retry``
 the recovering read
-the suspended op completes with                        a later ``EVT_DONE`` or the event itself ends    not built
+the suspended op completes with                        a later ``EVT_DONE`` or the event itself ends    ``dr6_suspend_finds_done``
 ``EVT_NOT_SUSPENDED``                                  the op, whichever comes
 =====================================================  ===============================================  ==========================
 
 The pipeline model also showed that no retire needs to be forwarded into the
 pick stages, because P3 reads the table again.
 
+The sequencer always sends the finished op's own ``EVT_DONE`` after
+``EVT_NOT_SUSPENDED``, so the RTL ends the op only at that event, which
+carries the status the completion unit posts. ``EVT_NOT_SUSPENDED`` only
+cancels the park. The message model still allows either event to end the op
+and has not been changed, so it also covers a sequencer that reports the
+status only once. Neither model contains the event stage or the registered
+pick requests described above, because both only delay decisions that P3 and
+the event stage check again on current state.
+
 Verification
 ------------
 
 ``dv/unit/sched/run.sh [build folder]`` builds the testbench with Verilator
 (``--assert``, checker bound) and runs every test. The testbench has behavioral
-sequencers, data mover, recovery manager and completion unit. It keeps its own
+sequencers (with suspend, resume and the follow register), data mover,
+recovery manager (retry steps, then a restore with ``restore`` = 1, then the
+final once the restore has been taken) and completion unit. It keeps its own
 record of arrival order, finality and buffer owners, and it fails a dispatch
 ahead of an unfinished older command of the same block, an array op to a busy
-or held LUN, and an assign of an owned buffer.
+or held LUN, a non-read to a LUN with a parked op, a target-scope op (by the
+bank of the op's own epoch) while the mate is busy, and an assign of an owned
+buffer.
 
-=========================  ====================================================
-test                       checks
-=========================  ====================================================
-``dr1_back_to_back``       same-block commands entered in consecutive clocks
-``dr1_retire_same_clock``  enqueue in the clock its tail is swept
-``read_bypass``            a read passes a queued program to another block
-``no_bypass_same_block``   a read waits for the program of its block
-``bypass_limit``           reads first, at most ``bypass_limit`` pass a program
-``target_scope_hold``      read ID waits for the mate and holds it
-``die_reset_at_once``      reset goes at once, stops both LUNs, queue resumes
-``abort_stale_link``       marked chain behind a running op, staged program
-``epoch_latched``          op keeps its epoch, bank busy until the read is final
-``timeout_reset_failed``   automatic reset, failed LUN, clear
-``op_waits_assign``        model case above
-``final_before_dout``      model case above
-``scope_failed_mate``      model case above
-``staged_failed_lun``      model case above
-``host_error``             staging error completes the program, chain goes on
-``random`` (seeds 1 to 4)  mixed traffic on few blocks with aborts
-=========================  ====================================================
+==========================  ===================================================
+test                        checks
+==========================  ===================================================
+``dr1_back_to_back``        same-block commands entered in consecutive clocks
+``dr1_retire_same_clock``   enqueue in the clock its tail is swept
+``read_bypass``             a read passes a queued program to another block
+``no_bypass_same_block``    a read waits for the program of its block
+``bypass_limit``            reads first, at most ``bypass_limit`` pass a program
+``target_scope_hold``       read ID waits for the mate and holds it
+``die_reset_at_once``       reset goes at once, stops both LUNs, queue resumes
+``abort_stale_link``        marked chain behind a running op, staged program
+``epoch_latched``           op keeps its epoch, bank busy until the read is final
+``timeout_reset_failed``    automatic reset, failed LUN, clear
+``op_waits_assign``         model case above
+``final_before_dout``       model case above
+``scope_failed_mate``       model case above
+``staged_failed_lun``       model case above
+``host_error``              staging error completes the program, chain goes on
+``dr5_suspend_cap``         ten reads to a LUN mid-erase with ``suspend_limit``
+                            3 and ``reads_per_suspend`` 2: three suspensions,
+                            two reads each, three resumes, the erase completes
+                            once and the last four reads run after it
+``suspend_limit_third``     one read per suspension, the read arriving after the
+                            third suspension waits for the erase
+``dr6_suspend_finds_done``  the suspend finds the erase finished with FAIL: one
+                            ``ERASE_FAIL``, one retire, no resume, the read
+                            enters after the erase's status
+``reset_while_parked``      die reset with an erase parked and a read running:
+                            both end once, nothing resumes, the queue goes on
+``retry_steps``             three steps with rising ``retry_step``, restore,
+                            final, all on the read's epoch across a commit
+``r1_parked_retry``         target-scope retry on a LUN with a parked erase: the
+                            erase is resumed and ends before the first step, and
+                            nothing else runs during the loop
+``r1_both_luns_fail``       both LUNs of a CE need retries: the loops do not
+                            overlap and both finish
+``r5_reset_in_retry``       target reset stops a retry step: restore of the
+                            read's epoch goes before the LUN's next read
+``r6_epoch_scope``          commit while a feature op waits for the sequencer:
+                            its epoch and scope stay, the next op takes the new
+                            bank's target scope
+``random`` (seeds 1 to 4)   mixed traffic on few blocks with aborts
+``random_suspend``          the same with suspension enabled and random limits
+(seeds 1 to 3)
+==========================  ===================================================
 
 The bound checker ``pnf_sched_chk`` asserts the held payloads of the op, assign
 and completion outputs, intake onto a free entry only, that only unmarked heads
 leave the queue, that a marked entry retires only as a head, per-block order,
-that array ops go only to a LUN held by that op, buffer reservation and
-release, and the range of the bank counts.
+that array ops go only to a LUN held by that op, that suspend and resume name
+the LUN's parked op in the matching park state, that only a read runs beside a
+parked op, buffer reservation and release, and the range of the bank counts.
+
+Elaboration of ``pnf_sched`` alone at eight channels of eight CEs takes under
+a minute in Yosys (``scripts/elab.sh``) and reports no latch or driver
+problem.

@@ -105,6 +105,29 @@ module pnf_sched_chk
       else $error("op %0d to LUN %0d that it does not hold", sched_seq_op[c].tag, glun);
   end
 
+  // suspend and resume act on the LUN's own parked op, unless it ended while they were queued
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_park
+    logic [GLUN_W-1:0] glun;
+    assign glun = GLUN_W'(c * LUNS_PER_CH) + GLUN_W'(sched_seq_op[c].lun);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid[c] && seq_sched_ready[c] && sched_seq_op[c].entry == EP_SUSPEND
+      && lun_q[glun].park_valid
+      |-> lun_q[glun].park_tag == sched_seq_op[c].tag && lun_q[glun].park_state == PARK_SUSPENDING)
+      else $error("suspend of tag %0d that is not the op of LUN %0d", sched_seq_op[c].tag, glun);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid[c] && seq_sched_ready[c] && sched_seq_op[c].entry == EP_RESUME
+      && lun_q[glun].park_valid
+      |-> lun_q[glun].park_tag == sched_seq_op[c].tag && lun_q[glun].park_state == PARK_RESUMING)
+      else $error("resume of tag %0d that is not parked on LUN %0d", sched_seq_op[c].tag, glun);
+  end
+
+  // only reads run beside a parked op
+  for (genvar l = 0; l < NUM_LUNS; l++) begin : g_parked
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lun_q[l].park_valid && lun_q[l].own_valid |-> lun_q[l].own_class == CLS_READ)
+      else $error("LUN %0d holds a non-read beside its parked op", l);
+  end
+
   // buffers: reserved only when free, returned only when held
   assert property (@(posedge clk) disable iff (!rst_n)
     dmover_sched_release_valid && sched_dmover_release_ready

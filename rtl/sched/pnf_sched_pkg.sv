@@ -19,14 +19,33 @@ package pnf_sched_pkg;
 
   // what a pick does with the entry it finds
   typedef enum logic [2:0] {
-    ACT_READ  = 3'd0,
-    ACT_STAGE = 3'd1,
-    ACT_OTHER = 3'd2,
-    ACT_RESET = 3'd3,
-    ACT_FAIL  = 3'd4
+    ACT_READ    = 3'd0,
+    ACT_STAGE   = 3'd1,
+    ACT_OTHER   = 3'd2,
+    ACT_RESET   = 3'd3,
+    ACT_FAIL    = 3'd4,
+    ACT_SUSPEND = 3'd5
   } pnf_sched_action_e;
 
+  // erase or program moved aside by a suspension
+  typedef enum logic [2:0] {
+    PARK_SUSPENDING = 3'd0,
+    PARK_PARKED     = 3'd1,
+    PARK_RESUMING   = 3'd2,
+    PARK_RUNNING    = 3'd3,
+    PARK_FINISHING  = 3'd4
+  } pnf_sched_park_e;
+
+  // ops that a channel loads without the pick pipeline
+  typedef enum logic [1:0] {
+    DIR_RESET   = 2'd0,
+    DIR_RESTORE = 2'd1,
+    DIR_RESUME  = 2'd2,
+    DIR_RETRY   = 2'd3
+  } pnf_sched_direct_e;
+
   localparam int unsigned COUNT_W = TAG_W + 1;
+  localparam int unsigned BANK_COUNT_W = TAG_W + 2;
 
   typedef struct packed {
     logic [PAGE_W-1:0]    page;
@@ -37,29 +56,73 @@ package pnf_sched_pkg;
   } pnf_sched_payload_t;
 
   typedef struct packed {
-    logic                own_valid;
-    logic [TAG_W-1:0]    own_tag;
-    pnf_opclass_e        own_class;
-    logic                own_scope;
-    logic [EPOCH_W-1:0]  own_epoch;
-    logic                own_buf;
-    logic [PAGE_W-1:0]   own_page;
-    logic                own_scramble;
-    logic                seq_busy;
-    logic                final_early;
-    logic                mate_hold;
-    logic                resetting;
-    logic                reset_scope;
-    logic                reset_pending;
-    logic [TAG_W-1:0]    reset_tag;
-    logic [EPOCH_W-1:0]  reset_epoch;
-    logic                failed;
-    logic [3:0]          consecutive_reads;
-    logic                retry_pending;
-    logic                retry_restore;
+    logic                      own_valid;
+    logic [TAG_W-1:0]          own_tag;
+    pnf_opclass_e              own_class;
+    logic                      own_scope;
+    logic [EPOCH_W-1:0]        own_epoch;
+    logic                      own_buf;
+    logic [BLOCK_W-1:0]        own_block;
+    logic [PAGE_W-1:0]         own_page;
+    logic                      own_scramble;
+    logic                      own_retried;
+    logic                      seq_busy;
+    logic                      final_early;
+    logic                      mate_hold;
+    logic                      resetting;
+    logic                      reset_scope;
+    logic                      reset_pending;
+    logic [TAG_W-1:0]          reset_tag;
+    logic [EPOCH_W-1:0]        reset_epoch;
+    logic                      failed;
+    logic [3:0]                consecutive_reads;
+    logic                      retry_pending;
+    logic                      retry_restore;
     logic [RETRY_STEP_W-1:0]   retry_step;
     logic [SLOTS_PER_PAGE-1:0] retry_mask;
+    logic                      park_valid;
+    pnf_sched_park_e           park_state;
+    logic [TAG_W-1:0]          park_tag;
+    pnf_opclass_e              park_class;
+    logic                      park_scope;
+    logic [EPOCH_W-1:0]        park_epoch;
+    logic                      park_buf;
+    logic [BLOCK_W-1:0]        park_block;
+    logic [PAGE_W-1:0]         park_page;
+    logic [2:0]                suspend_count;
+    logic [2:0]                reads_served;
+    logic                      restore_pending;
+    logic                      restore_busy;
+    logic [TAG_W-1:0]          restore_tag;
+    logic [EPOCH_W-1:0]        restore_epoch;
   } pnf_sched_lun_t;
+
+  // what one LUN tells its CE mate
+  typedef struct packed {
+    logic hold_set;
+    logic hold_release;
+    logic reset_set;
+    logic reset_clear;
+    logic free;
+    logic failed;
+    logic seq_busy;
+    logic park_valid;
+    logic reset_idle;
+    logic restore;
+  } pnf_sched_mate_t;
+
+  // op handed to a LUN by a pick commit or a staged program dispatch
+  typedef struct packed {
+    pnf_sched_action_e  action;
+    logic [TAG_W-1:0]   tag;
+    pnf_opclass_e       opclass;
+    logic               scope;
+    logic [EPOCH_W-1:0] epoch;
+    logic               buf_id;
+    logic [BLOCK_W-1:0] block;
+    logic [PAGE_W-1:0]  page;
+    logic               scramble;
+  } pnf_sched_grant_t;
 
   typedef struct packed {
     logic                valid;

@@ -14,13 +14,19 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
   "$root/rtl/sched/pnf_sched_pkg.sv" \
   "$root/rtl/sched/pnf_sched_rr.sv" \
   "$root/rtl/sched/pnf_sched_table.sv" \
+  "$root/rtl/sched/pnf_sched_event.sv" \
+  "$root/rtl/sched/pnf_sched_pick.sv" \
+  "$root/rtl/sched/pnf_sched_lun.sv" \
+  "$root/rtl/sched/pnf_sched_chan.sv" \
   "$root/rtl/sched/pnf_sched.sv" \
   "$root/rtl/sched/pnf_sched_chk.sv" \
   "$here/tb_sched.sv" > "$out/build.log" 2>&1 || { cat "$out/build.log"; echo "build failed"; exit 2; }
 
 tests="dr1_back_to_back dr1_retire_same_clock read_bypass no_bypass_same_block bypass_limit
 target_scope_hold die_reset_at_once abort_stale_link epoch_latched timeout_reset_failed
-op_waits_assign final_before_dout scope_failed_mate staged_failed_lun host_error"
+op_waits_assign final_before_dout scope_failed_mate staged_failed_lun host_error
+dr5_suspend_cap suspend_limit_third dr6_suspend_finds_done reset_while_parked
+retry_steps r1_parked_retry r1_both_luns_fail r5_reset_in_retry r6_epoch_scope"
 
 passed=0
 failed=0
@@ -40,6 +46,9 @@ for t in $tests; do
 done
 for s in 1 2 3 4; do
   one random "_$s" "+SEED=$s"
+done
+for s in 1 2 3; do
+  one random_suspend "_$s" "+SEED=$s"
 done
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -49,6 +49,44 @@
   bit           reset_timeout_lun[NUM_LUNS];
   bit           read_held[NUM_LUNS];
   int           op_latency = 20;
+  int           erase_latency = 20;
+
+  // suspension in the sequencer stub
+  ctx_t         park[NUM_LUNS];
+  ctx_t         susp[NUM_LUNS];
+  ctx_t         resume_ctx[NUM_LUNS];
+  ctx_t         follow[NUM_LUNS];
+  bit           finds_done_lun[NUM_LUNS];
+  bit           fail_lun[NUM_LUNS];
+  int           susp_latency = 12;
+  int           resume_latency = 8;
+  int           served_now[NUM_LUNS];
+  int           served_max;
+  int           suspend_total;
+  int           resume_total;
+  int           erase_done_cycle = -1;
+
+  // recovery stub
+  int           retry_plan[NUM_TAGS];
+  int           retry_seen[NUM_TAGS];
+  typedef struct {
+    int             due;
+    pnf_retry_req_t req;
+  } retry_msg_t;
+  retry_msg_t   retry_fifo[$];
+
+  // every op the stub takes
+  typedef struct {
+    int         cycle;
+    int         ch;
+    pnf_entry_e entry;
+    int         tag;
+    int         lun;
+    int         step;
+    int         restore;
+    int         epoch;
+  } op_log_t;
+  op_log_t      op_log[$];
   bit           seq_ready_force[NUM_CH];
   bit           evt_stall[NUM_CH];
   pnf_seq_evt_t evq[NUM_CH][$];
@@ -85,8 +123,9 @@
     return e inside {EP_READ, EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_FEATURE, EP_RETRY_READ, EP_RETRY_RESTORE};
   endfunction
 
-  function automatic bit is_target(input pnf_entry_e e);
-    return e inside {EP_READ_ID, EP_FEATURE, EP_RESET, EP_LUN_RESET};
+  // scope as the sequencer sees it, from the bank of the op's own epoch
+  function automatic bit op_target(input int c, input pnf_seq_op_t op);
+    return cfg_ch_entries[c][op.epoch[0]][op.entry].target_scope;
   endfunction
 
   task automatic mark_final(input int tag);
@@ -94,7 +133,8 @@
     cmds[tag].final_cycle = cycle;
   endtask
 
-  function automatic pnf_seq_evt_t make_evt(input int tag, input int lun, input pnf_entry_e e, input pnf_seq_evt_e kind);
+  function automatic pnf_seq_evt_t make_evt(input int tag, input int lun, input pnf_entry_e e, input pnf_seq_evt_e kind,
+                                            input bit op_failed = 1'b0);
     pnf_seq_evt_t ev;
     ev = '0;
     ev.tag = TAG_W'(tag);
@@ -106,14 +146,33 @@
       EVT_RESET_ABORT: ev.status = ST_ABORTED_BY_RESET;
       default: ev.status = ST_SUCCESS;
     endcase
+    if (op_failed) begin
+      ev.status = (e == EP_PROGRAM) ? ST_PROGRAM_FAIL : ST_ERASE_FAIL;
+    end
     return ev;
   endfunction
 
   // every ended op of a LUN: a context that a reset stops reports first
+  task automatic stop_one(input int l, inout ctx_t c);
+    if (c.busy) begin
+      evq[l / LUNS_PER_CH].push_back(make_evt(c.tag, l, c.entry, EVT_RESET_ABORT));
+      c.busy = 1'b0;
+    end
+  endtask
+
   task automatic stop_ctx(input int l);
-    if (ctx[l].busy) begin
-      evq[l / LUNS_PER_CH].push_back(make_evt(ctx[l].tag, l, ctx[l].entry, EVT_RESET_ABORT));
-      ctx[l].busy = 1'b0;
+    stop_one(l, susp[l]);
+    stop_one(l, resume_ctx[l]);
+    stop_one(l, ctx[l]);
+    stop_one(l, park[l]);
+    stop_one(l, follow[l]);
+  endtask
+
+  // a read that enters the array while an op is parked
+  task automatic count_served(input int l);
+    if (park[l].busy) begin
+      served_now[l]++;
+      if (served_now[l] > served_max) served_max = served_now[l];
     end
   endtask
 
@@ -150,24 +209,57 @@
           int l;
           op = sched_seq_op[c];
           l = c * LUNS_PER_CH + int'(op.lun);
+          op_log.push_back('{cycle: cycle, ch: c, entry: op.entry, tag: int'(op.tag), lun: l,
+                             step: int'(op.retry_step), restore: int'(op.entry == EP_RETRY_RESTORE),
+                             epoch: int'(op.epoch)});
+          if (op.entry == EP_RETRY_READ) begin
+            retry_seen[op.tag] = int'(op.retry_step);
+          end
           if (op.entry inside {EP_RESET, EP_LUN_RESET}) begin
             stop_ctx(l);
-            if (is_target(op.entry)) begin
+            if (op_target(c, op)) begin
               stop_ctx(l ^ 1);
             end
             reset_ctx[l] = '{busy: 1'b1, tag: int'(op.tag), entry: op.entry, left: op_latency};
-            reset_mate[l] = is_target(op.entry);
+            reset_mate[l] = op_target(c, op);
+          end else if (op.entry == EP_SUSPEND) begin
+            // the op may end while its suspend is on the way, and the suspend then finds it done
+            if (park[l].busy || susp[l].busy || resume_ctx[l].busy
+                || (ctx[l].busy && (ctx[l].tag != int'(op.tag) || !(ctx[l].entry inside {EP_ERASE, EP_PROGRAM})))) begin
+              fail($sformatf("suspend of tag %0d that does not run on LUN %0d", op.tag, l));
+            end
+            susp[l] = '{busy: 1'b1, tag: int'(op.tag), entry: EP_SUSPEND, left: susp_latency};
+            suspend_total++;
+          end else if (op.entry == EP_RESUME) begin
+            if (!park[l].busy || park[l].tag != int'(op.tag) || ctx[l].busy || resume_ctx[l].busy) begin
+              fail($sformatf("resume of tag %0d that is not parked on LUN %0d", op.tag, l));
+            end
+            resume_ctx[l] = '{busy: 1'b1, tag: int'(op.tag), entry: EP_RESUME, left: resume_latency};
+            resume_total++;
+          end else if (is_array_op(op.entry) && susp[l].busy) begin
+            if (follow[l].busy || op.entry != EP_READ) begin
+              fail($sformatf("op %s tag %0d behind a suspend on LUN %0d", op.entry.name(), op.tag, l));
+            end
+            follow[l] = '{busy: 1'b1, tag: int'(op.tag), entry: op.entry, left: op_latency};
           end else if (is_array_op(op.entry)) begin
-            if (ctx[l].busy || reset_ctx[l].busy || reset_ctx[l ^ 1].busy) begin
+            if (park[l].busy && op.entry != EP_READ) begin
+              fail($sformatf("op %s tag %0d to LUN %0d with a parked op", op.entry.name(), op.tag, l));
+            end
+            if (op_target(c, op) && (park[l ^ 1].busy || susp[l ^ 1].busy || resume_ctx[l ^ 1].busy)) begin
+              fail($sformatf("target-scope op tag %0d while LUN %0d has a suspension", op.tag, l ^ 1));
+            end
+            if (ctx[l].busy || reset_ctx[l].busy || reset_ctx[l ^ 1].busy || resume_ctx[l].busy) begin
               fail($sformatf("op %s tag %0d to busy LUN %0d", op.entry.name(), op.tag, l));
             end
             if (read_held[l] && op.entry inside {EP_READ, EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_FEATURE}) begin
               fail($sformatf("op %s tag %0d to LUN %0d held by a read", op.entry.name(), op.tag, l));
             end
-            if (is_target(op.entry) && ctx[l ^ 1].busy) begin
+            if (op_target(c, op) && ctx[l ^ 1].busy) begin
               fail($sformatf("target-scope op tag %0d while LUN %0d is busy", op.tag, l ^ 1));
             end
-            ctx[l] = '{busy: 1'b1, tag: int'(op.tag), entry: op.entry, left: op_latency};
+            ctx[l] = '{busy: 1'b1, tag: int'(op.tag), entry: op.entry,
+                       left: (op.entry == EP_ERASE) ? erase_latency : op_latency};
+            count_served(l);
           end else begin
             fail($sformatf("unexpected entry %s", op.entry.name()));
           end
@@ -201,7 +293,41 @@
 
       // contexts count down
       for (int l = 0; l < NUM_LUNS; l++) begin
-        if (ctx[l].busy && !hold_lun[l]) begin
+        if (susp[l].busy) begin
+          if (susp[l].left > 0) begin
+            susp[l].left--;
+          end else if (finds_done_lun[l] || !ctx[l].busy) begin
+            // the op ended before the suspend landed and reads its own status next
+            evq[l / LUNS_PER_CH].push_back(make_evt(susp[l].tag, l, EP_SUSPEND, EVT_NOT_SUSPENDED, fail_lun[l]));
+            if (ctx[l].busy) begin
+              ctx[l].left = 4;
+            end else begin
+              ctx[l] = follow[l];
+              follow[l].busy = 1'b0;
+            end
+            finds_done_lun[l] = 1'b0;
+            susp[l].busy = 1'b0;
+          end else begin
+            evq[l / LUNS_PER_CH].push_back(make_evt(susp[l].tag, l, EP_SUSPEND, EVT_SUSPENDED));
+            park[l] = ctx[l];
+            ctx[l] = follow[l];
+            follow[l].busy = 1'b0;
+            served_now[l] = 0;
+            if (ctx[l].busy) count_served(l);
+            susp[l].busy = 1'b0;
+          end
+        end
+        if (resume_ctx[l].busy) begin
+          if (resume_ctx[l].left > 0) begin
+            resume_ctx[l].left--;
+          end else begin
+            evq[l / LUNS_PER_CH].push_back(make_evt(resume_ctx[l].tag, l, EP_RESUME, EVT_RESUMED));
+            ctx[l] = park[l];
+            park[l].busy = 1'b0;
+            resume_ctx[l].busy = 1'b0;
+          end
+        end
+        if (ctx[l].busy && !hold_lun[l] && !susp[l].busy) begin
           if (ctx[l].left > 0) begin
             ctx[l].left--;
           end else begin
@@ -214,8 +340,12 @@
             end else begin
               kind = EVT_DONE;
             end
-            evq[l / LUNS_PER_CH].push_back(make_evt(ctx[l].tag, l, ctx[l].entry, kind));
-            ctx[l].busy = 1'b0;
+            evq[l / LUNS_PER_CH].push_back(make_evt(ctx[l].tag, l, ctx[l].entry, kind,
+                                                    fail_lun[l] && ctx[l].entry inside {EP_ERASE, EP_PROGRAM}));
+            if (ctx[l].entry inside {EP_ERASE, EP_PROGRAM}) fail_lun[l] = 1'b0;
+            if (ctx[l].entry == EP_ERASE) erase_done_cycle = cycle;
+            ctx[l] = follow[l];
+            follow[l].busy = 1'b0;
           end
         end
         if (reset_ctx[l].busy && !ctx[l].busy && !(reset_mate[l] && ctx[l ^ 1].busy)) begin
@@ -262,10 +392,26 @@
               read_held[l] = 1'b0;
               release_q.push_back('{due: cycle + release_delay,
                                     evt: '{ch: CH_W'(c), buf_id: cmds[t].buf_id[0], host_error: 1'b0}});
-            end else if (!rrm_manual) begin
-              final_q.push_back('{due: cycle + rrm_delay,
-                                  final_rec: '{ch: CH_W'(c), buf_id: cmds[t].buf_id[0], tag: TAG_W'(t),
-                                               retry_steps: '0, fail_map: '0}});
+            end else if (ev.kind == EVT_DOUT_DONE && !rrm_manual) begin
+              int done_steps;
+              pnf_retry_req_t req;
+              done_steps = (ev.entry == EP_RETRY_READ) ? retry_seen[t] : 0;
+              req = '0;
+              req.tag = TAG_W'(t);
+              req.ch = CH_W'(c);
+              req.lun = ev.lun;
+              if (done_steps < retry_plan[t]) begin
+                req.retry_step = RETRY_STEP_W'(done_steps + 1);
+                req.slot_mask = 16'h0301;
+                retry_fifo.push_back('{due: cycle + rrm_delay, req: req});
+              end else if (done_steps > 0) begin
+                req.restore = 1'b1;
+                retry_fifo.push_back('{due: cycle + rrm_delay, req: req});
+              end else begin
+                final_q.push_back('{due: cycle + rrm_delay,
+                                    final_rec: '{ch: CH_W'(c), buf_id: cmds[t].buf_id[0], tag: TAG_W'(t),
+                                                 retry_steps: '0, fail_map: '0}});
+              end
             end
           end
         end
@@ -329,8 +475,23 @@
     end
   end
 
-  assign rrm_sched_retry_valid = 1'b0;
-  assign rrm_sched_retry = '0;
+  // recovery stub, final only after the restore is taken
+  always @(negedge clk) begin
+    rrm_sched_retry_valid <= rst_n && retry_fifo.size() > 0 && retry_fifo[0].due <= int'(cycle);
+    rrm_sched_retry <= (retry_fifo.size() > 0) ? retry_fifo[0].req : '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rrm_sched_retry_valid && sched_rrm_retry_ready) begin
+      retry_msg_t m;
+      m = retry_fifo.pop_front();
+      if (m.req.restore) begin
+        final_q.push_back('{due: cycle + 2,
+                            final_rec: '{ch: m.req.ch, buf_id: cmds[m.req.tag].buf_id[0], tag: m.req.tag,
+                                         retry_steps: 5'(retry_seen[m.req.tag]), fail_map: '0}});
+      end
+    end
+  end
 
   // completion stub
   assign cmpl_sched_ready = rst_n;
@@ -396,7 +557,7 @@
   task automatic wait_idle(input int limit = 20_000);
     int n;
     n = 0;
-    while ((!all_final() || release_q.size() > 0 || final_q.size() > 0) && n < limit) begin
+    while ((!all_final() || release_q.size() > 0 || final_q.size() > 0 || retry_fifo.size() > 0) && n < limit) begin
       @(posedge clk);
       n++;
     end

@@ -307,11 +307,308 @@
     check(cmds[2].dispatch_cycle > 0, "successor stuck behind the failed program");
   endtask
 
+
+  // suspension helpers
+  task automatic enable_suspend(input int ch);
+    for (int b = 0; b < 2; b++) begin
+      cfg_ch_entries[ch][b][EP_SUSPEND] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd60};
+      cfg_ch_entries[ch][b][EP_RESUME] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd62};
+    end
+  endtask
+
+  task automatic enable_retry(input int ch, input bit target);
+    for (int b = 0; b < 2; b++) begin
+      cfg_ch_entries[ch][b][EP_RETRY_READ] = '{valid: 1'b1, target_scope: target, pc: 6'd50};
+      cfg_ch_entries[ch][b][EP_RETRY_RESTORE] = '{valid: 1'b1, target_scope: target, pc: 6'd56};
+    end
+  endtask
+
+  function automatic int count_ops(input pnf_entry_e e, input int tag = -1);
+    int n;
+    n = 0;
+    foreach (op_log[i]) begin
+      if (op_log[i].entry == e && (tag < 0 || op_log[i].tag == tag)) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int first_op(input pnf_entry_e e, input int tag = -1, input int lun = -1, input int after = -1);
+    foreach (op_log[i]) begin
+      if (op_log[i].entry == e && (tag < 0 || op_log[i].tag == tag) && (lun < 0 || op_log[i].lun == lun)
+          && op_log[i].cycle > after) begin
+        return op_log[i].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  int retire_count[NUM_TAGS];
+
+  int erase_status_seen;
+  int erase_fail_seen;
+  int read_install_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_sched_evt_valid[0] && sched_seq_evt_ready[0] && seq_sched_evt[0].entry == EP_ERASE
+        && seq_sched_evt[0].kind == EVT_DONE) begin
+      erase_status_seen++;
+      if (seq_sched_evt[0].status == ST_ERASE_FAIL) erase_fail_seen++;
+    end
+    if (rst_n && ctx[0].busy && ctx[0].entry == EP_READ && read_install_cycle < 0) begin
+      read_install_cycle = cycle;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.retire_valid) retire_count[dut.retire_tag]++;
+  end
+
+  // continuous reads to a LUN mid-erase: limit 3, two reads per suspension, then the erase ends
+  task automatic test_dr5_suspend_cap();
+    enable_suspend(0);
+    cfg_lun_limits[0] = '{suspend_limit: 3'd3, reads_per_suspend: 3'd2, bypass_limit: 4'd15};
+    erase_latency = 3000;
+    op_latency = 30;
+    enqueue(1, CLS_ERASE, 0, 0, 0, 1);
+    wait_dispatch(1);
+    wait_cycles(40);
+    for (int r = 0; r < 10; r++) begin
+      enqueue(10 + r, CLS_READ, 0, 0, 0, 20 + r);
+      wait_cycles(25);
+    end
+    wait_idle();
+    check(suspend_total == 3, $sformatf("%0d suspensions, limit is 3", suspend_total));
+    check(resume_total == 3, $sformatf("%0d resumes for 3 suspensions", resume_total));
+    check(served_max == 2, $sformatf("a suspension served %0d reads, cap is 2", served_max));
+    check(cmds[1].final_seen && retire_count[1] == 1, "erase not completed exactly once");
+    for (int r = 6; r < 10; r++) begin
+      check(cmds[10 + r].dispatch_cycle > cmds[1].final_cycle, $sformatf("read %0d ran past the suspend limit", r));
+    end
+    for (int r = 0; r < 10; r++) begin
+      check(cmds[10 + r].final_seen, $sformatf("read %0d not final", r));
+    end
+  endtask
+
+  // a read hitting the suspend limit on its third erase suspension waits for the erase
+  task automatic test_suspend_limit_third();
+    enable_suspend(0);
+    cfg_lun_limits[0] = '{suspend_limit: 3'd3, reads_per_suspend: 3'd1, bypass_limit: 4'd15};
+    erase_latency = 2000;
+    enqueue(1, CLS_ERASE, 0, 0, 0, 1);
+    wait_dispatch(1);
+    wait_cycles(40);
+    for (int r = 0; r < 4; r++) begin
+      enqueue(10 + r, CLS_READ, 0, 0, 0, 20 + r);
+      wait_cycles(r < 3 ? 150 : 1);
+    end
+    wait_idle();
+    check(suspend_total == 3 && resume_total == 3, $sformatf("%0d suspends, %0d resumes", suspend_total, resume_total));
+    check(served_max == 1, "more than one read in a suspension");
+    check(first_op(EP_SUSPEND, 1, 0, cmds[11].final_cycle) > 0
+          && first_op(EP_SUSPEND, 1, 0, cmds[11].final_cycle) < cmds[12].dispatch_cycle,
+          "third read not served in the third suspension");
+    check(cmds[13].dispatch_cycle > cmds[1].final_cycle, "fourth read passed the suspend limit");
+    check(retire_count[1] == 1, "erase retired more than once");
+  endtask
+
+  // the suspend finds the erase already finished with FAIL: no park, no resume, one completion
+  task automatic test_dr6_suspend_finds_done();
+    int read_start;
+    enable_suspend(0);
+    erase_latency = 400;
+    finds_done_lun[0] = 1'b1;
+    fail_lun[0] = 1'b1;
+    enqueue(1, CLS_ERASE, 0, 0, 0, 1);
+    wait_dispatch(1);
+    wait_cycles(40);
+    enqueue(2, CLS_READ, 0, 0, 0, 7);
+    wait_idle();
+    read_start = cmds[2].dispatch_cycle;
+    check(suspend_total == 1, "no suspend issued");
+    check(resume_total == 0, "resume issued for a finished erase");
+    check(retire_count[1] == 1, $sformatf("erase retired %0d times", retire_count[1]));
+    check(erase_status_seen == 1 && erase_fail_seen == 1, "erase did not end once with ERASE_FAIL");
+    check(cmds[2].final_seen && read_start > first_op(EP_SUSPEND, 1), "read did not follow the suspend");
+    check(read_install_cycle >= erase_done_cycle && erase_done_cycle > 0, "read entered the array before the erase status");
+    enqueue(3, CLS_PROGRAM, 0, 0, 0, 1);
+    wait_idle();
+    check(cmds[3].dispatch_cycle > 0, "LUN not free after the suspension");
+  endtask
+
+
+  // die reset while an erase is parked: both ops end, nothing resumes, the queue goes on
+  task automatic test_reset_while_parked();
+    enable_suspend(0);
+    erase_latency = 2000;
+    enqueue(1, CLS_ERASE, 0, 0, 0, 1);
+    wait_dispatch(1);
+    wait_cycles(40);
+    hold_lun[0] = 1'b1;
+    enqueue(2, CLS_READ, 0, 0, 0, 5);
+    while (!park[0].busy) @(posedge clk);
+    wait_cycles(20);
+    enqueue(3, CLS_RESET, 0, 0, 0, 0);
+    enqueue(4, CLS_READ, 0, 0, 0, 6);
+    wait_dispatch(3);
+    hold_lun[0] = 1'b0;
+    wait_idle();
+    check(resume_total == 0, "parked erase resumed across a die reset");
+    check(cmds[1].final_cycle <= cmds[3].final_cycle && retire_count[1] == 1, "parked erase not ended once by the reset");
+    check(cmds[2].final_seen && cmds[2].final_cycle <= cmds[3].final_cycle, "read not stopped by the reset");
+    check(cmds[4].dispatch_cycle > cmds[3].final_cycle, "queued read ran during the reset");
+    enqueue(5, CLS_ERASE, 0, 0, 0, 2);
+    enqueue(6, CLS_READ, 0, 0, 0, 8);
+    wait_idle();
+    check(cmds[5].final_seen && cmds[6].final_seen, "LUN stuck after the reset");
+  endtask
+
+  // retry steps, restore with restore = 1 and final, all on the read's epoch
+  task automatic test_retry_steps();
+    int restore_at;
+    enable_retry(0, 1'b0);
+    retry_plan[1] = 3;
+    cfg_ch_epoch[0] <= 8'd2;
+    enqueue(1, CLS_READ, 0, 0, 0, 4);
+    wait_dispatch(1);
+    cfg_ch_epoch[0] <= 8'd3;
+    enqueue(2, CLS_READ, 0, 0, 0, 9);
+    wait_idle();
+    check(count_ops(EP_RETRY_READ, 1) == 3, $sformatf("%0d retry reads, expected 3", count_ops(EP_RETRY_READ, 1)));
+    restore_at = first_op(EP_RETRY_RESTORE, 1);
+    check(restore_at > first_op(EP_RETRY_READ, 1, 0, first_op(EP_RETRY_READ, 1, 0, first_op(EP_RETRY_READ, 1))),
+          "restore before the last step");
+    foreach (op_log[i]) begin
+      if (op_log[i].tag == 1) check(op_log[i].epoch == 2, $sformatf("%s on epoch %0d", op_log[i].entry.name(),
+                                                                    op_log[i].epoch));
+      if (op_log[i].entry == EP_RETRY_READ) begin
+        int k;
+        k = 0;
+        foreach (op_log[j]) if (j <= i && op_log[j].entry == EP_RETRY_READ) k++;
+        check(op_log[i].step == k, $sformatf("retry step %0d sent as %0d", k, op_log[i].step));
+      end
+    end
+    check(cmds[2].dispatch_cycle > cmds[1].final_cycle, "LUN released before the read was final");
+    check(sched_cfg_bank_busy[0] == 2'b00, "bank still busy");
+  endtask
+
+  // recovery on a CE with a parked erase and target-scope retry: resume and finish first
+  task automatic test_r1_parked_retry();
+    int first_retry;
+    enable_suspend(0);
+    enable_retry(0, 1'b1);
+    cfg_lun_limits[0] = '{suspend_limit: 3'd3, reads_per_suspend: 3'd2, bypass_limit: 4'd15};
+    erase_latency = 1500;
+    retry_plan[2] = 2;
+    enqueue(1, CLS_ERASE, 0, 0, 0, 1);
+    wait_dispatch(1);
+    wait_cycles(40);
+    enqueue(2, CLS_READ, 0, 0, 0, 5);
+    enqueue(3, CLS_READ, 0, 0, 0, 6);
+    wait_cycles(5);
+    enqueue(4, CLS_READ, 0, 0, 1, 7);
+    wait_idle();
+    first_retry = first_op(EP_RETRY_READ, 2);
+    check(suspend_total >= 1 && first_retry > 0, "no suspension or no retry");
+    check(first_op(EP_RESUME, 1) > 0 && first_op(EP_RESUME, 1) < first_retry, "parked erase not resumed before the retry");
+    check(cmds[1].final_cycle < first_retry, "erase not finished before the retry loop");
+    foreach (op_log[i]) begin
+      if (op_log[i].cycle > first_retry && op_log[i].cycle < cmds[2].final_cycle && op_log[i].tag != 2) begin
+        fail($sformatf("%s tag %0d went during the recovery", op_log[i].entry.name(), op_log[i].tag));
+      end
+    end
+    check(cmds[3].final_seen && cmds[4].final_seen, "reads after the recovery stuck");
+  endtask
+
+  // both LUNs of a CE fail together: one recovery at a time, no deadlock
+  task automatic test_r1_both_luns_fail();
+    int end0;
+    int end1;
+    enable_retry(0, 1'b1);
+    retry_plan[1] = 2;
+    retry_plan[2] = 2;
+    enqueue(1, CLS_READ, 0, 0, 0, 3);
+    enqueue(2, CLS_READ, 0, 0, 1, 3);
+    enqueue(3, CLS_READ, 0, 0, 0, 4);
+    enqueue(4, CLS_READ, 0, 0, 1, 4);
+    wait_idle();
+    check(count_ops(EP_RETRY_READ, 1) == 2 && count_ops(EP_RETRY_READ, 2) == 2, "retry steps missing");
+    check(count_ops(EP_RETRY_RESTORE, 1) == 1 && count_ops(EP_RETRY_RESTORE, 2) == 1, "restores missing");
+    end0 = first_op(EP_RETRY_RESTORE, 1);
+    end1 = first_op(EP_RETRY_RESTORE, 2);
+    if (end0 < end1) begin
+      check(first_op(EP_RETRY_READ, 2) > end0, "recoveries of one CE overlapped");
+    end else begin
+      check(first_op(EP_RETRY_READ, 1) > end1, "recoveries of one CE overlapped");
+    end
+    check(cmds[3].final_seen && cmds[4].final_seen, "reads behind the recoveries stuck");
+  endtask
+
+  // die reset during a retry loop: entry 0 of the read's epoch is restored before new work
+  task automatic test_r5_reset_in_retry();
+    int restore_at;
+    enable_retry(0, 1'b0);
+    retry_plan[1] = 4;
+    cfg_ch_epoch[0] <= 8'd4;
+    enqueue(1, CLS_READ, 0, 0, 0, 3);
+    wait_dispatch(1);
+    cfg_ch_epoch[0] <= 8'd5;
+    while (retry_seen[1] < 2) @(posedge clk);
+    hold_lun[0] = 1'b1;
+    wait_cycles(5);
+    enqueue(2, CLS_RESET, 0, 0, 1, 0);
+    enqueue(3, CLS_READ, 0, 0, 0, 8);
+    wait_dispatch(2);
+    hold_lun[0] = 1'b0;
+    wait_idle();
+    restore_at = first_op(EP_RETRY_RESTORE, 1, 0, cmds[2].dispatch_cycle);
+    check(cmds[1].final_seen && cmds[1].final_cycle <= cmds[2].final_cycle, "read not stopped by the reset");
+    check(restore_at > cmds[2].final_cycle, "no restore after the reset");
+    foreach (op_log[i]) begin
+      if (op_log[i].entry == EP_RETRY_RESTORE && op_log[i].cycle == restore_at) begin
+        check(op_log[i].epoch == 4, $sformatf("restore on epoch %0d, read had 4", op_log[i].epoch));
+      end
+    end
+    check(cmds[3].dispatch_cycle > restore_at, "new read went before the restore");
+    check(sched_cfg_bank_busy[0][0] == 1'b0, "bank of the restore still busy");
+  endtask
+
+  // a commit between the scope check and the sequencer's fetch moves neither epoch nor scope
+  task automatic test_r6_epoch_scope();
+    cfg_ch_entries[0][1][EP_FEATURE].target_scope = 1'b1;
+    cfg_ch_entries[0][0][EP_FEATURE].target_scope = 1'b0;
+    hold_lun[1] = 1'b1;
+    enqueue(1, CLS_ERASE, 0, 0, 1, 2);
+    wait_dispatch(1);
+    seq_ready_force[0] = 1'b0;
+    enqueue(2, CLS_FEATURE, 0, 0, 0, 0);
+    while (!sched_seq_valid[0]) @(posedge clk);
+    cfg_ch_epoch[0] <= 8'd1;
+    wait_cycles(4);
+    check(sched_seq_op[0].epoch == 8'd0 && sched_seq_op[0].tag == 8'd2, "feature op moved to the new epoch");
+    seq_ready_force[0] = 1'b1;
+    wait_dispatch(2);
+    enqueue(3, CLS_FEATURE, 0, 0, 0, 0);
+    wait_cycles(200);
+    check(cmds[3].dispatch_cycle < 0, "target-scope feature op went while the mate was busy");
+    release_lun(1);
+    wait_idle();
+    check(cmds[2].epoch == 0 && cmds[3].epoch == 1, "epochs not latched with the scope");
+  endtask
+
   // random traffic on few blocks, with aborts, on fixed seeds
-  task automatic test_random(input int seed);
+  task automatic test_random(input int seed, input bit suspend);
     int unsigned rng;
     int tags_free[$];
     rng = $urandom(seed);
+    if (suspend) begin
+      enable_suspend(0);
+      enable_suspend(1);
+      erase_latency = 600;
+      for (int l = 0; l < NUM_LUNS; l++) begin
+        cfg_lun_limits[l] = '{suspend_limit: 3'($urandom_range(1, 4)), reads_per_suspend: 3'($urandom_range(1, 3)),
+                              bypass_limit: 4'd6};
+      end
+    end
     for (int t = 0; t < 64; t++) tags_free.push_back(t);
     for (int n = 0; n < 600; n++) begin
       int t;
@@ -366,7 +663,17 @@
       "scope_failed_mate": test_scope_failed_mate();
       "staged_failed_lun": test_staged_failed_lun();
       "host_error": test_host_error();
-      "random": test_random(seed);
+      "dr5_suspend_cap": test_dr5_suspend_cap();
+      "suspend_limit_third": test_suspend_limit_third();
+      "dr6_suspend_finds_done": test_dr6_suspend_finds_done();
+      "reset_while_parked": test_reset_while_parked();
+      "retry_steps": test_retry_steps();
+      "r1_parked_retry": test_r1_parked_retry();
+      "r1_both_luns_fail": test_r1_both_luns_fail();
+      "r5_reset_in_retry": test_r5_reset_in_retry();
+      "r6_epoch_scope": test_r6_epoch_scope();
+      "random": test_random(seed, 1'b0);
+      "random_suspend": test_random(seed, 1'b1);
       default: fail({"unknown test ", name});
     endcase
     if (errors == 0) $display("PASS %s", name);

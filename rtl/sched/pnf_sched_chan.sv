@@ -1,0 +1,336 @@
+module pnf_sched_chan
+  import pnf_pkg::*;
+  import pnf_sched_pkg::*;
+(
+  input  logic clk,
+  input  logic rst_n,
+
+  // sequencer
+  output logic        sched_seq_valid,
+  input  logic        seq_sched_ready,
+  output pnf_seq_op_t sched_seq_op,
+  input  logic        seq_sched_init_done,
+
+  // configuration
+  input  logic [EPOCH_W-1:0] cfg_epoch,
+  input  pnf_entry_table_t [1:0] cfg_entries,
+  input  logic               mark,
+
+  // LUNs of the channel
+  input  pnf_sched_lun_t [LUNS_PER_CH-1:0] lun_state,
+  input  logic [LUNS_PER_CH-1:0]           want_reset,
+  input  logic [LUNS_PER_CH-1:0]           want_restore,
+  input  logic [LUNS_PER_CH-1:0]           want_resume,
+  input  logic [LUNS_PER_CH-1:0]           want_retry,
+  input  logic [LUNS_PER_CH-1:0]           want_staged,
+  input  logic [LUNS_PER_CH-1:0]           lun_failed,
+  input  logic [LUNS_PER_CH-1:0][TAG_W-1:0]   suspend_tag,
+  input  logic [LUNS_PER_CH-1:0][EPOCH_W-1:0] suspend_epoch,
+  input  logic [LUNS_PER_CH-1:0][BLOCK_W-1:0] suspend_block,
+  input  logic [LUNS_PER_CH-1:0][PAGE_W-1:0]  suspend_page,
+  input  logic [LUNS_PER_CH-1:0]           buf_free,
+  input  logic [LUNS_PER_CH-1:0]           buf_free_id,
+  input  logic [LUNS_PER_CH-1:0]           bank_release,
+  input  logic [LUNS_PER_CH-1:0]           bank_release_id,
+
+  // pick commit on this channel
+  input  logic              commit_here,
+  // the class is already in the op
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  pnf_sched_grant_t  commit_grant,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [CLUN_W-1:0] commit_clun,
+  input  pnf_seq_op_t       commit_op,
+
+  // staged program
+  input  logic [NUM_TAGS-1:0] entry_marked,
+  input  logic                staged_notice,
+  input  logic                staged_notice_retire,
+  input  logic                staged_drop_go,
+  input  logic                staged_set,
+  output pnf_sched_staged_t   staged_q,
+  output logic                staged_scope,
+  output logic                staged_drop,
+  output logic                staged_want,
+
+  // buffers and banks
+  input  logic release_valid,
+  input  logic release_buf,
+  input  logic assign_taken,
+  input  logic retire_counted,
+  input  logic retire_bank,
+  output logic buf_available,
+  output logic first_free_buf,
+  output logic [BUFS_PER_CH-1:0] buf_busy_q,
+  output logic [1:0][BANK_COUNT_W-1:0] bank_count_q,
+  output logic [1:0] bank_busy,
+
+  // direct dispatch to one LUN
+  output logic              busy,
+  output logic              direct_valid,
+  output pnf_sched_direct_e direct_kind,
+  output logic [CLUN_W-1:0] direct_clun,
+  output logic              direct_scope,
+  output logic [EPOCH_W-1:0] direct_epoch
+);
+
+  logic        op_valid_q;
+  logic        op_waits_assign_q;
+  pnf_seq_op_t op_q;
+  logic        follow_valid_q;
+  pnf_seq_op_t follow_q;
+  logic        op_taken;
+
+  assign busy = op_valid_q | follow_valid_q;
+  assign op_taken = sched_seq_valid & seq_sched_ready;
+
+  // direct dispatch: die reset, restore, resume, then retry steps
+  logic [LUNS_PER_CH-1:0] want;
+  logic [CLUN_W-1:0]      want_index;
+  logic                   open;
+
+  assign open = seq_sched_init_done & ~busy & ~commit_here;
+
+  always_comb begin
+    direct_kind = DIR_RETRY;
+    want = want_retry;
+    if (|want_reset) begin
+      direct_kind = DIR_RESET;
+      want = want_reset;
+    end else if (|want_restore) begin
+      direct_kind = DIR_RESTORE;
+      want = want_restore;
+    end else if (|want_resume) begin
+      direct_kind = DIR_RESUME;
+      want = want_resume;
+    end
+    want_index = '0;
+    for (int k = LUNS_PER_CH - 1; k >= 0; k--) begin
+      if (want[k]) begin
+        want_index = CLUN_W'(k);
+      end
+    end
+  end
+
+  assign direct_valid = open & (|want);
+  assign direct_clun = want_index;
+  assign direct_epoch = cfg_epoch;
+  assign direct_scope = cfg_entries[cfg_epoch[0]][EP_LUN_RESET].target_scope;
+
+  // staged program goes when its LUN is free and reads are not due first
+  assign staged_scope = cfg_entries[staged_q.epoch[0]][EP_PROGRAM].target_scope;
+  assign staged_drop = staged_q.valid & staged_q.ready & (entry_marked[staged_q.tag] | lun_failed[staged_q.lun]);
+  assign staged_want = staged_q.valid & staged_q.ready & ~staged_drop & ~mark & want_staged[staged_q.lun]
+                     & open & ~(|want);
+
+  // op to load
+  // only the fields of the chosen op are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  pnf_sched_lun_t direct_lun;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pnf_seq_op_t    direct_op;
+  pnf_seq_op_t    staged_op;
+  pnf_seq_op_t    suspend_op;
+  logic           load;
+
+  assign direct_lun = lun_state[want_index];
+
+  always_comb begin
+    direct_op = '0;
+    direct_op.lun = want_index;
+    unique case (direct_kind)
+      DIR_RESET: begin
+        direct_op.tag = direct_lun.reset_tag;
+        direct_op.entry = EP_LUN_RESET;
+        direct_op.epoch = cfg_epoch;
+      end
+      DIR_RESTORE: begin
+        direct_op.tag = direct_lun.restore_tag;
+        direct_op.entry = EP_RETRY_RESTORE;
+        direct_op.block = direct_lun.own_block;
+        direct_op.page = direct_lun.own_page;
+        direct_op.epoch = direct_lun.restore_epoch;
+      end
+      DIR_RESUME: begin
+        direct_op.tag = direct_lun.park_tag;
+        direct_op.entry = EP_RESUME;
+        direct_op.block = direct_lun.park_block;
+        direct_op.page = direct_lun.park_page;
+        direct_op.epoch = direct_lun.park_epoch;
+      end
+      default: begin
+        direct_op.tag = direct_lun.own_tag;
+        direct_op.entry = direct_lun.retry_restore ? EP_RETRY_RESTORE : EP_RETRY_READ;
+        direct_op.block = direct_lun.own_block;
+        direct_op.page = direct_lun.own_page;
+        direct_op.epoch = direct_lun.own_epoch;
+        direct_op.buf_id = direct_lun.own_buf;
+        direct_op.scramble = direct_lun.own_scramble;
+        direct_op.retry_step = direct_lun.retry_step;
+        direct_op.slot_mask = direct_lun.retry_mask;
+      end
+    endcase
+  end
+
+  always_comb begin
+    staged_op = '0;
+    staged_op.tag = staged_q.tag;
+    staged_op.entry = EP_PROGRAM;
+    staged_op.lun = staged_q.lun;
+    staged_op.block = staged_q.block;
+    staged_op.page = staged_q.page;
+    staged_op.epoch = staged_q.epoch;
+    staged_op.buf_id = staged_q.buf_id;
+    staged_op.scramble = staged_q.scramble;
+  end
+
+  // the suspend carries the running op's tag and epoch, the read follows it
+  always_comb begin
+    suspend_op = '0;
+    suspend_op.tag = suspend_tag[commit_clun];
+    suspend_op.entry = EP_SUSPEND;
+    suspend_op.lun = commit_clun;
+    suspend_op.block = suspend_block[commit_clun];
+    suspend_op.page = suspend_page[commit_clun];
+    suspend_op.epoch = suspend_epoch[commit_clun];
+  end
+
+  // op and follow registers
+  logic commit_load;
+
+  assign commit_load = commit_here && (commit_grant.action != ACT_STAGE);
+  assign load = commit_load | direct_valid | staged_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_q <= 1'b0;
+      op_waits_assign_q <= 1'b0;
+      follow_valid_q <= 1'b0;
+    end else begin
+      if (load) begin
+        op_valid_q <= 1'b1;
+        op_waits_assign_q <= commit_load && (commit_grant.action inside {ACT_READ, ACT_SUSPEND});
+        follow_valid_q <= commit_load && (commit_grant.action == ACT_SUSPEND);
+      end else if (op_taken) begin
+        op_valid_q <= follow_valid_q;
+        follow_valid_q <= 1'b0;
+      end else if (assign_taken) begin
+        op_waits_assign_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_load) begin
+      op_q <= (commit_grant.action == ACT_SUSPEND) ? suspend_op : commit_op;
+      follow_q <= commit_op;
+    end else if (direct_valid) begin
+      op_q <= direct_op;
+    end else if (staged_set) begin
+      op_q <= staged_op;
+    end else if (op_taken && follow_valid_q) begin
+      op_q <= follow_q;
+    end
+  end
+
+  // a read and a suspend wait until the read's buffer assign is taken
+  assign sched_seq_valid = op_valid_q & ~op_waits_assign_q;
+  assign sched_seq_op = op_q;
+
+  // staged record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_q <= '0;
+    end else if (commit_here && (commit_grant.action == ACT_STAGE)) begin
+      staged_q <= '{
+        valid: 1'b1,
+        ready: 1'b0,
+        tag: commit_grant.tag,
+        lun: commit_clun,
+        buf_id: commit_grant.buf_id,
+        epoch: commit_grant.epoch,
+        block: commit_grant.block,
+        page: commit_grant.page,
+        scramble: commit_grant.scramble
+      };
+    end else if (staged_notice_retire || staged_drop_go || staged_set) begin
+      staged_q.valid <= 1'b0;
+    end else if (staged_notice) begin
+      staged_q.ready <= 1'b1;
+    end
+  end
+
+  // buffers
+  logic [BUFS_PER_CH-1:0] buf_set;
+  logic [BUFS_PER_CH-1:0] buf_clear;
+
+  always_comb begin
+    buf_set = '0;
+    buf_clear = '0;
+    if (commit_here && (commit_grant.action inside {ACT_READ, ACT_SUSPEND, ACT_STAGE})) begin
+      buf_set[commit_grant.buf_id] = 1'b1;
+    end
+    if (release_valid) begin
+      buf_clear[release_buf] = 1'b1;
+    end
+    if (staged_notice_retire || staged_drop_go) begin
+      buf_clear[staged_q.buf_id] = 1'b1;
+    end
+    for (int k = 0; k < LUNS_PER_CH; k++) begin
+      if (buf_free[k]) begin
+        buf_clear[buf_free_id[k]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_busy_q <= '0;
+    end else begin
+      buf_busy_q <= (buf_busy_q & ~buf_clear) | buf_set;
+    end
+  end
+
+  assign buf_available = ~&buf_busy_q;
+  assign first_free_buf = buf_busy_q[0];
+
+  // bank counts: an op counts from dispatch, or staging, until it is final
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic add;
+    logic sub_retire;
+    logic sub_lun;
+
+    always_comb begin
+      add = 1'b0;
+      if (commit_here && (commit_grant.epoch[0] == b[0])) begin
+        add = 1'b1;
+      end
+      if (direct_valid && (direct_kind == DIR_RESET) && (cfg_epoch[0] == b[0])) begin
+        add = 1'b1;
+      end
+      if (direct_valid && (direct_kind == DIR_RESTORE) && (direct_lun.restore_epoch[0] == b[0])) begin
+        add = 1'b1;
+      end
+      sub_lun = 1'b0;
+      for (int k = 0; k < LUNS_PER_CH; k++) begin
+        if (bank_release[k] && (bank_release_id[k] == b[0])) begin
+          sub_lun = 1'b1;
+        end
+      end
+    end
+
+    assign sub_retire = retire_counted && (retire_bank == b[0]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_count_q[b] <= '0;
+      end else if (add || sub_retire || sub_lun) begin
+        bank_count_q[b] <= bank_count_q[b] + BANK_COUNT_W'(add)
+                         - BANK_COUNT_W'(sub_retire) - BANK_COUNT_W'(sub_lun);
+      end
+    end
+
+    assign bank_busy[b] = |bank_count_q[b];
+  end
+
+endmodule

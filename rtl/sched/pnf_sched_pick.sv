@@ -1,0 +1,160 @@
+module pnf_sched_pick
+  import pnf_pkg::*;
+  import pnf_sched_pkg::*;
+#(
+  parameter int unsigned NUM_CH = RING_NUM_CH,
+  localparam int unsigned NUM_LUNS = NUM_CH * LUNS_PER_CH,
+  localparam int unsigned LUN_IDX_W = $clog2(NUM_LUNS)
+) (
+  input  logic clk,
+  input  logic rst_n,
+
+  // registered requests of every LUN and the channels that can take a pick
+  input  logic              [NUM_LUNS-1:0] pick_request,
+  input  pnf_sched_action_e [NUM_LUNS-1:0] pick_action,
+  input  logic              [NUM_CH-1:0]   ch_ready,
+
+  // lun cam of the table
+  output logic                query_valid,
+  output logic [GLUN_W-1:0]   query_lun,
+  output logic [3:0]          query_groups,
+  input  logic [NUM_TAGS-1:0] query_match,
+
+  // payload memory read
+  output logic             payload_re,
+  output logic [TAG_W-1:0] payload_raddr,
+
+  // static fields of the found entry
+  input  pnf_opclass_e [NUM_TAGS-1:0]       entry_class,
+  input  logic [NUM_TAGS-1:0][BLOCK_W-1:0]  entry_block,
+
+  // last stage
+  output logic                 p3_valid_q,
+  output logic [LUN_IDX_W-1:0] p3_lun_q,
+  output pnf_sched_action_e    p3_action_q,
+  output logic [TAG_W-1:0]     p3_tag_q,
+  output pnf_opclass_e         p3_class_q,
+  output logic [BLOCK_W-1:0]   p3_block_q
+);
+
+  localparam int unsigned CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam int unsigned CH_SHIFT = $clog2(LUNS_PER_CH);
+
+  logic [NUM_CH-1:0]    ch_in_flight;
+  logic                 p1_valid_q;
+  logic [LUN_IDX_W-1:0] p1_lun_q;
+  pnf_sched_action_e    p1_action_q;
+  logic                 p2_valid_q;
+  logic [LUN_IDX_W-1:0] p2_lun_q;
+  pnf_sched_action_e    p2_action_q;
+
+  // at most one pick per channel in flight
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      ch_in_flight[c] = (p1_valid_q && (p1_lun_q[LUN_IDX_W-1:CH_SHIFT] == CH_IDX_W'(c)))
+                     || (p2_valid_q && (p2_lun_q[LUN_IDX_W-1:CH_SHIFT] == CH_IDX_W'(c)))
+                     || (p3_valid_q && (p3_lun_q[LUN_IDX_W-1:CH_SHIFT] == CH_IDX_W'(c)));
+    end
+  end
+
+  // stage 0: round robin inside each channel, then over channels
+  logic [NUM_CH-1:0]                  ch_request;
+  logic [NUM_CH-1:0][CLUN_W-1:0]      ch_grant;
+  logic                               grant_valid;
+  logic [CH_IDX_W-1:0]                grant_ch;
+  logic [LUN_IDX_W-1:0]               grant_lun;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ch_rr
+    logic [LUNS_PER_CH-1:0] request;
+
+    assign request = pick_request[c * LUNS_PER_CH +: LUNS_PER_CH]
+                   & {LUNS_PER_CH{ch_ready[c] & ~ch_in_flight[c]}};
+
+    pnf_sched_rr #(
+      .WIDTH(LUNS_PER_CH)
+    ) u_lun_rr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (request),
+      .advance    (grant_valid && (grant_ch == CH_IDX_W'(c))),
+      .grant_valid(ch_request[c]),
+      .grant_index(ch_grant[c])
+    );
+  end
+
+  pnf_sched_rr #(
+    .WIDTH(NUM_CH)
+  ) u_ch_rr (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (ch_request),
+    .advance    (1'b1),
+    .grant_valid(grant_valid),
+    .grant_index(grant_ch)
+  );
+
+  assign grant_lun = LUN_IDX_W'({grant_ch, ch_grant[grant_ch]});
+
+  // stage 1: lun cam in the table
+  assign query_valid = p1_valid_q;
+  assign query_lun = GLUN_W'(p1_lun_q);
+
+  always_comb begin
+    query_groups = '0;
+    unique case (p1_action_q)
+      ACT_READ, ACT_SUSPEND: query_groups[GRP_READ] = 1'b1;
+      ACT_STAGE: query_groups[GRP_PROGRAM] = 1'b1;
+      ACT_OTHER: query_groups[GRP_OTHER] = 1'b1;
+      ACT_RESET: query_groups[GRP_RESET] = 1'b1;
+      default: query_groups = '1;
+    endcase
+  end
+
+  // stage 2: priority encode, payload read
+  logic             match_found;
+  logic [TAG_W-1:0] match_tag;
+
+  always_comb begin
+    match_found = |query_match;
+    match_tag = '0;
+    for (int i = NUM_TAGS - 1; i >= 0; i--) begin
+      if (query_match[i]) begin
+        match_tag = TAG_W'(i);
+      end
+    end
+  end
+
+  assign payload_re = p2_valid_q & match_found;
+  assign payload_raddr = match_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= grant_valid;
+      p2_valid_q <= p1_valid_q;
+      p3_valid_q <= p2_valid_q & match_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_valid) begin
+      p1_lun_q <= grant_lun;
+      p1_action_q <= pick_action[grant_lun];
+    end
+    if (p1_valid_q) begin
+      p2_lun_q <= p1_lun_q;
+      p2_action_q <= p1_action_q;
+    end
+    if (p2_valid_q) begin
+      p3_lun_q <= p2_lun_q;
+      p3_action_q <= p2_action_q;
+      p3_tag_q <= match_tag;
+      p3_class_q <= entry_class[match_tag];
+      p3_block_q <= entry_block[match_tag];
+    end
+  end
+
+endmodule
