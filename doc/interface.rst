@@ -327,14 +327,18 @@ Page layout and error correction
 
 A page in the array holds 16 codeword slots of 1,152 bytes (18,432 bytes). Slot
 ``k`` starts at column 1,152·k and holds 1,024 data bytes (host bytes
-1,024·k to 1,024·k + 1,023), the two metadata bytes of pair ``k``, and
-1.75·t parity bytes (14 at t = 8, 126 at t = 72), padded with FFh to the slot
-end. A 32-bit data beat on DQ carries four consecutive bytes of the page, the
+1,024·k to 1,024·k + 1,023), the two metadata bytes of pair ``k``, and a
+parity field of 1.75·t bytes (14 at t = 8, 126 at t = 72), padded with FFh to
+the slot end. A 32-bit data beat on DQ carries four consecutive bytes of the page, the
 lowest column in bits 7:0.
 
-The code is the binary narrow-sense BCH code of length 16,383 over GF(2^14),
-shortened to an 8,208-bit message (the 1,026 data and metadata bytes), with
-14·t parity bits. The field, the bit order and the decoder's failure rule are
+The code is the binary narrow-sense BCH code of length 16,383 over GF(2^14)
+with the field polynomial x^14 + x^7 + x^5 + x^3 + 1, shortened to an 8,208-bit
+message (the 1,026 data and metadata bytes). Its parity has the degree of the
+generator polynomial, 14·t bits for t up to 64 and 1,001 bits at t = 72,
+because the conjugate class of alpha^129 has only seven members. The parity
+fills the parity field from its first byte, most significant bit first, and
+the rest of the field is ones. The bit order and the decoder's failure rule are
 given in the BCH unit document. A slot that decodes is corrected in the page
 buffer before it is written to the host. A slot that fails is left as read and
 is retried, and if it still fails its data are not written to the host and the
