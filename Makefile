@@ -3,6 +3,9 @@ JOBS ?= 4
 RING_F := rtl/pnf_ring.f
 RING_TOP := pnf_ring_top
 
+# suites whose units pass their own tests, so their mutants run in CI
+MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec
+
 .PHONY: all lint test elab model mutants clean
 
 all: lint test elab
@@ -21,3 +24,6 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+mutants:
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_SUITES)

@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants.
+
+draw: picks lines with shuf from the units' RTL (dv/mutant_units.txt), half of
+them in control logic, and appends rows to dv/mutants.csv, keeping the rows
+already there. Each line gets the first operator of OPERATORS that applies.
+
+run: applies each row to a copy of the tree and runs the row's test suite
+there. A row is killed when the suite reports a failing test, which includes
+the testbench's cycle watchdog. A copy that does not build, or a suite that
+runs out of wall-clock time, is not a kill and is reported as such.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants.csv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "suite", "waiver"]
+RESULT = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
+
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">=", "<"),
+    (r"(?<![<>=!])<(?![<=])", ">="),
+    (r"(?<![<>=!-])>(?![>=])", "<="),
+    (r"\+", "-"),
+    (r"(?<![<=!'\w])-(?![>:])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![&])&(?![&])", "|"),
+    (r"(?<![|])\|(?![|])", "&"),
+    (r"\^", "&"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|done|grant|enable|fire|full|empty)\b|_q\b")
+SKIP = re.compile(r"^\s*(//|module|endmodule|import|parameter|localparam|typedef|input|output|"
+                  r"logic|end|begin|function|endfunction|package|endpackage|assert|assume|"
+                  r"cover|property|endproperty|bind|for\b|`|\)|\(|\.)")
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    if "<=" in code:
+        # keep the assignment operator of a nonblocking assignment
+        head, _, tail = code.partition("<=")
+        for pattern, replacement in OPERATORS:
+            match = re.search(pattern, tail)
+            if match:
+                start = len(head) + 2 + match.start()
+                return text[:start] + replacement + text[start + len(match.group(0)):]
+        return None
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return text[:match.start()] + replacement + text[match.end():]
+    return None
+
+
+def load():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle))
+
+
+def save(rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = load()
+    taken = {(row["file"], row["line"]) for row in rows}
+    candidates = {"control": [], "data": []}
+    for entry in open(args.units):
+        if not entry.strip() or entry.startswith("#"):
+            continue
+        unit, suite, *paths = entry.split()
+        for path in paths:
+            for number, text in enumerate(open(path), 1):
+                if (path, str(number)) in taken or not text.strip() or SKIP.match(text):
+                    continue
+                if mutate(text) is None:
+                    continue
+                kind = "control" if CONTROL.search(text.split("//")[0]) else "data"
+                candidates[kind].append("\t".join([unit, suite, path, str(number)]))
+    next_id = len(rows) + 1
+    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+        picked = subprocess.run(["shuf", "-n", str(count), "--random-source=" + args.random_source],
+                                input="\n".join(candidates[kind]) + "\n", capture_output=True,
+                                text=True, check=True).stdout.splitlines()
+        for entry in picked:
+            unit, suite, path, number = entry.split("\t")
+            old = open(path).read().splitlines()[int(number) - 1]
+            rows.append({"id": "M%02d" % next_id, "unit": unit, "kind": kind, "file": path,
+                         "line": number, "old": old.strip(), "new": mutate(old).strip(),
+                         "suite": suite, "waiver": ""})
+            next_id += 1
+    save(rows)
+    print("%d rows in %s" % (len(rows), TABLE))
+
+
+def locate(lines, row):
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return found[0] if len(found) == 1 else None
+
+
+def run_row(row, build, timeout):
+    work = os.path.abspath(os.path.join(build, row["id"]))
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(work, row["file"])
+    lines = open(path).read().split("\n")
+    index = locate(lines, row)
+    if index is None:
+        shutil.rmtree(work, ignore_errors=True)
+        return row, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    open(path, "w").write("\n".join(lines))
+    command = None
+    for entry in open("dv/suites.txt"):
+        if entry.split() and entry.split()[0] == row["suite"]:
+            command = entry.split(None, 1)[1].split()
+    try:
+        proc = subprocess.run(command + [os.path.join(work, "build")], cwd=work,
+                              capture_output=True, text=True, timeout=timeout)
+        found = RESULT.findall(proc.stdout + proc.stderr)
+    except subprocess.TimeoutExpired:
+        found = None
+    shutil.rmtree(work, ignore_errors=True)
+    if found is None:
+        return row, "no result (wall-clock time-out)"
+    if not found:
+        return row, "no result (build error)"
+    return row, "killed" if int(found[-1][1]) > 0 else "survived"
+
+
+def run(args):
+    rows = [row for row in load() if not args.suites or row["suite"] in args.suites]
+    os.makedirs(args.build, exist_ok=True)
+    counts = {}
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for row, state in pool.map(lambda row: run_row(row, args.build, args.timeout), rows):
+            if state == "survived" and row["waiver"]:
+                state = "survived, waived: " + row["waiver"]
+            elif state != "killed":
+                failures += 1
+            counts[state.split(",")[0]] = counts.get(state.split(",")[0], 0) + 1
+            print("%s %-10s %s:%s  %s" % (row["id"], row["unit"], row["file"], row["line"], state))
+    print("mutants: " + ", ".join("%d %s" % (n, s) for s, n in sorted(counts.items())))
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--units", default="dv/mutant_units.txt")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--random-source", default="rtl/bch/pnf_bch_dec_tables_pkg.sv")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--timeout", type=int, default=1200)
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("suites", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
