@@ -139,15 +139,19 @@ def run_row(row, build, timeout):
     try:
         proc = subprocess.run(command + [os.path.join(work, "build")], cwd=work,
                               capture_output=True, text=True, timeout=timeout)
-        found = RESULT.findall(proc.stdout + proc.stderr)
+        output = proc.stdout + proc.stderr
     except subprocess.TimeoutExpired:
-        found = None
+        output = None
     shutil.rmtree(work, ignore_errors=True)
-    if found is None:
+    if output is None:
         return row, "no result (wall-clock time-out)"
-    if not found:
+    found = RESULT.findall(output)
+    if found:
+        return row, "killed" if int(found[-1][1]) > 0 else "survived"
+    if re.search(r"^build failed", output, re.M):
         return row, "no result (build error)"
-    return row, "killed" if int(found[-1][1]) > 0 else "survived"
+    # an assertion or a fatal check stopped the simulation before its summary
+    return row, "killed"
 
 
 def run(args):
