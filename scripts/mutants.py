@@ -148,7 +148,7 @@ def run_row(row, build, timeout):
     found = RESULT.findall(output)
     if found:
         return row, "killed" if int(found[-1][1]) > 0 else "survived"
-    if re.search(r"^build failed", output, re.M):
+    if re.search(r"^build (of \S+ )?failed", output, re.M):
         return row, "no result (build error)"
     # an assertion or a fatal check stopped the simulation before its summary
     return row, "killed"
