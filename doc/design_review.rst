@@ -24,7 +24,7 @@ here exists in the suite. Where no test exists yet, the row says so.
        program to the same block misses it, passes it and returns the old data.
      - high
      - Enqueue is one atomic clock with a same-clock retire forwarded.
-     - not yet in the suite
+     - ``sched`` suite: ``dr1_back_to_back``, ``dr1_retire_same_clock``; Murphi model ``pipe``
    * - DR-2
      - Two LUNs share a CE. LUN 0's data-out is preempted by LUN 1's read
        command and resumes with 05h-column-E0h, which addresses LUN 1, so the
@@ -32,14 +32,14 @@ here exists in the suite. Where no test exists yet, the row says so.
      - high
      - Data-out resumes with 06h, five address cycles and E0h. Data-in resumes
        with 85h and five address cycles.
-     - not yet in the suite
+     - ``chan`` suite, ``tb_pnf_chan``: interleaved LUNs preempted and reselected, data compared, with the NAND model's busy-LUN check
    * - DR-3
      - A read whose wait for ready ended with a 70h poll starts data-out with
        the die still in status mode and reads C0h for the whole page.
      - high
      - Ready is polled with 78h and the row address, and every data-out after
        a status read starts with the 06h reselect.
-     - not yet in the suite
+     - ``chan`` suite, ``tb_pnf_chan``: read finished while the CE mate was still busy (78h poll path), data compared
    * - DR-4
      - READ_ID or a retry EFh for LUN 1 goes out while LUN 0 of the CE is
        erasing. An FFh die reset to one LUN also resets its CE mate, whose
@@ -48,14 +48,14 @@ here exists in the suite. Where no test exists yet, the row says so.
      - Entry points carry a LUN or target scope. Target-scope operations wait
        for both LUNs and hold both. A target reset ends every operation on both
        LUNs with ABORTED_BY_RESET.
-     - not yet in the suite
+     - ``sched`` suite: ``target_scope_hold``, ``die_reset_at_once``; the top-level test of FFh with the CE mate programming does not exist yet
    * - DR-5
      - Reads to a LUN arrive faster than they finish, so one erase suspension
        never ends, or the frozen erase times out and a healthy die is reset.
      - high
      - A per-LUN cap on reads per suspension, then resume. The parked
        operation's busy timer is frozen.
-     - not yet in the suite
+     - ``sched`` suite: ``dr5_suspend_cap``, ``random_suspend``
    * - DR-6
      - The erase finishes with FAIL just before the suspend command lands. The
        operation is parked anyway and the resumed erase completes as a success.
@@ -63,7 +63,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - Status is read after the suspend program. If the part does not report
        "suspended", the operation completes with that status and the read runs
        without park or resume.
-     - not yet in the suite
+     - ``sched`` suite: ``dr6_suspend_finds_done``
    * - DR-7
      - A staged program under memory back-pressure is aborted with read bursts
        outstanding. Its buffer is reused and the late bursts land in the next
@@ -81,7 +81,7 @@ here exists in the suite. Where no test exists yet, the row says so.
        suspension polls every 32 clocks at most. The ready poll, the confirming
        status and the read's command are one bus hold ahead of other short
        segments.
-     - not yet in the suite
+     - ``chan`` suite, ``tb_pnf_chan_perf``: suspend to read with the CE mate busy and other CEs streaming, reset and slow profiles
    * - DR-9
      - With two buffers per channel, a buffer release tail of 1,400 clocks
        already misses the 90% data-bus target.
@@ -89,7 +89,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - The release tail stays under 1,000 clocks. Decoders take jobs oldest
        first, host writes of a slot start when it is corrected, and the buffer
        is released when its last beat has left.
-     - not yet in the suite
+     - ``chan`` suite, ``tb_pnf_chan_perf``: data bus busy fraction; ``dmover`` suite: release tail at 90% load
    * - R-1
      - A read needing retries on a CE whose retry feature write has target
        scope waits for both LUNs to be idle, while its own LUN holds a parked
@@ -99,7 +99,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - Each CE is granted to one recovery at a time, and new dispatches to it
        wait. A parked operation is resumed and finished before the retry loop
        starts.
-     - not yet in the suite
+     - ``sched`` suite: ``r1_parked_retry``, ``r1_both_luns_fail``
    * - R-2
      - An abort retires a program chained behind a running erase. Its table
        entry is reused by a later read to another block, which the erase then
@@ -108,7 +108,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - high
      - A marked entry retires only once it is a chain head, and keeps its
        table entry and tag until then. A marked entry is never picked.
-     - not yet in the suite
+     - ``sched`` suite: ``abort_stale_link``; Murphi model ``msg_faults``
    * - R-3
      - In the stream build a program that waits for its LUN holds the channel's
        staging place, while the head of the write-data stream belongs to
@@ -132,7 +132,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - medium
      - After a die reset that interrupts a recovery, entry 0 of the read's
        epoch is written to the LUN before it takes new work.
-     - not yet in the suite
+     - ``sched`` suite: ``r5_reset_in_retry`` (see the known issues for a reset between retry steps)
    * - R-6
      - A commit lands between the scheduler's scope check and the sequencer's
        first fetch, so the operation runs with the scope of the other bank and
@@ -141,4 +141,4 @@ here exists in the suite. Where no test exists yet, the row says so.
      - The scheduler takes the epoch in the clock it checks the scope and
        passes it with the operation. The sequencer never reads the channel's
        current epoch.
-     - not yet in the suite
+     - ``sched`` suite: ``r6_epoch_scope``, ``epoch_latched``
