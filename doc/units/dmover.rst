@@ -27,8 +27,9 @@ submodule              job
                        decode bookkeeping, completion and release
 ``pnf_dmover_rd``      host read data into the page buffer, the metadata beat
                        into word 32 of each slot, list beats into the list RAM
-``pnf_dmover_wr``      page buffer reads behind each host write burst, the
-                       metadata gather and the write data FIFO
+``pnf_dmover_wr``      page buffer reads behind each host write burst, one
+                       read stream and data FIFO per channel, the metadata
+                       gather and the write order
 ``pnf_dmover_arb``     round-robin arbiter with a registered pointer
 ``pnf_dmover_age``     oldest-first arbiter for host write bursts
 ``pnf_dmover_merge``   arbiter with an output register for result streams
@@ -45,7 +46,8 @@ Events for a tag that no context runs are accepted and dropped.
 
 Host memory is reached through the hmem client port. Each context offers one
 burst at a time. A round-robin arbiter grants host reads and an oldest-first
-arbiter grants host writes, each at most one burst per clock. Every burst gets
+arbiter grants host writes, each at most one burst per clock. A host write is
+granted only to a context whose channel read stream can take another burst. Every burst gets
 a free ID of the 32 that the port carries, separately for reads and writes, and
 the ID returns to the pool with the last read beat or with the write response.
 Read data can therefore return out of order between bursts. The data mover
@@ -162,33 +164,95 @@ decoder job, offers no further burst and sends no page result. Decoder jobs,
 list reads and host writes already issued drain, and their results are counted
 and dropped. The done record then carries the status of the event
 (``TIMEOUT`` or ``ABORTED_BY_RESET``), ``retry_steps`` equal to the number of
-page results sent, a zero fail map and the largest corrected count so far. The
-recovery manager is not told, because a page result of the aborted pass was
-never sent.
+page results sent, a zero fail map and the largest corrected count so far.
+
+The recovery manager is not told, and it needs no port for it. A read can be
+stopped only while the sequencer runs its data-out, which is either the first
+pass or a retry read that the scheduler has already taken from the recovery
+manager. In both cases the recovery manager's context for the buffer is idle,
+because a context holds a decision only from the page result until the
+scheduler takes the retry request. The next read of the buffer starts with
+``retry_step`` = 0, and its first page result is decided afresh. Writing entry
+0 back to the die after a stopped retry loop is the scheduler's part.
+
+Host memory errors
+~~~~~~~~~~~~~~~~~~
+
+An error response (SLVERR or DECERR) never stops the host transfers of a
+command. Its effect shows in the staged event or the done record:
+
+========================================  ==========================================
+error response on                         outcome
+========================================  ==========================================
+a read beat of a program's data or        staging goes on to the end, the staged
+metadata                                  event carries ``host_error`` = 1
+a read beat of a program's list           no data is read and no encoder job runs,
+                                          the staged event carries ``host_error`` = 1
+a write of a read's data or metadata      the remaining writes go on, the done record
+                                          has ``HOST_ERROR`` after every write
+                                          response has arrived
+a read beat of a read's list              no host write is issued, the done record has
+                                          ``HOST_ERROR``
+========================================  ==========================================
+
+The staged event of a program is sent only after the last beat of every host
+read of the staging has arrived, with or without errors. The scheduler may
+therefore free the buffer as soon as it takes the staged event, and no late
+beat can land in the buffer's next use. In the same way a done record is sent
+only after every write response of the read.
+
+Reset
+~~~~~
+
+``pnf_dmover``, ``pnf_axi_master`` and ``pnf_rrm`` each hold every ready
+output low while ``rst_n`` is low and in the first clock after it rises, so no
+port accepts a transfer while the logic behind it is in reset. Every valid
+output comes from a flop or a FIFO count and is low in reset. A request offered
+in the first clock after reset is held by its sender and accepted from the
+second clock on. Requests that were outstanding at the reset are forgotten, and
+the host memory and the other units are reset with the block.
+
+Host write path
+~~~~~~~~~~~~~~~
+
+Each channel has its own read stream in ``pnf_dmover_wr``. A granted write
+burst goes to the stream of its channel, and its channel number goes to an
+order FIFO of 16 entries that holds the write address order. The stream reads
+the burst's words from its page buffer port, one per clock, into its own data
+FIFO of twelve words. A read takes its place in the data FIFO when it is issued,
+so returning data never waits. The sixteen reads of a metadata beat fill lanes
+0 and 1 of one FIFO entry in place. W beats are taken from the data FIFO of the
+channel at the head of the order FIFO, and the order FIFO advances with the
+last beat of each burst.
+
+A stream takes one burst at a time and reads ahead of the W channel as far as
+its data FIFO allows. A page buffer port that is busy on one channel therefore
+stalls only that channel's stream, while the other streams keep filling their
+FIFOs. Because the oldest-first arbiter passes over a context whose stream is
+full, the write order interleaves the channels whenever several have slots
+ready, and each burst reaches the head of the order with up to twelve words
+already read. Within that rule the command whose page landed first still
+writes first, which keeps the release tail short.
 
 Throughput
 ~~~~~~~~~~
 
-One page buffer read is issued per clock over all channels, so the W channel
-can carry one beat per clock. A page buffer read that finds the port busy holds
-the read engine until the page buffer takes it, which is at most a few clocks
-because the page buffer serves its shared ports round robin. The write data FIFO
-has eight places, and a read takes its place at issue, so returning data never
-waits. Up to four write bursts are queued in address order ahead of the W
-channel.
+The unit testbench measures the host write path in two runs, both with a memory
+that never back-pressures. The sustained-read run lands pages on all eight
+channels at 90% bus load with decoders of 432 clocks latency that read each slot
+at one word per four clocks. The capacity run lands pages at twice the bus
+rate, so that slots wait for the W channel, with decoder reads on 40% of the
+clocks of every channel.
 
-Host writes are granted oldest command first. When the write channel is busy,
-the command whose page landed first finishes first, which keeps the release
-tail short. The sustained-read test of the unit testbench lands all eight
-channels at 90% bus load with decoders of 432 clocks latency and measures:
-
-==============================================  ==========================
-measure                                         result
-==============================================  ==========================
-W channel load                                  0.80 beats per clock
-                                                (206 of 256 bits)
-longest tail, last slot landed to release       907 clocks
-==============================================  ==========================
+=============================  ==============================================
+run                            result
+=============================  ==============================================
+sustained read                 0.80 beats per clock (206 of 256 bits), the
+                               offered load
+sustained read                 longest tail, last slot landed to release,
+                               803 clocks (limit 1,000)
+capacity                       0.998 beats per clock (limit 0.95)
+=============================  ==============================================
 
 AXI master
 ----------
@@ -299,16 +363,27 @@ testbench          what it covers
                    and back-pressure. 160 random reads and programs per seed,
                    direct and SG (1 to 32 segments, crossing 4 KiB), with
                    correctable slots, retries that succeed at step 1 to 4,
-                   uncorrectable slots, aborted reads, broken lists and error
-                   responses. Host memory, page buffer contents, encoder jobs,
-                   page results and done records are checked against the plan.
-                   A fourth run measures the sustained-read throughput and the
-                   release tail.
+                   uncorrectable slots, reads stopped in the first pass or in a
+                   retry pass, broken lists and error responses. Host memory,
+                   page buffer contents, encoder jobs, page results and done
+                   records are checked against the plan, and every staged event
+                   and done record against the host requests still open. The
+                   throughput and capacity runs measure the write path. The
+                   reset run resets the block three times in mid-traffic, checks
+                   every output in reset, offers an assignment in the first clock
+                   after it, and runs new traffic. The directed run covers each
+                   case of the host memory error table, reads stopped in retry
+                   passes 1 and 2 followed by a new read of the same buffer, and
+                   programs staged with 12% memory ready and 400 clocks read
+                   latency, each followed by another program in the same
+                   buffer.
 ``rrm``            3,000 reads over 16 buffers with random fail maps, retry
                    table lengths that change under traffic and random ready on
                    all three outputs. Every retry, restore and final is checked
                    against a reference decision, and the restore must be taken
-                   before either final.
+                   before either final. About one retry loop in twelve is
+                   stopped after its retry request, and the buffer's next read
+                   must be decided afresh. The block is reset once in
+                   mid-traffic and a page result is offered in the first clock
+                   after it.
 =================  ============================================================
-
-No unit testbench resets the block in mid-traffic.

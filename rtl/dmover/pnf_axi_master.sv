@@ -83,6 +83,9 @@ module pnf_axi_master
     logic                  last;
   } wdata_beat_t;
 
+  // ports stay closed until the clock after reset
+  logic open_q;
+
   // outstanding bursts per client
   logic [NUM_CLIENTS-1:0][SLOT_CNT_W-1:0] slots_used_q;
   logic [SLOT_CNT_W+1:0]                  slots_total;
@@ -149,12 +152,20 @@ module pnf_axi_master
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       addr_req_valid[2*c] = client_hmem_ar_valid[c];
       addr_req_valid[2*c+1] = client_hmem_aw_valid[c];
-      addr_req_enable[2*c] = slot_credit[c] && ar_push_ready;
-      addr_req_enable[2*c+1] = slot_credit[c] && aw_push_ready && wq_push_ready;
+      addr_req_enable[2*c] = open_q && slot_credit[c] && ar_push_ready;
+      addr_req_enable[2*c+1] = open_q && slot_credit[c] && aw_push_ready && wq_push_ready;
       hmem_client_ar_ready[c] = addr_req_ready[2*c];
       hmem_client_aw_ready[c] = addr_req_ready[2*c+1];
     end
@@ -291,8 +302,8 @@ module pnf_axi_master
   // that stalls its responses never blocks the other one.
   assign r_client = m_axi_rid[AXI_ID_W-1 -: CLIENT_W];
   assign b_client = m_axi_bid[AXI_ID_W-1 -: CLIENT_W];
-  assign m_axi_rready = rbuf_push_ready[r_client];
-  assign m_axi_bready = bbuf_push_ready[b_client];
+  assign m_axi_rready = open_q && rbuf_push_ready[r_client];
+  assign m_axi_bready = open_q && bbuf_push_ready[b_client];
 
   assign r_beat = '{
     data: m_axi_rdata,
@@ -312,7 +323,7 @@ module pnf_axi_master
     ) u_rbuf (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(m_axi_rvalid && (r_client == CLIENT_W'(c))),
+      .push_valid(m_axi_rvalid && m_axi_rready && (r_client == CLIENT_W'(c))),
       .push_ready(rbuf_push_ready[c]),
       .push_data (r_beat),
       .pop_valid (hmem_client_r_valid[c]),
@@ -326,7 +337,7 @@ module pnf_axi_master
     ) u_bbuf (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(m_axi_bvalid && (b_client == CLIENT_W'(c))),
+      .push_valid(m_axi_bvalid && m_axi_bready && (b_client == CLIENT_W'(c))),
       .push_ready(bbuf_push_ready[c]),
       .push_data (b_beat),
       .pop_valid (hmem_client_b_valid[c]),

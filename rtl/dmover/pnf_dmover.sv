@@ -160,6 +160,9 @@ module pnf_dmover
   logic            [NUM_BUFS-1:0]                  buf_accept_abort;
   logic            [NUM_BUFS-1:0]                  buf_accept_final;
 
+  // ports stay closed until the clock after reset
+  logic open_q;
+
   // descriptor fetch
   desc_state_e      desc_state_q;
   logic [BUF_W-1:0] desc_buf_q;
@@ -196,6 +199,7 @@ module pnf_dmover
   logic                 rd_grant;
   logic [BUF_INDEX_W-1:0] rd_grant_buf;
   logic                 rd_enable;
+  logic                 rd_r_ready;
   logic [NUM_IDS-1:0]   rd_id_busy;
   logic                 rd_id_free;
   logic [HMEM_ID_W-1:0] rd_id;
@@ -221,7 +225,7 @@ module pnf_dmover
   // host writes
   logic                 wr_grant;
   logic [BUF_INDEX_W-1:0] wr_grant_buf;
-  logic                 wr_enable;
+  logic [NUM_BUFS-1:0]  wr_enable;
   logic [NUM_IDS-1:0]   wr_id_busy_q;
   logic [NUM_IDS-1:0][BUF_W-1:0] wr_id_buf_q;
   logic                 wr_id_free;
@@ -229,11 +233,11 @@ module pnf_dmover
   pnf_dmover_wr_offer_t wr_sel;
   logic                 aw_valid_q;
   pnf_hmem_req_t        aw_q;
-  logic                 fetch_ready;
+  logic [NUM_CH-1:0]    fetch_ready;
   pnf_dmover_fetch_t    fetch;
   logic [NUM_CH-1:0]    wr_pbuf_valid;
   logic [NUM_CH-1:0]    wr_pbuf_ready;
-  pnf_pbuf_req_t        wr_pbuf_req;
+  pnf_pbuf_req_t [NUM_CH-1:0] wr_pbuf_req;
   logic [BUF_W-1:0]     b_buf;
 
   // page buffer ports
@@ -325,9 +329,17 @@ module pnf_dmover
     );
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
   // assignment and descriptor fetch
   assign assign_buf = {sched_dmover_assign.ch, sched_dmover_assign.buf_id};
-  assign dmover_sched_assign_ready = (desc_state_q == DESC_IDLE);
+  assign dmover_sched_assign_ready = open_q && (desc_state_q == DESC_IDLE);
   assign dmover_fe_desc_valid = (desc_state_q == DESC_REQ);
   assign dmover_fe_desc_tag = desc_tag_q;
 
@@ -339,7 +351,7 @@ module pnf_dmover
     end else begin
       case (desc_state_q)
         DESC_IDLE: begin
-          if (sched_dmover_assign_valid) begin
+          if (sched_dmover_assign_valid && dmover_sched_assign_ready) begin
             desc_state_q <= DESC_REQ;
             desc_buf_q <= assign_buf;
             desc_tag_q <= sched_dmover_assign.tag;
@@ -376,7 +388,7 @@ module pnf_dmover
   assign evt_match = (buf_tag[evt_buf] == evt_q.tag);
   assign evt_to_decoder = (evt_q.kind == DM_SLOT_LANDED) && evt_match && buf_accept_landed[evt_buf];
   assign evt_leave = evt_stage_q && (!evt_to_decoder || dec_push_ready);
-  assign evt_enable = {NUM_CH{!evt_stage_q || evt_leave}};
+  assign evt_enable = {NUM_CH{open_q && (!evt_stage_q || evt_leave)}};
 
   pnf_dmover_arb #(
     .N(NUM_CH)
@@ -437,11 +449,11 @@ module pnf_dmover
     slot: dec_head.slot,
     t_level: buf_t_level[dec_head.buf_index]
   };
-  assign dmover_dec_result_ready = 1'b1;
+  assign dmover_dec_result_ready = open_q;
 
   always_comb begin
     buf_dec_done = '0;
-    if (dec_dmover_result_valid) begin
+    if (dec_dmover_result_valid && dmover_dec_result_ready) begin
       buf_dec_done[{dec_dmover_result.ch, dec_dmover_result.buf_id}] = 1'b1;
     end
   end
@@ -473,21 +485,21 @@ module pnf_dmover
     slot: enc_head.slot,
     t_level: buf_t_level[enc_head.buf_index]
   };
-  assign dmover_enc_done_ready = 1'b1;
+  assign dmover_enc_done_ready = open_q;
 
   always_comb begin
     buf_enc_done = '0;
-    if (enc_dmover_done_valid) begin
+    if (enc_dmover_done_valid && dmover_enc_done_ready) begin
       buf_enc_done[{enc_dmover_done.ch, enc_dmover_done.buf_id}] = 1'b1;
     end
   end
 
   // read recovery finals
-  assign dmover_rrm_final_ready = 1'b1;
+  assign dmover_rrm_final_ready = open_q;
 
   always_comb begin
     buf_final = '0;
-    if (rrm_dmover_final_valid
+    if (rrm_dmover_final_valid && dmover_rrm_final_ready
         && (buf_tag[{rrm_dmover_final.ch, rrm_dmover_final.buf_id}] == rrm_dmover_final.tag)
         && buf_accept_final[{rrm_dmover_final.ch, rrm_dmover_final.buf_id}]) begin
       buf_final[{rrm_dmover_final.ch, rrm_dmover_final.buf_id}] = 1'b1;
@@ -548,8 +560,8 @@ module pnf_dmover
     .alloc_id      (rd_id),
     .alloc_tag     (rd_tag),
     .id_busy       (rd_id_busy),
-    .hmem_r_valid  (hmem_dmover_r_valid),
-    .hmem_r_ready  (dmover_hmem_r_ready),
+    .hmem_r_valid  (hmem_dmover_r_valid && open_q),
+    .hmem_r_ready  (rd_r_ready),
     .hmem_r        (hmem_dmover_r),
     .pbuf_valid    (rd_pbuf_valid),
     .pbuf_ready    (rd_pbuf_ready),
@@ -566,6 +578,8 @@ module pnf_dmover
     .evt_list      (rd_evt_list),
     .evt_list_info (rd_evt_list_info)
   );
+
+  assign dmover_hmem_r_ready = open_q && rd_r_ready;
 
   always_comb begin
     buf_rd_word = '0;
@@ -592,7 +606,13 @@ module pnf_dmover
     end
   end
 
-  assign wr_enable = (!aw_valid_q || hmem_dmover_aw_ready) && wr_id_free && fetch_ready;
+  // A channel takes a new burst only when its read stream has room, so the
+  // write order interleaves channels whenever several have data ready.
+  always_comb begin
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      wr_enable[b] = (!aw_valid_q || hmem_dmover_aw_ready) && wr_id_free && fetch_ready[b / BUFS_PER_CH];
+    end
+  end
 
   // The oldest command writes first, which keeps the tail of each read short
   // when the write channel is busy.
@@ -652,7 +672,7 @@ module pnf_dmover
   );
 
   // write responses
-  assign dmover_hmem_b_ready = 1'b1;
+  assign dmover_hmem_b_ready = open_q;
   assign b_buf = wr_id_buf_q[hmem_dmover_b.id];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -660,7 +680,7 @@ module pnf_dmover
       wr_id_busy_q <= '0;
       wr_id_buf_q <= '0;
     end else begin
-      if (hmem_dmover_b_valid) begin
+      if (hmem_dmover_b_valid && dmover_hmem_b_ready) begin
         wr_id_busy_q[hmem_dmover_b.id] <= 1'b0;
       end
       if (wr_grant) begin
@@ -673,7 +693,7 @@ module pnf_dmover
   always_comb begin
     buf_wr_burst_done = '0;
     buf_wr_error = '0;
-    if (hmem_dmover_b_valid) begin
+    if (hmem_dmover_b_valid && dmover_hmem_b_ready) begin
       buf_wr_burst_done[b_buf] = 1'b1;
       buf_wr_error[b_buf] = hmem_dmover_b.resp[1];
     end
@@ -692,7 +712,7 @@ module pnf_dmover
         port_sel_wr[ch] = !rd_pbuf_valid[ch];
       end
       dmover_pbuf_valid[ch] = port_sel_wr[ch] ? wr_pbuf_valid[ch] : rd_pbuf_valid[ch];
-      dmover_pbuf_req[ch] = port_sel_wr[ch] ? wr_pbuf_req : rd_pbuf_req;
+      dmover_pbuf_req[ch] = port_sel_wr[ch] ? wr_pbuf_req[ch] : rd_pbuf_req;
       wr_pbuf_ready[ch] = port_sel_wr[ch] && pbuf_dmover_ready[ch];
       rd_pbuf_ready[ch] = !port_sel_wr[ch] && pbuf_dmover_ready[ch];
     end

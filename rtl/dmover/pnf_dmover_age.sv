@@ -1,4 +1,4 @@
-// Oldest requester first. A requester is ready when no older one is
+// Oldest requester first. A requester is ready when no older enabled one is
 // requesting, so its ready never depends on its own valid.
 module pnf_dmover_age #(
   parameter int unsigned N = 16,
@@ -11,7 +11,7 @@ module pnf_dmover_age #(
   input logic [INDEX_W-1:0] touch_index,
 
   input  logic [N-1:0] req_valid,
-  input  logic         req_enable,
+  input  logic [N-1:0] req_enable,
   output logic [N-1:0] req_ready,
 
   output logic               grant_valid,
@@ -25,7 +25,7 @@ module pnf_dmover_age #(
     grant_valid = 1'b0;
     grant_index = '0;
     for (int i = 0; i < N; i++) begin
-      req_ready[i] = req_enable && ((req_valid & older_q[i]) == '0);
+      req_ready[i] = req_enable[i] && ((req_valid & req_enable & older_q[i]) == '0);
       if (req_ready[i] && req_valid[i]) begin
         grant_valid = 1'b1;
         grant_index = INDEX_W'(i);

@@ -50,10 +50,9 @@ module pnf_dmover_chk
 
   input logic enc_push_valid,
   input logic enc_push_ready,
-  input logic wfifo_push,
-  input logic wfifo_push_ready,
-  input logic rdata_valid,
-  input logic ret_valid
+  input logic [NUM_CH-1:0] data_push,
+  input logic [NUM_CH-1:0] data_room,
+  input logic [NUM_CH-1:0] ret_valid
 );
 
   function automatic logic crosses_4k(input logic [6:0] first_beat, input logic [AXI_LEN_W-1:0] len);
@@ -120,12 +119,16 @@ module pnf_dmover_chk
   // internal queues never overflow
   a_enc_fifo_room: assert property (@(posedge clk) disable iff (!rst_n)
     enc_push_valid |-> enc_push_ready);
-  a_wfifo_room: assert property (@(posedge clk) disable iff (!rst_n)
-    wfifo_push |-> wfifo_push_ready);
-  a_return_expected: assert property (@(posedge clk) disable iff (!rst_n)
-    rdata_valid |-> ret_valid);
-  a_one_return: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(pbuf_dmover_rvalid));
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_stream
+    a_data_room: assert property (@(posedge clk) disable iff (!rst_n)
+      data_push[ch] |-> data_room[ch]);
+    a_return_expected: assert property (@(posedge clk) disable iff (!rst_n)
+      pbuf_dmover_rvalid[ch] |-> ret_valid[ch]);
+  end
+
+  // closed ports during reset and in the clock after it
+  a_closed: assert property (@(posedge clk) $rose(rst_n)
+    |-> !dmover_sched_assign_ready && (dmover_seq_evt_ready == '0));
 
   // results carry their own context
   a_done_lun: assert property (@(posedge clk) disable iff (!rst_n)
@@ -137,8 +140,7 @@ bind pnf_dmover pnf_dmover_chk #(
   .NUM_CH(NUM_CH)
 ) u_pnf_dmover_chk (
   .*,
-  .wfifo_push      (u_wr.wfifo_push),
-  .wfifo_push_ready(u_wr.wfifo_push_ready),
-  .rdata_valid     (u_wr.rdata_valid),
-  .ret_valid       (u_wr.ret_valid)
+  .data_push(u_wr.data_push),
+  .data_room(u_wr.data_room),
+  .ret_valid(u_wr.ret_valid)
 );

@@ -35,6 +35,8 @@ module pnf_rrm
     CTX_FINAL
   } ctx_state_e;
 
+  logic open_q;
+
   ctx_state_e      [NUM_BUFS-1:0] ctx_state_q;
   logic            [NUM_BUFS-1:0] ctx_then_final_q;
   pnf_retry_req_t  [NUM_BUFS-1:0] ctx_retry_q;
@@ -63,12 +65,21 @@ module pnf_rrm
   // A read that ran retry steps restores the default offset before its final
   // record, so the die is left at entry 0 when the LUN is released.
   assign page_index = INDEX_W'({dmover_rrm_page.ch, dmover_rrm_page.buf_id});
-  assign rrm_dmover_page_ready = (ctx_state_q[page_index] == CTX_IDLE);
+  assign rrm_dmover_page_ready = open_q && (ctx_state_q[page_index] == CTX_IDLE);
   assign page_fire = dmover_rrm_page_valid && rrm_dmover_page_ready;
   assign table_len = cfg_ch_retry_len[dmover_rrm_page.ch][dmover_rrm_page.epoch[0]];
   assign page_clean = (dmover_rrm_page.fail_map == '0);
   assign page_retry = !page_clean && (dmover_rrm_page.retry_step < table_len);
   assign page_restore = !page_retry && (dmover_rrm_page.retry_step != '0);
+
+  // the page port opens in the clock after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -202,6 +202,8 @@ module tb_pnf_axi_master;
   int unsigned ready_percent;
   logic        saw_read_error;
   logic        saw_write_error;
+  logic        release_now;
+  int unsigned reset_at;
 
   initial begin
     clk = 1'b0;
@@ -342,6 +344,14 @@ module tb_pnf_axi_master;
       client_hmem_w_valid <= '0;
       client_hmem_r_ready <= '0;
       client_hmem_b_ready <= '0;
+      // offered in the clock in which reset ends
+      if (release_now) begin
+        client_hmem_ar_valid[0] <= 1'b1;
+        client_hmem_ar[0] <= '{addr: READ_BASE + 64'h40, len: AXI_LEN_W'(1), id: HMEM_ID_W'(3)};
+        client_hmem_aw_valid[1] <= 1'b1;
+        client_hmem_aw[1] <= '{addr: write_next[1], len: '0, id: HMEM_ID_W'(7)};
+        write_next[1] = write_next[1] + 64'd32;
+      end
     end else begin
       for (int c = 0; c < NUM_CLIENTS; c++) begin
         logic stalled;
@@ -485,6 +495,56 @@ module tb_pnf_axi_master;
     cycle <= cycle + 1;
   end
 
+  task automatic check_closed(input string when);
+    check((hmem_client_ar_ready == '0) && (hmem_client_aw_ready == '0) && (hmem_client_w_ready == '0)
+          && !m_axi_rready && !m_axi_bready, {"every ready low ", when});
+    check(!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && (hmem_client_r_valid == '0)
+          && (hmem_client_b_valid == '0), {"every valid low ", when});
+  endtask
+
+  // reset in mid-traffic, every burst in flight is forgotten
+  task automatic reset_in_traffic();
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    check_closed("as reset is asserted");
+    repeat (3) begin
+      @(negedge clk);
+      check_closed("in reset");
+    end
+    check(outstanding_axi != 0, "bursts in flight at reset");
+    slave_reads.delete();
+    slave_writes.delete();
+    slave_wdata.delete();
+    slave_wlast.delete();
+    slave_bq.delete();
+    outstanding_axi = 0;
+    memory.delete();
+    golden.delete();
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      w_pending[c].delete();
+      w_beat[c] = 0;
+      reads_done[c] = reads_issued[c];
+      writes_done[c] = writes_issued[c];
+      for (int i = 0; i < 32; i++) begin
+        exp_read[c][i].delete();
+        exp_read_beat[c][i] = 0;
+        exp_b[c][i].delete();
+      end
+    end
+
+    // requests offered in the first clock after reset
+    release_now = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    release_now = 1'b0;
+    check(client_hmem_ar_valid[0] && client_hmem_aw_valid[1], "requests offered in the first clock");
+    check_closed("in the first clock");
+    @(negedge clk);
+    check(hmem_client_ar_ready[0] || hmem_client_aw_ready[1], "a request ready in the second clock");
+  endtask
+
   initial begin
     int unsigned seed;
     logic all_done;
@@ -500,6 +560,8 @@ module tb_pnf_axi_master;
     ring_writes_in_stall = 0;
     saw_read_error = 1'b0;
     saw_write_error = 1'b0;
+    release_now = 1'b0;
+    reset_at = 12000 + $urandom_range(2000);
     ready_percent = 70;
     stall_start = 6000;
     stall_len = 3000;
@@ -521,6 +583,9 @@ module tb_pnf_axi_master;
     all_done = 1'b0;
     while (!all_done && cycle < WATCHDOG) begin
       @(posedge clk);
+      if (cycle == reset_at) begin
+        reset_in_traffic();
+      end
       if (cycle == 20000) begin
         ready_percent = 100;
       end

@@ -24,7 +24,8 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   "$here/tb_pnf_dmover.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; echo "build failed"; exit 2; }
 passed=0
 failed=0
-for run in "+seed=1" "+seed=2" "+seed=3" "+seed=4 +throughput"; do
+for run in "+seed=1" "+seed=2" "+seed=3" "+seed=4 +throughput" "+seed=5 +capacity" "+seed=6 +reset" \
+    "+seed=7 +directed"; do
   name=$(echo "$run" | tr -c 'a-z0-9\n' '_')
   "$build/obj/tb" $run > "$build/$name.log" 2>&1 || true
   grep -E "^(PASS|FAIL)|write beats" "$build/$name.log" || true

@@ -30,6 +30,7 @@ module tb_pnf_dmover;
     int unsigned          corrected [16];
     int unsigned          retry_len;
     int                   abort_after;
+    int unsigned          abort_pass;
     logic                 host_error;
   } cmd_t;
 
@@ -216,7 +217,11 @@ module tb_pnf_dmover;
   int unsigned land_gap;
   int unsigned dec_latency_min;
   int unsigned dec_latency_max;
+  int unsigned dec_read_percent;
   logic        throughput_mode;
+  logic        capacity_mode;
+  logic        release_now;
+  logic        first_access_seen;
 
   cmd_t        cmds [$];
   cmd_t        cur [NUM_BUFS];
@@ -289,6 +294,7 @@ module tb_pnf_dmover;
     c.sg_bad = sg_bad;
     c.host_error = 1'b0;
     c.abort_after = -1;
+    c.abort_pass = 0;
     c.retry_len = $urandom_range(1, 5);
     c.meta_ptr = alloc(32, 1'b0);
     if (sg) begin
@@ -359,26 +365,33 @@ module tb_pnf_dmover;
   // scheduler: assignments
   int assign_queue [$];
 
+  function automatic pnf_buf_assign_t assign_of(input int b);
+    return '{
+      ch: CH_W'(b >> 1),
+      buf_id: 1'(b),
+      tag: cur[b].tag,
+      is_program: cur[b].is_program,
+      t_level: cur[b].t_level,
+      lun: cur[b].lun,
+      epoch: cur[b].epoch
+    };
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sched_dmover_assign_valid <= 1'b0;
+      // offered in the clock in which reset ends
+      if (release_now && assign_queue.size() != 0) begin
+        sched_dmover_assign_valid <= 1'b1;
+        sched_dmover_assign <= assign_of(assign_queue.pop_front());
+      end
     end else begin
       if (sched_dmover_assign_valid && dmover_sched_assign_ready) begin
         sched_dmover_assign_valid <= 1'b0;
       end
       if ((!sched_dmover_assign_valid || dmover_sched_assign_ready) && assign_queue.size() != 0) begin
-        int b;
-        b = assign_queue.pop_front();
         sched_dmover_assign_valid <= 1'b1;
-        sched_dmover_assign <= '{
-          ch: CH_W'(b >> 1),
-          buf_id: 1'(b),
-          tag: cur[b].tag,
-          is_program: cur[b].is_program,
-          t_level: cur[b].t_level,
-          lun: cur[b].lun,
-          epoch: cur[b].epoch
-        };
+        sched_dmover_assign <= assign_of(assign_queue.pop_front());
       end
     end
   end
@@ -529,6 +542,7 @@ module tb_pnf_dmover;
   typedef struct {
     pnf_ecc_job_t job;
     int unsigned  due;
+    int unsigned  start;
   } dec_work_t;
 
   dec_work_t       dec_busy [$];
@@ -546,6 +560,7 @@ module tb_pnf_dmover;
         int b;
         work.job = dmover_dec_job;
         work.due = cycle + $urandom_range(dec_latency_min, dec_latency_max);
+        work.start = cycle;
         b = {dmover_dec_job.ch, dmover_dec_job.buf_id};
         check(buf_busy[b] && !cur[b].is_program, "decoder job for a read buffer");
         check(dmover_dec_job.t_level == cur[b].t_level, "decoder job t level");
@@ -615,9 +630,22 @@ module tb_pnf_dmover;
           if (dec_writes[ch].size() != 0) begin
             dec_pbuf_valid[ch] <= 1'b1;
             dec_pbuf_req[ch] <= dec_writes[ch].pop_front();
-          end else if (!throughput_mode && $urandom_range(99) < 25) begin
+          end else if ((!throughput_mode || capacity_mode) && $urandom_range(99) < dec_read_percent) begin
             dec_pbuf_valid[ch] <= 1'b1;
             dec_pbuf_req[ch] <= '{we: 1'b0, buf_id: 1'($urandom()), addr: BUF_ADDR_W'($urandom_range(575)), wdata: '0};
+          end else if (throughput_mode && !capacity_mode && (cycle % 4 == 0)) begin
+            // syndrome reads, one word per four clocks in the first 144 clocks of a job
+            foreach (dec_busy[i]) begin
+              if (dec_busy[i].job.ch == CH_W'(ch) && dec_busy[i].due != 32'hffff_ffff
+                  && cycle < dec_busy[i].start + 144) begin
+                dec_pbuf_valid[ch] <= 1'b1;
+                dec_pbuf_req[ch] <= '{we: 1'b0, buf_id: dec_busy[i].job.buf_id,
+                                      addr: BUF_ADDR_W'(36 * int'(dec_busy[i].job.slot)
+                                                        + int'((cycle - dec_busy[i].start) / 4)),
+                                      wdata: '0};
+                break;
+              end
+            end
           end
         end
       end
@@ -750,7 +778,7 @@ module tb_pnf_dmover;
         check(page.tag == c.tag && page.lun == c.lun && page.epoch == c.epoch, "page result context");
         check(page.retry_step == RETRY_STEP_W'(buf_pass[b]), $sformatf("page result step %0d, expected %0d", page.retry_step, buf_pass[b]));
         check(page.fail_map == expected_fail, $sformatf("page fail map %h, expected %h", page.fail_map, expected_fail));
-        check(c.abort_after < 0, "no page result after an abort");
+        check(c.abort_after < 0 || buf_pass[b] < c.abort_pass, "no page result after an abort");
         if (page.fail_map == '0 || buf_pass[b] >= c.retry_len) begin
           final_queue.push_back('{ch: page.ch, buf_id: page.buf_id, tag: page.tag,
                                   retry_steps: (RETRY_STEP_W + 1)'(buf_pass[b]), fail_map: page.fail_map});
@@ -761,7 +789,7 @@ module tb_pnf_dmover;
           job.buf_index = b;
           job.slots = page.fail_map;
           job.pass = buf_pass[b];
-          job.abort_after = -1;
+          job.abort_after = (buf_pass[b] == c.abort_pass) ? c.abort_after : -1;
           land_queue[page.ch].push_back(job);
         end
       end
@@ -857,6 +885,45 @@ module tb_pnf_dmover;
     end
   end
 
+  function automatic logic owns(input cmd_t c, input logic [63:0] word_addr);
+    if (word_addr == (c.meta_ptr >> 5)) begin
+      return 1'b1;
+    end
+    if (c.sg && word_addr >= (c.list_ptr >> 5) && word_addr < (c.list_ptr >> 5) + 64'((c.sg_count + 1) / 2)) begin
+      return 1'b1;
+    end
+    for (int w = 0; w < 512; w++) begin
+      if (c.word_addr[w] == word_addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned reads_pending(input cmd_t c);
+    int unsigned count;
+    count = 0;
+    foreach (mem_reads[i]) begin
+      count += owns(c, mem_reads[i].addr >> 5);
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned writes_pending(input cmd_t c);
+    int unsigned count;
+    count = 0;
+    foreach (mem_writes[i]) begin
+      count += owns(c, mem_writes[i].addr >> 5);
+    end
+    foreach (mem_bq[i]) begin
+      count += owns(c, mem_bq[i].addr >> 5);
+    end
+    if (hmem_dmover_b_valid && owns(c, b_addr >> 5)) begin
+      count++;
+    end
+    return count;
+  endfunction
+
   function automatic void finish_buffer(input int b);
     if (cur[b].is_program) begin
       check(enc_jobs_seen[b] == (cur[b].sg_bad || cur[b].host_error ? enc_jobs_seen[b] : 16),
@@ -890,10 +957,14 @@ module tb_pnf_dmover;
         if (found >= 0) begin
           b = found;
           c = cur[b];
+          check(writes_pending(c) == 0 && reads_pending(c) == 0,
+                $sformatf("tag %0d done record after every host request", c.tag));
           fail = fail_map_at(c, buf_pass[b]);
           if (c.abort_after >= 0) begin
             check(done.status == ST_TIMEOUT || done.status == ST_ABORTED_BY_RESET,
                   $sformatf("tag %0d aborted read status %0d", c.tag, done.status));
+            check(done.retry_steps == 8'(c.abort_pass) && done.fail_map == '0,
+                  $sformatf("tag %0d aborted read steps %0d", c.tag, done.retry_steps));
           end else begin
             expected = c.host_error ? ST_HOST_ERROR : c.sg_bad ? ST_INVALID
                      : (fail != 0) ? ST_UNCORRECTABLE : ST_SUCCESS;
@@ -936,6 +1007,7 @@ module tb_pnf_dmover;
         int b;
         b = {dmover_sched_staged.ch, dmover_sched_staged.buf_id};
         check(buf_busy[b] && cur[b].is_program, "staged event for a program buffer");
+        check(reads_pending(cur[b]) == 0, $sformatf("tag %0d staged after every read burst", cur[b].tag));
         if ($test$plusargs("debug")) $display("staged tag %0d sg %0d cnt %0d bad %0d herr %0d", cur[b].tag, cur[b].sg, cur[b].sg_count, cur[b].sg_bad, cur[b].host_error);
         check(dmover_sched_staged.host_error == (cur[b].host_error || cur[b].sg_bad),
               $sformatf("tag %0d staged host error %0d", cur[b].tag, dmover_sched_staged.host_error));
@@ -949,27 +1021,31 @@ module tb_pnf_dmover;
       // next command on each free buffer
       for (int b = 0; b < NUM_BUFS; b++) begin
         if (!buf_busy[b] && buf_queue[b].size() != 0) begin
-          int index;
-          index = buf_queue[b].pop_front();
-          cur[b] = cmds[index];
-          tag_to_cmd[cur[b].tag] = index;
-          buf_busy[b] = 1'b1;
-          buf_pass[b] = 0;
-          buf_done_seen[b] = 1'b0;
-          enc_jobs_seen[b] = 0;
-          assign_queue.push_back(b);
-          if (!cur[b].is_program) begin
-            land_job_t job;
-            job.buf_index = b;
-            job.slots = '1;
-            job.pass = 0;
-            job.abort_after = cur[b].abort_after;
-            land_queue[b >> 1].push_back(job);
-          end
+          start_buffer(b);
         end
       end
     end
   end
+
+  function automatic void start_buffer(input int b);
+    int index;
+    index = buf_queue[b].pop_front();
+    cur[b] = cmds[index];
+    tag_to_cmd[cur[b].tag] = index;
+    buf_busy[b] = 1'b1;
+    buf_pass[b] = 0;
+    buf_done_seen[b] = 1'b0;
+    enc_jobs_seen[b] = 0;
+    assign_queue.push_back(b);
+    if (!cur[b].is_program) begin
+      land_job_t job;
+      job.buf_index = b;
+      job.slots = '1;
+      job.pass = 0;
+      job.abort_after = (cur[b].abort_pass == 0) ? cur[b].abort_after : -1;
+      land_queue[b >> 1].push_back(job);
+    end
+  endfunction
 
   // host memory model
   typedef struct {
@@ -978,13 +1054,17 @@ module tb_pnf_dmover;
     int unsigned          len;
     int unsigned          beat;
     int unsigned          due;
+    logic                 error;
   } burst_t;
 
+  logic        err_word [logic [63:0]];
+  logic [63:0] b_addr;
   burst_t      mem_reads [$];
   burst_t      mem_writes [$];
   burst_t      mem_bq [$];
   int unsigned w_beats_total;
   int unsigned w_window_start;
+  int unsigned w_window_end;
   int unsigned w_window_beats;
 
   function automatic void check_request(input pnf_hmem_req_t req, input string what);
@@ -1021,6 +1101,7 @@ module tb_pnf_dmover;
         burst.len = dmover_hmem_aw.len;
         burst.beat = 0;
         burst.due = 0;
+        burst.error = dmover_hmem_aw.addr[ERROR_BIT];
         mem_writes.push_back(burst);
       end
       check(mem_reads.size() <= 32, "at most 32 reads outstanding");
@@ -1029,10 +1110,13 @@ module tb_pnf_dmover;
         check(mem_writes.size() != 0, "write data follows its address");
         if (mem_writes.size() != 0) begin
           memory[(mem_writes[0].addr >> 5) + 64'(mem_writes[0].beat)] = dmover_hmem_w.data;
+          if (err_word.exists((mem_writes[0].addr >> 5) + 64'(mem_writes[0].beat))) begin
+            mem_writes[0].error = 1'b1;
+          end
           check(dmover_hmem_w.strb == '1, "full strobes");
           check(dmover_hmem_w.last == (mem_writes[0].beat == mem_writes[0].len), "write last");
           w_beats_total++;
-          if (cycle >= w_window_start) begin
+          if (cycle >= w_window_start && cycle < w_window_end) begin
             w_window_beats++;
           end
           if (mem_writes[0].beat == mem_writes[0].len) begin
@@ -1071,7 +1155,8 @@ module tb_pnf_dmover;
           addr = (mem_reads[pick].addr >> 5) + 64'(mem_reads[pick].beat);
           hmem_dmover_r_valid <= 1'b1;
           hmem_dmover_r <= '{data: host_word(addr), last: (mem_reads[pick].beat == mem_reads[pick].len),
-                             resp: mem_reads[pick].addr[ERROR_BIT] ? 2'b10 : 2'b00, id: mem_reads[pick].id};
+                             resp: (mem_reads[pick].addr[ERROR_BIT] || err_word.exists(addr)) ? 2'b10 : 2'b00,
+                             id: mem_reads[pick].id};
         end
       end
 
@@ -1083,7 +1168,8 @@ module tb_pnf_dmover;
         pick = $urandom_range(mem_bq.size() - 1);
         if (mem_bq[pick].due <= cycle) begin
           hmem_dmover_b_valid <= 1'b1;
-          hmem_dmover_b <= '{resp: mem_bq[pick].addr[ERROR_BIT] ? 2'b10 : 2'b00, id: mem_bq[pick].id};
+          b_addr <= mem_bq[pick].addr;
+          hmem_dmover_b <= '{resp: mem_bq[pick].error ? 2'b10 : 2'b00, id: mem_bq[pick].id};
           mem_bq.delete(pick);
         end
       end
@@ -1147,14 +1233,21 @@ module tb_pnf_dmover;
   end
 
   // plan
+  int next_tag;
+
   task automatic add_cmd(input int b, input cmd_t c);
     cmds.push_back(c);
     buf_queue[b].push_back(cmds.size() - 1);
   endtask
 
+  function automatic cmd_t new_cmd(input logic is_program, input logic sg, input logic sg_bad);
+    cmd_t c;
+    c = make_cmd(is_program, TAG_W'(next_tag), sg, sg_bad);
+    next_tag = (next_tag + 1) % 256;
+    return c;
+  endfunction
+
   task automatic build_random_plan(input int count);
-    int tag;
-    tag = 0;
     for (int i = 0; i < count; i++) begin
       cmd_t c;
       int b;
@@ -1166,12 +1259,16 @@ module tb_pnf_dmover;
       is_program = ($urandom_range(99) < 35);
       sg = ($urandom_range(99) < 40);
       sg_bad = sg && ($urandom_range(99) < 8);
-      c = make_cmd(is_program, TAG_W'(tag), sg, sg_bad);
-      tag = (tag + 1) % 256;
+      c = new_cmd(is_program, sg, sg_bad);
       roll = $urandom_range(99);
       if (!is_program && !sg_bad && roll < 8) begin
         c.abort_after = $urandom_range(0, 15);
-      end else if (roll < 14 && !sg_bad) begin
+      end else if (!is_program && !sg_bad && roll < 11 && c.retry_len != 0) begin
+        // stopped in the first retry pass
+        c.fail_until[$urandom_range(15)] = NEVER;
+        c.abort_pass = 1;
+        c.abort_after = 0;
+      end else if (roll < 17 && !sg_bad) begin
         // an error response on the metadata pointer
         c.meta_ptr[ERROR_BIT] = 1'b1;
         c.host_error = 1'b1;
@@ -1181,45 +1278,292 @@ module tb_pnf_dmover;
   endtask
 
   task automatic build_throughput_plan(input int per_buffer);
-    int tag;
-    tag = 0;
     for (int i = 0; i < per_buffer; i++) begin
       for (int b = 0; b < NUM_BUFS; b++) begin
         cmd_t c;
-        c = make_cmd(1'b0, TAG_W'(tag), 1'b0, 1'b0);
+        c = new_cmd(1'b0, 1'b0, 1'b0);
         for (int s = 0; s < 16; s++) begin
           c.fail_until[s] = 0;
         end
-        tag = (tag + 1) % 256;
         add_cmd(b, c);
       end
     end
   endtask
 
+  task automatic run_plan(input int unsigned limit, input string what);
+    int unsigned stop;
+    stop = cycle + limit;
+    while (cmds_finished < cmds.size() && cycle < stop) begin
+      @(posedge clk);
+    end
+    check(cmds_finished == cmds.size(), $sformatf("%s: %0d of %0d commands finished before the watchdog",
+          what, cmds_finished, cmds.size()));
+    if (cmds_finished != cmds.size()) begin
+      dump_state = 1'b1;
+      @(posedge clk);
+      dump_state = 1'b0;
+    end
+    repeat (20) @(posedge clk);
+    check(mem_reads.size() == 0 && mem_writes.size() == 0 && mem_bq.size() == 0,
+          $sformatf("%s: host memory idle at the end", what));
+  endtask
+
+  // reset
+  function automatic void clear_models();
+    assign_queue.delete();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      land_queue[ch].delete();
+      land_active[ch] = 1'b0;
+      evt_queue[ch].delete();
+      dec_writes[ch].delete();
+      enc_port_owner[ch] = -1;
+    end
+    dec_busy.delete();
+    dec_results.delete();
+    enc_job_queue.delete();
+    enc_done_queue.delete();
+    for (int e = 0; e < 2; e++) begin
+      enc_unit[e].active = 1'b0;
+    end
+    final_queue.delete();
+    final_due.delete();
+    mem_reads.delete();
+    mem_writes.delete();
+    mem_bq.delete();
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      buf_busy[b] = 1'b0;
+      buf_queue[b].delete();
+    end
+    cmds_finished = cmds.size();
+  endfunction
+
+  function automatic void check_closed(input string when);
+    check(!dmover_sched_assign_ready && (dmover_seq_evt_ready == '0) && !dmover_dec_result_ready
+          && !dmover_enc_done_ready && !dmover_rrm_final_ready && !dmover_hmem_r_ready && !dmover_hmem_b_ready,
+          {"every ready low ", when});
+    check(!dmover_sched_staged_valid && !dmover_sched_release_valid && !dmover_fe_desc_valid
+          && !dmover_enc_job_valid && !dmover_dec_job_valid && !dmover_rrm_page_valid && !dmover_cmpl_valid
+          && (dmover_pbuf_valid == '0) && !dmover_hmem_ar_valid && !dmover_hmem_aw_valid && !dmover_hmem_w_valid,
+          {"every valid low ", when});
+  endfunction
+
+  task automatic run_reset_case();
+    ready_percent = 70;
+    mem_latency = 30;
+    land_interval = 2;
+    dec_latency_min = 20;
+    dec_latency_max = 200;
+    for (int round = 0; round < 3; round++) begin
+      int unsigned stop;
+      int unsigned first_buf;
+      cmd_t first;
+      build_random_plan(48);
+      stop = cycle + 3000 + $urandom_range(6000);
+      while (cycle < stop && cmds_finished < cmds.size()) begin
+        @(posedge clk);
+      end
+      check(cmds_finished < cmds.size(), "reset lands in mid-traffic");
+
+      // reset in mid-traffic
+      @(negedge clk);
+      rst_n = 1'b0;
+      #1;
+      check_closed("as reset is asserted");
+      repeat (3) begin
+        @(negedge clk);
+        check_closed("in reset");
+      end
+      clear_models();
+
+      // an assignment offered in the first clock after reset
+      first_buf = $urandom_range(NUM_BUFS - 1);
+      first = new_cmd(round != 1, 1'b1, 1'b0);
+      add_cmd(first_buf, first);
+      start_buffer(first_buf);
+      release_now = 1'b1;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+      release_now = 1'b0;
+      check(sched_dmover_assign_valid && !dmover_sched_assign_ready, "assignment held off in the first clock");
+      check_closed("in the first clock");
+      @(posedge clk);
+      @(negedge clk);
+      check(dmover_sched_assign_ready, "assignment ready in the second clock");
+
+      build_random_plan(24);
+      run_plan(600000, $sformatf("after reset %0d", round));
+    end
+  endtask
+
+  // directed cases
+  task automatic run_host_error_case();
+    cmd_t c;
+    int unsigned word;
+    ready_percent = 70;
+    mem_latency = 30;
+    land_interval = 2;
+    dec_latency_min = 20;
+    dec_latency_max = 200;
+
+    // program, error on one data beat
+    c = new_cmd(1'b1, 1'b0, 1'b0);
+    err_word[c.word_addr[200]] = 1'b1;
+    c.host_error = 1'b1;
+    add_cmd(0, c);
+
+    // program, error on the metadata beat
+    c = new_cmd(1'b1, 1'b1, 1'b0);
+    err_word[c.meta_ptr >> 5] = 1'b1;
+    c.host_error = 1'b1;
+    add_cmd(3, c);
+
+    // program, error on a list beat
+    c = new_cmd(1'b1, 1'b1, 1'b0);
+    while (c.sg_count < 3) begin
+      c = new_cmd(1'b1, 1'b1, 1'b0);
+    end
+    err_word[(c.list_ptr >> 5) + 1] = 1'b1;
+    c.host_error = 1'b1;
+    c.sg_bad = 1'b1;
+    add_cmd(4, c);
+
+    // read, error response to one data write
+    c = new_cmd(1'b0, 1'b1, 1'b0);
+    for (int s = 0; s < 16; s++) begin
+      c.fail_until[s] = 0;
+    end
+    word = $urandom_range(511);
+    err_word[c.word_addr[word]] = 1'b1;
+    c.host_error = 1'b1;
+    add_cmd(6, c);
+
+    // read, error response to the metadata write
+    c = new_cmd(1'b0, 1'b0, 1'b0);
+    err_word[c.meta_ptr >> 5] = 1'b1;
+    c.host_error = 1'b1;
+    add_cmd(9, c);
+
+    // read, error on a list beat, so no data is written
+    c = new_cmd(1'b0, 1'b1, 1'b0);
+    err_word[c.list_ptr >> 5] = 1'b1;
+    c.host_error = 1'b1;
+    c.sg_bad = 1'b1;
+    add_cmd(10, c);
+
+    // broken lists without an error response
+    add_cmd(12, new_cmd(1'b0, 1'b1, 1'b1));
+    add_cmd(15, new_cmd(1'b1, 1'b1, 1'b1));
+
+    // the same buffers again without errors
+    add_cmd(0, new_cmd(1'b1, 1'b0, 1'b0));
+    add_cmd(4, new_cmd(1'b1, 1'b1, 1'b0));
+    add_cmd(6, new_cmd(1'b0, 1'b1, 1'b0));
+    add_cmd(10, new_cmd(1'b0, 1'b1, 1'b0));
+    run_plan(200000, "host memory errors");
+  endtask
+
+  task automatic run_backpressure_case();
+    ready_percent = 12;
+    mem_latency = 400;
+    land_interval = 2;
+    dec_latency_min = 20;
+    dec_latency_max = 200;
+    for (int i = 0; i < 3; i++) begin
+      for (int b = 0; b < 4; b++) begin
+        cmd_t c;
+        c = new_cmd(1'b1, (b % 2) == 1, 1'b0);
+        if (i == 0 && b < 2) begin
+          // staging goes on to the end after an error
+          err_word[c.word_addr[$urandom_range(100, 400)]] = 1'b1;
+          c.host_error = 1'b1;
+        end
+        add_cmd(2 * b, c);
+      end
+      add_cmd(9, new_cmd(1'b0, 1'b1, 1'b0));
+    end
+    run_plan(1500000, "staging under back-pressure");
+  endtask
+
+  task automatic run_abort_case();
+    ready_percent = 70;
+    mem_latency = 30;
+    land_interval = 2;
+    dec_latency_min = 20;
+    dec_latency_max = 200;
+    for (int b = 0; b < 4; b++) begin
+      cmd_t c;
+      c = new_cmd(1'b0, 1'b0, 1'b0);
+      for (int s = 0; s < 16; s++) begin
+        c.fail_until[s] = 0;
+      end
+      c.fail_until[3] = 3;
+      c.fail_until[11] = 1;
+      c.retry_len = 5;
+      c.abort_pass = 1 + (b % 2);
+      c.abort_after = 0;
+      add_cmd(2 * b + 1, c);
+
+      // the next read of the buffer starts its own loop
+      c = new_cmd(1'b0, b >= 2, 1'b0);
+      for (int s = 0; s < 16; s++) begin
+        c.fail_until[s] = (s == 7) ? 2 : 0;
+      end
+      c.retry_len = 4;
+      add_cmd(2 * b + 1, c);
+    end
+    run_plan(200000, "reads stopped in a retry pass");
+  endtask
+
   initial begin
     int unsigned watchdog;
-    int unsigned total;
     string mode;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
-    throughput_mode = $test$plusargs("throughput");
+    throughput_mode = $test$plusargs("throughput") || $test$plusargs("capacity");
+    capacity_mode = $test$plusargs("capacity");
     dump_state = 1'b0;
+    release_now = 1'b0;
     void'($urandom(seed));
     passed = 0;
     failed = 0;
     cycle = 0;
     tail_max = 0;
     cmds_finished = 0;
+    next_tag = 0;
     w_beats_total = 0;
     w_window_beats = 0;
+    w_window_end = 32'hffff_ffff;
     next_free = HOST_BASE;
     for (int b = 0; b < NUM_BUFS; b++) begin
       buf_busy[b] = 1'b0;
       buf_pass[b] = 0;
       buf_last_land[b] = 0;
     end
-    if (throughput_mode) begin
+    ready_percent = 70;
+    mem_latency = 30;
+    land_interval = 2;
+    land_gap = 0;
+    dec_latency_min = 20;
+    dec_latency_max = 200;
+    dec_read_percent = 25;
+    w_window_start = 0;
+    watchdog = 1500000;
+    if (capacity_mode) begin
+      // Pages land at twice the bus rate, so the host side is the bottleneck,
+      // and decoder reads keep both buffers of every channel busy.
+      dec_read_percent = 40;
+      ready_percent = 100;
+      mem_latency = 60;
+      land_interval = 4;
+      dec_latency_min = 100;
+      dec_latency_max = 100;
+      build_throughput_plan(6);
+      w_window_start = 5000;
+      w_window_end = 30000;
+      watchdog = 400000;
+    end else if (throughput_mode) begin
       ready_percent = 100;
       mem_latency = 60;
       land_interval = 8;
@@ -1230,42 +1574,39 @@ module tb_pnf_dmover;
       build_throughput_plan(6);
       w_window_start = 20000;
       watchdog = 400000;
-    end else begin
-      ready_percent = 70;
-      mem_latency = 30;
-      land_interval = 2;
-      dec_latency_min = 20;
-      dec_latency_max = 200;
+    end else if (!$test$plusargs("reset") && !$test$plusargs("directed")) begin
       build_random_plan(160);
-      w_window_start = 0;
-      watchdog = 1500000;
     end
-    total = cmds.size();
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    while (cmds_finished < total && cycle < watchdog) begin
-      @(posedge clk);
+    if ($test$plusargs("reset")) begin
+      run_reset_case();
+    end else if ($test$plusargs("directed")) begin
+      run_host_error_case();
+      run_abort_case();
+      run_backpressure_case();
+    end else begin
+      run_plan(watchdog, "plan");
     end
-    check(cmds_finished == total, $sformatf("%0d of %0d commands finished before the watchdog", cmds_finished, total));
-    if (cmds_finished != total) begin
-      dump_state = 1'b1;
-      @(posedge clk);
-      dump_state = 1'b0;
-    end
-    repeat (20) @(posedge clk);
-    check(mem_reads.size() == 0 && mem_writes.size() == 0 && mem_bq.size() == 0, "host memory idle at the end");
 
     if (throughput_mode) begin
       real utilization;
-      utilization = real'(w_window_beats) / real'(cycle - w_window_start);
+      int unsigned window_end;
+      window_end = (cycle < w_window_end) ? cycle : w_window_end;
+      utilization = real'(w_window_beats) / real'(window_end - w_window_start);
       $display("write beats per clock %0.3f (%0d bits of 256), longest tail %0d clocks",
                utilization, int'(utilization * 256.0), tail_max);
-      check(tail_max < 1000, $sformatf("release tail %0d clocks", tail_max));
+      if (capacity_mode) begin
+        check(utilization >= 0.95, $sformatf("write path %0.3f beats per clock", utilization));
+      end else begin
+        check(tail_max < 1000, $sformatf("release tail %0d clocks", tail_max));
+      end
     end
-    mode = throughput_mode ? " throughput" : "";
+    mode = capacity_mode ? " capacity" : throughput_mode ? " throughput" : $test$plusargs("reset") ? " reset"
+         : $test$plusargs("directed") ? " directed" : "";
     if (failed == 0) begin
       $display("PASS tb_pnf_dmover seed %0d%s", seed, mode);
     end else begin

@@ -58,6 +58,8 @@ module tb_pnf_rrm;
   int unsigned retries_seen;
   int unsigned restores_seen;
   int unsigned table_ends_seen;
+  int unsigned reads_stopped;
+  logic        release_now;
 
   // per buffer: current read and what the manager must do next
   logic [TAG_W-1:0]          buf_tag [NUM_BUFS];
@@ -92,6 +94,11 @@ module tb_pnf_rrm;
     cycle <= cycle + 1;
   end
 
+  function automatic void check_closed(input string when);
+    check(!rrm_dmover_page_ready && !rrm_dmover_final_valid && !rrm_sched_retry_valid && !rrm_sched_final_valid,
+          {"ready and valid outputs low ", when});
+  endfunction
+
   // reference decision
   function automatic action_t decide(input pnf_page_result_t page);
     action_t action;
@@ -118,12 +125,22 @@ module tb_pnf_rrm;
     return action;
   endfunction
 
+  function automatic pnf_page_result_t page_of(input int b);
+    return '{ch: CH_W'(b >> 1), buf_id: 1'(b), tag: buf_tag[b], lun: buf_lun[b], epoch: buf_epoch[b],
+             retry_step: RETRY_STEP_W'(buf_step[b]), fail_map: buf_fail[b], max_corrected: NERR_W'($urandom())};
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       dmover_rrm_page_valid <= 1'b0;
       sched_rrm_retry_ready <= 1'b0;
       sched_rrm_final_ready <= 1'b0;
       dmover_rrm_final_ready <= 1'b0;
+      // offered in the clock in which reset ends
+      if (release_now && page_queue.size() != 0) begin
+        dmover_rrm_page_valid <= 1'b1;
+        dmover_rrm_page <= page_of(page_queue.pop_front());
+      end
     end else begin
       // page results
       if (dmover_rrm_page_valid && rrm_dmover_page_ready) begin
@@ -144,9 +161,7 @@ module tb_pnf_rrm;
         int b;
         b = page_queue.pop_front();
         dmover_rrm_page_valid <= 1'b1;
-        dmover_rrm_page <= '{ch: CH_W'(b >> 1), buf_id: 1'(b), tag: buf_tag[b], lun: buf_lun[b],
-                             epoch: buf_epoch[b], retry_step: RETRY_STEP_W'(buf_step[b]),
-                             fail_map: buf_fail[b], max_corrected: NERR_W'($urandom())};
+        dmover_rrm_page <= page_of(b);
       end
 
       // retry requests
@@ -164,6 +179,13 @@ module tb_pnf_rrm;
           buf_action[found].expect_retry = 1'b0;
           if (rrm_sched_retry.restore) begin
             restores_seen++;
+          end else if ($urandom_range(99) < 8) begin
+            // the retry read is stopped by a die reset, so no further page
+            // result comes and the buffer's next read starts at step 0
+            buf_waiting[found] = 1'b0;
+            buf_next_page[found] = 32'hffff_ffff;
+            reads_finished++;
+            reads_stopped++;
           end else begin
             // the scheduler runs the step and the slots come back with fewer failures
             buf_step[found]++;
@@ -240,6 +262,8 @@ module tb_pnf_rrm;
     retries_seen = 0;
     restores_seen = 0;
     table_ends_seen = 0;
+    reads_stopped = 0;
+    release_now = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int bank = 0; bank < 2; bank++) begin
         cfg_ch_retry_len[ch][bank] = RETRY_STEP_W'($urandom_range(0, 8));
@@ -254,13 +278,57 @@ module tb_pnf_rrm;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    while (reads_finished < READS / 2 && cycle < WATCHDOG) begin
+      @(posedge clk);
+    end
+
+    // reset in mid-traffic
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    check_closed("as reset is asserted");
+    repeat (3) begin
+      @(negedge clk);
+      check_closed("in reset");
+    end
+    page_queue.delete();
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      if (buf_waiting[b] || buf_next_page[b] != 32'hffff_ffff) begin
+        reads_finished++;
+      end
+      buf_waiting[b] = 1'b0;
+      buf_final_sched[b] = 1'b0;
+      buf_final_dmover[b] = 1'b0;
+      buf_next_page[b] = 32'hffff_ffff;
+    end
+
+    // a page result offered in the first clock after reset
+    buf_tag[5] = 8'($urandom());
+    buf_step[5] = 0;
+    buf_fail[5] = 16'h0100;
+    buf_next_page[5] = cycle;
+    buf_waiting[5] = 1'b1;
+    reads_started++;
+    page_queue.push_back(5);
+    release_now = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    release_now = 1'b0;
+    check(dmover_rrm_page_valid && !rrm_dmover_page_ready, "page result held off in the first clock");
+    check_closed("in the first clock");
+    @(negedge clk);
+    check(rrm_dmover_page_ready, "page result ready in the second clock");
+
     while (reads_finished < READS && cycle < WATCHDOG) begin
       @(posedge clk);
     end
     check(reads_finished == READS, $sformatf("%0d of %0d reads finished", reads_finished, READS));
-    check(retries_seen > 100 && restores_seen > 100 && table_ends_seen > 10,
-          $sformatf("coverage: %0d retries, %0d restores, %0d table ends", retries_seen, restores_seen, table_ends_seen));
-    $display("%0d retries, %0d restores, %0d table ends", retries_seen, restores_seen, table_ends_seen);
+    check(retries_seen > 100 && restores_seen > 100 && table_ends_seen > 10 && reads_stopped > 20,
+          $sformatf("coverage: %0d retries, %0d restores, %0d table ends, %0d stopped loops",
+                    retries_seen, restores_seen, table_ends_seen, reads_stopped));
+    $display("%0d retries, %0d restores, %0d table ends, %0d stopped loops", retries_seen, restores_seen,
+             table_ends_seen, reads_stopped);
     if (failed == 0) begin
       $display("PASS tb_pnf_rrm seed %0d", seed);
     end else begin
