@@ -71,7 +71,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - high
      - Buffers and tags are released only after every request that targets
        them has drained. Late data of an aborted command is dropped.
-     - not yet in the suite
+     - ``dmover`` suite, ``+directed`` run: programs staged under 12% memory ready and 400-clock read latency, each followed by another program in the same buffer, no staging burst outstanding at the staged event
    * - DR-8
      - With R/B# held low by the CE mate, the read after a suspend waits for a
        poll interval, a running chunk, the poll and another chunk, well over the
@@ -89,7 +89,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - The release tail stays under 1,000 clocks. Decoders take jobs oldest
        first, host writes of a slot start when it is corrected, and the buffer
        is released when its last beat has left.
-     - ``chan`` suite, ``tb_pnf_chan_perf``: data bus busy fraction; ``dmover`` suite: release tail at 90% load
+     - ``chan`` suite, ``tb_pnf_chan_perf``: data bus busy fraction; ``dmover`` suite, ``+throughput`` (release tail 803 clocks) and ``+capacity`` runs
    * - R-1
      - A read needing retries on a CE whose retry feature write has target
        scope waits for both LUNs to be idle, while its own LUN holds a parked
@@ -125,7 +125,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - Status HOST_ERROR. A program with a read error is never started. A read
        with a write error completes HOST_ERROR. Descriptor-fetch and
        completion-write errors stop the ring and raise an error bit.
-     - not yet in the suite
+     - ``dmover`` suite, ``+directed`` run: every row of the host memory error table
    * - R-5
      - A die reset during a retry loop leaves the die at a retry offset, and
        the next read of a healthy page runs at that offset.

@@ -429,6 +429,10 @@ feature write has target scope                 on the LUN is resumed and finishe
 Host memory errors
 ------------------
 
+When a command meets more than one of these outcomes, its status is the first
+that applies of ABORTED_BY_RESET or TIMEOUT, HOST_ERROR, INVALID and
+UNCORRECTABLE.
+
 ==========================================  =====================================================
 error response on                           outcome
 ==========================================  =====================================================
