@@ -1,8 +1,13 @@
 set filelist [lindex $argv 0]
 set top [lindex $argv 1]
 set dump [lindex $argv 2]
+set blackboxes [lrange $argv 3 end]
 
-yosys read_slang -f $filelist --top $top
+set options [list -f $filelist --top $top]
+foreach module $blackboxes {
+  lappend options --blackboxed-module $module
+}
+yosys read_slang {*}$options
 yosys hierarchy -check -top $top
 yosys proc
 yosys flatten

@@ -433,7 +433,7 @@ module pnf_cfg
       irq_clear_q <= 1'b0;
       if (state_q == ST_EXEC) begin
         if (wr_sq_base_lo) begin
-          sq_base_q[31:6] <= w_data_q[31:6];
+          sq_base_q[31:0] <= {w_data_q[31:6], 6'd0};
         end
         if (wr_sq_base_hi) begin
           sq_base_q[63:32] <= w_data_q;
@@ -447,7 +447,7 @@ module pnf_cfg
           ring_locked_q <= 1'b1;
         end
         if (wr_cq_base_lo) begin
-          cq_base_q[31:4] <= w_data_q[31:4];
+          cq_base_q[31:0] <= {w_data_q[31:4], 4'd0};
         end
         if (wr_cq_base_hi) begin
           cq_base_q[63:32] <= w_data_q;
