@@ -97,11 +97,15 @@ ends with ``EVT_TIMEOUT`` and status ``TIMEOUT``, and a read also gets a
 ``DM_DOUT_ABORT``. Ready is taken from the CE's R/B# when the other LUN of the
 CE has no operation waiting. Otherwise the sequencer sends 78h with the row
 address and a status read every ``poll_interval`` clocks and takes RDY
-(bit 6). A suspend operation polls at least every 32 clocks. An operation
-for a LUN whose suspend is still running is held until the suspend ends. When
-the suspend reports the operation suspended, the held operation starts in the
-same bus hold as the suspend's last status read, ahead of every other waiting
-operation.
+(bit 6). A poll that is under way when the time runs out is finished first.
+A suspend operation polls at least every 32 clocks. Its program starts only
+after the operation it suspends has sent its last cycle before the busy wait
+and its ``t_wb`` gap has passed. If that operation ends first, the suspend sends
+no cycle and ends with ``EVT_NOT_SUSPENDED`` and the operation's own status,
+ahead of the operation's own event. An operation for a LUN whose suspend is
+still running is held until the suspend ends. When the suspend reports the
+operation suspended, the held operation starts in the same bus hold as the
+suspend's last status read, ahead of every other waiting operation.
 
 ``STATUS_POLL`` sends 70h, or 78h and the row address, and reads the status
 byte. With bit 1 set and RDY clear it repeats after ``poll_interval`` clocks,
@@ -167,8 +171,8 @@ END gives ``EVT_DOUT_DONE``, a suspend gives ``EVT_SUSPENDED`` when the
 recorded status has the profile's ``susp_bit`` set and ``EVT_NOT_SUSPENDED``
 otherwise, a resume gives ``EVT_RESUMED``, and every other operation gives
 ``EVT_DONE``. The status of a program, erase or multi-plane operation, and of a
-suspend that found the operation finished, comes from the recorded status
-byte:
+suspend that found the operation finished after its status read, comes from
+the recorded status byte:
 
 =================================  =====================
 recorded status byte               status

@@ -56,6 +56,7 @@ state              meaning
 ``CTX_DELAY``      counting a ``DELAY``
 ``CTX_HOLD``       busy operation frozen while a suspend runs on the other context
 ``CTX_PARKED``     suspended operation, timeout frozen
+``CTX_ARMED``      suspend operation waiting for its operation to reach the busy wait
 ``CTX_DONE``       event waiting for the event unit
 =================  ===============================================================
 
@@ -74,11 +75,10 @@ clock while the ops find their contexts free. The ready never looks at
 context of its LUN. A reset (``EP_RESET`` or
 ``EP_LUN_RESET``) first requests an abort of every busy context of its LUN, and
 of the other LUN of the CE when its entry has target scope, and waits until
-those contexts are free before it starts. A suspend waits while the other
-context of its LUN is in the executor, and it moves that context from
-``CTX_WAIT_RDY`` to ``CTX_HOLD`` in the clock it is installed. Dispatch changes
-another context only in a clock in which the arbiter grants nothing, so a
-grant and a hold or abort never meet.
+those contexts are free before it starts. A suspend is installed into the free
+context of its LUN in ``CTX_ARMED`` and is described under suspend and resume.
+Dispatch changes another context only in a clock in which the arbiter grants
+nothing, so a grant and a hold or abort never meet.
 
 An op for a LUN with a suspend in progress moves from the op register to a
 follow register, one per channel, so that ops for other LUNs are not blocked
@@ -109,12 +109,12 @@ Suspend hold
 ~~~~~~~~~~~~
 
 When a suspend operation ends with ``EVT_SUSPENDED`` and the follow register
-holds an op for the same LUN, the arbiter grants nothing else until that op has
-been installed into the freed context, and then grants it at once. The ready
-poll or R/B# rise, the confirming status read and the read's 00h, address and
-30h thus form one bus hold, which can be stretched only by
-``sched_seq_evt_ready`` being low, because the suspend context is freed by its
-event.
+holds an op for the same LUN, the arbiter grants nothing else, from the clock in
+which the executor releases the suspend until that op has been installed into
+the freed context, and then grants it at once. The ready poll or R/B# rise, the
+confirming status read and the read's 00h, address and 30h thus form one bus
+hold, which can be stretched only by ``sched_seq_evt_ready`` being low, because
+the suspend context is freed by its event.
 
 Executor
 --------
@@ -204,7 +204,12 @@ The timeout counter is loaded with the profile's ``timeout`` of the class when
 ``STATUS_POLL`` first sees busy. It counts down in every clock of the busy wait,
 including the clocks spent waiting for a poll grant and in the poll segment
 itself, until ready is seen. It stops in ``CTX_HOLD`` and ``CTX_PARKED``. At
-zero the context ends with ``EVT_TIMEOUT`` when it is next waiting.
+zero the context ends with ``EVT_TIMEOUT`` when it is next waiting. No poll is
+requested once the counter is zero, but a poll that is running when it reaches
+zero finishes first. An operation that waits by polls therefore raises
+``EVT_TIMEOUT`` at most the profile's timeout, one ``poll_interval`` and one poll
+segment (78h, three address cycles, ``t_whr`` and the status cycle) after its
+busy wait began.
 
 Die reset
 ---------
@@ -221,12 +226,33 @@ event follows theirs.
 Suspend and resume
 ------------------
 
-A suspend operation runs the table's suspend program in the LUN's second
-context while the first is held. At its END the recorded status decides. With
-the profile's ``susp_bit`` set, the event is ``EVT_SUSPENDED`` and the held
-context is parked. Otherwise the event is ``EVT_NOT_SUSPENDED`` with the status
-that the finished operation would report, and the held context goes back to
-waiting. It then sees ready, reads status and ends with its own ``EVT_DONE``.
+A suspend operation is installed in ``CTX_ARMED`` and requests nothing. It
+takes effect only when the operation in the other context of the LUN is in
+``CTX_WAIT_RDY``, which it enters after its ``t_wb`` gap. In the first clock in
+which the arbiter grants nothing and that holds, the operation moves to
+``CTX_HOLD`` and the suspend to ``CTX_RUN``. Until then the operation runs on,
+so the suspend program never falls between the command, address and data
+cycles of a program or erase, nor between its ready and its status poll. The
+held operation's R/B#, poll and timeout watching stop with the hold.
+
+The suspend program then runs in the second context. At its END the recorded
+status decides. With the profile's ``susp_bit`` set, the event is
+``EVT_SUSPENDED`` and the held context is parked. Otherwise the event is
+``EVT_NOT_SUSPENDED`` with the status that the finished operation would report,
+and the held context goes back to waiting. It then sees ready, reads status and
+ends with its own ``EVT_DONE``.
+
+An operation can also end while its suspend is armed, for example after its
+ready was seen and before its status poll. The suspend then ends at once with
+``EVT_NOT_SUSPENDED`` and the operation's own status and status byte, and it
+sends no bus cycle. When the other context is already free at that point, the
+suspend program runs against the idle LUN and its status read decides as above.
+
+A finished context whose other context holds an unfinished suspend is not
+picked by the event unit, so ``EVT_NOT_SUSPENDED`` comes before the
+``EVT_DONE`` of the operation it names. The exception is an operation whose
+event had already been picked when the suspend was installed.
+
 A resume operation runs its program and ends with ``EVT_RESUMED``, and the
 parked context goes back to waiting with its remaining timeout.
 
@@ -242,23 +268,34 @@ until then.
 Events
 ------
 
-A round-robin encoder picks one context in ``CTX_DONE``. In the next clock the
-event is built from that context and placed in the output register, and the
-context is freed. Internal ops are freed without an event. One event leaves at
+A round-robin encoder picks one context in ``CTX_DONE`` that is not held back
+behind a suspend of its LUN. In the next clock the event is built from that
+context and placed in the output register, and the context is freed. Internal ops are freed without an event. One event leaves at
 most every third clock, which is far above the rate at which operations end.
 
 Assertions
 ----------
 
-``pnf_seq_chk`` is bound into ``pnf_seq``. It checks that every valid/ready
-payload of the sequencer's interfaces is held until it is taken, that ready is
-low before ``seq_init_done``, that every bus cycle pushed by the executor
-carries the epoch and CE of the context that runs, that no command other than
-70h, 78h or FFh reaches a LUN whose other context is busy (reset, suspend,
-resume and read status excepted, and for read ID and set features the other
-LUN of the CE too), that a finished context is freed only by its event, that
-no data word or landed event is overwritten, that the data-mover queue never
-overflows and that no word returns unrequested.
+``pnf_seq_chk`` is bound into ``pnf_seq``. It checks the following:
+
+* every valid/ready payload of the sequencer's interfaces is held until it is
+  taken, and ready is low before ``seq_init_done``,
+* every bus cycle pushed by the executor carries the epoch and CE of the
+  context that runs,
+* no command other than 70h, 78h or FFh reaches a LUN whose other context is
+  busy (reset, suspend, resume and read status excepted, and for read ID and
+  set features the other LUN of the CE too),
+* a finished context is freed only by its event, and an operation's event is
+  not picked while a suspend of its LUN is unfinished,
+* an op enters the follow register only while its LUN has a suspend, stays
+  there unchanged, and is installed only into a free context of that LUN once
+  the suspend has ended and the other context is free or parked,
+* from the release of a suspend that starts the bus hold, no bus cycle is
+  pushed and no context but the follow op's own is granted,
+* a suspend pushes bus cycles only while the other context of its LUN is held
+  or free, and a context is held only from ``CTX_WAIT_RDY``,
+* no data word or landed event is overwritten, the data-mover queue never
+  overflows and no word returns unrequested.
 
 Verification
 ------------
@@ -274,9 +311,33 @@ the interface specification. The tests cover initialization with a disabled
 CE, scrambled program and read, two reads on one CE with commands of other
 CEs cutting their data-out, erase and program failure, write protection, read
 ID, read status, invalid entries, the 78h poll path, a retry read of three
-slots, a busy timeout followed by the automatic die reset, a target reset in
-mid data-out with a program on the other LUN, a suspend and resume around a
-read, and a suspend that arrives after the program has finished.
+slots, a busy timeout followed by the automatic die reset, a busy timeout of a
+read that waits by 78h polls beside an erasing CE mate, a target reset in mid
+data-out with a program on the other LUN, a suspend and resume around a read,
+and a suspend that arrives after the program has finished. The polled timeout
+must end no earlier than the bank's ``timeout[TO_READ]`` and no later than the
+bound given under busy tracking, measured from the end of the ``t_wb`` gap.
+
+The same script runs ``tb_pnf_seq_chan``, which drives ``pnf_chan`` with the NAND
+and PHY models. Besides a program, reads on both LUNs of a CE, an erase, read ID
+and read status, it offers suspends at the three points where the operation is
+not yet in its busy wait:
+
+====================================  ================================================
+case                                  expected
+====================================  ================================================
+suspend during a program's data-in,   ``EVT_SUSPENDED`` after the program's 10h, the
+with the chunk cut by another CE      read runs, the resumed program writes its data
+suspend while an erase waits for the  ``EVT_SUSPENDED`` after the erase's D0h, the
+bus behind a data-out on another CE   read runs inside the suspension, the resumed
+                                      erase completes
+suspend after a program has turned    ``EVT_NOT_SUSPENDED`` ahead of the program's
+ready, before its status poll         ``EVT_DONE``, no 61h on the bus, the read runs
+                                      after the program
+====================================  ================================================
+
+Every case checks the read data, exactly one terminal event per operation, and
+that the NAND model saw no command to a busy LUN and no protocol error.
 
 ``dv/unit/chan/run.sh`` also runs ``tb_pnf_chan_perf``, which measures the two
 channel targets with ``pnf_chan`` and the NAND and PHY models. The suspend case
@@ -292,8 +353,8 @@ that start a data-in or data-out cycle, counted from the fifth page on.
 ======================================  =========  ===========
 measurement                             limit      result
 ======================================  =========  ===========
-suspend to read, reset profile          600        434 clocks
-suspend to read, two-clock data cycle   600        452 clocks
+suspend to read, reset profile          600        328 clocks
+suspend to read, two-clock data cycle   600        192 clocks
 data bus busy, sustained reads          90% min    96.1%
 ======================================  =========  ===========
 

@@ -78,6 +78,10 @@ module pnf_seq
   logic             [NUM_CTX-1:0] ctx_hold_set;
   logic             [NUM_CTX-1:0] ctx_park_set;
   logic             [NUM_CTX-1:0] ctx_wake_set;
+  logic             [NUM_CTX-1:0] ctx_armed;
+  logic             [NUM_CTX-1:0] ctx_arm_go;
+  logic             [NUM_CTX-1:0] ctx_arm_end;
+  logic             [NUM_CTX-1:0] ctx_evt_wait;
   logic             [NUM_CTX-1:0] ctx_grant;
   logic             [NUM_CTX-1:0] ctx_wb;
   logic             [NUM_CTX-1:0] ctx_positioned_clear;
@@ -87,6 +91,7 @@ module pnf_seq
   logic             [NUM_LUNS-1:0] lun_suspending;
 
   // executor interface
+  logic             exec_free;
   logic             exec_idle;
   logic [CTX_W-1:0] exec_ctx;
   logic             exec_ready_seen;
@@ -236,7 +241,6 @@ module pnf_seq
   logic [IDX_W-1:0] mate0;
   logic [IDX_W-1:0] mate1;
   logic [IDX_W-1:0] free_slot;
-  logic [IDX_W-1:0] other_slot;
   logic             any_free;
   logic             affected_quiet;
   logic             modify_ok;
@@ -255,7 +259,6 @@ module pnf_seq
   assign mate1 = IDX_W'({op_lun_q ^ CLUN_W'(1), 1'b1});
   assign any_free = ctx_free[slot0] || ctx_free[slot1];
   assign free_slot = ctx_free[slot0] ? slot0 : slot1;
-  assign other_slot = ctx_free[slot0] ? slot1 : slot0;
   assign affected_quiet = ctx_free[slot0] && ctx_free[slot1]
                           && (!op_entry.target_scope || (ctx_free[mate0] && ctx_free[mate1]));
 
@@ -263,8 +266,7 @@ module pnf_seq
   assign modify_ok = !arb_valid;
 
   assign install_reset = op_valid_q && op_reset && affected_quiet;
-  assign install_suspend = op_valid_q && (op_q.entry == EP_SUSPEND) && any_free && modify_ok
-                           && (ctx_state[other_slot] != CTX_EXEC);
+  assign install_suspend = op_valid_q && (op_q.entry == EP_SUSPEND) && any_free;
   assign install_other = op_valid_q && !op_special && any_free && !lun_suspending[op_lun_q];
   assign install = (install_reset || install_suspend || install_other
                     || (op_valid_q && (op_q.entry == EP_RESUME) && any_free)) && !follow_install;
@@ -291,9 +293,6 @@ module pnf_seq
 
   always_comb begin
     ctx_abort_set = '0;
-    ctx_hold_set = '0;
-    ctx_hold_set[other_slot] = install && (op_q.entry == EP_SUSPEND)
-                               && (ctx_state[other_slot] == CTX_WAIT_RDY);
     ctx_abort_set[slot0] = op_valid_q && op_reset && modify_ok;
     ctx_abort_set[slot1] = op_valid_q && op_reset && modify_ok;
     ctx_abort_set[mate0] = op_valid_q && op_reset && modify_ok && op_entry.target_scope;
@@ -319,10 +318,12 @@ module pnf_seq
   pnf_entry_t          follow_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                install_entry_valid;
+  logic                install_entry_armed;
   logic [SEQ_PC_W-1:0] install_entry_pc;
 
   assign follow_entry = cfg_entries[follow_q.epoch[0]][follow_q.entry];
   assign install_entry_valid = follow_install ? follow_entry.valid : op_entry.valid;
+  assign install_entry_armed = !follow_install && (op_q.entry == EP_SUSPEND);
   assign install_entry_pc = follow_install ? follow_entry.pc : op_entry.pc;
 
   // suspend and resume act on the other context of the lun
@@ -353,16 +354,33 @@ module pnf_seq
                             || (follow_install && (follow_free_slot == IDX_W'(c)));
     assign ctx_suspend[c] = (ctx_op_q[c].entry == EP_SUSPEND);
 
+    // An armed suspend touches the bus only once its op sits in the busy wait
+    // after t_wb, so its cycles never land inside the op's own sequence. An op
+    // that ends first answers the suspend without any bus cycle.
+    assign ctx_armed[c] = (ctx_state[c] == CTX_ARMED);
+    assign ctx_arm_go[c] = ctx_armed[c] && modify_ok
+                           && ((ctx_state[c^1] == CTX_WAIT_RDY) || (ctx_state[c^1] == CTX_FREE));
+    assign ctx_arm_end[c] = ctx_armed[c] && (ctx_state[c^1] == CTX_DONE);
+    assign ctx_hold_set[c] = ctx_arm_go[c^1] && (ctx_state[c] == CTX_WAIT_RDY);
+
+    // the suspend reports before the op it names
+    assign ctx_evt_wait[c] = !ctx_suspend[c] && ctx_suspend[c^1] && !ctx_free[c^1];
+
     pnf_seq_ctx u_ctx (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ctx_install         (ctx_install[c]),
       .ctx_install_invalid (!install_entry_valid),
+      .ctx_install_armed   (install_entry_armed),
       .ctx_install_pc      (install_entry_pc),
       .ctx_abort_set       (ctx_abort_set[c]),
       .ctx_hold_set        (ctx_hold_set[c]),
       .ctx_park_set        (ctx_park_set[c]),
       .ctx_wake_set        (ctx_wake_set[c]),
+      .ctx_arm_go          (ctx_arm_go[c]),
+      .ctx_arm_end         (ctx_arm_end[c]),
+      .ctx_arm_status      (ctx_evt_status[c^1]),
+      .ctx_arm_nand_status (ctx_dyn[c^1].nand_status),
       .ctx_grant           (ctx_grant[c]),
       .exec_wb_valid       (ctx_wb[c]),
       .exec_wb             (exec_wb),
@@ -397,6 +415,8 @@ module pnf_seq
 
   assign handoff_start = wb_done && (exec_wb.evt_kind == EVT_SUSPENDED) && follow_valid_q
                          && (follow_lun_q == exec_ctx[CTX_W-1:1]);
+  // the release clock of a suspend that starts the hold already belongs to it
+  assign exec_idle = exec_free && !handoff_start;
   assign handoff_end = handoff_q && (ctx_grant[handoff_ctx_q]
                                      || (!follow_valid_q && !ctx_req_short[handoff_ctx_q]));
 
@@ -515,7 +535,7 @@ module pnf_seq
     .seq_cfg_retry_lun   (seq_cfg_retry_lun),
     .seq_cfg_retry_step  (seq_cfg_retry_step),
     .cfg_seq_retry_data  (cfg_seq_retry_data),
-    .exec_idle           (exec_idle),
+    .exec_idle           (exec_free),
     .arb_exec_valid      (arb_valid),
     .arb_exec_ctx        (arb_ctx),
     .arb_exec_poll       (arb_poll),
@@ -610,7 +630,7 @@ module pnf_seq
   pnf_seq_rr #(
     .N(NUM_CTX)
   ) u_rr_evt (
-    .rr_req(ctx_done),
+    .rr_req(ctx_done & ~ctx_evt_wait),
     .rr_ptr(evt_ptr_q),
     .rr_any(evt_any),
     .rr_idx(evt_idx)

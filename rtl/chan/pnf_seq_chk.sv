@@ -3,7 +3,8 @@ module pnf_seq_chk
   import pnf_seq_pkg::*;
 #(
   parameter  int unsigned NUM_CE  = RING_NUM_CE,
-  localparam int unsigned NUM_CTX = NUM_CE * LUNS_PER_CE * CTX_PER_LUN,
+  localparam int unsigned NUM_LUNS = NUM_CE * LUNS_PER_CE,
+  localparam int unsigned NUM_CTX = NUM_LUNS * CTX_PER_LUN,
   localparam int unsigned IDX_W   = $clog2(NUM_CTX)
 ) (
   input logic clk,
@@ -31,7 +32,23 @@ module pnf_seq_chk
   input pnf_ctx_state_e  [NUM_CTX-1:0] ctx_state,
   input logic            [NUM_CTX-1:0] ctx_busy,
   input logic            [NUM_CTX-1:0] ctx_evt_taken,
+  input logic                          evt_pick,
+  input logic            [IDX_W-1:0]   evt_idx,
+  input logic            [NUM_LUNS-1:0] lun_suspending,
+  input logic            [CLUN_W-1:0]  op_lun_q,
+  input logic                          follow_park,
+  input logic                          follow_install,
+  input logic                          follow_valid_q,
+  input logic            [CLUN_W-1:0]  follow_lun_q,
+  input logic            [TAG_W-1:0]   follow_tag,
+  input logic            [IDX_W-1:0]   follow_free_slot,
+  input logic                          handoff_start,
+  input logic                          handoff_q,
+  input logic            [IDX_W-1:0]   handoff_ctx_q,
+  input logic                          arb_valid,
+  input logic            [CTX_W-1:0]   arb_ctx,
   input logic            [CTX_W-1:0]   exec_ctx,
+  input logic                          exec_abort,
   input logic                          exec_push,
   input pnf_cyc_type_e                 exec_push_type,
   input logic            [CE_W-1:0]    exec_push_ce,
@@ -100,6 +117,55 @@ module pnf_seq_chk
         ctx_evt_taken[c] |-> (ctx_state[c] == CTX_DONE));
   end
 
+  // follow register
+  a_follow_behind_suspend: assert property (@(posedge clk) disable iff (!rst_n)
+      follow_park |-> lun_suspending[op_lun_q] && !follow_valid_q);
+  a_follow_held: assert property (@(posedge clk) disable iff (!rst_n)
+      follow_valid_q && !follow_install
+      |=> follow_valid_q && $stable(follow_tag) && $stable(follow_lun_q));
+  a_follow_install_lun: assert property (@(posedge clk) disable iff (!rst_n)
+      follow_install |-> follow_valid_q && !lun_suspending[follow_lun_q]
+                         && (follow_free_slot[IDX_W-1:1] == follow_lun_q)
+                         && (ctx_state[follow_free_slot] == CTX_FREE)
+                         && ((ctx_state[follow_free_slot^IDX_W'(1)] == CTX_FREE)
+                             || (ctx_state[follow_free_slot^IDX_W'(1)] == CTX_PARKED)));
+
+  // suspend bus hold
+  logic [TAG_W-1:0] handoff_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handoff_tag_q <= '0;
+    end else if (handoff_start) begin
+      handoff_tag_q <= follow_tag;
+    end
+  end
+
+  a_handoff_follow: assert property (@(posedge clk) disable iff (!rst_n)
+      handoff_start |-> follow_valid_q && (follow_lun_q == exec_ctx[CTX_W-1:1])
+                        && (ctx_op_q[idx].entry == EP_SUSPEND));
+  a_handoff_grant: assert property (@(posedge clk) disable iff (!rst_n)
+      handoff_q && arb_valid |-> (arb_ctx[IDX_W-1:0] == handoff_ctx_q)
+                                 && (ctx_op_q[handoff_ctx_q].tag == handoff_tag_q)
+                                 && (ctx_op_q[handoff_ctx_q].entry != EP_SUSPEND));
+  a_handoff_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+      handoff_q |-> !exec_push);
+
+  // a suspend reaches the bus only while its op is held or gone
+  a_suspend_held_op: assert property (@(posedge clk) disable iff (!rst_n)
+      exec_push && (run_entry == EP_SUSPEND) && !exec_abort
+      |-> (ctx_state[idx^IDX_W'(1)] == CTX_HOLD) || (ctx_state[idx^IDX_W'(1)] == CTX_FREE));
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_hold
+    a_hold_from_wait: assert property (@(posedge clk) disable iff (!rst_n)
+        (ctx_state[c] != CTX_WAIT_RDY) && (ctx_state[c] != CTX_HOLD) |=> (ctx_state[c] != CTX_HOLD));
+  end
+
+  // the event of an op waits for an unfinished suspend of its lun
+  a_suspend_reports_first: assert property (@(posedge clk) disable iff (!rst_n)
+      evt_pick && (ctx_op_q[evt_idx].entry != EP_SUSPEND)
+      |-> (ctx_op_q[evt_idx^IDX_W'(1)].entry != EP_SUSPEND) || (ctx_state[evt_idx^IDX_W'(1)] == CTX_FREE));
+
   // data path queues
   a_rdata_expected: assert property (@(posedge clk) disable iff (!rst_n)
       phy_seq_rdata_valid |-> (exec_outstanding != '0));
@@ -138,7 +204,23 @@ bind pnf_seq pnf_seq_chk #(
   .ctx_state           (ctx_state),
   .ctx_busy            (ctx_busy),
   .ctx_evt_taken       (ctx_evt_taken),
+  .evt_pick            (evt_pick),
+  .evt_idx             (evt_idx),
+  .lun_suspending      (lun_suspending),
+  .op_lun_q            (op_lun_q),
+  .follow_park         (follow_park),
+  .follow_install      (follow_install),
+  .follow_valid_q      (follow_valid_q),
+  .follow_lun_q        (follow_lun_q),
+  .follow_tag          (follow_q.tag),
+  .follow_free_slot    (follow_free_slot),
+  .handoff_start       (handoff_start),
+  .handoff_q           (handoff_q),
+  .handoff_ctx_q       (handoff_ctx_q),
+  .arb_valid           (arb_valid),
+  .arb_ctx             (arb_ctx),
   .exec_ctx            (exec_ctx),
+  .exec_abort          (u_exec.ctx_exec_abort),
   .exec_push           (u_exec.cyc_push),
   .exec_push_type      (u_exec.cyc_in.ctype),
   .exec_push_ce        (u_exec.cyc_in.ce),

@@ -8,11 +8,18 @@ module pnf_seq_ctx
   // dispatch
   input  logic                ctx_install,
   input  logic                ctx_install_invalid,
+  input  logic                ctx_install_armed,
   input  logic [SEQ_PC_W-1:0] ctx_install_pc,
   input  logic                ctx_abort_set,
   input  logic                ctx_hold_set,
   input  logic                ctx_park_set,
   input  logic                ctx_wake_set,
+
+  // armed suspend
+  input  logic        ctx_arm_go,
+  input  logic        ctx_arm_end,
+  input  pnf_status_e ctx_arm_status,
+  input  logic [7:0]  ctx_arm_nand_status,
 
   // executor
   input  logic        ctx_grant,
@@ -59,6 +66,7 @@ module pnf_seq_ctx
   logic delaying;
   logic holding;
   logic parked;
+  logic armed;
   logic counting;
   logic stoppable;
   logic settled;
@@ -73,6 +81,7 @@ module pnf_seq_ctx
   assign delaying = (state_q == CTX_DELAY);
   assign holding = (state_q == CTX_HOLD);
   assign parked = (state_q == CTX_PARKED);
+  assign armed = (state_q == CTX_ARMED);
   assign counting = waiting | polling | delaying;
   assign stoppable = (state_q != CTX_FREE) && (state_q != CTX_EXEC) && (state_q != CTX_DONE);
   assign settled = (settle_q == 2'd0);
@@ -108,6 +117,14 @@ module pnf_seq_ctx
     if (holding && ctx_park_set) begin
       state_d = CTX_PARKED;
     end
+    if (armed && ctx_arm_go) begin
+      state_d = CTX_RUN;
+    end
+    if (armed && ctx_arm_end) begin
+      state_d = CTX_DONE;
+      evt_kind_d = EVT_NOT_SUSPENDED;
+      evt_status_d = ctx_arm_status;
+    end
 
     if (abort_q && stoppable) begin
       state_d = CTX_DONE;
@@ -126,7 +143,7 @@ module pnf_seq_ctx
       state_d = CTX_FREE;
     end
     if (ctx_install) begin
-      state_d = ctx_install_invalid ? CTX_DONE : CTX_RUN;
+      state_d = ctx_install_invalid ? CTX_DONE : (ctx_install_armed ? CTX_ARMED : CTX_RUN);
       evt_kind_d = EVT_DONE;
       evt_status_d = ctx_install_invalid ? ST_INVALID : ST_SUCCESS;
     end
@@ -173,6 +190,10 @@ module pnf_seq_ctx
       end
       if (ctx_positioned_clear) begin
         dyn_q.positioned <= 1'b0;
+      end
+      if (armed && ctx_arm_end) begin
+        dyn_q.nand_status <= ctx_arm_nand_status;
+        dyn_q.status_valid <= 1'b1;
       end
       if (ctx_install) begin
         dyn_q <= install_dyn;

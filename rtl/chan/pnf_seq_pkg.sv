@@ -42,7 +42,8 @@ package pnf_seq_pkg;
     CTX_DELAY     = 4'd5,
     CTX_HOLD      = 4'd6,
     CTX_PARKED    = 4'd7,
-    CTX_DONE      = 4'd8
+    CTX_DONE      = 4'd8,
+    CTX_ARMED     = 4'd9
   } pnf_ctx_state_e;
 
   typedef enum logic [4:0] {

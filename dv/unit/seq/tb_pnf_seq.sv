@@ -217,6 +217,7 @@ module tb_pnf_seq;
   int unsigned     evt_count [int unsigned];
   int unsigned     evt_op_count [int unsigned];
   int unsigned     dm_errors;
+  longint unsigned evt_valid_at [int unsigned];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -225,6 +226,9 @@ module tb_pnf_seq;
     end else begin
       sched_seq_evt_ready <= ($urandom_range(99) < 70);
       dmover_seq_evt_ready <= ($urandom_range(99) < 60);
+      if (seq_sched_evt_valid && !evt_valid_at.exists({seq_sched_evt.entry, seq_sched_evt.tag})) begin
+        evt_valid_at[{seq_sched_evt.entry, seq_sched_evt.tag}] = now;
+      end
       if (seq_sched_evt_valid && sched_seq_evt_ready) begin
         evt_log.push_back(seq_sched_evt);
         evt_count[seq_sched_evt.tag] = evt_count.exists(seq_sched_evt.tag)
@@ -307,6 +311,8 @@ module tb_pnf_seq;
   int unsigned     suspends_seen;
   int unsigned     resumes_seen;
   longint unsigned cmd_seen_at [NUM_CE];
+  longint unsigned twb_end_at [NUM_CE];
+  longint unsigned poll_times [NUM_LUNS][$];
 
   function automatic int unsigned lun_index(input int unsigned ce, input logic [ROW_W-1:0] row);
     return ce * 2 + int'(row[20]);
@@ -376,6 +382,7 @@ module tb_pnf_seq;
 
     if (need_twb) begin
       need_twb = 1'b0;
+      twb_end_at[ce] = now + cyc.idle_count;
       if ((cyc.ctype != CYC_IDLE) || (cyc.idle_count < gap_of(cyc, 0))) begin
         nand_error("no tWB gap after a confirm command");
       end
@@ -383,7 +390,8 @@ module tb_pnf_seq;
 
     unique case (cyc.ctype)
       CYC_CMD: begin
-        if (addr_count[ce] < addr_need[ce]) begin
+        // a reset may cut an aborted poll's address
+        if ((addr_count[ce] < addr_need[ce]) && (value != 8'hFF)) begin
           nand_error($sformatf("command %02h cuts an address of %02h", value, cmd[ce]));
         end
         cmd_seen_at[ce] = now;
@@ -534,6 +542,7 @@ module tb_pnf_seq;
                 status_lun[ce] = l;
                 out_mode[ce] = OUT_STATUS;
                 polls_78++;
+                poll_times[l].push_back(now);
               end
               8'h61: begin
                 suspends_seen++;
@@ -721,6 +730,21 @@ module tb_pnf_seq;
       end
     end
   end
+
+  // one 78h poll on the bus: command, three addresses, tWHR, status and its reply
+  function automatic longint unsigned poll_clocks(input int unsigned bank);
+    pnf_bus_cyc_t cyc;
+    longint unsigned sum;
+    cyc = '0;
+    cyc.epoch = EPOCH_W'(bank);
+    cyc.ctype = CYC_CMD;
+    sum = cycle_clocks(cyc);
+    cyc.ctype = CYC_ADDR;
+    sum += 3 * cycle_clocks(cyc);
+    cyc.ctype = CYC_STAT;
+    sum += cycle_clocks(cyc);
+    return sum + cfg_profile[bank].t_whr + REPLY_LATENCY;
+  endfunction
 
   // independent keystream of the documented scrambler
   function automatic logic [31:0] seed_of(input logic [ROW_W-1:0] row, input int unsigned slot);
@@ -1145,6 +1169,56 @@ module tb_pnf_seq;
       end
       evt = evt_log[evt_log.size() - 1];
       check((evt.entry == EP_LUN_RESET) && (evt.kind == EVT_DONE) && !stuck[8], "die reset clears the hang");
+    end
+
+    // busy timeout counted through 78h polls while the ce mate erases
+    begin
+      pnf_seq_op_t     op;
+      int unsigned     erase_tag;
+      int unsigned     read_tag;
+      longint unsigned started;
+      longint unsigned ended;
+      longint unsigned period;
+      longint unsigned limit;
+      int unsigned     polls;
+      op = make_op(tag_next, EP_ERASE, 5, 1, 60, 0);
+      erase_tag = tag_next;
+      tag_next++;
+      send_op(op);
+      repeat (200) @(posedge clk);
+      hang_next[10] = 1'b1;
+      poll_times[10].delete();
+      op = make_op(tag_next, EP_READ, 5, 0, 61, 0);
+      op.epoch = 8'd1;
+      read_tag = tag_next;
+      send_op(op);
+      wait_evt(read_tag, evt);
+      started = twb_end_at[5];
+      ended = evt_valid_at[{EP_READ, TAG_W'(read_tag)}];
+      polls = poll_times[10].size();
+      period = 0;
+      for (int i = 1; i < polls; i++) begin
+        if (poll_times[10][i] - poll_times[10][i-1] > period) begin
+          period = poll_times[10][i] - poll_times[10][i-1];
+        end
+      end
+      limit = started + cfg_profile[1].timeout[TO_READ] + cfg_profile[1].poll_interval + poll_clocks(1);
+      $display("timeout under polls: %0d polls %0d clocks apart at most, event %0d clocks after the wait began",
+               polls, period, ended - started);
+      check((evt.kind == EVT_TIMEOUT) && (polls >= 10) && busy_count[11] != 0,
+            "read beside an erasing mate times out while polling");
+      check((ended >= started + cfg_profile[1].timeout[TO_READ]) && (ended <= limit),
+            $sformatf("timeout counted through the polls (%0d clocks, limit %0d)", ended - started, limit - started));
+
+      op = make_op(read_tag, EP_LUN_RESET, 5, 0, 0, 0);
+      op.epoch = 8'd1;
+      send_op(op);
+      tag_next++;
+      while (evt_count[read_tag] < 2) begin
+        @(posedge clk);
+      end
+      wait_evt(erase_tag, evt2);
+      check((evt2.kind == EVT_RESET_ABORT) && !stuck[10], "die reset clears the hang and stops the mate's erase");
     end
 
     // reset in mid data-out, with a program on the other lun

@@ -1,10 +1,15 @@
 module tb_pnf_seq_chan;
   import pnf_pkg::*;
+  import pnf_seq_pkg::*;
   import pnf_seq_default_pkg::*;
   import pnf_nand_model_pkg::*;
 
   localparam int unsigned NUM_CE = RING_NUM_CE;
   localparam longint unsigned WATCHDOG = 2_000_000;
+
+  // suspend and resume programs behind the reset contents
+  localparam int unsigned PC_SUSPEND = 48;
+  localparam int unsigned PC_RESUME = 53;
 
   logic clk;
   logic rst_n;
@@ -170,9 +175,21 @@ module tb_pnf_seq_chan;
   endtask
 
   // configuration
+  function automatic logic [31:0] table_mi(input logic [SEQ_PC_W-1:0] pc);
+    unique case (int'(pc))
+      PC_SUSPEND + 0: return mi_cmd(8'h61);
+      PC_SUSPEND + 1: return mi_addr(ADDR_ROW, 8'h00);
+      PC_SUSPEND + 2: return mi_wait(TO_SUSPEND);
+      PC_SUSPEND + 3: return mi_poll(1'b1, 1'b0, 1'b1);
+      PC_RESUME + 0: return mi_cmd(8'hD2);
+      PC_RESUME + 1: return mi_addr(ADDR_ROW, 8'h00);
+      default: return default_mi(pc);
+    endcase
+  endfunction
+
   always @(posedge clk) begin
     if (seq_cfg_mi_req) begin
-      cfg_seq_mi_data <= default_mi(seq_cfg_mi_pc);
+      cfg_seq_mi_data <= table_mi(seq_cfg_mi_pc);
     end
     cfg_seq_retry_data <= '0;
   end
@@ -180,6 +197,7 @@ module tb_pnf_seq_chan;
   // events
   pnf_seq_evt_t evt_log [$];
   int unsigned  landed [int unsigned];
+  int unsigned  evt_op_count [int unsigned];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -190,6 +208,9 @@ module tb_pnf_seq_chan;
       dmover_seq_evt_ready <= ($urandom_range(99) < 80);
       if (seq_sched_evt_valid && sched_seq_evt_ready) begin
         evt_log.push_back(seq_sched_evt);
+        evt_op_count[{seq_sched_evt.entry, seq_sched_evt.tag}] =
+            evt_op_count.exists({seq_sched_evt.entry, seq_sched_evt.tag})
+            ? evt_op_count[{seq_sched_evt.entry, seq_sched_evt.tag}] + 1 : 1;
       end
       if (seq_dmover_evt_valid && dmover_seq_evt_ready && (seq_dmover_evt.kind == DM_SLOT_LANDED)) begin
         landed[seq_dmover_evt.tag] = (landed.exists(seq_dmover_evt.tag) ? landed[seq_dmover_evt.tag] : 0)
@@ -303,11 +324,89 @@ module tb_pnf_seq_chan;
     return op;
   endfunction
 
+  logic [WORD_BITS-1:0] written [BUF_WORDS];
+
+  function automatic int find_op_evt(input int unsigned tag, input pnf_entry_e entry);
+    foreach (evt_log[i]) begin
+      if ((evt_log[i].tag == TAG_W'(tag)) && (evt_log[i].entry == entry)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_op_evt(input int unsigned tag, input pnf_entry_e entry, output pnf_seq_evt_t evt);
+    while (find_op_evt(tag, entry) < 0) begin
+      @(posedge clk);
+    end
+    evt = evt_log[find_op_evt(tag, entry)];
+  endtask
+
+  // first cycle of a type that the phy interface takes for a ce
+  task automatic wait_cycle(input pnf_cyc_type_e ctype, input int unsigned ce);
+    do begin
+      @(posedge clk);
+    end while (!(u_chan.seq_phy_valid && u_chan.phy_seq_ready && (u_chan.seq_phy_cyc.ctype == ctype)
+                 && (u_chan.seq_phy_cyc.ce == CE_W'(ce))));
+  endtask
+
+  function automatic page_t random_page(input int unsigned seed);
+    page_t data;
+    data = new[PAGE_ARRAY_BYTES / 4];
+    foreach (data[i]) begin
+      data[i] = $urandom(seed + i);
+    end
+    return data;
+  endfunction
+
+  task automatic load_program_buffer(input bit b, input int unsigned seed);
+    buffer_write(b, seed);
+    for (int w = 0; w < BUF_WORDS; w++) begin
+      for (int k = 0; k < 8; k++) begin
+        written[w][k*32+:32] = $urandom(seed + w * 8 + k);
+      end
+    end
+  endtask
+
+  // beats of the last buffer read that differ from a page
+  function automatic int unsigned read_mismatches(input page_t want);
+    int unsigned count;
+    count = 0;
+    for (int w = 0; w < BUF_WORDS; w++) begin
+      for (int k = 0; k < 8; k++) begin
+        if (read_back[w][k*32+:32] != want[w*8+k]) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // beats of a page in the array that differ from the programmed buffer
+  function automatic int unsigned program_mismatches(input page_t got);
+    int unsigned count;
+    count = 0;
+    foreach (got[beat]) begin
+      if (got[beat] != written[beat/8][(beat%8)*32+:32]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned busy_violations();
+    int unsigned sum;
+    sum = 0;
+    for (int c = 0; c < NUM_CE; c++) begin
+      sum += u_phy.target[c].busy_errors;
+    end
+    return sum;
+  endfunction
+
   pnf_seq_evt_t evt;
   pnf_seq_evt_t evt2;
   page_t        page;
   page_t        page2;
-  logic [WORD_BITS-1:0] written [BUF_WORDS];
   int unsigned  bad;
 
   initial begin
@@ -322,6 +421,8 @@ module tb_pnf_seq_chan;
     for (int b = 0; b < 2; b++) begin
       cfg_profile[b] = default_profile();
       cfg_entries[b] = default_entries();
+      cfg_entries[b][EP_SUSPEND] = '{valid: 1'b1, target_scope: 1'b0, pc: SEQ_PC_W'(PC_SUSPEND)};
+      cfg_entries[b][EP_RESUME] = '{valid: 1'b1, target_scope: 1'b0, pc: SEQ_PC_W'(PC_RESUME)};
     end
     void'($urandom(11));
     repeat (5) @(posedge clk);
@@ -436,6 +537,145 @@ module tb_pnf_seq_chan;
       send_op(op);
       wait_evt(7, evt);
       check(evt.result == 32'hC0, "read status");
+    end
+
+    // suspend offered while a program is in data-in, its chunk cut by another ce
+    begin
+      pnf_seq_op_t      op;
+      int unsigned      confirms;
+      bit               offered_in_din;
+      logic [ROW_W-1:0] prog_row;
+      logic [ROW_W-1:0] read_row;
+      prog_row = ROW_W'((40 << 8) | 1);
+      read_row = ROW_W'((41 << 8) | 2);
+      load_program_buffer(1'b0, 500);
+      page = random_page(600);
+      u_phy.target[3].write_page(0, read_row, page);
+      confirms = u_phy.target[3].cmd_count[8'h10];
+      send_op(make_op(20, EP_PROGRAM, 3, 0, 40, 1));
+      wait_cycle(CYC_DIN, 3);
+      repeat (300) @(posedge clk);
+      send_op(make_op(21, EP_READ_STATUS, 5, 0, 0, 0));
+      send_op(make_op(20, EP_SUSPEND, 3, 0, 40, 1));
+      offered_in_din = (u_phy.target[3].cmd_count[8'h10] == confirms);
+      op = make_op(22, EP_READ, 3, 0, 41, 2);
+      op.buf_id = 1'b1;
+      send_op(op);
+      wait_op_evt(20, EP_SUSPEND, evt);
+      check(offered_in_din && (evt.kind == EVT_SUSPENDED),
+            $sformatf("suspend offered in data-in suspends the program after its confirm (%s)", evt.kind.name()));
+      wait_op_evt(22, EP_READ, evt);
+      buffer_read(1'b1);
+      check((evt.kind == EVT_DOUT_DONE) && (read_mismatches(page) == 0), "read during the suspended program");
+      send_op(make_op(20, EP_RESUME, 3, 0, 40, 1));
+      wait_op_evt(20, EP_PROGRAM, evt);
+      check((evt.kind == EVT_DONE) && (evt.status == ST_SUCCESS)
+            && (program_mismatches(u_phy.target[3].read_page(0, prog_row)) == 0),
+            "resumed program completes with its data");
+      wait_op_evt(21, EP_READ_STATUS, evt);
+    end
+
+    // suspend offered while an erase waits to send its command cycles
+    begin
+      pnf_seq_op_t      op;
+      int unsigned      confirms;
+      bit               offered_in_cmd;
+      logic [ROW_W-1:0] erase_row;
+      logic [ROW_W-1:0] read_row;
+      erase_row = ROW_W'((1 << 20) | (7 << 8) | 0);
+      read_row = ROW_W'((1 << 20) | (8 << 8) | 3);
+      page = random_page(700);
+      page2 = random_page(800);
+      u_phy.target[4].write_page(1, read_row, page);
+      u_phy.target[4].write_page(1, erase_row, page2);
+      u_phy.target[6].write_page(0, ROW_W'(12 << 8), page2);
+      op = make_op(30, EP_READ, 6, 0, 12, 0);
+      send_op(op);
+      wait_cycle(CYC_DOUT, 6);
+      confirms = u_phy.target[4].cmd_count[8'hD0];
+      send_op(make_op(31, EP_ERASE, 4, 1, 7, 0));
+      send_op(make_op(31, EP_SUSPEND, 4, 1, 7, 0));
+      offered_in_cmd = (u_phy.target[4].cmd_count[8'hD0] == confirms);
+      op = make_op(32, EP_READ, 4, 1, 8, 3);
+      op.buf_id = 1'b1;
+      send_op(op);
+      wait_op_evt(31, EP_SUSPEND, evt);
+      check(offered_in_cmd && (evt.kind == EVT_SUSPENDED),
+            $sformatf("suspend offered before the erase confirm suspends the erase (%s)", evt.kind.name()));
+      wait_op_evt(32, EP_READ, evt);
+      buffer_read(1'b1);
+      check((evt.kind == EVT_DOUT_DONE) && (read_mismatches(page) == 0)
+            && (u_phy.target[4].lun[1].read_started_at >= u_phy.target[4].lun[1].suspend_ready_at),
+            "read runs inside the erase suspension");
+      send_op(make_op(31, EP_RESUME, 4, 1, 7, 0));
+      wait_op_evt(31, EP_ERASE, evt);
+      check((evt.kind == EVT_DONE) && (evt.status == ST_SUCCESS) && !u_phy.target[4].page_written(1, erase_row),
+            "resumed erase completes");
+      wait_op_evt(30, EP_READ, evt);
+    end
+
+    // suspend offered while a program that has turned ready waits for its status poll
+    begin
+      pnf_seq_op_t      op;
+      int unsigned      suspends;
+      int unsigned      polls;
+      bit               offered_after_ready;
+      logic [ROW_W-1:0] prog_row;
+      logic [ROW_W-1:0] read_row;
+      prog_row = ROW_W'((50 << 8) | 4);
+      read_row = ROW_W'((51 << 8) | 5);
+      load_program_buffer(1'b0, 900);
+      page = random_page(1000);
+      u_phy.target[1].write_page(0, read_row, page);
+      u_phy.target[6].write_page(0, ROW_W'(13 << 8), page2);
+      suspends = u_phy.target[1].cmd_count[8'h61];
+      send_op(make_op(40, EP_PROGRAM, 1, 0, 50, 4));
+      while (!u_phy.target[1].lun[0].busy(u_phy.now)) begin
+        @(posedge clk);
+      end
+
+      // a read on ce 6 keeps the bus streaming when the program turns ready
+      while (u_phy.target[1].lun[0].busy_until > u_phy.now + 5500) begin
+        @(posedge clk);
+      end
+      send_op(make_op(43, EP_READ, 6, 0, 13, 0));
+      while (u_phy.target[1].lun[0].busy(u_phy.now)) begin
+        @(posedge clk);
+      end
+      polls = u_phy.target[1].cmd_count[8'h78];
+      repeat (10) @(posedge clk);
+      send_op(make_op(40, EP_SUSPEND, 1, 0, 50, 4));
+      offered_after_ready = (u_phy.target[1].cmd_count[8'h78] == polls);
+      op = make_op(41, EP_READ, 1, 0, 51, 5);
+      op.buf_id = 1'b1;
+      send_op(op);
+      wait_op_evt(40, EP_SUSPEND, evt);
+      wait_op_evt(40, EP_PROGRAM, evt2);
+      check(offered_after_ready && (evt.kind == EVT_NOT_SUSPENDED) && (evt.status == ST_SUCCESS)
+            && (find_op_evt(40, EP_SUSPEND) < find_op_evt(40, EP_PROGRAM)),
+            $sformatf("suspend after ready reports not suspended ahead of the program (%s)", evt.kind.name()));
+      check((evt2.kind == EVT_DONE) && (evt2.status == ST_SUCCESS)
+            && (program_mismatches(u_phy.target[1].read_page(0, prog_row)) == 0)
+            && (u_phy.target[1].cmd_count[8'h61] == suspends),
+            "finished program completes once with no suspend command on the bus");
+      wait_op_evt(41, EP_READ, evt);
+      buffer_read(1'b1);
+      check((evt.kind == EVT_DOUT_DONE) && (read_mismatches(page) == 0), "read after the finished program");
+      wait_op_evt(43, EP_READ, evt);
+    end
+
+    repeat (200) @(posedge clk);
+    check(busy_violations() == 0, $sformatf("nand model saw no command to a busy lun (%0d)", busy_violations()));
+    begin
+      bit ok;
+      ok = 1'b1;
+      foreach (evt_op_count[key]) begin
+        if (evt_op_count[key] != 1) begin
+          ok = 1'b0;
+          $display("entry %0d tag %0d has %0d events", key >> TAG_W, key % NUM_TAGS, evt_op_count[key]);
+        end
+      end
+      check(ok, "every op has exactly one terminal event");
     end
 
     check(u_phy.total_errors() == 0, $sformatf("phy and nand models saw no error (%0d)", u_phy.total_errors()));
