@@ -57,7 +57,7 @@ module pnf_dmover_wr
 
   // per channel, for the bound checker
   logic [NUM_CH-1:0]     data_push;
-  // every page-buffer return has an entry, so the fifo's own valid is not needed
+  // only the bound checker reads this: every page-buffer return has an entry
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_CH-1:0]     ret_valid;
   /* verilator lint_on UNUSEDSIGNAL */
