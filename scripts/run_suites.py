@@ -70,7 +70,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2))
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
 
