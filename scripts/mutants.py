@@ -180,7 +180,7 @@ def main():
     draw_parser.add_argument("--random-source", default="rtl/bch/pnf_bch_dec_tables_pkg.sv")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
-    run_parser.add_argument("--timeout", type=int, default=1200)
+    run_parser.add_argument("--timeout", type=int, default=3000)
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("suites", nargs="*")
     args = parser.parse_args()
