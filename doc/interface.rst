@@ -45,7 +45,7 @@ are low, WE# and RE# are high and ``phy_dq_oe`` is low.
 After ``rst_n`` rises the block initializes itself in this order:
 
 1. The configuration bank loads the reset contents into both banks of every
-   channel (about 300 clocks). ``s_axil_awready``, ``s_axil_wready`` and
+   channel (258 clocks). ``s_axil_awready``, ``s_axil_wready`` and
    ``s_axil_arready`` stay low until this has finished, and the ring interface
    fetches nothing.
 2. Each channel runs the reset program (FFh, then a wait for ready) on every
@@ -236,7 +236,8 @@ opcode      name             action
 02h         PROGRAM          read data and metadata, encode, program a page
 03h         ERASE            erase the block
 04h         READ_ID          90h with address 00h, four ID bytes in ``info``
-05h         READ_STATUS      78h status of the LUN, the byte in ``info``
+05h         READ_STATUS      78h status of the LUN, read once without waiting for
+                             ready, the byte in ``info``
 06h         RESET_LUN        die reset (FFh, acts on both LUNs of the CE)
 07h         SET_FEATURE      EFh with ``feat_addr`` and ``feat_param``
 ==========  ===============  ==================================================
