@@ -16,18 +16,18 @@ separate sections of this specification that follow the main text.
 Builds
 ------
 
-===========================  ==================  ==================
-parameter                    ring build          stream build
-===========================  ==================  ==================
-top module                   ``pnf_ring_top``    ``pnf_stream_top``
-channels (``NUM_CH``)        8                   4
-CEs per channel (``NUM_CE``) 8                   4
-LUNs per CE                  2                   2
-command tags                 256                 256
-BCH encoders / decoders      2 / 4               2 / 2
-page buffers per channel     2                   2
-host side                    AXI4 master, rings  AXI4-Stream ports
-===========================  ==================  ==================
+=============================  ==================  ==================
+parameter                      ring build          stream build
+=============================  ==================  ==================
+top module                     ``pnf_ring_top``    ``pnf_stream_top``
+channels (``NUM_CH``)          8                   4
+CEs per channel (``NUM_CE``)   8                   4
+LUNs per CE                    2                   2
+command tags                   256                 256
+BCH encoders / decoders        2 / 4               2 / 2
+page buffers per channel       2                   2
+host side                      AXI4 master, rings  AXI4-Stream ports
+=============================  ==================  ==================
 
 The stream build's ports are fixed by this specification. Its RTL is not part
 of the current release (see the known issues).

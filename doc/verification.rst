@@ -184,7 +184,7 @@ and 32 entries
 scrambling on and off                     ``main_path``, ``random``
 submission and completion ring wrap       ``random``, ``reset``
 completion ring full                      ``random`` (12 entries)
-every status except LUN_FAILED           ``random``
+every status except LUN_FAILED            ``random``
 busy timeout and automatic die reset      ``random``
 commit of a changed bank under traffic    ``random``
 reset in mid-traffic, first-clock access  ``reset``
