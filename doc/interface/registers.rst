@@ -162,27 +162,27 @@ sequence table of the sequence table section, zero in every retry entry and
 ``RETRY_LEN`` 0. The reset profile's phases are given in the PHY interface
 section. Its other fields are these:
 
-=====================  ==============
-field                  reset value
-=====================  ==============
-``T_WB``               32
-``T_WHR``              20
-``T_ADL``              24
-``T_CCS``              24
-``T_RR``               8
-``POLL_INTERVAL``      32
-``page_bits``          8
-``block_bits``         12
-``SUSP_BIT``           2
-``TIMEOUT[0]`` read    100,000
-``TIMEOUT[1]`` program 400,000
-``TIMEOUT[2]`` erase   4,000,000
-``TIMEOUT[3]`` reset   400,000
-``TIMEOUT[4]`` feature 10,000
-``TIMEOUT[5]`` suspend 100,000
-``TIMEOUT[6]`` resume  100,000
-``TIMEOUT[7]`` status  10,000
-=====================  ==============
+=========================  ==============
+field                      reset value
+=========================  ==============
+``T_WB``                   32
+``T_WHR``                  20
+``T_ADL``                  24
+``T_CCS``                  24
+``T_RR``                   8
+``POLL_INTERVAL``          32
+``page_bits``              8
+``block_bits``             12
+``SUSP_BIT``               2
+``TIMEOUT[0]`` read        100,000
+``TIMEOUT[1]`` program     400,000
+``TIMEOUT[2]`` erase       4,000,000
+``TIMEOUT[3]`` reset       400,000
+``TIMEOUT[4]`` feature     10,000
+``TIMEOUT[5]`` suspend     100,000
+``TIMEOUT[6]`` resume      100,000
+``TIMEOUT[7]`` status      10,000
+=========================  ==============
  Loading them ends 258 clocks after ``rst_n``
 rises, and until then the slave accepts no address and no data.
 
