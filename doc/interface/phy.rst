@@ -17,16 +17,16 @@ phase whose count is not zero, and a phase with a count of zero ends the list.
 If phase 0 has a count of zero, the cycle lasts one clock with the vector of
 phase 0.
 
-=====  ============  ==============================================================
-bit    name          pin while the bit is 1
-=====  ============  ==============================================================
-0      ``VEC_CE``    ``phy_ce_n`` of the cycle's CE is low (the others are high)
-1      ``VEC_CLE``   ``phy_cle`` high
-2      ``VEC_ALE``   ``phy_ale`` high
-3      ``VEC_WE_N``  ``phy_we_n`` high
-4      ``VEC_RE_N``  ``phy_re_n`` high
-5      ``VEC_DQ_OE`` ``phy_dq_oe`` high (the controller drives DQ)
-=====  ============  ==============================================================
+=====  =============  ==============================================================
+bit    name           pin while the bit is 1
+=====  =============  ==============================================================
+0      ``VEC_CE``     ``phy_ce_n`` of the cycle's CE is low (the others are high)
+1      ``VEC_CLE``    ``phy_cle`` high
+2      ``VEC_ALE``    ``phy_ale`` high
+3      ``VEC_WE_N``   ``phy_we_n`` high
+4      ``VEC_RE_N``   ``phy_re_n`` high
+5      ``VEC_DQ_OE``  ``phy_dq_oe`` high (the controller drives DQ)
+=====  =============  ==============================================================
 
 When ``VEC_CE`` is 0, every chip enable is high in that phase.
 

@@ -183,7 +183,8 @@ field                      reset value
 ``TIMEOUT[6]`` resume      100,000
 ``TIMEOUT[7]`` status      10,000
 =========================  ==============
- Loading them ends 258 clocks after ``rst_n``
+
+Loading them ends 258 clocks after ``rst_n``
 rises, and until then the slave accepts no address and no data.
 
 The sequencer reads the sequence and retry tables through ports of its own and

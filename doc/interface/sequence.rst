@@ -18,26 +18,26 @@ operation whose entry is not valid does nothing on the bus and ends with
 its CE. The scheduler dispatches it only when both LUNs are idle, except a
 reset, and a reset of target scope stops the operations of both LUNs.
 
-=======  ======================  ===============  =====  ===========================
-number   entry point             reset program    scope  used for
-=======  ======================  ===============  =====  ===========================
-0        ``EP_READ``             0                LUN    page read
-1        ``EP_PROGRAM``          6                LUN    page program
-2        ``EP_ERASE``            13               LUN    block erase
-3        ``EP_READ_ID``          19               target 90h read ID
-4        ``EP_READ_STATUS``      23               LUN    78h read status
-5        ``EP_RESET``            25               target FFh reset, initialization
-6        ``EP_SUSPEND``          not valid        LUN    suspend of a program or erase
-7        ``EP_RESUME``           not valid        LUN    resume of a parked operation
-8        ``EP_RETRY_READ``       not valid        LUN    one read-retry step
-9        ``EP_MP_FIRST``         not valid        LUN    first plane of a pair
-10       ``EP_MP_SECOND``        not valid        LUN    second plane of a pair
-11       ``EP_FEATURE``          35               target EFh set features
-12       ``EP_RESEL_DOUT``       28               LUN    preamble of a resumed data-out
-13       ``EP_RESEL_DIN``        32               LUN    preamble of a resumed data-in
-14       ``EP_RETRY_RESTORE``    not valid        LUN    default retry entry after a loop
-15       ``EP_LUN_RESET``        38               target reset after a busy timeout
-=======  ======================  ===============  =====  ===========================
+=======  ======================  ===============  ======  ===========================
+number   entry point             reset program    scope   used for
+=======  ======================  ===============  ======  ===========================
+0        ``EP_READ``             0                LUN     page read
+1        ``EP_PROGRAM``          6                LUN     page program
+2        ``EP_ERASE``            13               LUN     block erase
+3        ``EP_READ_ID``          19               target  90h read ID
+4        ``EP_READ_STATUS``      23               LUN     78h read status
+5        ``EP_RESET``            25               target  FFh reset, initialization
+6        ``EP_SUSPEND``          not valid        LUN     suspend of a program or erase
+7        ``EP_RESUME``           not valid        LUN     resume of a parked operation
+8        ``EP_RETRY_READ``       not valid        LUN     one read-retry step
+9        ``EP_MP_FIRST``         not valid        LUN     first plane of a pair
+10       ``EP_MP_SECOND``        not valid        LUN     second plane of a pair
+11       ``EP_FEATURE``          35               target  EFh set features
+12       ``EP_RESEL_DOUT``       28               LUN     preamble of a resumed data-out
+13       ``EP_RESEL_DIN``        32               LUN     preamble of a resumed data-in
+14       ``EP_RETRY_RESTORE``    not valid        LUN     default retry entry after a loop
+15       ``EP_LUN_RESET``        38               target  reset after a busy timeout
+=======  ======================  ===============  ======  ===========================
 
 Entries 12 and 13 are never dispatched. The sequencer runs them as preambles of
 a data transfer, and their END returns to the transfer.
