@@ -1,16 +1,36 @@
 Known issues
 ============
 
-Each line names a missing feature, a missed target, a failing test or a known
-weakness, with its reason. Tests listed in ``dv/known_issues.txt`` run in every
-``make test`` and are reported there, but do not fail it.
+Each entry names a missing feature, a missed or unmeasured target, a failing
+test or a known weakness, with its reason. Tests listed in
+``dv/known_issues.txt`` run in every ``make test`` and are reported there, but
+do not fail it.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - reason
+   * - ``top`` suite: ``smoke``
+     - The first READ_ID submitted through the submission ring does not
+       complete and ``SQ_HEAD`` stays 0, so the path from the ring interface
+       to the front end does not work at the top level yet. Every register
+       reset value, the bank views, the SLVERR cases and the pins during reset
+       match the specification.
+   * - ``top`` suite: ``main_path``, ``random``, ``reset``, ``review``,
+       ``throughput``
+     - No command completes at the top level, for the same reason.
 
 Features not built
 ------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 30 70
 
    * - item
      - reason
@@ -21,27 +41,66 @@ Features not built
    * - multi-plane grouping
      - The scheduler and the sequencer run a pair as two single-plane
        operations. The ``pair_*`` fields of the sequencer op are unused.
-   * - coverage, formal and mutant targets in CI
-     - They join CI once every unit runs at the top level. The mutant table
-       and its runner exist, the coverage and formal targets do not.
-   * - layout (``make pnr``)
-     - Not run. It is a release step outside the per-landing CI.
+   * - coverage and formal targets
+     - They join CI once every unit runs at the top level, which is not yet
+       the case.
+   * - layout (``make pnr``) and full-chip timing
+     - Not run. Units are synthesized and timed one by one before placement
+       (``doc/units/synthesis.rst``).
+
+Targets not measured
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - state
+   * - 90% data-bus busy on all eight channels
+     - Measured on one channel with the sequencer, page buffers and NAND
+       models (96.1%), not on the chip, because the top-level tests do not
+       pass.
+   * - commit cost under 1% on other channels
+     - Not measured. A commit stalls nothing by design, and the cost is
+       AXI4-Lite traffic only.
+   * - invariants at the top level
+     - The checkers run in every top-level test, but no command completes
+       there yet.
 
 Weaknesses
 ----------
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 30 70
 
    * - item
      - reason
+   * - die reset between retry steps
+     - A die reset that lands while a read waits between two retry steps,
+       with nothing of it in the sequencer, does not stop the read. Its loop
+       continues and ends with its own restore, so no work runs at a retry
+       offset, but the read completes with its decoded status instead of
+       ABORTED_BY_RESET.
    * - suspend latency bound
      - The 600-clock figure is measured on random channel-level cases, not
        proved.
+   * - busy timeout during polls
+     - A poll already running when the timer expires finishes first, so the
+       timeout can be late by one poll interval and one poll segment.
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.
    * - encoder reset mid-write
-     - A reset while an encoder writes parity can leave part of words 32 to 35
-       of the slot written. The data mover reruns staging after a reset.
+     - A reset while an encoder writes parity can leave part of words 32 to
+       35 of the slot written.
+   * - simulation cost
+     - The full chip takes about 12 minutes to build in Verilator and runs
+       at about 1,000 clocks per second, most of it in the BCH pools, so the
+       top-level suite cannot fit the ten-minute CI aim.
+   * - CI time
+     - ``make elab`` elaborates each unit alone and the top with the units as
+       black boxes, because a flat elaboration of the chip ran past 30
+       minutes. Loops that cross units are found by Verilator's lint of the
+       whole chip.
