@@ -6,7 +6,7 @@ RING_TOP := pnf_ring_top
 # suites whose units pass their own tests, so their mutants run in CI
 MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec
 
-.PHONY: all lint test elab model mutants clean
+.PHONY: all lint test elab model mutants synth clean
 
 all: lint test elab
 
@@ -27,3 +27,6 @@ clean:
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_SUITES)
+
+synth:
+	bash syn/syn_top.sh $(BUILD)/synth $(RING_F)

@@ -1,6 +1,9 @@
 #!/usr/bin/env bash
 # usage: syn/syn_unit.sh TOP FILE...
-# SYN_DIR sets the build folder (default /tmp/syn_unit/TOP), CLOCK_PS the clock period (default 3125)
+# a FILE ending in .f is a file list with paths from the repository root
+# SYN_DIR sets the build folder (default /tmp/syn_unit/TOP), CLOCK_PS the clock period (default 3125),
+# SYN_PARAMS top parameter overrides (NAME=VALUE ...), SYN_BLACKBOX modules left as black boxes,
+# SYN_NETLISTS netlists of those modules from earlier runs, timed together with this one
 set -euo pipefail
 
 if [ "$#" -lt 2 ]; then
@@ -10,37 +13,33 @@ fi
 
 top=$1
 shift
-build=${SYN_DIR:-/tmp/syn_unit/$top}
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(dirname "$here")
+build=$(realpath -m "${SYN_DIR:-/tmp/syn_unit/$top}")
 period=${CLOCK_PS:-3125}
 lib_dir=${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}/platforms/asap7/lib/NLDM
-export TMPDIR=${TMPDIR:-/tmp}
-mkdir -p "$build"
+export TMPDIR=/tmp
+rm -rf "$build/lib"
+mkdir -p "$build/lib"
 
 # slow corner, RVT
-libs=()
 for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120; do
-  gunzip -c "$lib_dir/asap7sc7p5t_$name.lib.gz" >"$build/$name.lib"
-  libs+=("$build/$name.lib")
+  gunzip -c "$lib_dir/asap7sc7p5t_$name.lib.gz" >"$build/lib/$name.lib"
 done
-seq_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-libs+=("$seq_lib")
+cp "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$build/lib/SEQ_RVT_SS_nldm_220123.lib"
 
-files=()
+sources=()
 for file in "$@"; do
-  files+=("$(realpath "$file")")
+  case $file in
+    *.f) sources+=(-f "$(realpath "$file")") ;;
+    *) sources+=("$(realpath "$file")") ;;
+  esac
 done
-
-abc_libs=""
-stat_libs=""
-for lib in "${libs[@]}"; do
-  abc_libs+=" -liberty $lib"
-  stat_libs+=" -liberty $lib"
+for param in ${SYN_PARAMS:-}; do
+  sources+=(-G "$param")
 done
-dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
-
-read_libs=""
-for lib in "${libs[@]}"; do
-  read_libs+="read_liberty -lib $lib"$'\n'
+for module in ${SYN_BLACKBOX:-}; do
+  sources+=(--blackboxed-module "$module")
 done
 
 # the constraints make abc buffer high fanout nets and size cells
@@ -49,39 +48,27 @@ set_driving_cell BUFx2_ASAP7_75t_R
 set_load 4.0
 CONSTR
 
-cat >"$build/synth.ys" <<YS
-$read_libs
-read_slang ${files[*]} --top $top
-hierarchy -check -top $top
-synth -top $top -flatten -noabc
-dfflibmap -liberty $seq_lib $dont_use
-abc -D $period -constr $build/abc.constr$abc_libs $dont_use
-opt_clean -purge
-check -assert
-tee -o $build/stat.txt stat$stat_libs
-write_verilog -noattr $build/$top.v
-YS
-yosys -q -l "$build/yosys.log" -s "$build/synth.ys" >/dev/null
-grep -E "cells$|Chip area" "$build/stat.txt" | head -n 4
+start=$(date +%s)
+cd "$root"
+if ! yosys -q -l "$build/yosys.log" -c "$here/synth.tcl" -- "$top" "$build" "$period" "${sources[@]}" >/dev/null; then
+  grep -E "ERROR|error:" "$build/yosys.log" | head -n 10
+  echo "$top: synthesis failed, see $build/yosys.log"
+  exit 1
+fi
+
+{
+  echo "top: $top"
+  echo "cells: $(awk '/ cells$/ {count = $1} END {print count}' "$build/stat.txt")"
+  echo "area_um2: $(sed -n 's/^ *Chip area for .*: *\([0-9.]*\)$/\1/p' "$build/stat.txt" | tail -n 1)"
+  echo "flops: $(awk '/ DFF[A-Z0-9]*x[0-9]+_ASAP7/ {count += $1} END {print count + 0}' "$build/stat.txt")"
+  echo "blackboxes: $(cut -d' ' -f1 "$build/blackboxes.txt" | sort | uniq -c | awk '{printf "%s%s (%s)", sep, $2, $1; sep=", "}')"
+  echo "synth_s: $(($(date +%s) - start))"
+} >"$build/summary.txt"
 
 # timing before placement, data pins only, ideal clock and no wire load
-if command -v sta >/dev/null 2>&1; then
-  {
-    for lib in "${libs[@]}"; do
-      echo "read_liberty $lib"
-    done
-    echo "read_verilog $build/$top.v"
-    echo "link_design $top"
-    echo "create_clock -name clk -period $period [get_ports clk]"
-    echo "set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports {clk rst_n}]]"
-    echo "set_output_delay 0 -clock clk [all_outputs]"
-    echo "set_false_path -from [get_ports rst_n]"
-    echo "report_checks -path_delay max -digits 1"
-    echo "report_wns -digits 1"
-    echo "exit"
-  } >"$build/sta.tcl"
-  sta -no_init -exit "$build/sta.tcl" >"$build/sta.txt" 2>&1 || true
-  grep -E "^wns|slack" "$build/sta.txt" | tail -n 2
-else
-  echo "timing not run: sta not found"
-fi
+SYN_TOP=$top SYN_BUILD=$build sta -no_init -exit "$here/sta.tcl" >"$build/sta.log" 2>&1 || {
+  tail -n 20 "$build/sta.log"
+  echo "$top: timing failed, see $build/sta.log"
+  exit 1
+}
+cat "$build/summary.txt"

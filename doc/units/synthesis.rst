@@ -1,0 +1,324 @@
+Synthesis and timing
+====================
+
+Every unit is synthesized with Yosys, its ``read_slang`` front end and ABC
+onto the ASAP7 RVT standard cells at the slow corner (SS, 0.63 V, 100 C), and
+timed with OpenSTA at the core clock of 3,125 ps (320 MHz). The timing is taken
+before placement, with an ideal clock and no wire load, so every slack given
+here is an upper bound for layout.
+
+Flow
+----
+
+``syn/syn_unit.sh TOP FILE...`` synthesizes one module and its submodules.
+A file that ends in ``.f`` is read as a file list with paths from the
+repository root, so ``syn/syn_unit.sh pnf_chan rtl/pnf_ring.f`` synthesizes one
+channel. The script runs ``syn/synth.tcl`` in Yosys and ``syn/sta.tcl`` in
+OpenSTA, both with the constraints of ``syn/pnf.sdc``. It is controlled by
+these environment variables:
+
+================  ==========================================  =====================
+variable          meaning                                     default
+================  ==========================================  =====================
+``SYN_DIR``       build folder                                ``/tmp/syn_unit/TOP``
+``CLOCK_PS``      clock period in ps                          3125
+``SYN_PARAMS``    parameter overrides of the top module
+                  (``NAME=VALUE``, separated by spaces)
+``SYN_BLACKBOX``  modules read as black boxes
+``SYN_NETLISTS``  netlists of those modules from earlier
+                  runs, timed together with this one
+================  ==========================================  =====================
+
+The design is read with its hierarchy kept. Every instance of ``pnf_ram_1p``
+or ``pnf_ram_1r1w`` that holds more than 4,096 bits is turned into a black-box
+macro named after its shape (``pnf_ram_1p_576x256``), and the smaller arrays
+are built from flip-flops. The design is then flattened, its flip-flops are
+mapped with ``dfflibmap`` and its logic with ``abc -D 3125``. Adders use the
+Kogge-Stone carry tree of the flow. The macros are timed with the figures of
+the platform's ``fakeram7`` macros (218 ps from clock to read data, 50 ps setup
+and 50 ps hold on every input) until each RAM has a macro of its own, and
+their area is not counted.
+
+The build folder receives the netlist (``TOP.v``), the cell statistics
+(``stat.txt``), the list of macros (``blackboxes.txt``), a summary
+(``summary.txt``), the worst path of each path group in full
+(``worst_path.txt``) and one line for each failing endpoint
+(``failing.txt``).
+
+``syn/syn_top.sh BUILD [FILELIST]`` synthesizes the ring build
+(``pnf_ring_top``). The flat design holds more than two million cells, which
+is too large for one Yosys run, so the script synthesizes each unit on its own
+(four at a time, set by ``SYN_JOBS``), then the top with the units as black boxes, and
+times the top netlist together with all unit netlists. ``pnf_chan`` and
+``pnf_bch_dec`` are synthesized once and their netlists serve all eight
+channels and all four decoders. The cell count and area are the sums over the
+instances.
+
+Constraints
+-----------
+
+``syn/pnf.sdc`` is written for every unit and for the top. The clock port is
+``clk`` and the reset port ``rst_n`` in each of them.
+
+======================  =====================================================
+constraint              value
+======================  =====================================================
+clock ``clk``           3,125 ps, or ``CLOCK_PS``
+input delay, max        30% of the period (938 ps)
+input delay, min        50 ps
+output delay, max       30% of the period (938 ps)
+output delay, min       0 ps
+input drive             ``BUFx2_ASAP7_75t_R``
+output load             4 fF
+``rst_n``               false path
+======================  =====================================================
+
+The port delays are a budget for unit boundaries. A path that runs from an
+input straight to an output of a unit is given 40% of the period, which is
+stricter than the real budget when either end is a flip-flop of the
+neighbouring unit. ``rst_n`` is asynchronous and is released synchronously to
+``clk`` outside the block. Before placement its net has no buffer tree, so its
+recovery and removal checks are left to layout.
+
+Results
+-------
+
+The table gives every unit of the ring build at the default parameters of
+the ring build (eight channels of eight CEs, four decoders, two encoders).
+Cells and area count standard cells only. The reg-to-reg column is the worst
+slack between two flip-flops or macros of the unit, and the worst-slack column
+covers the path groups reg2reg, in2reg, reg2out and in2out, so the port
+budget enters it. ``pnf_seq``,
+``pnf_phy_if`` and ``pnf_pbuf`` are parts of ``pnf_chan``, and the four
+``pnf_bch_dec_*`` stages are parts of ``pnf_bch_dec``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flip-flops
+     - area (um^2)
+     - reg-to-reg slack (ps)
+     - worst slack (ps)
+     - worst path
+   * - ``pnf_fe``
+     - 35,039
+     - 6,902
+     - 5,083
+     - 2,076
+     - 1,079
+     - in2out: ``cfg_init_done`` to ``fe_cmpl_rec_ready``
+   * - ``pnf_ring_if``
+     - 13,136
+     - 2,782
+     - 1,933
+     - 1,520
+     - 726
+     - in2reg: ``cfg_ring[80]`` to ``sq_fetch_q[4]``
+   * - ``pnf_cfg``
+     - 286,133
+     - 47,564
+     - 39,185
+     - 2,159
+     - 1,446
+     - in2reg: ``seq_cfg_retry_bank[0]`` to ``g_chan[0].u_chan.g_bank[1].u_seq_ram.ram_rdata[14]``
+   * - ``pnf_sched``
+     - n/a
+     - n/a
+     - n/a
+     - n/a
+     - n/a
+     - not finished, see below
+   * - ``pnf_chan``
+     - 71,979
+     - 11,780
+     - 10,346
+     - 1,350
+     - 665
+     - in2out: ``cfg_entries[102]`` to ``seq_sched_ready``
+   * - ``pnf_seq``
+     - 63,711
+     - 10,780
+     - 9,278
+     - 1,347
+     - 560
+     - in2out: ``cfg_entries[254]`` to ``seq_sched_ready``
+   * - ``pnf_phy_if``
+     - 2,521
+     - 472
+     - 365
+     - 2,563
+     - 1,696
+     - in2reg: ``seq_phy_cyc[61]`` to ``queue_q[56]``
+   * - ``pnf_pbuf``
+     - 5,692
+     - 529
+     - 707
+     - 2,561
+     - 996
+     - in2out: ``dmover_pbuf_req[266]`` to ``pbuf_dmover_ready``
+   * - ``pnf_dmover``
+     - 186,998
+     - 35,434
+     - 27,623
+     - 1,256
+     - 944
+     - in2reg: ``hmem_dmover_aw_ready`` to ``u_wr.g_stream[6].head[16]``
+   * - ``pnf_axi_master``
+     - 17,531
+     - 3,571
+     - 2,535
+     - 2,264
+     - 1,099
+     - in2out: ``m_axi_bid[5]`` to ``m_axi_bready``
+   * - ``pnf_bch_enc_pool``
+     - 125,013
+     - 9,775
+     - 18,820
+     - 2,278
+     - 1,446
+     - reg2out: ``g_encoder[0].u_core.wr_word_q[1]`` to ``enc_pbuf_req[1201]``
+   * - ``pnf_bch_dec``
+     - 312,469
+     - 10,030
+     - 45,428
+     - 1,570
+     - 1,570
+     - reg2reg: ``chien_ram_wdata[257]`` to ``u_chien.info_q[33]``
+   * - ``pnf_bch_dec_syn``
+     - 24,055
+     - 2,127
+     - 3,639
+     - 1,893
+     - 1,781
+     - in2reg: ``bm_syn_ready`` to ``acc_chunk[7]``
+   * - ``pnf_bch_dec_bm``
+     - 119,523
+     - 5,100
+     - 15,634
+     - 2,047
+     - 1,054
+     - in2out: ``chien_bm_ready`` to ``bm_syn_ready``
+   * - ``pnf_bch_dec_chien``
+     - 160,352
+     - 1,421
+     - 24,988
+     - 1,619
+     - 976
+     - in2reg: ``bm_chien_locator[929]`` to ``chien_ram_wdata[216]``
+   * - ``pnf_bch_dec_fix``
+     - 8,289
+     - 1,390
+     - 1,176
+     - 2,525
+     - 968
+     - in2out: ``pbuf_fix_ready`` to ``fix_ram_re``
+   * - ``pnf_rrm``
+     - 5,213
+     - 1,028
+     - 803
+     - 2,247
+     - 976
+     - in2out: ``dmover_rrm_page[48]`` to ``rrm_dmover_page_ready``
+   * - ``pnf_cmpl``
+     - 24,840
+     - 4,953
+     - 3,663
+     - 1,859
+     - 1,214
+     - reg2out: ``rr_next_q[2]`` to ``cmpl_seq_evt_ready[5]``
+
+Each row was measured with ``syn/syn_unit.sh UNIT rtl/pnf_ring.f``.
+
+The arrays that became macros are listed below. Every other array is built
+from flip-flops. In ``pnf_cfg`` the 16 retry tables are macros, while the 16
+sequence tables (64 x 32 bits, two banks in each of eight channels) are
+flip-flops and account for 32,768 of its 47,564 flip-flops.
+
+================  ===========================  =====
+unit              macro                        count
+================  ===========================  =====
+``pnf_fe``        ``pnf_ram_1r1w_256x512``     1
+``pnf_cfg``       ``pnf_ram_1r1w_256x32``      16
+``pnf_chan``      ``pnf_ram_1p_576x256``       2
+``pnf_dmover``    ``pnf_ram_1p_256x256``       1
+``pnf_bch_dec``   ``pnf_ram_1r1w_72x262``      1
+``pnf_cmpl``      ``pnf_ram_1r1w_256x68``      1
+``pnf_sched``     ``pnf_ram_1r1w_256x61``      1
+================  ===========================  =====
+
+Ring build
+~~~~~~~~~~
+
+The ring build was measured with the steps of ``syn/syn_top.sh``, run on the
+unit netlists of the table above. The top
+level holds the logic outside the listed units. Nearly all of it is the
+decoder pool's own logic (49,867 cells), which is synthesized with the four
+decoders as black boxes.
+
+======================  =========  ==========  ===========  ==============
+part                    instances  cells each  flip-flops   area (um^2)
+                                               each         each
+======================  =========  ==========  ===========  ==============
+``pnf_bch_dec``                 4     312,469       10,030          45,428
+``pnf_bch_enc_pool``            1     125,013        9,775          18,820
+``pnf_sched``                   1         n/a          n/a             n/a
+``pnf_dmover``                  1     186,998       35,434          27,623
+``pnf_chan``                    8      71,979       11,780          10,346
+``pnf_cfg``                     1     286,133       47,564          39,185
+``pnf_fe``                      1      35,039        6,902           5,083
+``pnf_cmpl``                    1      24,840        4,953           3,663
+``pnf_rrm``                     1       5,213        1,028             803
+``pnf_axi_master``              1      17,531        3,571           2,535
+``pnf_ring_if``                 1      13,136        2,782           1,933
+top level                       1      50,108          116           5,067
+total                               2,569,719      246,485         369,193
+======================  =========  ==========  ===========  ==============
+
+The top netlist was timed together with the unit netlists. The worst setup
+slack is 1,035 ps, on a path between units. It starts at the completion unit's
+round-robin pointer (``u_core.u_cmpl`` ``rr_next_q``), leaves the unit as
+``cmpl_dmover_ready`` after 940 ps and ends at the done-merge arbiter of the
+data mover (``u_core.u_dmover`` ``u_done_merge.grant_index``), 45 cells in
+all. The worst hold slack is 35 ps. The scheduler is missing from these
+figures. Its instance was an untimed black box, so no path into or out of
+``pnf_sched`` was checked, and its cells are not in the total.
+
+Failing paths
+-------------
+
+No unit has a negative setup slack at 3,125 ps. The tightest reg-to-reg
+paths are these:
+
+==================  ==========  ====================================================
+unit                slack (ps)  path
+==================  ==========  ====================================================
+``pnf_dmover``      1,256       buffer state (``g_buf[8].u_buf.state_q``) to the
+                                buffer's current address (``cur_addr_q``), 36 cells
+``pnf_seq``         1,347       context timeout counter (``g_ctx[26].u_ctx.timeout_q``)
+                                to another context's wait flag (``g_ctx[21].u_ctx.wait_q``),
+                                38 cells
+``pnf_chan``        1,350       context timeout counter to the scrambler state
+                                handed to the executor (``u_seq.dp_exec_scram``), 36 cells
+==================  ==========  ====================================================
+
+The hold slack at the slow corner is at least 35 ps in every unit. The fast
+corner has not been timed.
+
+Not run
+-------
+
+The following was not run:
+
+* layout (``make pnr``), so no wire, clock tree or placement effect is in
+  these figures;
+* the fast corner, and hold after clock tree synthesis;
+* recovery and removal checks of ``rst_n``;
+* ``pnf_sched``, whose ABC mapping (about 370,000 generic gates and 42,000
+  flip-flops) had not finished after 54 minutes;
+* ``pnf_bch_dec_pool`` as one flat module, which had not finished its coarse
+  optimization after 31 minutes and was replaced by the decoder and its four
+  stages on their own and by the top-level run;
+* the stream build;
+* a gate-level simulation of any netlist.
