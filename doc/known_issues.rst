@@ -47,6 +47,9 @@ Features not built
    * - layout (``make pnr``) and full-chip timing
      - Not run. Units are synthesized and timed one by one before placement
        (``doc/units/synthesis.rst``).
+   * - scheduler synthesis
+     - ABC did not finish mapping ``pnf_sched`` within 54 minutes, so it has no
+       cell count or slack, and ``make synth`` does not finish.
 
 Targets not measured
 --------------------
