@@ -57,8 +57,9 @@ module pnf_dmover_wr
 
   // per channel, for the bound checker
   logic [NUM_CH-1:0]     data_push;
-  // only the bound checker reads this: every page-buffer return has an entry
+  // only the bound checker reads these two
   /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CH-1:0]     data_room;
   logic [NUM_CH-1:0]     ret_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -178,6 +179,7 @@ module pnf_dmover_wr
     // The sixteen metadata returns fill lanes 0 and 1 of each slot into the
     // tail entry in place, and the last of them commits it.
     assign data_push[ch] = pbuf_rvalid[ch] && (!ret_head.meta || ret_head.last);
+    assign data_room[ch] = (count_q != RESERVE_W'(DATA_DEPTH));
     assign data_valid[ch] = (count_q != '0);
     assign data_head[ch] = mem_q[rd_ptr_q];
 
