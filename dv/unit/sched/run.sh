@@ -1,4 +1,4 @@
-#!/bin/sh
+#!/usr/bin/env bash
 # usage: dv/unit/sched/run.sh [build folder]
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
@@ -28,27 +28,28 @@ op_waits_assign final_before_dout scope_failed_mate staged_failed_lun host_error
 dr5_suspend_cap suspend_limit_third dr6_suspend_finds_done reset_while_parked
 retry_steps r1_parked_retry r1_both_luns_fail r5_reset_in_retry r6_epoch_scope"
 
-passed=0
-failed=0
+# name, log suffix and plusargs of every run; four runs at a time
+runs=$(for t in $tests; do echo "$t - -"; done
+  for s in 1 2 3 4; do echo "random _$s +SEED=$s"; done
+  for s in 1 2 3; do echo "random_suspend _$s +SEED=$s"; done)
+
 one() {
-  log="$out/$1$2.log"
-  "$out/obj/tb_sched" +TEST=$1 $3 > "$log" 2>&1
+  local suffix=$2 args=$3
+  [ "$suffix" = "-" ] && suffix=""
+  [ "$args" = "-" ] && args=""
+  local log="$out/$1$suffix.log"
+  "$out/obj/tb_sched" +TEST="$1" $args > "$log" 2>&1
   if grep -q "^PASS" "$log" && ! grep -q -E "^(ERROR|FAIL|%Error)|Assertion failed" "$log"; then
-    passed=$((passed + 1))
-    echo "PASS $1$2"
+    echo "PASS $1$suffix"
   else
-    failed=$((failed + 1))
-    echo "FAIL $1$2 (see $log)"
+    echo "FAIL $1$suffix (see $log)"
   fi
 }
-for t in $tests; do
-  one $t "" ""
-done
-for s in 1 2 3 4; do
-  one random "_$s" "+SEED=$s"
-done
-for s in 1 2 3; do
-  one random_suspend "_$s" "+SEED=$s"
-done
+export out
+export -f one
+results=$(echo "$runs" | xargs -P 4 -L 1 bash -c 'one "$@"' _)
+echo "$results"
+passed=$(echo "$results" | grep -c "^PASS")
+failed=$(echo "$results" | grep -c "^FAIL")
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
