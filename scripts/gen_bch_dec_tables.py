@@ -95,6 +95,17 @@ def emit(lines, name, width, table):
     lines.append("")
 
 
+def emit_rows(lines, name, width, table):
+    rows_out = [mask for masks in table for mask in masks]
+    lines.append("  localparam logic [%d:0] %s [%d] = '{" % (width - 1, name, len(rows_out)))
+    digits = (width + 3) // 4
+    for index, mask in enumerate(rows_out):
+        tail = "," if index < len(rows_out) - 1 else ""
+        lines.append("    %d'h%0*x%s" % (width, digits, mask, tail))
+    lines.append("  };")
+    lines.append("")
+
+
 def main():
     parser = argparse.ArgumentParser()
     root = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..")
@@ -107,7 +118,8 @@ def main():
     emit(lines, "FROB_MASK", GF_M, frobenius_masks())
     emit(lines, "CHIEN_ADVANCE_MASK", GF_M, chien_advance_masks())
     emit(lines, "CHIEN_START_MASK", GF_M, chien_start_masks())
-    emit(lines, "CHIEN_EVAL_MASK", (T_MAX + 1) * GF_M, chien_eval_masks())
+    # one row per output bit, so the evaluation is a single loop and is not unrolled in simulation
+    emit_rows(lines, "CHIEN_EVAL_MASK", (T_MAX + 1) * GF_M, chien_eval_masks())
     lines.append("endpackage")
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")

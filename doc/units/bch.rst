@@ -482,6 +482,19 @@ paths are the discrepancy (one general multiply and a 73-term XOR tree) and the
 first chunk of the Chien search (a start constant, the input select and the
 evaluation tree over 1,022 term bits).
 
+Simulation
+~~~~~~~~~~
+
+The constant XOR networks of the syndrome update, the Frobenius expansion, the
+Berlekamp-Massey update and the Chien search are functions that are called
+inside the enabled flops, so a stage without work costs a simulator no
+evaluation. The netlist is the same as with separate next-state signals. The
+masks are constants in ``pnf_bch_dec_tables_pkg``, which
+``scripts/gen_bch_dec_tables.py`` generates. The Chien evaluation masks are one
+flat table of 896 rows, one per output bit, so that Verilator keeps the
+evaluation as a loop instead of unrolling it. ``verilator --cc`` of the ring
+pool gives about 4 MB of C++.
+
 Reset
 ~~~~~
 

@@ -57,19 +57,24 @@ module pnf_bch_dec_bm
   gf_t [WINDOW_LEN-1:0]       window_q;
   gf_t [FEED_LEN-1:0]         feed_q;
 
-  gf_t [SYN_COUNT:1]          syn_all;
-  gf_t [BCH_LOCATOR_LEN-1:0]  lambda_next;
-  gf_t                        delta_next;
   logic                       lengthen;
 
-  // even syndromes are squares of odd ones, S_(o * 2^a) = S_o^(2^a)
-  for (genvar e = 1; e <= SYN_COUNT; e++) begin : g_expand
-    localparam int unsigned POWER = two_power(e);
-    localparam int unsigned ODD = e >> POWER;
-    for (genvar o = 0; o < GF_M; o++) begin : g_bit
-      assign syn_all[e][o] = ^(syn_bm_odd[(ODD - 1) / 2] & FROB_MASK[POWER][o]);
+  // S_2 to S_144 for the feed, the even ones as squares of odd ones, S_(o * 2^a) = S_o^(2^a)
+  function automatic gf_t [FEED_LEN-1:0] syndrome_feed(input gf_t [T_MAX-1:0] odd);
+    gf_t [FEED_LEN-1:0] feed;
+    gf_t                base;
+    gf_t                value;
+    int                 power;
+    for (int e = 2; e <= SYN_COUNT; e++) begin
+      power = two_power(e);
+      base = odd[((e >> power) - 1) / 2];
+      for (int o = 0; o < GF_M; o++) begin
+        value[o] = ^(base & FROB_MASK[power][o]);
+      end
+      feed[e-2] = value;
     end
-  end
+    return feed;
+  endfunction
 
   assign load = syn_bm_valid && bm_syn_ready;
   assign bm_syn_ready = (state_q == BM_IDLE) || ((state_q == BM_DONE) && chien_bm_ready);
@@ -78,22 +83,33 @@ module pnf_bch_dec_bm
   // inversionless update, lambda = gamma * lambda + delta * x * aux
   // Coefficients above degree 72 are dropped. They are zero whenever the final length is at most t,
   // and a longer locator fails anyway.
-  always_comb begin
+  function automatic gf_t [BCH_LOCATOR_LEN-1:0] lambda_update(
+    input gf_t                       gamma,
+    input gf_t                       delta,
+    input gf_t [BCH_LOCATOR_LEN-1:0] lambda,
+    input gf_t [AUX_LEN-1:0]         aux
+  );
+    gf_t [BCH_LOCATOR_LEN-1:0] next;
     for (int i = 0; i < BCH_LOCATOR_LEN; i++) begin
-      lambda_next[i] = gf_mul(gamma_q, lambda_q[i]);
+      next[i] = gf_mul(gamma, lambda[i]);
       if (i > 0) begin
-        lambda_next[i] = lambda_next[i] ^ gf_mul(delta_q, aux_q[i-1]);
+        next[i] = next[i] ^ gf_mul(delta, aux[i-1]);
       end
     end
-  end
+    return next;
+  endfunction
 
-  // discrepancy
-  always_comb begin
-    delta_next = '0;
+  function automatic gf_t discrepancy(
+    input gf_t [BCH_LOCATOR_LEN-1:0] lambda,
+    input gf_t [WINDOW_LEN-1:0]      window
+  );
+    gf_t sum;
+    sum = '0;
     for (int i = 0; i < BCH_LOCATOR_LEN; i++) begin
-      delta_next = delta_next ^ gf_mul(lambda_q[i], window_q[i]);
+      sum = sum ^ gf_mul(lambda[i], window[i]);
     end
-  end
+    return sum;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,15 +152,13 @@ module pnf_bch_dec_bm
       t_q <= {syn_bm_job.t_level[3:0], 3'b000};
       len_q <= '0;
       gamma_q <= gf_t'(1);
-      delta_q <= syn_all[1];
+      delta_q <= syn_bm_odd[0];
       lambda_q <= {{(BCH_LOCATOR_LEN - 1){gf_t'(0)}}, gf_t'(1)};
       aux_q <= {{(AUX_LEN - 1){gf_t'(0)}}, gf_t'(1)};
-      window_q <= {{(WINDOW_LEN - 1){gf_t'(0)}}, syn_all[1]};
-      for (int i = 0; i < FEED_LEN; i++) begin
-        feed_q[i] <= syn_all[i + 2];
-      end
+      window_q <= {{(WINDOW_LEN - 1){gf_t'(0)}}, syn_bm_odd[0]};
+      feed_q <= syndrome_feed(syn_bm_odd);
     end else if (state_q == BM_UPDATE) begin
-      lambda_q <= lambda_next;
+      lambda_q <= lambda_update(gamma_q, delta_q, lambda_q, aux_q);
       if (lengthen) begin
         aux_q <= {lambda_q[AUX_LEN-2:0], gf_t'(0)};
         gamma_q <= delta_q;
@@ -155,7 +169,7 @@ module pnf_bch_dec_bm
       window_q <= {window_q[WINDOW_LEN-3:0], feed_q[0], feed_q[1]};
       feed_q <= {gf_t'(0), gf_t'(0), feed_q[FEED_LEN-1:2]};
     end else if (state_q == BM_DELTA) begin
-      delta_q <= delta_next;
+      delta_q <= discrepancy(lambda_q, window_q);
     end
   end
 

@@ -24,6 +24,7 @@ module pnf_bch_dec_chien
 
   localparam int unsigned PARTS_PER_WORD = WORD_BITS / BCH_CHUNK_BITS;
   localparam int unsigned COUNT_W = BCH_LEN_W;
+  localparam int unsigned EVAL_ROWS = BCH_CHUNK_BITS * GF_M;
 
   // search
   logic                       load;
@@ -34,11 +35,8 @@ module pnf_bch_dec_chien
   gf_t [BCH_LOCATOR_LEN-1:0]  term_q;
   gf_t [BCH_LOCATOR_LEN-1:0]  term_start;
   gf_t [BCH_LOCATOR_LEN-1:0]  term_eval;
-  gf_t [BCH_LOCATOR_LEN-1:0]  term_next;
   logic [BCH_CHUNK_W-1:0]     eval_chunk;
   logic [CODE_BITS_W-1:0]     eval_code_bits;
-  gf_t [BCH_CHUNK_BITS-1:0]   eval_sum;
-  logic [BCH_CHUNK_BITS-1:0]  eval_root;
 
   // root collection
   logic                                          found_valid_q;
@@ -72,36 +70,58 @@ module pnf_bch_dec_chien
   assign chien_bm_ready = !run_q && !bank_busy_q[wr_bank_q];
   assign load = bm_chien_valid && chien_bm_ready;
 
+  function automatic gf_t [BCH_LOCATOR_LEN-1:0] chien_start(
+    input gf_t [BCH_LOCATOR_LEN-1:0] locator
+  );
+    gf_t [BCH_LOCATOR_LEN-1:0] term;
+    gf_t                       coefficient;
+    gf_t                       product;
+    for (int k = 0; k < BCH_LOCATOR_LEN; k++) begin
+      coefficient = locator[k];
+      for (int o = 0; o < GF_M; o++) begin
+        product[o] = ^(coefficient & CHIEN_START_MASK[k][o]);
+      end
+      term[k] = product;
+    end
+    return term;
+  endfunction
+
+  function automatic gf_t [BCH_LOCATOR_LEN-1:0] chien_advance(
+    input gf_t [BCH_LOCATOR_LEN-1:0] term
+  );
+    gf_t [BCH_LOCATOR_LEN-1:0] next;
+    gf_t                       coefficient;
+    gf_t                       product;
+    for (int k = 0; k < BCH_LOCATOR_LEN; k++) begin
+      coefficient = term[k];
+      for (int o = 0; o < GF_M; o++) begin
+        product[o] = ^(coefficient & CHIEN_ADVANCE_MASK[k][o]);
+      end
+      next[k] = product;
+    end
+    return next;
+  endfunction
+
+  // locator value at the 64 positions of the chunk, zero at a root
+  // The rows are one flat loop, long enough that Verilator keeps it a loop. Unrolled, the search
+  // alone becomes several megabytes of C++ per decoder.
+  function automatic logic [BCH_CHUNK_BITS-1:0] chien_roots(input gf_t [BCH_LOCATOR_LEN-1:0] term);
+    logic [EVAL_ROWS-1:0]      sum;
+    logic [BCH_CHUNK_BITS-1:0] root;
+    for (int r = 0; r < EVAL_ROWS; r++) begin
+      sum[r] = ^(term & CHIEN_EVAL_MASK[r]);
+    end
+    for (int q = 0; q < BCH_CHUNK_BITS; q++) begin
+      root[q] = (sum[q*GF_M +: GF_M] == '0);
+    end
+    return root;
+  endfunction
+
   // the first chunk is searched in the load clock, straight from the locator
-  always_comb begin
-    for (int k = 0; k < BCH_LOCATOR_LEN; k++) begin
-      for (int o = 0; o < GF_M; o++) begin
-        term_start[k][o] = ^(bm_chien_locator[k] & CHIEN_START_MASK[k][o]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < BCH_LOCATOR_LEN; k++) begin
-      for (int o = 0; o < GF_M; o++) begin
-        term_next[k][o] = ^(term_eval[k] & CHIEN_ADVANCE_MASK[k][o]);
-      end
-    end
-  end
-
+  assign term_start = chien_start(bm_chien_locator);
   assign term_eval = run_q ? term_q : term_start;
   assign eval_chunk = run_q ? chunk_q : '0;
   assign eval_code_bits = run_q ? code_bits_q : bch_code_bits(bm_chien_job.t_level);
-
-  // locator value at the 64 positions of the chunk
-  always_comb begin
-    for (int q = 0; q < BCH_CHUNK_BITS; q++) begin
-      for (int o = 0; o < GF_M; o++) begin
-        eval_sum[q][o] = ^(term_eval & CHIEN_EVAL_MASK[q][o]);
-      end
-      eval_root[q] = (eval_sum[q] == '0);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,9 +138,11 @@ module pnf_bch_dec_chien
     end
   end
 
+  // The search functions are called inside the enabled flops, so an idle decoder costs the
+  // simulator nothing. The netlist is the same as with separate next-state signals.
   always_ff @(posedge clk) begin
     if (load || run_q) begin
-      term_q <= term_next;
+      term_q <= chien_advance(term_eval);
     end
     if (load) begin
       code_bits_q <= bch_code_bits(bm_chien_job.t_level);
@@ -139,7 +161,7 @@ module pnf_bch_dec_chien
 
   always_ff @(posedge clk) begin
     if (load || run_q) begin
-      found_root_q <= eval_root & chunk_valid_mask(eval_chunk, eval_code_bits);
+      found_root_q <= chien_roots(term_eval) & chunk_valid_mask(eval_chunk, eval_code_bits);
       found_chunk_q <= eval_chunk;
       found_bank_q <= run_q ? bank_q : wr_bank_q;
     end

@@ -69,7 +69,6 @@ module pnf_bch_dec_syn
   logic [BCH_CHUNK_W-1:0]     acc_chunk;
   logic [BCH_CHUNK_BITS-1:0]  chunk_bits;
   gf_t [T_MAX-1:0]            syn_q;
-  gf_t [T_MAX-1:0]            syn_next;
   logic                       done_q;
   pnf_ecc_job_t               done_job_q;
 
@@ -197,13 +196,22 @@ module pnf_bch_dec_syn
   assign chunk_bits = byte_swap64(data_q[data_rd_ptr_q][acc_part_q*BCH_CHUNK_BITS +: BCH_CHUNK_BITS])
                       & chunk_valid_mask(acc_chunk, bch_code_bits(acc_job.t_level));
 
-  always_comb begin
+  function automatic gf_t [T_MAX-1:0] syndrome_step(
+    input gf_t [T_MAX-1:0]           syndrome,
+    input logic [BCH_CHUNK_BITS-1:0] chunk
+  );
+    gf_t [T_MAX-1:0]                next;
+    logic [GF_M+BCH_CHUNK_BITS-1:0] operand;
+    gf_t                            value;
     for (int j = 0; j < T_MAX; j++) begin
+      operand = {syndrome[j], chunk};
       for (int o = 0; o < GF_M; o++) begin
-        syn_next[j][o] = ^({(acc_first ? '0 : syn_q[j]), chunk_bits} & SYN_MASK[j][o]);
+        value[o] = ^(operand & SYN_MASK[j][o]);
       end
+      next[j] = value;
     end
-  end
+    return next;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +227,7 @@ module pnf_bch_dec_syn
 
   always_ff @(posedge clk) begin
     if (acc_step) begin
-      syn_q <= syn_next;
+      syn_q <= syndrome_step(acc_first ? '0 : syn_q, chunk_bits);
     end
   end
 
