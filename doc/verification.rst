@@ -192,3 +192,19 @@ reset in mid-traffic, first-clock access  ``reset``
 
 Channel abort by ``CH_ABORT``, read retry, suspension and multi-plane pairs
 have no top-level test yet.
+
+Unit suites and mutants
+-----------------------
+
+Each unit has its own testbench under ``dv/unit``, listed in
+``dv/suites.txt`` with the top-level suite, and ``make test`` runs all of them.
+The unit documents give what each suite checks.
+
+``dv/mutants.csv`` holds 30 one-line RTL faults drawn with ``shuf`` from the
+units' files (``dv/mutant_units.txt``). Half were drawn from lines that the
+drawing script classes as control logic. Each row gives the file, the line,
+the old and the new text, and the suite that must catch it. ``make mutants``
+applies each fault to a copy of the tree and runs that suite there. A failing
+test or an assertion that stops the simulation is a kill. A copy that does not
+build, or a run that reaches its wall-clock limit, is reported as such and
+fails the target. In the last run all 30 were killed and none is waived.

@@ -97,6 +97,7 @@ yet (see the known issues). The stream build is not built.
 | decoder against galois, 0 to t+8 errors | same correction or failure | every case of t = 8, 40, 72 (all t with `long`) | `bch_dec` suite |
 | encoder against galois | same parity | every t | `bch_enc` suite |
 | scheduler protocol | no error, no deadlock | 3 model runs clean | `make model` |
+| one-line RTL mutants caught by their unit suites | 30, at most two waived | 30 of 30 killed, none waived | `make mutants` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement | 0 ps or more | +560 ps worst over every unit but the scheduler (not finished) | `syn/syn_unit.sh` per unit |
 | standard cells of the ring build without the scheduler | none set | 2.57 million cells, 369,193 um² | `syn/syn_top.sh` (last step run by hand) |
 
