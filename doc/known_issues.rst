@@ -99,9 +99,11 @@ Weaknesses
      - A reset while an encoder writes parity can leave part of words 32 to
        35 of the slot written.
    * - simulation cost
-     - The full chip takes about 12 minutes to build in Verilator and runs
-       at about 1,000 clocks per second, most of it in the BCH pools, so the
-       top-level suite cannot fit the ten-minute CI aim.
+     - The full chip took about 12 minutes to build in Verilator and ran at
+       about 1,000 clocks per second, most of it in the BCH decoder pool. The
+       pool now verilates to 4 MB of C++ instead of 97 MB and idles at a
+       sixteenth of its former cost, but the chip figures have not been
+       measured again. The CI run is well over its ten-minute aim.
    * - CI time
      - ``make elab`` elaborates each unit alone and the top with the units as
        black boxes, because a flat elaboration of the chip ran past 30
