@@ -215,7 +215,8 @@ module pnf_axi_mem_model
         write_resp_active = 1'b0;
       end
       if (!write_resp_active) begin
-        int index = pick(resp_queue);
+        int index;
+        index = pick(resp_queue);
         if (index >= 0) begin
           write_resp = resp_queue[index];
           resp_queue.delete(index);
@@ -237,7 +238,8 @@ module pnf_axi_mem_model
         if (read_burst.done == read_burst.beats) read_active = 1'b0;
       end
       if (!read_active) begin
-        int index = pick(read_queue);
+        int index;
+        index = pick(read_queue);
         if (index >= 0) begin
           read_burst = read_queue[index];
           read_queue.delete(index);
