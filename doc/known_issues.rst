@@ -15,15 +15,13 @@ Failing tests
 
    * - test
      - reason
-   * - ``top`` suite: ``smoke``
-     - The first READ_ID submitted through the submission ring does not
-       complete and ``SQ_HEAD`` stays 0, so the path from the ring interface
-       to the front end does not work at the top level yet. Every register
-       reset value, the bank views, the SLVERR cases and the pins during reset
-       match the specification.
-   * - ``top`` suite: ``main_path``, ``random``, ``reset``, ``review``,
-       ``throughput``
-     - No command completes at the top level, for the same reason.
+   * - ``top`` suite: ``random``
+     - Four reads of one page (channel 1, CE 2, LUN 1, block 203, page 0)
+       return 16,315 of its 16,384 bytes different from the reference
+       model's image, the same way every time, so either the page was
+       programmed wrongly or the model expects the wrong version of it. After
+       a channel is taken offline, ``CH_STATUS`` still shows SWEEP_BUSY when
+       the test reads it. Neither is diagnosed yet.
 
 Features not built
 ------------------
@@ -60,16 +58,12 @@ Targets not measured
 
    * - target
      - state
-   * - 90% data-bus busy on all eight channels
-     - Measured on one channel with the sequencer, page buffers and NAND
-       models (96.1%), not on the chip, because the top-level tests do not
-       pass.
    * - commit cost under 1% on other channels
      - Not measured. A commit stalls nothing by design, and the cost is
        AXI4-Lite traffic only.
-   * - invariants at the top level
-     - The checkers run in every top-level test, but no command completes
-       there yet.
+   * - suspend latency at the top level
+     - Measured at channel level only (328 clocks), because no top-level test
+       suspends an erase yet.
 
 Weaknesses
 ----------

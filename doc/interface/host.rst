@@ -60,7 +60,7 @@ An error response on a completion write sets ``GLOBAL_STATUS.CQ_ERROR``. The
 entry is not counted as written, ``CQ_TAIL`` stops, no further entry is
 written and the tags of all unwritten completions stay held.
 
-Neither error sets the interrupt status. Both are cleared only by a reset.
+Each error sets the interrupt status once, when it appears. Both are cleared only by a reset.
 
 Interrupt
 ~~~~~~~~~

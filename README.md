@@ -83,14 +83,22 @@ Built and tested at unit level:
 - BCH encoder and decoder pools with t chosen per job from 8 to 72, matched
   against galois (`bch_enc`, `bch_dec` suites)
 
-The top-level testbench and its tests are in the suite, but they do not pass
-yet (see the known issues). The stream build is not built.
+End to end at the top level, with the NAND, PHY and AXI memory models and
+the reference model (`top` suite): register reset values and access rules,
+READ_ID through the rings (`smoke`); program, read back, erase, read ID and
+status on all eight channels with SG lists and direct buffers, scrambling on
+and off (`main_path`); reset under traffic and first-clock accesses
+(`reset`); design-review cases DR-1 to DR-3 (`review`); sustained reads
+(`throughput`). The random-traffic test fails (see the known issues). The
+stream build is not built.
 
 ## Measured results
 
 | measurement | target | result | measured by |
 |---|---|---|---|
-| data bus busy, sustained reads, one channel with four LUNs on separate CEs, tR 4,000 clocks | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
+| data bus busy, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `top` suite (`throughput`) |
+| buffer release tail at the top level | 1,000 clocks | 511 to 550 clocks | `top` suite (`throughput`) |
+| data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | suspend to read command, CE mate busy, other CEs streaming | 600 clocks | 328 clocks (reset profile), 192 (two-clock data cycle) | `chan` suite (`tb_pnf_chan_perf`) |
 | buffer release tail at 90% load on eight channels | 1,000 clocks | 803 clocks | `dmover` suite (`+throughput`) |
 | host write capacity of the data mover | 0.95 beats per clock | 0.998 | `dmover` suite (`+capacity`) |
@@ -101,9 +109,8 @@ yet (see the known issues). The stream build is not built.
 | setup slack at 320 MHz, ASAP7 slow corner, before placement | 0 ps or more | +560 ps worst over every unit but the scheduler (not finished) | `syn/syn_unit.sh` per unit |
 | standard cells of the ring build without the scheduler | none set | 2.57 million cells, 369,193 um² | `syn/syn_top.sh` (last step run by hand) |
 
-The eight-channel throughput figure, the commit cost on other channels and the
-top-level invariants are not measured yet, because the top-level tests do not
-pass. Synthesis results per unit are in `doc/units/synthesis.rst`.
+The commit cost on other channels is not measured yet. Synthesis results per
+unit are in `doc/units/synthesis.rst`.
 
 ## Known issues
 
