@@ -24,7 +24,7 @@ here exists in the suite. Where no test exists yet, the row says so.
        program to the same block misses it, passes it and returns the old data.
      - high
      - Enqueue is one atomic clock with a same-clock retire forwarded.
-     - ``sched`` suite: ``dr1_back_to_back``, ``dr1_retire_same_clock``; Murphi model ``pipe``
+     - ``sched`` suite: ``dr1_back_to_back``, ``dr1_retire_same_clock``; Murphi model ``pipe``; ``top`` suite, ``review``
    * - DR-2
      - Two LUNs share a CE. LUN 0's data-out is preempted by LUN 1's read
        command and resumes with 05h-column-E0h, which addresses LUN 1, so the
@@ -32,14 +32,14 @@ here exists in the suite. Where no test exists yet, the row says so.
      - high
      - Data-out resumes with 06h, five address cycles and E0h. Data-in resumes
        with 85h and five address cycles.
-     - ``chan`` suite, ``tb_pnf_chan``: interleaved LUNs preempted and reselected, data compared, with the NAND model's busy-LUN check
+     - ``chan`` suite, ``tb_pnf_chan``: interleaved LUNs preempted and reselected, data compared, with the NAND model's busy-LUN check; ``top`` suite, ``review``
    * - DR-3
      - A read whose wait for ready ended with a 70h poll starts data-out with
        the die still in status mode and reads C0h for the whole page.
      - high
      - Ready is polled with 78h and the row address, and every data-out after
        a status read starts with the 06h reselect.
-     - ``chan`` suite, ``tb_pnf_chan``: read finished while the CE mate was still busy (78h poll path), data compared
+     - ``chan`` suite, ``tb_pnf_chan``: read finished while the CE mate was still busy (78h poll path), data compared; ``top`` suite, ``review``
    * - DR-4
      - READ_ID or a retry EFh for LUN 1 goes out while LUN 0 of the CE is
        erasing. An FFh die reset to one LUN also resets its CE mate, whose
@@ -89,7 +89,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - The release tail stays under 1,000 clocks. Decoders take jobs oldest
        first, host writes of a slot start when it is corrected, and the buffer
        is released when its last beat has left.
-     - ``chan`` suite, ``tb_pnf_chan_perf``: data bus busy fraction; ``dmover`` suite, ``+throughput`` (release tail 803 clocks) and ``+capacity`` runs
+     - ``chan`` suite, ``tb_pnf_chan_perf``: data bus busy fraction; ``dmover`` suite, ``+throughput`` (release tail 803 clocks) and ``+capacity`` runs; ``top`` suite, ``throughput`` (96.0% on every channel, tail 511 to 550 clocks)
    * - R-1
      - A read needing retries on a CE whose retry feature write has target
        scope waits for both LUNs to be idle, while its own LUN holds a parked
