@@ -90,7 +90,7 @@ Tests
 -----
 
 ``dv/run_top.sh`` builds the testbench once from ``rtl/pnf_ring.f`` into the
-folder given as its first argument (``/tmp/top`` by default) and runs the tests
+folder given as its first argument (``build/top`` by default) and runs the tests
 named after it, or the whole table below, each as a plusarg of the same binary
 with its fixed seed and its own watchdog. Every simulation starts from random
 flop values (``+verilator+rand+reset+2``) and runs with assertions on. A test
@@ -101,8 +101,8 @@ non-zero on any failure.
 
 .. code-block:: text
 
-   dv/run_top.sh /tmp/top
-   dv/run_top.sh /tmp/top smoke random
+   dv/run_top.sh build/top
+   dv/run_top.sh build/top smoke random
 
 .. list-table::
    :header-rows: 1

@@ -3,7 +3,7 @@
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=${1:-/tmp/top}
+build=${1:-build/top}
 shift || true
 
 # name, seed and watchdog in clocks of every test in the default suite

@@ -2,7 +2,7 @@
 # usage: model/run.sh [build folder]
 set -e
 here=$(cd "$(dirname "$0")" && pwd)
-out=${1:-/tmp/sched_model}
+out=${1:-build/model}
 threads=${MODEL_THREADS:-8}
 mkdir -p "$out"
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: syn/syn_unit.sh TOP FILE...
 # a FILE ending in .f is a file list with paths from the repository root
-# SYN_DIR sets the build folder (default /tmp/syn_unit/TOP), CLOCK_PS the clock period (default 3125),
+# SYN_DIR sets the build folder (default build/syn_unit/TOP), CLOCK_PS the clock period (default 3125),
 # SYN_PARAMS top parameter overrides (NAME=VALUE ...), SYN_BLACKBOX modules left as black boxes,
 # SYN_NETLISTS netlists of those modules from earlier runs, timed together with this one
 set -euo pipefail
@@ -15,7 +15,7 @@ top=$1
 shift
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(dirname "$here")
-build=$(realpath -m "${SYN_DIR:-/tmp/syn_unit/$top}")
+build=$(realpath -m "${SYN_DIR:-build/syn_unit/$top}")
 period=${CLOCK_PS:-3125}
 lib_dir=${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}/platforms/asap7/lib/NLDM
 export TMPDIR=/tmp

@@ -20,7 +20,7 @@ these environment variables:
 ================  ==========================================  =====================
 variable          meaning                                     default
 ================  ==========================================  =====================
-``SYN_DIR``       build folder                                ``/tmp/syn_unit/TOP``
+``SYN_DIR``       build folder                                ``build/syn_unit/TOP``
 ``CLOCK_PS``      clock period in ps                          3125
 ``SYN_PARAMS``    parameter overrides of the top module
                   (``NAME=VALUE``, separated by spaces)

@@ -1,7 +1,7 @@
 #!/bin/sh
 # usage: run.sh [build folder] [long]
 set -e
-build=${1:-/tmp/bch_dec}
+build=${1:-build/bch_dec}
 mode=${2:-default}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 here="$root/dv/unit/bch_dec"

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -u
 
-build=${1:-/tmp/bch_enc}
+build=${1:-build/bch_enc}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 mkdir -p "$build"

@@ -2,7 +2,7 @@
 # usage: dv/unit/sched/run.sh [build folder]
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
-out=${1:-/tmp/sched_tb}
+out=${1:-build/sched}
 mkdir -p "$out"
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
