@@ -30,7 +30,7 @@ fi
 mkdir -p "$build"
 cd "$root"
 log="$build/build.log"
-verilator --binary --timing --assert -j 6 \
+verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-6}" \
   --output-split 20000 --output-split-cfuncs 2000 \
   --timescale 1ns/1ps --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
