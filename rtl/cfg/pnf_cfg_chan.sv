@@ -300,28 +300,42 @@ module pnf_cfg_chan
   end
 
   // banked flops
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int b = 0; b < 2; b++) begin
+  logic bank_copy;
+  logic bank_write;
+
+  assign bank_copy = (state_q == ST_ACCESS) && copy_start;
+  assign bank_write = (state_q == ST_ACCESS) && req_write_q && !access_error;
+
+  // each bank loads from its own flops or from the other bank, never through a bank mux, so
+  // synthesis can fold every hold path into the flop enable
+  for (genvar b = 0; b < 2; b++) begin : g_bank_flops
+    logic copy_here;
+    logic write_here;
+
+    assign copy_here = bank_copy && (shadow_bank == 1'(b));
+    assign write_here = bank_write && (shadow_bank == 1'(b));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         profile_q[b] <= pnf_seq_default_pkg::default_profile();
         entries_q[b] <= pnf_seq_default_pkg::default_entries();
         retry_len_q[b] <= '0;
-      end
-    end else if ((state_q == ST_ACCESS) && copy_start) begin
-      profile_q[shadow_bank] <= profile_q[active_bank];
-      entries_q[shadow_bank] <= entries_q[active_bank];
-      retry_len_q[shadow_bank] <= retry_len_q[active_bank];
-    end else if ((state_q == ST_ACCESS) && req_write_q && !access_error) begin
-      if (area == BANK_AREA_PROFILE) begin
-        if (req_word_q == BANK_RETRY_LEN) begin
-          retry_len_q[shadow_bank] <= req_wdata_q[RETRY_STEP_W-1:0];
-        end else begin
-          profile_q[shadow_bank] <= profile_write(profile_q[shadow_bank], req_word_q[5:0],
-                                                  req_wdata_q[TIMEOUT_W-1:0]);
+      end else if (copy_here) begin
+        profile_q[b] <= profile_q[1-b];
+        entries_q[b] <= entries_q[1-b];
+        retry_len_q[b] <= retry_len_q[1-b];
+      end else if (write_here) begin
+        if (area == BANK_AREA_PROFILE) begin
+          if (req_word_q == BANK_RETRY_LEN) begin
+            retry_len_q[b] <= req_wdata_q[RETRY_STEP_W-1:0];
+          end else begin
+            profile_q[b] <= profile_write(profile_q[b], req_word_q[5:0],
+                                          req_wdata_q[TIMEOUT_W-1:0]);
+          end
+        end else if (area == BANK_AREA_ENTRY) begin
+          entries_q[b][req_word_q[3:0]] <= entry_write(req_wdata_q[31], req_wdata_q[8],
+                                                       req_wdata_q[SEQ_PC_W-1:0]);
         end
-      end else if (area == BANK_AREA_ENTRY) begin
-        entries_q[shadow_bank][req_word_q[3:0]] <= entry_write(req_wdata_q[31], req_wdata_q[8],
-                                                               req_wdata_q[SEQ_PC_W-1:0]);
       end
     end
   end
