@@ -1,23 +1,38 @@
 BUILD ?= build
 JOBS ?= 4
-RING_F := rtl/pnf_ring.f
-RING_TOP := pnf_ring_top
+
+# shipped builds, the stream build once its file list exists
+ring_F := rtl/pnf_ring.f
+ring_TOP := pnf_ring_top
+ring_UNITS := syn/elab_units.txt
+stream_F := rtl/pnf_stream.f
+stream_TOP := pnf_stream_top
+stream_UNITS := syn/elab_units_stream.txt
+BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 
 # suites whose units pass their own tests, so their mutants run in CI
 MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec
 
-.PHONY: all lint test elab model mutants synth clean
+.PHONY: all lint elab test test-long model mutants synth clean
 
 all: lint test elab
 
-lint:
-	bash scripts/lint.sh $(RING_F) $(RING_TOP) $(BUILD)/lint
+lint: $(addprefix lint-,$(BUILDS))
 
-elab:
-	bash scripts/elab.sh $(RING_F) $(RING_TOP) $(BUILD)/elab
+lint-%:
+	bash scripts/lint.sh $($*_F) $($*_TOP) $(BUILD)/lint/$*
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	bash scripts/elab.sh $($*_F) $($*_TOP) $(BUILD)/elab/$* $($*_UNITS)
 
 test:
 	python3 scripts/run_suites.py --build $(BUILD)/test --jobs $(JOBS)
+
+# long seeds and long measurements, outside CI
+test-long:
+	python3 scripts/run_suites.py --list dv/suites_long.txt --build $(BUILD)/test-long --jobs $(JOBS)
 
 model:
 	bash model/run.sh $(BUILD)/model
@@ -29,4 +44,7 @@ mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_SUITES)
 
 synth:
-	bash syn/syn_top.sh $(BUILD)/synth $(RING_F)
+	bash syn/syn_top.sh $(BUILD)/synth $(ring_F)
+
+print-%:
+	@echo $($*)

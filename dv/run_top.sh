@@ -1,8 +1,15 @@
 #!/usr/bin/env bash
-# usage: dv/run_top.sh [build folder] [test ...]
+# usage: dv/run_top.sh [--build-only | --long] [build folder] [test ...]
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
+mode=default
+case ${1:-} in
+  --build-only | --long)
+    mode=${1#--}
+    shift
+    ;;
+esac
 build=${1:-build/top}
 shift || true
 
@@ -16,6 +23,13 @@ suite=(
   "throughput 5 300000"
 )
 
+# long seeds and long measurements, run by make test-long and never in CI
+long=(
+  "random 11 2000000"
+  "random 12 2000000"
+)
+
+[ "$mode" = long ] && suite=("${long[@]}")
 if [ $# -gt 0 ]; then
   selected=()
   for name in "$@"; do
@@ -26,54 +40,85 @@ if [ $# -gt 0 ]; then
 else
   selected=("${suite[@]}")
 fi
+if [ "${#selected[@]}" -eq 0 ] && [ "$mode" != build-only ]; then
+  echo "no test selected"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 mkdir -p "$build"
 cd "$root"
 log="$build/build.log"
-verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-6}" \
-  --output-split 20000 --output-split-cfuncs 2000 \
-  --timescale 1ns/1ps --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-  --Mdir "$build/obj" -o tb_top --top-module tb_top \
-  -f "${PNF_RTL_F:-$root/rtl/pnf_ring.f}" \
-  -f "$root/rtl/pnf_ring_chk.f" \
-  -I"$root/dv/tests" \
-  "$root/dv/models/pnf_host_mem_pkg.sv" \
-  "$root/dv/models/pnf_nand_model_pkg.sv" \
-  "$root/dv/refmodel/pnf_ref_pkg.sv" \
-  "$root/dv/tests/pnf_top_regs_pkg.sv" \
-  "$root/dv/models/pnf_axi_mem_model.sv" \
-  "$root/dv/models/pnf_axil_master.sv" \
-  "$root/dv/models/pnf_phy_model.sv" \
-  "$root/dv/tests/pnf_top_test.sv" \
-  "$root/dv/tb/tb_top.sv" > "$log" 2>&1
-if [ $? -ne 0 ]; then
-  grep -E "%Error" "$log" | head -20
-  echo "build failed, see $log"
-  echo "0 passed, ${#selected[@]} failed"
-  exit 1
+rtl_f=${PNF_RTL_F:-$root/rtl/pnf_ring.f}
+
+# The build is skipped when its sources and options match the last good build, so that CI can
+# build the chip early, beside the other checks, and the suite run reuses it.
+stamp=$( (
+  echo "$rtl_f"
+  cat "$0" "$rtl_f" "$root/rtl/pnf_ring_chk.f"
+  find "$root/rtl" "$root/dv/tb" "$root/dv/tests" "$root/dv/models" "$root/dv/refmodel" \
+    -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat
+) | sha256sum | cut -d' ' -f1)
+if [ -x "$build/obj/tb_top" ] && [ "$(cat "$build/obj/stamp" 2> /dev/null)" = "$stamp" ]; then
+  echo "build of tb_top is up to date"
+else
+  rm -f "$build/obj/stamp"
+  verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-6}" \
+    --output-split 20000 --output-split-cfuncs 2000 \
+    --timescale 1ns/1ps --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+    --Mdir "$build/obj" -o tb_top --top-module tb_top \
+    -f "$rtl_f" \
+    -f "$root/rtl/pnf_ring_chk.f" \
+    -I"$root/dv/tests" \
+    "$root/dv/models/pnf_host_mem_pkg.sv" \
+    "$root/dv/models/pnf_nand_model_pkg.sv" \
+    "$root/dv/refmodel/pnf_ref_pkg.sv" \
+    "$root/dv/tests/pnf_top_regs_pkg.sv" \
+    "$root/dv/models/pnf_axi_mem_model.sv" \
+    "$root/dv/models/pnf_axil_master.sv" \
+    "$root/dv/models/pnf_phy_model.sv" \
+    "$root/dv/tests/pnf_top_test.sv" \
+    "$root/dv/tb/tb_top.sv" > "$log" 2>&1
+  if [ $? -ne 0 ]; then
+    grep -E "%Error" "$log" | head -20
+    echo "build failed, see $log"
+    echo "0 passed, ${#selected[@]} failed"
+    exit 1
+  fi
+  echo "$stamp" > "$build/obj/stamp"
+fi
+if [ "$mode" = build-only ]; then
+  echo "build of tb_top done"
+  exit 0
 fi
 
+# a test gets a wall-clock limit of one second for every 200 clocks of its watchdog, 20 minutes at least
 run_one() {
   local name=$1 seed=$2 watchdog=$3
-  timeout 1200 "$build/obj/tb_top" +TEST="$name" +WATCHDOG="$watchdog" \
+  local log="$build/$name.log" limit=$((watchdog / 200))
+  [ "$mode" = long ] && log="$build/$name.$seed.log"
+  [ "$limit" -lt 1200 ] && limit=1200
+  timeout "$limit" "$build/obj/tb_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+error+limit+1000 > "$build/$name.log" 2>&1
-  if grep -q "^TEST $name PASS" "$build/$name.log" && ! grep -q "%Error" "$build/$name.log"; then
+    +verilator+error+limit+1000 > "$log" 2>&1
+  if grep -q "^TEST $name PASS" "$log" && ! grep -q "%Error" "$log"; then
     echo "PASS $name (seed $seed)"
   else
-    echo "FAIL $name (seed $seed), see $build/$name.log"
+    echo "FAIL $name (seed $seed), see $log"
   fi
 }
 export -f run_one
-export build
+export build mode
 
 results=$(printf '%s\n' "${selected[@]}" | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2')
 echo "$results" | sort
 for entry in "${selected[@]}"; do
-  name=${entry%% *}
-  grep -E "^(THROUGHPUT|TAIL)" "$build/$name.log" 2>/dev/null
+  read -r name seed _ <<< "$entry"
+  log="$build/$name.log"
+  [ "$mode" = long ] && log="$build/$name.$seed.log"
+  grep -E "^(THROUGHPUT|TAIL)" "$log" 2>/dev/null
 done
 
 passed=$(echo "$results" | grep -c "^PASS")

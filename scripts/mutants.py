@@ -159,15 +159,19 @@ def run(args):
     os.makedirs(args.build, exist_ok=True)
     counts = {}
     failures = 0
+    kills = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, state in pool.map(lambda row: run_row(row, args.build, args.timeout), rows):
             if state == "survived" and row["waiver"]:
                 state = "survived, waived: " + row["waiver"]
             elif state != "killed":
                 failures += 1
+            if state == "killed" or state.startswith("survived, waived"):
+                kills += 1
             counts[state.split(",")[0]] = counts.get(state.split(",")[0], 0) + 1
             print("%s %-10s %s:%s  %s" % (row["id"], row["unit"], row["file"], row["line"], state))
     print("mutants: " + ", ".join("%d %s" % (n, s) for s, n in sorted(counts.items())))
+    print("%d passed, %d failed" % (kills, failures))
     return 1 if failures else 0
 
 

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
-"""Run the test suites listed in dv/suites.txt and sum their results.
+"""Run the test suites listed in dv/suites.txt (or --list) and sum their results.
 
-Each suite command gets its own build folder as its last argument and must end
-its output with a line 'N passed, N failed'. A suite that exits non-zero with no
+Each suite command gets its own build folder, in place of {build} or else as
+its last argument, and must end its output with a line 'N passed, N failed'. A suite that exits non-zero with no
 failing test, prints no such line or runs past its time limit counts as one
 failure. Tests named in dv/known_issues.txt may fail without failing the run;
 they are still run and reported.
@@ -36,7 +36,12 @@ def run_suite(name, command, build, timeout):
     start = time.time()
     with open(log_path, "w") as log:
         try:
-            proc = subprocess.run(command.split() + [folder], stdout=log,
+            words = command.split()
+            if "{build}" in words:
+                words = [folder if word == "{build}" else word for word in words]
+            else:
+                words.append(folder)
+            proc = subprocess.run(words, stdout=log,
                                   stderr=subprocess.STDOUT, timeout=timeout)
             code = proc.returncode
         except subprocess.TimeoutExpired:
@@ -71,14 +76,21 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2))
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--list", default="dv/suites.txt")
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--skip", nargs="*", default=[])
+    parser.add_argument("--passed", help="file that receives the names of the suites with no failure")
     args = parser.parse_args()
 
     suites = []
-    for entry in read_list("dv/suites.txt"):
+    for entry in read_list(args.list):
         name, command = entry.split(None, 1)
-        if not args.only or name in args.only:
+        if (args.only is None or name in args.only) and name not in args.skip:
             suites.append((name, command))
+    if not suites:
+        print("no suite selected from %s" % args.list)
+        print("0 passed, 1 failed")
+        return 1
     known = {}
     for entry in read_list("dv/known_issues.txt"):
         key, reason = [part.strip() for part in entry.split("|", 1)]
@@ -108,6 +120,11 @@ def main():
         for test in failing:
             tag = "known" if test in waived else "new"
             print("    failing (%s): %s   log: %s" % (tag, test, log_path))
+    if args.passed:
+        with open(args.passed, "w") as handle:
+            for name, passed, failed, *_ in sorted(results):
+                if failed == 0 and passed > 0:
+                    handle.write(name + "\n")
     print("known issues failing as listed in dv/known_issues.txt: %d" % known_failed)
     print("%d passed, %d failed" % (total_passed, unexpected))
     return 1 if unexpected else 0
