@@ -63,8 +63,10 @@ if [ -x "$build/obj/tb_top" ] && [ "$(cat "$build/obj/stamp" 2> /dev/null)" = "$
   echo "build of tb_top is up to date"
 else
   rm -f "$build/obj/stamp"
+  # Verilator joins its C++ into as many files as build jobs unless told otherwise, which gave
+  # two files of 36 MB each at -j 2, each compiled alone for most of the build in 2.5 GB
   verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-6}" \
-    --output-split 20000 --output-split-cfuncs 2000 \
+    --output-split 20000 --output-split-cfuncs 2000 --output-groups 64 \
     --timescale 1ns/1ps --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
