@@ -1,47 +1,131 @@
 #!/usr/bin/env bash
-# usage: syn/syn_top.sh BUILD [FILELIST]
-# SYN_JOBS sets how many units are synthesized at once (default 4)
+# usage: syn/syn_top.sh BUILD [FILELIST] [MODULE]
+# MODULE is pnf_ring_top (default) or one unit with its own parts, such as pnf_sched.
+# SYN_JOBS sets how many modules are synthesized at once (default 1), SYN_TIMEOUT the wall-clock
+# limit of one synthesis in seconds (default 5400), SYN_REUSE=1 keeps every module that already
+# has a timed result in BUILD.
 set -euo pipefail
 
 if [ "$#" -lt 1 ]; then
-  echo "usage: $0 BUILD [FILELIST]" >&2
+  echo "usage: $0 BUILD [FILELIST] [MODULE]" >&2
   exit 2
 fi
 
 here=$(cd "$(dirname "$0")" && pwd)
 build=$(realpath -m "$1")
 filelist=$(realpath "${2:-$here/../rtl/pnf_ring.f}")
-jobs=${SYN_JOBS:-4}
-top=pnf_ring_top
-units="pnf_bch_dec pnf_bch_enc_pool pnf_sched pnf_dmover pnf_chan pnf_cfg pnf_fe pnf_cmpl pnf_rrm pnf_axi_master pnf_ring_if"
+goal=${3:-pnf_ring_top}
+jobs=${SYN_JOBS:-1}
+limit=${SYN_TIMEOUT:-5400}
 mkdir -p "$build"
 
-# Every unit is synthesized once and the top with the units as black boxes, because the flat
-# design is too large for one Yosys run. The channel and the decoder are synthesized once and
-# their netlists serve every instance.
-printf '%s\n' $units | xargs -P "$jobs" -I UNIT sh -c \
-  'SYN_DIR="$1/$4" "$2/syn_unit.sh" "$4" "$3" >"$1/$4.log" 2>&1 || { tail -n 5 "$1/$4.log"; exit 1; }' \
-  sh "$build" "$here" "$filelist" UNIT
+# parts synthesized on their own and read as black boxes by their parent
+declare -A parts
+parts[pnf_ring_top]="pnf_bch_dec pnf_bch_enc_pool pnf_sched pnf_dmover pnf_chan pnf_cfg pnf_fe pnf_cmpl pnf_rrm pnf_axi_master pnf_ring_if"
+parts[pnf_sched]="pnf_sched_table pnf_sched_lun pnf_sched_chan pnf_sched_pick pnf_sched_event"
 
-netlists=""
-for unit in $units; do
-  netlists+=" $build/$unit/$unit.v"
-done
-SYN_BLACKBOX="$units" SYN_NETLISTS="$netlists" SYN_DIR="$build/$top" "$here/syn_unit.sh" "$top" "$filelist" \
-  >"$build/$top.log" 2>&1 || {
-  tail -n 5 "$build/$top.log"
-  exit 1
+# the entry table is mapped with the fast abc script, because the default script did not finish
+# it within an hour
+fast_abc=" pnf_sched_table "
+
+# modules in build order, parts before their parent
+order=()
+leaves=()
+visit() {
+  local module=$1 part
+  for part in ${parts[$module]:-}; do
+    visit "$part"
+  done
+  if [ -n "${parts[$module]:-}" ]; then
+    order+=("$module")
+  else
+    leaves+=("$module")
+  fi
+}
+visit "$goal"
+
+# netlists below a module, its own last
+netlists_of() {
+  local module=$1 part
+  for part in ${parts[$module]:-}; do
+    netlists_of "$part"
+  done
+  echo "$build/$module/$module.v"
 }
 
-# cells and area of every unit times its instance count in the top
-{
-  for unit in $units; do
-    count=$(awk -v unit="$unit" '$NF == unit {print $1}' "$build/$top/stat.txt")
-    cells=$(sed -n 's/^cells: //p' "$build/$unit/summary.txt")
-    area=$(sed -n 's/^area_um2: //p' "$build/$unit/summary.txt")
-    echo "$unit ${count:-0} $cells $area"
+done_before() {
+  [ "${SYN_REUSE:-0}" = 1 ] && grep -q "^wns_ps:" "$build/$1/summary.txt" 2>/dev/null
+}
+
+synth_one() {
+  local module=$1
+  if done_before "$module"; then
+    echo "$module: kept from an earlier run"
+    return 0
+  fi
+  local blackboxes=${parts[$module]:-} netlists=""
+  if [ -n "$blackboxes" ]; then
+    local part
+    for part in $blackboxes; do
+      netlists+=" $(netlists_of "$part" | tr '\n' ' ')"
+    done
+  fi
+  local fast=0
+  case $fast_abc in *" $module "*) fast=1 ;; esac
+  if ! SYN_ABC_FAST=$fast SYN_BLACKBOX="$blackboxes" SYN_NETLISTS="$netlists" SYN_DIR="$build/$module" \
+    timeout "$limit" "$here/syn_unit.sh" "$module" "$filelist" >"$build/$module.log" 2>&1; then
+    tail -n 5 "$build/$module.log"
+    echo "$module: synthesis or timing failed or passed ${limit} s, see $build/$module.log"
+    return 1
+  fi
+  echo "$module: $(grep -E '^(cells|wns_ps|hold_ps):' "$build/$module/summary.txt" | tr '\n' ' ')"
+}
+export -f synth_one done_before netlists_of
+export build filelist here limit fast_abc
+
+status=0
+printf '%s\n' "${leaves[@]}" | xargs -P "$jobs" -I MODULE bash -c 'synth_one MODULE' || status=1
+if [ "$status" -ne 0 ]; then
+  echo "synth: a part failed, so ${order[*]} were not synthesized"
+  exit 1
+fi
+for module in "${order[@]}"; do
+  synth_one "$module" || exit 1
+done
+
+# cells, flip-flops and area summed over every instance
+totals() {
+  local module=$1 part count
+  local summary=$build/$module/summary.txt
+  local cells flops area instances=0
+  cells=$(sed -n 's/^cells: //p' "$summary")
+  flops=$(sed -n 's/^flops: //p' "$summary")
+  area=$(sed -n 's/^area_um2: //p' "$summary")
+  for part in ${parts[$module]:-}; do
+    count=$(awk -v part="$part" '$NF == part {print $1; exit}' "$build/$module/stat.txt")
+    count=${count:-0}
+    instances=$((instances + count))
+    read -r part_cells part_flops part_area < <(totals "$part")
+    cells=$((cells + count * part_cells))
+    flops=$((flops + count * part_flops))
+    area=$(awk -v a="$area" -v b="$part_area" -v n="$count" 'BEGIN {printf "%.1f", a + n * b}')
   done
-  echo "glue 1 $(sed -n 's/^cells: //p' "$build/$top/summary.txt") $(sed -n 's/^area_um2: //p' "$build/$top/summary.txt")"
-} | awk '{printf "%-18s %2d x %8d cells %10.1f um2\n", $1, $2, $3, $4; cells += $2 * $3; area += $2 * $4}
-     END {printf "total: %d cells, %.1f um2\n", cells, area}' | tee "$build/total.txt"
-grep -E "^(wns|tns|hold|reg2reg|in2reg|reg2out|in2out)" "$build/$top/summary.txt"
+  echo "$((cells - instances)) $flops $area"
+}
+
+{
+  printf '%-18s %9s %9s %9s %12s %12s %12s\n' module instances cells flops area_um2 setup_ps hold_ps
+  for module in "${leaves[@]}" "${order[@]}"; do
+    parent=""
+    for candidate in "${order[@]}"; do
+      case " ${parts[$candidate]} " in *" $module "*) parent=$candidate ;; esac
+    done
+    count=1
+    [ -n "$parent" ] && count=$(awk -v part="$module" '$NF == part {print $1; exit}' "$build/$parent/stat.txt")
+    read -r cells flops area < <(totals "$module")
+    printf '%-18s %9s %9s %9s %12s %12s %12s\n' "$module" "${count:-0}" "$cells" "$flops" "$area" \
+      "$(sed -n 's/^wns_ps: //p' "$build/$module/summary.txt")" \
+      "$(sed -n 's/^hold_ps: //p' "$build/$module/summary.txt")"
+  done
+} | tee "$build/total.txt"
+grep -E "^(wns|tns|hold|reg2reg|in2reg|reg2out|in2out)" "$build/$goal/summary.txt"

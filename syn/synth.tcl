@@ -160,7 +160,11 @@ yosys rename -wire
 dfflibmap -liberty $seq_lib {*}$dont_use
 opt
 setundef -zero
-abc -D $period -constr $build/abc.constr {*}$lib_args {*}$dont_use
+set abc_args {}
+if {[info exists ::env(SYN_ABC_FAST)] && $::env(SYN_ABC_FAST) eq "1"} {
+  lappend abc_args -fast
+}
+abc -D $period -constr $build/abc.constr {*}$abc_args {*}$lib_args {*}$dont_use
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
