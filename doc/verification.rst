@@ -208,3 +208,42 @@ applies each fault to a copy of the tree and runs that suite there. A failing
 test or an assertion that stops the simulation is a kill. A copy that does not
 build, or a run that reaches its wall-clock limit, is reported as such and
 fails the target. In the last run all 30 were killed and none is waived.
+
+Long runs
+---------
+
+``make test-long`` runs the suites of ``dv/suites_long.txt``, which CI never
+runs: further seeds of the top-level tests with longer watchdogs
+(``dv/run_top.sh --long``, the ``long`` list in that script) and the decoder
+suite's long mode, which checks every t. In a suite list, ``{build}`` marks
+where the runner puts the suite's build folder, and it is added last
+otherwise. A top-level test gets one second of wall-clock time for every 200
+clocks of its watchdog, and 20 minutes at least.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs galois in a virtual environment and then runs four groups
+of steps at once:
+
+* the whole-chip Verilator build (``dv/run_top.sh --build-only``), then the
+  top-level suite on that build;
+* ``make lint``;
+* ``make elab``;
+* every unit suite, then the mutants of the suites in ``MUTANT_SUITES`` whose
+  own run passed with no failure.
+
+The chip build is started first because it and the longest top-level test
+form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
+own text next to the build and skips the build when they have not changed,
+so the suite run reuses the early build. All Verilator builds share one
+``ccache`` folder inside the build folder when ``ccache`` is installed, so a
+mutant copy recompiles only the C++ that its changed line touches.
+
+Every step keeps its log, exit status, wall-clock time and CPU time in
+``build/ci``. The run ends with a table of the steps, the total wall-clock
+time, the sum of the steps' CPU time and the line ``N passed, N failed``,
+which counts the tests of every suite, the mutants and one check each for
+lint and elab. A step that cannot run, such as a suite whose build failed,
+counts as failed. ``CI_JOBS`` (default 4) sets the job count of the suite and
+mutant runners and of the chip build.

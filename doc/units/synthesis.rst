@@ -45,14 +45,39 @@ The build folder receives the netlist (``TOP.v``), the cell statistics
 (``worst_path.txt``) and one line for each failing endpoint
 (``failing.txt``).
 
-``syn/syn_top.sh BUILD [FILELIST]`` synthesizes the ring build
+``syn/syn_top.sh BUILD [FILELIST] [MODULE]`` synthesizes a module from its
+parts and times them together, and ``make synth`` runs it on the ring build
 (``pnf_ring_top``). The flat design holds more than two million cells, which
-is too large for one Yosys run, so the script synthesizes each unit on its own
-(four at a time, set by ``SYN_JOBS``), then the top with the units as black boxes, and
-times the top netlist together with all unit netlists. ``pnf_chan`` and
-``pnf_bch_dec`` are synthesized once and their netlists serve all eight
-channels and all four decoders. The cell count and area are the sums over the
-instances.
+is too large for one Yosys run, so every unit is synthesized on its own, then
+the top with the units as black boxes, and the top netlist is timed together
+with every unit netlist. ``pnf_sched`` is built the same way one level down:
+its entry table (``pnf_sched_table``), LUN state (``pnf_sched_lun``), channel
+issue (``pnf_sched_chan``), pick pipeline (``pnf_sched_pick``) and event stage
+(``pnf_sched_event``) are synthesized on their own and the scheduler with
+them as black boxes. A module that is instantiated several times, such as
+``pnf_chan``, ``pnf_bch_dec`` and ``pnf_sched_lun``, is synthesized once and
+its netlist serves every instance. Cell counts and areas are summed over the
+instances, and the instance counts are read from the parent's netlist.
+The entry table is mapped with ABC's fast script (``abc -fast``), because the
+default script had not finished it after an hour of wall-clock time on a
+loaded machine. Its cell count and slack are therefore somewhat worse than
+the default mapping would give.
+
+``syn/syn_top.sh`` is controlled by these environment variables:
+
+=================  ====================================================  =======
+variable           meaning                                               default
+=================  ====================================================  =======
+``SYN_JOBS``       modules synthesized at once                           1
+``SYN_TIMEOUT``    wall-clock limit of one module, in seconds            5400
+``SYN_REUSE``      set to 1 to keep every module that already has a      0
+                   timed result in ``BUILD``
+=================  ====================================================  =======
+
+The build folder receives one folder per module, as written by
+``syn/syn_unit.sh``, and ``total.txt``, which gives each module's instance
+count, cells, flip-flops and area including its parts, and its own worst
+setup and hold slack.
 
 Constraints
 -----------
@@ -247,6 +272,42 @@ unit              macro                        count
 ``pnf_cmpl``      ``pnf_ram_1r1w_256x68``      1
 ``pnf_sched``     ``pnf_ram_1r1w_256x61``      1
 ================  ===========================  =====
+
+Configuration bank
+~~~~~~~~~~~~~~~~~~
+
+Most of ``pnf_cfg`` is eight copies of ``pnf_cfg_chan``. The breakdown below
+was taken from Yosys's generic synthesis (``synth -noabc``) of one
+``pnf_cfg_chan`` and of ``pnf_cfg`` with its hierarchy kept, so it counts
+generic gates, before mapping to ASAP7 cells.
+
+=====================================  ==============  =============
+part                                   generic cells   of which mux
+=====================================  ==============  =============
+channel logic, profiles and entries    11,728          9,367
+(both banks), before the change
+channel logic, after the change        6,871           4,335
+one sequence table (64 x 32 bits)      4,254           2,016
+global registers and LUN registers     7,289           4,048
+=====================================  ==============  =============
+
+The channel's profile and entry flops (about 1,560 per channel, both banks)
+took six multiplexers per bit. A write went through
+``profile_q[shadow_bank]``, so every bit of the written bank was fed from a
+bank-select multiplexer instead of from its own output, and Yosys could not
+turn the hold path into a flop enable. A copy read ``profile_q[active_bank]``
+through a second bank-select multiplexer. Each bank is now written in its own
+process from its own flops or from the other bank's, which removes both
+multiplexers and leaves about three per bit: the copy source, the write data
+and the read path. The behaviour at the ports and registers is unchanged and
+the ``cfg`` suite passes unchanged.
+
+What remains is needed by the register map and the ports. The sixteen
+sequence tables are flop arrays below the macro limit (32,768 flip-flops with
+their write enables and 64-to-1 read multiplexers), the profiles and entry
+tables leave the unit as flops because its ports carry both banks of every
+channel, and the LUN registers need 128-to-1 read
+multiplexers for the limits, error counts and failed flags.
 
 Ring build
 ~~~~~~~~~~
