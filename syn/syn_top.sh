@@ -21,7 +21,7 @@ mkdir -p "$build"
 
 # parts synthesized on their own and read as black boxes by their parent
 declare -A parts
-parts[pnf_ring_top]="pnf_bch_dec pnf_bch_enc_pool pnf_sched pnf_dmover pnf_chan pnf_cfg pnf_fe pnf_cmpl pnf_rrm pnf_axi_master pnf_ring_if"
+parts[pnf_ring_top]="pnf_cfg pnf_sched pnf_chan pnf_fe pnf_cmpl pnf_rrm pnf_axi_master pnf_ring_if pnf_dmover pnf_bch_enc_pool pnf_bch_dec"
 parts[pnf_sched]="pnf_sched_table pnf_sched_lun pnf_sched_chan pnf_sched_pick pnf_sched_event"
 
 # the entry table is mapped with the fast abc script, because the default script did not finish
