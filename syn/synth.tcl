@@ -160,9 +160,10 @@ yosys rename -wire
 dfflibmap -liberty $seq_lib {*}$dont_use
 opt
 setundef -zero
+# the fast script leaves out fraiging, sequential sweeping, retiming and choice computation
 set abc_args {}
 if {[info exists ::env(SYN_ABC_FAST)] && $::env(SYN_ABC_FAST) eq "1"} {
-  lappend abc_args -fast
+  lappend abc_args -script "+strash;dc2;&get,-n;&nf,{D};&put;buffer;upsize,{D};dnsize,{D};stime,-p"
 }
 abc -D $period -constr $build/abc.constr {*}$abc_args {*}$lib_args {*}$dont_use
 splitnets
