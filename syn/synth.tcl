@@ -160,7 +160,12 @@ yosys rename -wire
 dfflibmap -liberty $seq_lib {*}$dont_use
 opt
 setundef -zero
-abc -D $period -constr $build/abc.constr {*}$lib_args {*}$dont_use
+# the fast script leaves out fraiging, sequential sweeping, retiming and choice computation
+set abc_args {}
+if {[info exists ::env(SYN_ABC_FAST)] && $::env(SYN_ABC_FAST) eq "1"} {
+  lappend abc_args -script "+strash;dc2;&get,-n;&nf,{D};&put;buffer;upsize,{D};dnsize,{D};stime,-p"
+}
+abc -D $period -constr $build/abc.constr {*}$abc_args {*}$lib_args {*}$dont_use
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
