@@ -92,6 +92,7 @@ package pnf_nand_model_pkg;
     bit              stuck;
     busy_kind_e      kind;
     bit              fail_bit;
+    bit              fail_plane [2];
     bit              suspended;
     longint unsigned suspend_remaining;
     busy_kind_e      suspended_kind;
@@ -103,6 +104,8 @@ package pnf_nand_model_pkg;
     int unsigned     effect_rows [$];
     page_t           effect_pages [$];
     bit              effect_fail;
+    bit              effect_row_fail [$];
+    bit              effect_fail_plane [2];
 
     // queued planes of a multi-plane operation
     int unsigned plane_rows [$];
@@ -158,16 +161,19 @@ package pnf_nand_model_pkg;
       end
       kind = KIND_IDLE;
       if (effect_pending && !suspended) begin
+        fail_bit = effect_fail;
         apply_effect();
       end
     endfunction
 
+    // a failed plane keeps its old contents, the other plane of a pair is written
     function void apply_effect();
       effect_pending = 1'b0;
-      if (effect_fail) begin
-        return;
-      end
+      fail_plane = effect_fail_plane;
       foreach (effect_rows[i]) begin
+        if (effect_row_fail[i]) begin
+          continue;
+        end
         if (effect_kind == KIND_PROGRAM) begin
           blocks[effect_rows[i] >> 16][effect_rows[i] & 16'hFFFF] = effect_pages[i];
         end else begin
@@ -176,6 +182,23 @@ package pnf_nand_model_pkg;
       end
       effect_rows.delete();
       effect_pages.delete();
+      effect_row_fail.delete();
+    endfunction
+
+    // a single-plane op reports its result on both planes
+    function void set_fail(input bit plane_fail [$], input int unsigned planes [$]);
+      effect_fail = 1'b0;
+      effect_fail_plane = '{1'b0, 1'b0};
+      foreach (plane_fail[i]) begin
+        effect_fail |= plane_fail[i];
+        if (planes.size() == 1) begin
+          effect_fail_plane = '{plane_fail[i], plane_fail[i]};
+        end else begin
+          effect_fail_plane[planes[i]] = plane_fail[i];
+        end
+      end
+      fail_bit = effect_fail;
+      fail_plane = effect_fail_plane;
     endfunction
 
     function void start(input busy_kind_e new_kind, input longint unsigned now,
@@ -194,9 +217,11 @@ package pnf_nand_model_pkg;
       effect_pending = 1'b0;
       effect_rows.delete();
       effect_pages.delete();
+      effect_row_fail.delete();
       plane_rows.delete();
       plane_pages.delete();
       fail_bit = 1'b0;
+      fail_plane = '{1'b0, 1'b0};
       start(KIND_RESET, now, times.t_rst);
     endfunction
 
@@ -237,6 +262,8 @@ package pnf_nand_model_pkg;
     int unsigned feature_lun;
     bit          feature_target;
     int unsigned selected;
+    int unsigned status_plane;
+    bit          status_plane_valid;
     out_mode_e   out_mode;
     int unsigned id_pointer;
     bit [7:0]    id_addr;
@@ -306,7 +333,8 @@ package pnf_nand_model_pkg;
       value = '0;
       value[7] = wp_n;
       value[6] = !lun[l].busy(now);
-      value[0] = lun[l].fail_bit && !lun[l].busy(now);
+      value[0] = (status_plane_valid ? lun[l].fail_plane[status_plane] : lun[l].fail_bit)
+                 && !lun[l].busy(now);
       value[suspend_bit] = lun[l].suspended;
       return value;
     endfunction
@@ -366,6 +394,7 @@ package pnf_nand_model_pkg;
         8'h70: begin
           addr_needed = 0;
           out_mode = OUT_STATUS;
+          status_plane_valid = 1'b0;
           cmd_open = 1'b0;
         end
         8'hFF: begin
@@ -439,6 +468,8 @@ package pnf_nand_model_pkg;
         end
         8'h78: begin
           selected = l;
+          status_plane = (row >> page_bits) & 1;
+          status_plane_valid = 1'b1;
           out_mode = OUT_STATUS;
           cmd_open = 1'b0;
         end
@@ -514,6 +545,13 @@ package pnf_nand_model_pkg;
           op_continue(l, epoch, "program confirm");
           array_program(l, row, value == 8'h11, now);
         end
+        // 60h after a complete 60h address queues that plane and opens the next erase
+        {8'h60, 8'h60}: begin
+          check_idle(l, now, "erase plane");
+          op_continue(l, epoch, "erase plane");
+          lun[l].plane_rows.push_back(row);
+          return 1'b0;
+        end
         {8'h60, 8'hD0}, {8'h60, 8'hD1}: begin
           check_idle(l, now, "erase confirm");
           op_continue(l, epoch, "erase confirm");
@@ -541,6 +579,7 @@ package pnf_nand_model_pkg;
     function void array_read(input int unsigned l, input int unsigned row, input bit queue_only,
                              input longint unsigned now);
       lun[l].fail_bit = 1'b0;
+      lun[l].fail_plane = '{1'b0, 1'b0};
       lun[l].plane_rows.push_back(row);
       if (queue_only) begin
         lun[l].start(KIND_PLANE, now, times.t_plane);
@@ -589,31 +628,33 @@ package pnf_nand_model_pkg;
 
     function void array_program(input int unsigned l, input int unsigned row, input bit queue_only,
                                 input longint unsigned now);
-      bit failed;
+      bit          failed;
+      bit          plane_fail [$];
+      int unsigned planes [$];
       lun[l].plane_rows.push_back(row);
       lun[l].plane_pages.push_back(lun[l].page_reg[(row >> page_bits) & 1]);
       if (queue_only) begin
         lun[l].start(KIND_PLANE, now, times.t_plane);
         return;
       end
-      failed = !wp_n;
-      foreach (lun[l].plane_rows[i]) begin
-        if (lun[l].program_fail_rows.exists(key_of(lun[l].plane_rows[i]))) begin
-          failed = 1'b1;
-        end
-      end
       lun[l].effect_pending = 1'b1;
       lun[l].effect_kind = KIND_PROGRAM;
-      lun[l].effect_fail = failed;
       lun[l].effect_rows.delete();
       lun[l].effect_pages.delete();
+      lun[l].effect_row_fail.delete();
+      plane_fail.delete();
+      planes.delete();
       foreach (lun[l].plane_rows[i]) begin
         lun[l].effect_rows.push_back(key_of(lun[l].plane_rows[i]));
         lun[l].effect_pages.push_back(lun[l].plane_pages[i]);
+        failed = !wp_n || lun[l].program_fail_rows.exists(key_of(lun[l].plane_rows[i]));
+        lun[l].effect_row_fail.push_back(failed);
+        plane_fail.push_back(failed);
+        planes.push_back((lun[l].plane_rows[i] >> page_bits) & 1);
       end
       lun[l].plane_rows.delete();
       lun[l].plane_pages.delete();
-      lun[l].fail_bit = failed;
+      lun[l].set_fail(plane_fail, planes);
       if (!wp_n) begin
         lun[l].start(KIND_PROTECTED, now, times.t_protected);
       end else begin
@@ -623,28 +664,28 @@ package pnf_nand_model_pkg;
 
     function void array_erase(input int unsigned l, input int unsigned row, input bit queue_only,
                               input longint unsigned now);
-      bit failed;
+      bit          failed;
+      bit          plane_fail [$];
+      int unsigned planes [$];
       lun[l].plane_rows.push_back(row);
       if (queue_only) begin
         lun[l].start(KIND_PLANE, now, times.t_plane);
         return;
       end
-      failed = !wp_n;
-      foreach (lun[l].plane_rows[i]) begin
-        if (lun[l].erase_fail_blocks.exists(block_of(lun[l].plane_rows[i]))) begin
-          failed = 1'b1;
-        end
-      end
       lun[l].effect_pending = 1'b1;
       lun[l].effect_kind = KIND_ERASE;
-      lun[l].effect_fail = failed;
       lun[l].effect_rows.delete();
       lun[l].effect_pages.delete();
+      lun[l].effect_row_fail.delete();
       foreach (lun[l].plane_rows[i]) begin
         lun[l].effect_rows.push_back(block_of(lun[l].plane_rows[i]));
+        failed = !wp_n || lun[l].erase_fail_blocks.exists(block_of(lun[l].plane_rows[i]));
+        lun[l].effect_row_fail.push_back(failed);
+        plane_fail.push_back(failed);
+        planes.push_back((lun[l].plane_rows[i] >> page_bits) & 1);
       end
       lun[l].plane_rows.delete();
-      lun[l].fail_bit = failed;
+      lun[l].set_fail(plane_fail, planes);
       if (!wp_n) begin
         lun[l].start(KIND_PROTECTED, now, times.t_protected);
       end else begin

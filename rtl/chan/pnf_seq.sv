@@ -164,6 +164,12 @@ module pnf_seq
   assign accept_page_bits = cfg_profile[sched_seq_op.epoch[0]].page_bits;
   assign accept_block_bits = cfg_profile[sched_seq_op.epoch[0]].block_bits;
 
+  logic accept_pair;
+
+  assign accept_pair = sched_seq_op.pair_valid
+                       && ((sched_seq_op.entry == EP_READ) || (sched_seq_op.entry == EP_PROGRAM)
+                           || (sched_seq_op.entry == EP_ERASE));
+
   always_comb begin
     accept_op = '{
         tag: sched_seq_op.tag,
@@ -177,7 +183,12 @@ module pnf_seq
         feat_addr: sched_seq_op.feat_addr,
         feat_param: sched_seq_op.feat_param,
         retry_step: sched_seq_op.retry_step,
-        slot_mask: sched_seq_op.slot_mask
+        slot_mask: sched_seq_op.slot_mask,
+        pair: accept_pair,
+        pair_tag: sched_seq_op.pair_tag,
+        pair_row: row_address(sched_seq_op.lun[0], sched_seq_op.pair_block, sched_seq_op.page,
+                              accept_page_bits, accept_block_bits),
+        pair_buf_id: sched_seq_op.pair_buf_id
     };
     init_op = '0;
     init_op.entry = EP_RESET;
@@ -205,13 +216,6 @@ module pnf_seq
       end
     end
   end
-
-  // multi-plane pair fields are not used by the sequencer
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic op_pair_unused;
-  assign op_pair_unused = ^{sched_seq_op.pair_valid, sched_seq_op.pair_tag, sched_seq_op.pair_block,
-                            sched_seq_op.pair_buf_id};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // op waiting behind a suspend of its lun
   logic              follow_valid_q;
@@ -615,17 +619,24 @@ module pnf_seq
   logic               evt_any;
   logic               evt_pick_valid_q;
   logic [IDX_W-1:0]   evt_pick_q;
+  logic               evt_second_q;
   logic               evt_out_valid_q;
   pnf_seq_evt_t       evt_out_q;
   pnf_seq_evt_t       evt_out;
-  logic [TAG_W-1:0]   evt_tag;
   pnf_entry_e         evt_entry;
+  logic               evt_pair;
+  logic [TAG_W-1:0]   evt_tag;
   logic               evt_internal;
   logic               evt_buf_id;
   logic               evt_read;
   logic               evt_need_dm;
   logic               evt_emit;
   logic               evt_pick;
+  logic               evt_more;
+  logic               evt_own_status;
+  pnf_status_e        evt_status;
+  pnf_status_e        evt_pair_status;
+  logic [7:0]         evt_nand_status;
 
   pnf_seq_rr #(
     .N(NUM_CTX)
@@ -636,17 +647,22 @@ module pnf_seq
     .rr_idx(evt_idx)
   );
 
-  assign evt_pick = evt_any && !evt_pick_valid_q && !evt_out_valid_q;
-  assign evt_tag = ctx_op_q[evt_pick_q].tag;
   assign evt_entry = ctx_op_q[evt_pick_q].entry;
+  assign evt_pair = ctx_op_q[evt_pick_q].pair;
+  assign evt_pick = evt_any && !evt_pick_valid_q && !evt_out_valid_q;
+  assign evt_tag = evt_second_q ? ctx_op_q[evt_pick_q].pair_tag : ctx_op_q[evt_pick_q].tag;
   assign evt_internal = ctx_op_q[evt_pick_q].internal;
-  assign evt_buf_id = ctx_op_q[evt_pick_q].buf_id;
+  assign evt_buf_id = evt_second_q ? ctx_op_q[evt_pick_q].pair_buf_id : ctx_op_q[evt_pick_q].buf_id;
   assign evt_read = (evt_entry == EP_READ) || (evt_entry == EP_RETRY_READ);
   assign evt_need_dm = evt_read && !evt_internal
                        && ((ctx_evt_kind[evt_pick_q] == EVT_TIMEOUT)
                            || (ctx_evt_kind[evt_pick_q] == EVT_RESET_ABORT));
-  assign evt_emit = evt_pick_valid_q && (!evt_need_dm || dm_evt_ready);
-  assign evt_dm_valid = evt_pick_valid_q && evt_need_dm;
+  assign evt_more = evt_pair && !evt_second_q;
+
+  // the second half of a pair waits for the first to leave the output register
+  assign evt_emit = evt_pick_valid_q && !(evt_second_q && evt_out_valid_q)
+                    && (!evt_need_dm || dm_evt_ready);
+  assign evt_dm_valid = evt_pick_valid_q && evt_need_dm && !(evt_second_q && evt_out_valid_q);
   assign evt_dm = '{
       kind: DM_DOUT_ABORT,
       status: ctx_evt_status[evt_pick_q],
@@ -655,9 +671,20 @@ module pnf_seq
       slot: '0
   };
 
+  // second plane of a finished program or erase, from its own status byte
+  assign evt_own_status = (ctx_evt_kind[evt_pick_q] == EVT_DONE) && ctx_dyn[evt_pick_q].pair_status_valid
+                          && ((evt_entry == EP_PROGRAM) || (evt_entry == EP_ERASE));
+  assign evt_pair_status = !evt_own_status ? ctx_evt_status[evt_pick_q]
+                         : !ctx_dyn[evt_pick_q].pair_nand_status[SR_WP_N] ? ST_WRITE_PROTECTED
+                         : !ctx_dyn[evt_pick_q].pair_nand_status[SR_FAIL] ? ST_SUCCESS
+                         : (evt_entry == EP_ERASE) ? ST_ERASE_FAIL : ST_PROGRAM_FAIL;
+  assign evt_status = evt_second_q ? evt_pair_status : ctx_evt_status[evt_pick_q];
+  assign evt_nand_status = (evt_second_q && ctx_dyn[evt_pick_q].pair_status_valid) ? ctx_dyn[evt_pick_q].pair_nand_status
+                         : ctx_dyn[evt_pick_q].nand_status;
+
   always_comb begin
     ctx_evt_taken = '0;
-    ctx_evt_taken[evt_pick_q] = evt_emit;
+    ctx_evt_taken[evt_pick_q] = evt_emit && !evt_more;
   end
 
   always_comb begin
@@ -666,8 +693,8 @@ module pnf_seq
         lun: CLUN_W'(evt_pick_q >> 1),
         entry: evt_entry,
         kind: ctx_evt_kind[evt_pick_q],
-        status: ctx_evt_status[evt_pick_q],
-        nand_status: ctx_dyn[evt_pick_q].nand_status,
+        status: evt_status,
+        nand_status: evt_nand_status,
         result: ctx_dyn[evt_pick_q].result
     };
   end
@@ -677,11 +704,13 @@ module pnf_seq
       evt_ptr_q <= '0;
       evt_pick_valid_q <= 1'b0;
       evt_pick_q <= '0;
+      evt_second_q <= 1'b0;
       evt_out_valid_q <= 1'b0;
       evt_out_q <= '0;
     end else begin
       if (evt_emit) begin
-        evt_pick_valid_q <= 1'b0;
+        evt_pick_valid_q <= evt_more;
+        evt_second_q <= evt_more;
       end
       if (evt_pick) begin
         evt_pick_valid_q <= 1'b1;

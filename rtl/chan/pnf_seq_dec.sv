@@ -1,10 +1,13 @@
 module pnf_seq_dec
   import pnf_pkg::*;
   import pnf_seq_pkg::*;
+  import pnf_seq_default_pkg::*;
 (
   input  pnf_mi_op_e          dec_op_code,
-  input  logic [18:0]         dec_arg,
+  input  logic [22:0]         dec_arg,
   input  pnf_entry_e          dec_entry,
+  input  logic                dec_pair,
+  input  logic                dec_second,
   input  logic [ROW_W-1:0]    dec_row,
   input  logic [7:0]          dec_feat_addr,
   input  logic [31:0]         dec_feat_param,
@@ -39,12 +42,14 @@ module pnf_seq_dec
   logic [7:0]      feat_addr;
   pnf_seq_seg_t    addr_seg;
   logic            addr_positions;
+  logic            pair_branch;
 
   assign resume = (dec_entry == EP_RESUME);
   assign result_read = (dec_op_code == MI_DOUT) && (dec_arg[9:8] == DOUT_RESULT);
   assign delay_zero = (dec_arg[15:0] == '0);
   assign operand = (dec_arg[17:16] == FPARAM_OPERAND);
   assign feat_addr = operand ? dec_feat_addr : dec_arg[15:8];
+  assign pair_branch = dec_pair && dec_arg[MI_PAIR_BRANCH];
 
   // address modes
   always_comb begin
@@ -97,15 +102,18 @@ module pnf_seq_dec
         dec_state = (dec_resel_in || resume) ? X_GAP : X_RELEASE;
       end
 
+      // a pair sends the alternate byte and continues at the pair program counter
       MI_CMD: begin
-        dec_seg.cmd = dec_arg[7:0];
-        dec_seg.after_cmd = X_NEXT;
+        dec_seg.cmd = pair_branch ? dec_arg[15:8] : dec_arg[7:0];
+        dec_seg.after_cmd = pair_branch ? X_FETCH : X_NEXT;
+        dec_dyn.pc = pair_branch ? dec_arg[21:16] : dec_dyn_in.pc;
         dec_state = X_CMD;
       end
 
       MI_ADDR: begin
         dec_seg = addr_seg;
         dec_dyn.positioned = dec_dyn_in.positioned || addr_positions;
+        dec_dyn.plane = addr_positions ? dec_second : dec_dyn_in.plane;
         dec_state = X_ADDR;
       end
 

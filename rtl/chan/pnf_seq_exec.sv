@@ -1,6 +1,7 @@
 module pnf_seq_exec
   import pnf_pkg::*;
   import pnf_seq_pkg::*;
+  import pnf_seq_default_pkg::*;
 (
   input  logic clk,
   input  logic rst_n,
@@ -95,6 +96,8 @@ module pnf_seq_exec
   logic [12:0]               word_clocks_q;
   logic                      chunk_word_q;
   logic                      skip_stop_q;
+  logic                      xfer_second_q;
+  logic                      xfer_more_q;
 
   logic [7:0]       outstanding_q;
   logic [SEQ_PC_W-1:0] resel_din_pc;
@@ -108,6 +111,27 @@ module pnf_seq_exec
   assign resel_dout_pc = cfg_entries[bank][EP_RESEL_DOUT].pc;
   assign mi_in = pnf_mi_t'(cfg_seq_mi_data);
   assign ce = ctx_q[CTX_W-1:2];
+
+  // plane of a pair that a microinstruction names
+  pnf_plane_sel_e in_plane;
+  pnf_plane_sel_e run_plane;
+  logic           in_second;
+  logic           run_second;
+  logic           each_more;
+  logic           xfer_here;
+  logic [ROW_W-1:0] dec_row;
+
+  assign in_plane = pnf_plane_sel_e'(mi_in.arg[MI_PLANE_LSB+:2]);
+  assign run_plane = pnf_plane_sel_e'(mi_q.arg[MI_PLANE_LSB+:2]);
+  // a reselect preamble addresses the plane of the transfer it serves
+  assign in_second = op_q.pair && (resel_q ? xfer_second_q
+                                   : ((in_plane == PLANE_SECOND)
+                                      || ((in_plane == PLANE_EACH) && dyn_q.plane_step)));
+  assign run_second = op_q.pair && ((run_plane == PLANE_SECOND)
+                                    || ((run_plane == PLANE_EACH) && dyn_q.plane_step));
+  assign each_more = op_q.pair && (run_plane == PLANE_EACH) && !dyn_q.plane_step;
+  assign xfer_here = dyn_q.positioned && (dyn_q.plane == xfer_second_q);
+  assign dec_row = in_second ? op_q.pair_row : op_q.row;
 
   // bus cycle queue
   pnf_bus_cyc_t [CYC_FIFO_DEPTH-1:0] cyc_mem_q;
@@ -285,9 +309,11 @@ module pnf_seq_exec
 
   pnf_seq_dec u_dec (
     .dec_op_code      (mi_in.op),
-    .dec_arg          (mi_in.arg[18:0]),
+    .dec_arg          (mi_in.arg[22:0]),
     .dec_entry        (op_q.entry),
-    .dec_row          (op_q.row),
+    .dec_pair         (op_q.pair),
+    .dec_second       (in_second),
+    .dec_row          (dec_row),
     .dec_feat_addr    (op_q.feat_addr),
     .dec_feat_param   (op_q.feat_param),
     .dec_dyn_in       (dyn_q),
@@ -391,8 +417,10 @@ module pnf_seq_exec
       // busy polls and looping status polls release the bus until their next try
       X_STAT_WAIT: begin
         poll_d = poll_q && !stat_take;
-        dyn_d.nand_status = stat_record ? stat_byte : dyn_q.nand_status;
-        dyn_d.status_valid = dyn_q.status_valid || stat_record;
+        dyn_d.nand_status = (stat_record && !run_second) ? stat_byte : dyn_q.nand_status;
+        dyn_d.status_valid = dyn_q.status_valid || (stat_record && !run_second);
+        dyn_d.pair_nand_status = (stat_record && run_second) ? stat_byte : dyn_q.pair_nand_status;
+        dyn_d.pair_status_valid = dyn_q.pair_status_valid || (stat_record && run_second);
         dyn_d.poll_loop = (stat_take && !poll_q) ? loop_busy : dyn_q.poll_loop;
         rel_d.state = poll_busy ? CTX_WAIT_RDY : (loop_busy ? CTX_POLL_WAIT : rel_q.state);
         rel_d.timeout_load = poll_busy ? 1'b0 : (loop_busy ? !dyn_q.poll_loop : rel_q.timeout_load);
@@ -400,7 +428,14 @@ module pnf_seq_exec
         rel_d.interval = poll_busy ? wait_interval : (loop_busy ? cfg_profile[bank].poll_interval : rel_q.interval);
         state_d = !stat_take ? X_STAT_WAIT
                 : poll_q ? (stat_ready ? X_FETCH : X_RELEASE)
-                : loop_busy ? X_RELEASE : X_NEXT;
+                : loop_busy ? X_RELEASE
+                : each_more ? X_CMD : X_NEXT;
+        // the second plane's status read follows in the same hold
+        if (stat_take && !poll_q && !loop_busy) begin
+          dyn_d.plane_step = each_more;
+          seg_d.addr = 40'(op_q.pair_row);
+          seg_d.addr_left = 3'd3;
+        end
       end
 
       X_RESULT: begin
@@ -425,13 +460,13 @@ module pnf_seq_exec
 
       // an unpositioned lun first runs the reselect preamble of the op's bank
       X_DATA_SETUP: begin
-        resel_d = resel_q || !dyn_q.positioned;
-        ret_pc_d = dyn_q.positioned ? ret_pc_q : dyn_q.pc;
-        dyn_d.pc = dyn_q.positioned ? dyn_q.pc
+        resel_d = resel_q || !xfer_here;
+        ret_pc_d = xfer_here ? ret_pc_q : dyn_q.pc;
+        dyn_d.pc = xfer_here ? dyn_q.pc
                  : (din_q ? resel_din_pc : resel_dout_pc);
-        seg_d.gap = !dyn_q.positioned ? seg_q.gap : (din_q ? cfg_profile[bank].t_adl : cfg_profile[bank].t_rr);
-        seg_d.after_gap = dyn_q.positioned ? X_DATA : seg_q.after_gap;
-        state_d = dyn_q.positioned ? X_GAP : X_FETCH;
+        seg_d.gap = !xfer_here ? seg_q.gap : (din_q ? cfg_profile[bank].t_adl : cfg_profile[bank].t_rr);
+        seg_d.after_gap = xfer_here ? X_DATA : seg_q.after_gap;
+        state_d = xfer_here ? X_GAP : X_FETCH;
       end
 
       X_DATA: begin
@@ -450,10 +485,19 @@ module pnf_seq_exec
         state_d = !drained ? X_DATA_STOP : (ctx_exec_abort ? X_ABORT : X_RELEASE);
       end
 
+      // a pair's second page follows at once unless short segments wait, and its
+      // microinstruction is fetched again because a preamble has replaced it
       X_DATA_END: begin
         dyn_d.pos = drained ? '0 : dyn_q.pos;
         dyn_d.long_req = dyn_q.long_req && !drained;
-        state_d = drained ? X_NEXT : X_DATA_END;
+        dyn_d.plane_step = drained ? xfer_more_q : dyn_q.plane_step;
+        state_d = !drained ? X_DATA_END
+                : !xfer_more_q ? X_NEXT
+                : ctx_exec_short_req ? X_RELEASE : X_FETCH;
+        if (drained && xfer_more_q && ctx_exec_short_req) begin
+          dyn_d.long_req = 1'b1;
+          rel_d.state = CTX_RUN;
+        end
       end
 
       // the phy must be seen idle on three clocks in a row before r/b# is trusted
@@ -537,6 +581,8 @@ module pnf_seq_exec
       word_clocks_q <= '0;
       chunk_word_q <= 1'b0;
       skip_stop_q <= 1'b0;
+      xfer_second_q <= 1'b0;
+      xfer_more_q <= 1'b0;
     end else begin
       if (elapsed_q != '1) begin
         elapsed_q <= elapsed_q + 1'b1;
@@ -547,6 +593,8 @@ module pnf_seq_exec
 
       if (state_q == X_DATA_START) begin
         din_q <= (mi_q.op == MI_DIN);
+        xfer_second_q <= run_second;
+        xfer_more_q <= each_more;
         mask_q <= failed_dout ? op_q.slot_mask : '1;
         word_clocks_q <= 13'((mi_q.op == MI_DIN) ? din_beat_clocks : dout_beat_clocks) << 3;
       end
@@ -607,9 +655,9 @@ module pnf_seq_exec
   assign exec_dp_pos = dyn_q.pos;
   assign exec_dp_mask = mask_q;
   assign exec_dp_scram = dyn_q.scram;
-  assign exec_dp_tag = op_q.tag;
-  assign exec_dp_buf_id = op_q.buf_id;
-  assign exec_dp_row = op_q.row;
+  assign exec_dp_tag = xfer_second_q ? op_q.pair_tag : op_q.tag;
+  assign exec_dp_buf_id = xfer_second_q ? op_q.pair_buf_id : op_q.buf_id;
+  assign exec_dp_row = xfer_second_q ? op_q.pair_row : op_q.row;
   assign exec_dp_scramble = op_q.scramble;
   assign exec_dp_stop = (state_q == X_DATA_STOP) || (state_q == X_DATA_END) || (state_q == X_ABORT);
   assign exec_dp_beat_take = beat_fire && din_q;

@@ -90,6 +90,10 @@ package pnf_seq_pkg;
     logic [31:0]               feat_param;
     logic [RETRY_STEP_W-1:0]   retry_step;
     logic [SLOTS_PER_PAGE-1:0] slot_mask;
+    logic                      pair;
+    logic [TAG_W-1:0]          pair_tag;
+    logic [ROW_W-1:0]          pair_row;
+    logic                      pair_buf_id;
   } pnf_seq_ctx_op_t;
 
   // fields the executor loads at grant and writes back at release
@@ -98,10 +102,14 @@ package pnf_seq_pkg;
     pnf_seq_pos_t        pos;
     logic [31:0]         scram;
     logic                positioned;
+    logic                plane;
+    logic                plane_step;
     logic                long_req;
     logic                poll_loop;
     logic                status_valid;
     logic [7:0]          nand_status;
+    logic                pair_status_valid;
+    logic [7:0]          pair_nand_status;
     logic [31:0]         result;
   } pnf_seq_ctx_dyn_t;
 

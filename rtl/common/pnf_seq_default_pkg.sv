@@ -13,29 +13,63 @@ package pnf_seq_default_pkg;
   localparam logic [SEQ_PC_W-1:0] PC_RESEL_DIN = 6'd32;
   localparam logic [SEQ_PC_W-1:0] PC_FEATURE = 6'd35;
   localparam logic [SEQ_PC_W-1:0] PC_LUN_RESET = 6'd38;
+  localparam logic [SEQ_PC_W-1:0] PC_READ_PAIR = 6'd41;
+  localparam logic [SEQ_PC_W-1:0] PC_PROGRAM_PAIR = 6'd45;
+  localparam logic [SEQ_PC_W-1:0] PC_ERASE_PAIR = 6'd50;
+
+  // plane field, argument bits 13:12 of ADDR, DIN, DOUT and STATUS_POLL
+  typedef enum logic [1:0] {
+    PLANE_FIRST  = 2'd0,
+    PLANE_SECOND = 2'd1,
+    PLANE_EACH   = 2'd2
+  } pnf_plane_sel_e;
+
+  localparam int unsigned MI_PLANE_LSB = 12;
+  localparam int unsigned MI_PAIR_BRANCH = 22;
 
   function automatic logic [31:0] mi_cmd(input logic [7:0] cmd_byte);
     return {MI_CMD, 20'd0, cmd_byte};
   endfunction
 
-  function automatic logic [31:0] mi_addr(input pnf_addr_mode_e mode, input logic [7:0] literal);
-    return {MI_ADDR, 18'd0, mode, literal};
+  // a pair sends pair_byte instead and goes on at pair_pc
+  function automatic logic [31:0] mi_cmd_pair(
+    input logic [7:0]          cmd_byte,
+    input logic [7:0]          pair_byte,
+    input logic [SEQ_PC_W-1:0] pair_pc
+  );
+    return {MI_CMD, 5'd0, 1'b1, pair_pc, pair_byte, cmd_byte};
   endfunction
 
-  function automatic logic [31:0] mi_din();
-    return {MI_DIN, 28'd0};
+  function automatic logic [31:0] mi_addr(
+    input pnf_addr_mode_e mode,
+    input logic [7:0]     literal,
+    input pnf_plane_sel_e plane = PLANE_FIRST
+  );
+    return {MI_ADDR, 14'd0, plane, 2'd0, mode, literal};
   endfunction
 
-  function automatic logic [31:0] mi_dout(input pnf_dout_dest_e dest);
-    return {MI_DOUT, 18'd0, dest, 8'd0};
+  function automatic logic [31:0] mi_din(input pnf_plane_sel_e plane = PLANE_FIRST);
+    return {MI_DIN, 14'd0, plane, 12'd0};
+  endfunction
+
+  function automatic logic [31:0] mi_dout(
+    input pnf_dout_dest_e dest,
+    input pnf_plane_sel_e plane = PLANE_FIRST
+  );
+    return {MI_DOUT, 14'd0, plane, 2'd0, dest, 8'd0};
   endfunction
 
   function automatic logic [31:0] mi_wait(input pnf_to_class_e to_class);
     return {MI_WAIT_READY, 25'd0, to_class};
   endfunction
 
-  function automatic logic [31:0] mi_poll(input logic lun_addr, input logic loop, input logic record);
-    return {MI_STATUS_POLL, 25'd0, record, loop, lun_addr};
+  function automatic logic [31:0] mi_poll(
+    input logic           lun_addr,
+    input logic           loop,
+    input logic           record,
+    input pnf_plane_sel_e plane = PLANE_FIRST
+  );
+    return {MI_STATUS_POLL, 14'd0, plane, 9'd0, record, loop, lun_addr};
   endfunction
 
   function automatic logic [31:0] mi_feature(
@@ -57,24 +91,24 @@ package pnf_seq_default_pkg;
       // read
       6'd0: word = mi_cmd(8'h00);
       6'd1: word = mi_addr(ADDR_FULL, 8'h00);
-      6'd2: word = mi_cmd(8'h30);
+      6'd2: word = mi_cmd_pair(8'h30, 8'h32, PC_READ_PAIR);
       6'd3: word = mi_wait(TO_READ);
-      6'd4: word = mi_dout(DOUT_PAGE);
+      6'd4: word = mi_dout(DOUT_PAGE, PLANE_EACH);
       6'd5: word = mi_end();
       // program
       6'd6: word = mi_cmd(8'h80);
       6'd7: word = mi_addr(ADDR_FULL, 8'h00);
       6'd8: word = mi_din();
-      6'd9: word = mi_cmd(8'h10);
+      6'd9: word = mi_cmd_pair(8'h10, 8'h11, PC_PROGRAM_PAIR);
       6'd10: word = mi_wait(TO_PROGRAM);
-      6'd11: word = mi_poll(1'b1, 1'b1, 1'b1);
+      6'd11: word = mi_poll(1'b1, 1'b1, 1'b1, PLANE_EACH);
       6'd12: word = mi_end();
       // erase
       6'd13: word = mi_cmd(8'h60);
       6'd14: word = mi_addr(ADDR_ROW, 8'h00);
-      6'd15: word = mi_cmd(8'hD0);
+      6'd15: word = mi_cmd_pair(8'hD0, 8'h60, PC_ERASE_PAIR);
       6'd16: word = mi_wait(TO_ERASE);
-      6'd17: word = mi_poll(1'b1, 1'b1, 1'b1);
+      6'd17: word = mi_poll(1'b1, 1'b1, 1'b1, PLANE_EACH);
       6'd18: word = mi_end();
       // read id
       6'd19: word = mi_cmd(8'h90);
@@ -104,6 +138,20 @@ package pnf_seq_default_pkg;
       // automatic die reset
       6'd38: word = mi_cmd(8'hFF);
       6'd39: word = mi_wait(TO_RESET);
+      // second plane of a read pair, back into the read at its wait
+      6'd41: word = mi_wait(TO_READ);
+      6'd42: word = mi_cmd(8'h00);
+      6'd43: word = mi_addr(ADDR_FULL, 8'h00, PLANE_SECOND);
+      6'd44: word = mi_cmd_pair(8'h30, 8'h30, PC_READ + 6'd3);
+      // second plane of a program pair
+      6'd45: word = mi_wait(TO_PROGRAM);
+      6'd46: word = mi_cmd(8'h80);
+      6'd47: word = mi_addr(ADDR_FULL, 8'h00, PLANE_SECOND);
+      6'd48: word = mi_din(PLANE_SECOND);
+      6'd49: word = mi_cmd_pair(8'h10, 8'h10, PC_PROGRAM + 6'd4);
+      // second plane of an erase pair
+      6'd50: word = mi_addr(ADDR_ROW, 8'h00, PLANE_SECOND);
+      6'd51: word = mi_cmd_pair(8'hD0, 8'hD0, PC_ERASE + 6'd3);
       default: word = mi_end();
     endcase
     return word;
@@ -120,6 +168,7 @@ package pnf_seq_default_pkg;
     table_out[EP_RESET] = '{valid: 1'b1, target_scope: 1'b1, pc: PC_RESET};
     table_out[EP_RESEL_DOUT] = '{valid: 1'b1, target_scope: 1'b0, pc: PC_RESEL_DOUT};
     table_out[EP_RESEL_DIN] = '{valid: 1'b1, target_scope: 1'b0, pc: PC_RESEL_DIN};
+    table_out[EP_MP_FIRST] = '{valid: 1'b1, target_scope: 1'b0, pc: PC_READ_PAIR};
     table_out[EP_FEATURE] = '{valid: 1'b1, target_scope: 1'b1, pc: PC_FEATURE};
     table_out[EP_LUN_RESET] = '{valid: 1'b1, target_scope: 1'b1, pc: PC_LUN_RESET};
     return table_out;

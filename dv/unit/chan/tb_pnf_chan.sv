@@ -534,6 +534,147 @@ module tb_pnf_chan;
     end
   endtask
 
+  // one multi-plane op, buffer 0 for the first half and buffer 1 for the second
+  task automatic issue_pair(input pnf_entry_e entry, input int unsigned ce, input int unsigned lun,
+                            input int unsigned block, input int unsigned pair_block,
+                            input int unsigned page, input int unsigned epoch,
+                            output int unsigned tag, output int unsigned pair_tag);
+    pnf_seq_op_t op;
+    tag = next_tag;
+    pair_tag = next_tag + 1;
+    next_tag += 2;
+    for (int t = 0; t < 2; t++) begin
+      evt_of_tag.delete(tag + t);
+      landed_of_tag.delete(tag + t);
+      aborts_of_tag.delete(tag + t);
+    end
+    op = '0;
+    op.tag = TAG_W'(tag);
+    op.entry = entry;
+    op.lun = CLUN_W'({ce[CE_W-1:0], lun[0]});
+    op.block = BLOCK_W'(block);
+    op.page = PAGE_W'(page);
+    op.epoch = EPOCH_W'(epoch);
+    op.slot_mask = '1;
+    op.pair_valid = 1'b1;
+    op.pair_tag = TAG_W'(pair_tag);
+    op.pair_block = BLOCK_W'(pair_block);
+    op.pair_buf_id = 1'b1;
+    issue(op);
+  endtask
+
+  task automatic wait_pair(input int unsigned tag, input int unsigned pair_tag, output pnf_seq_evt_t evt,
+                           output pnf_seq_evt_t pair_evt);
+    longint unsigned start;
+    start = cycle;
+    while (!(evt_of_tag.exists(tag) && evt_of_tag.exists(pair_tag)) && cycle < start + 400_000) begin
+      @(posedge clk);
+    end
+    evt = '0;
+    pair_evt = '0;
+    if (evt_of_tag.exists(tag) && evt_of_tag.exists(pair_tag)) begin
+      evt = evt_of_tag[tag];
+      pair_evt = evt_of_tag[pair_tag];
+    end else begin
+      fail($sformatf("pair %0d and %0d got %0d events", tag, pair_tag,
+          int'(evt_of_tag.exists(tag)) + int'(evt_of_tag.exists(pair_tag))));
+    end
+  endtask
+
+  // pairs on ce 6 lun 1 with the slow profile, its mate streaming reads
+  task automatic pair_cases();
+    pnf_seq_evt_t evt;
+    pnf_seq_evt_t pair_evt;
+    int unsigned  tag;
+    int unsigned  pair_tag;
+    page_t        data_a;
+    page_t        data_b;
+    page_t        got;
+    int unsigned  confirms;
+
+    data_a = random_page();
+    data_b = random_page();
+    fill_buffer(1'b0, data_a);
+    fill_buffer(1'b1, data_b);
+    u_phy.target[6].fail_program(1, row_of(1, 81, 2));
+    fork
+      for (int i = 0; i < 3; i++) begin
+        pnf_seq_evt_t mate_evt;
+        run_op(EP_READ, 6, 0, 90, i, 3, 1'b0, 1'b0, mate_evt);
+      end
+      begin
+        issue_pair(EP_PROGRAM, 6, 1, 80, 81, 2, 3, tag, pair_tag);
+        wait_pair(tag, pair_tag, evt, pair_evt);
+      end
+    join
+    if (evt.kind == EVT_DONE && evt.status == ST_SUCCESS && pair_evt.kind == EVT_DONE
+        && pair_evt.status == ST_PROGRAM_FAIL && pair_evt.nand_status[0] && !evt.nand_status[0]
+        && page_mismatches(u_phy.target[6].read_page(1, row_of(1, 80, 2)), data_a) == 0
+        && !u_phy.target[6].page_written(1, row_of(1, 81, 2))) begin
+      pass("pair: program pair with a failing second plane reports each plane");
+    end else begin
+      fail($sformatf("pair: program pair ended %s %s and %s %s", evt.kind.name(), evt.status.name(),
+          pair_evt.kind.name(), pair_evt.status.name()));
+    end
+
+    u_phy.target[6].write_page(1, row_of(1, 81, 2), data_b);
+    issue_pair(EP_READ, 6, 1, 81, 80, 2, 3, tag, pair_tag);
+    wait_pair(tag, pair_tag, evt, pair_evt);
+    read_buffer(1'b0, got);
+    if (evt.kind == EVT_DOUT_DONE && pair_evt.kind == EVT_DOUT_DONE && page_mismatches(got, data_b) == 0
+        && landed_of_tag[tag] == SLOTS_PER_PAGE && landed_of_tag[pair_tag] == SLOTS_PER_PAGE) begin
+      read_buffer(1'b1, got);
+      if (page_mismatches(got, data_a) == 0) begin
+        pass("pair: read pair returns each plane into its own buffer");
+      end else begin
+        fail("pair: read pair second plane data");
+      end
+    end else begin
+      fail($sformatf("pair: read pair ended %s %s", evt.kind.name(), pair_evt.kind.name()));
+    end
+
+    // write protect fails both planes
+    cfg_wp = 1'b1;
+    issue_pair(EP_ERASE, 6, 1, 80, 81, 0, 3, tag, pair_tag);
+    wait_pair(tag, pair_tag, evt, pair_evt);
+    cfg_wp = 1'b0;
+    if (evt.status == ST_WRITE_PROTECTED && pair_evt.status == ST_WRITE_PROTECTED
+        && u_phy.target[6].page_written(1, row_of(1, 80, 2))) begin
+      pass("pair: write-protected erase pair reports both planes");
+    end else begin
+      fail($sformatf("pair: write-protected erase pair ended %s %s", evt.status.name(),
+          pair_evt.status.name()));
+    end
+
+    // a hung read times out both halves and aborts both data-outs
+    u_phy.target[6].hang_next(1, KIND_READ);
+    issue_pair(EP_READ, 6, 1, 80, 81, 2, 3, tag, pair_tag);
+    wait_pair(tag, pair_tag, evt, pair_evt);
+    if (evt.kind == EVT_TIMEOUT && pair_evt.kind == EVT_TIMEOUT && evt.status == ST_TIMEOUT
+        && pair_evt.status == ST_TIMEOUT && aborts_of_tag.exists(tag) && aborts_of_tag.exists(pair_tag)) begin
+      pass("pair: timed-out read pair ends both halves and aborts both data-outs");
+    end else begin
+      fail($sformatf("pair: timed-out read pair ended %s %s", evt.kind.name(), pair_evt.kind.name()));
+    end
+    run_op(EP_LUN_RESET, 6, 1, 0, 0, 3, 1'b0, 1'b0, evt);
+
+    // a target reset in the busy time aborts both halves
+    confirms = u_phy.target[6].cmd_count[8'h10];
+    issue_pair(EP_PROGRAM, 6, 1, 82, 83, 0, 3, tag, pair_tag);
+    while (!u_phy.target[6].lun[1].busy(u_phy.now)
+           || (u_phy.target[6].cmd_count[8'h10] == confirms)) begin
+      @(posedge clk);
+    end
+    run_op(EP_RESET, 6, 1, 0, 0, 3, 1'b0, 1'b0, evt);
+    wait_pair(tag, pair_tag, evt, pair_evt);
+    if (evt.kind == EVT_RESET_ABORT && pair_evt.kind == EVT_RESET_ABORT
+        && evt.status == ST_ABORTED_BY_RESET && pair_evt.status == ST_ABORTED_BY_RESET) begin
+      pass("pair: target reset aborts both halves of a busy program pair");
+    end else begin
+      fail($sformatf("pair: reset of a program pair ended %s %s", evt.kind.name(), pair_evt.kind.name()));
+    end
+  endtask
+
   task automatic timeout_case(input int unsigned ce, input pnf_entry_e entry, input busy_kind_e hang,
                               input pnf_seq_evt_e want_kind, input string name);
     pnf_seq_evt_t evt;
@@ -589,16 +730,16 @@ module tb_pnf_chan;
       for (int pc = 0; pc < SEQ_DEPTH; pc++) begin
         mi_table[b][pc] = default_mi(SEQ_PC_W'(pc));
       end
-      mi_table[b][48] = mi_cmd(SUSPEND_CMD);
-      mi_table[b][49] = mi_addr(ADDR_ROW, 8'h00);
-      mi_table[b][50] = mi_wait(TO_SUSPEND);
-      mi_table[b][51] = mi_poll(1'b1, 1'b0, 1'b1);
-      mi_table[b][52] = mi_end();
-      mi_table[b][53] = mi_cmd(RESUME_CMD);
-      mi_table[b][54] = mi_addr(ADDR_ROW, 8'h00);
-      mi_table[b][55] = mi_end();
-      cfg_entries[b][EP_SUSPEND] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd48};
-      cfg_entries[b][EP_RESUME] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd53};
+      mi_table[b][52] = mi_cmd(SUSPEND_CMD);
+      mi_table[b][53] = mi_addr(ADDR_ROW, 8'h00);
+      mi_table[b][54] = mi_wait(TO_SUSPEND);
+      mi_table[b][55] = mi_poll(1'b1, 1'b0, 1'b1);
+      mi_table[b][56] = mi_end();
+      mi_table[b][57] = mi_cmd(RESUME_CMD);
+      mi_table[b][58] = mi_addr(ADDR_ROW, 8'h00);
+      mi_table[b][59] = mi_end();
+      cfg_entries[b][EP_SUSPEND] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd52};
+      cfg_entries[b][EP_RESUME] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd57};
     end
 
     u_phy.times.t_r = 2000;
@@ -666,6 +807,8 @@ module tb_pnf_chan;
     join
     $display("ce3 78h polls: %0d", u_phy.target[3].cmd_count[8'h78] - polls_before);
     u_phy.times.t_prog = 8000;
+
+    pair_cases();
 
     // busy timeout of each class
     timeout_case(4, EP_READ, KIND_READ, EVT_TIMEOUT, "read");

@@ -557,9 +557,69 @@ module tb_pnf_chan_perf;
     end
   endtask
 
+  // back-to-back programs on four luns of separate ces, one page or a plane pair per op
+  task automatic program_case(input bit paired, input int unsigned rounds, output int unsigned mbps);
+    longint unsigned start;
+    longint unsigned window;
+    int unsigned     pages;
+    bit              ok;
+    string           name;
+
+    name = paired ? "program pairs" : "single-plane programs";
+    ok = 1'b1;
+    start = cycle;
+    for (int l = 0; l < 4; l++) begin
+      fork
+        automatic int unsigned lun = l;
+        begin
+          for (int r = 0; r < rounds; r++) begin
+            pnf_seq_op_t  op;
+            pnf_seq_evt_t evt;
+            int unsigned  tag;
+            int unsigned  pair_tag;
+            tag = new_tag();
+            op = make_op(tag, EP_PROGRAM, lun, 1, 200, r, 0, 1'b0);
+            if (paired) begin
+              pair_tag = new_tag();
+              op.pair_valid = 1'b1;
+              op.pair_tag = TAG_W'(pair_tag);
+              op.pair_block = BLOCK_W'(201);
+              op.pair_buf_id = 1'b1;
+            end
+            issue(op);
+            wait_evt(tag, 200_000, evt);
+            if (evt.kind != EVT_DONE || evt.status != ST_SUCCESS) begin
+              fail($sformatf("%s on ce %0d ended %s %s", name, lun, evt.kind.name(), evt.status.name()));
+              ok = 1'b0;
+            end
+            if (paired) begin
+              wait_evt(pair_tag, 1_000, evt);
+              if (evt.kind != EVT_DONE || evt.status != ST_SUCCESS) begin
+                fail($sformatf("%s on ce %0d, second half ended %s %s", name, lun, evt.kind.name(),
+                    evt.status.name()));
+                ok = 1'b0;
+              end
+            end
+          end
+        end
+      join_none
+    end
+    wait fork;
+
+    window = cycle - start;
+    pages = 4 * rounds * (paired ? 2 : 1);
+    mbps = int'((longint'(pages) * PAGE_DATA_BYTES * 320) / window);
+    $display("%s: %0d pages in %0d clocks, %0d MB/s of host data at 320 MHz", name, pages, window, mbps);
+    if (ok) begin
+      pass($sformatf("%s: %0d pages programmed", name, pages));
+    end
+  endtask
+
   initial begin
     longint unsigned worst_fast;
     longint unsigned worst_slow;
+    int unsigned     program_single;
+    int unsigned     program_paired;
 
     rst_n = 1'b0;
     cycle = 0;
@@ -588,16 +648,16 @@ module tb_pnf_chan_perf;
       for (int pc = 0; pc < SEQ_DEPTH; pc++) begin
         mi_table[b][pc] = default_mi(SEQ_PC_W'(pc));
       end
-      mi_table[b][48] = mi_cmd(SUSPEND_CMD);
-      mi_table[b][49] = mi_addr(ADDR_ROW, 8'h00);
-      mi_table[b][50] = mi_wait(TO_SUSPEND);
-      mi_table[b][51] = mi_poll(1'b1, 1'b0, 1'b1);
-      mi_table[b][52] = mi_end();
-      mi_table[b][53] = mi_cmd(RESUME_CMD);
-      mi_table[b][54] = mi_addr(ADDR_ROW, 8'h00);
-      mi_table[b][55] = mi_end();
-      cfg_entries[b][EP_SUSPEND] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd48};
-      cfg_entries[b][EP_RESUME] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd53};
+      mi_table[b][52] = mi_cmd(SUSPEND_CMD);
+      mi_table[b][53] = mi_addr(ADDR_ROW, 8'h00);
+      mi_table[b][54] = mi_wait(TO_SUSPEND);
+      mi_table[b][55] = mi_poll(1'b1, 1'b0, 1'b1);
+      mi_table[b][56] = mi_end();
+      mi_table[b][57] = mi_cmd(RESUME_CMD);
+      mi_table[b][58] = mi_addr(ADDR_ROW, 8'h00);
+      mi_table[b][59] = mi_end();
+      cfg_entries[b][EP_SUSPEND] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd52};
+      cfg_entries[b][EP_RESUME] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd57};
     end
 
     u_phy.times.t_r = 4000;
@@ -622,6 +682,14 @@ module tb_pnf_chan_perf;
     suspend_case(0, 8, "suspend, reset profile", worst_fast);
     suspend_case(1, 8, "suspend, two-clock data cycle", worst_slow);
     throughput_case(24, 4);
+    program_case(1'b0, 4, program_single);
+    program_case(1'b1, 4, program_paired);
+    if (program_paired > program_single) begin
+      pass($sformatf("pairing raises program throughput from %0d to %0d MB/s", program_single, program_paired));
+    end else begin
+      fail($sformatf("pairing does not raise program throughput (%0d, %0d MB/s)", program_single,
+          program_paired));
+    end
 
     repeat (100) @(posedge clk);
     if (u_phy.total_errors() == 0) begin

@@ -8,8 +8,8 @@ module tb_pnf_seq_chan;
   localparam longint unsigned WATCHDOG = 2_000_000;
 
   // suspend and resume programs behind the reset contents
-  localparam int unsigned PC_SUSPEND = 48;
-  localparam int unsigned PC_RESUME = 53;
+  localparam int unsigned PC_SUSPEND = 52;
+  localparam int unsigned PC_RESUME = 57;
 
   logic clk;
   logic rst_n;
@@ -403,6 +403,39 @@ module tb_pnf_seq_chan;
     return sum;
   endfunction
 
+  // beats of an array page that differ from the scrambled seed page
+  function automatic int unsigned scrambled_mismatches(input page_t got, input logic [ROW_W-1:0] row,
+                                                       input int unsigned seed);
+    int unsigned count;
+    count = 0;
+    for (int s = 0; s < SLOTS_PER_PAGE; s++) begin
+      logic [31:0] ks;
+      ks = advance(keystream_seed(row, s));
+      for (int j = 0; j < BEATS_PER_SLOT; j++) begin
+        int unsigned beat;
+        beat = s * BEATS_PER_SLOT + j;
+        if (got[beat] != ($urandom(seed + beat) ^ ks)) begin
+          count++;
+        end
+        ks = advance(ks);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic pnf_seq_op_t make_pair(input int unsigned tag, input pnf_entry_e entry,
+                                            input int unsigned ce, input int unsigned lun,
+                                            input int unsigned block, input int unsigned page,
+                                            input int unsigned pair_tag, input int unsigned pair_block);
+    pnf_seq_op_t op;
+    op = make_op(tag, entry, ce, lun, block, page);
+    op.pair_valid = 1'b1;
+    op.pair_tag = TAG_W'(pair_tag);
+    op.pair_block = BLOCK_W'(pair_block);
+    op.pair_buf_id = 1'b1;
+    return op;
+  endfunction
+
   pnf_seq_evt_t evt;
   pnf_seq_evt_t evt2;
   page_t        page;
@@ -662,6 +695,87 @@ module tb_pnf_seq_chan;
       buffer_read(1'b1);
       check((evt.kind == EVT_DOUT_DONE) && (read_mismatches(page) == 0), "read after the finished program");
       wait_op_evt(43, EP_READ, evt);
+    end
+
+    // multi-plane pairs on ce 7, plane 0 on even blocks
+    begin
+      pnf_seq_op_t      op;
+      logic [ROW_W-1:0] row_a;
+      logic [ROW_W-1:0] row_b;
+      int unsigned      cmds_before [256];
+      int unsigned      cmds_after [256];
+      row_a = ROW_W'((60 << 8) | 3);
+      row_b = ROW_W'((61 << 8) | 3);
+      buffer_write(1'b0, 1100);
+      buffer_write(1'b1, 1200);
+      cmds_before = u_phy.target[7].cmd_count;
+      op = make_pair(60, EP_PROGRAM, 7, 0, 60, 3, 61, 61);
+      op.scramble = 1'b1;
+      send_op(op);
+      wait_op_evt(61, EP_PROGRAM, evt2);
+      wait_op_evt(60, EP_PROGRAM, evt);
+      cmds_after = u_phy.target[7].cmd_count;
+      check((evt.kind == EVT_DONE) && (evt.status == ST_SUCCESS) && (evt2.kind == EVT_DONE)
+            && (evt2.status == ST_SUCCESS) && (find_op_evt(60, EP_PROGRAM) + 1 == find_op_evt(61, EP_PROGRAM)),
+            "program pair completes each half, first half first");
+      check((scrambled_mismatches(u_phy.target[7].read_page(0, row_a), row_a, 1100) == 0)
+            && (scrambled_mismatches(u_phy.target[7].read_page(0, row_b), row_b, 1200) == 0),
+            "program pair writes both planes, each with its own keystream");
+      check((cmds_after[8'h80] - cmds_before[8'h80] == 2) && (cmds_after[8'h11] - cmds_before[8'h11] == 1)
+            && (cmds_after[8'h10] - cmds_before[8'h10] == 1) && (cmds_after[8'h78] - cmds_before[8'h78] >= 2),
+            $sformatf("program pair is 80h-11h, 80h-10h and a 78h per plane (%0d %0d %0d %0d)",
+                      cmds_after[8'h80] - cmds_before[8'h80], cmds_after[8'h11] - cmds_before[8'h11],
+                      cmds_after[8'h10] - cmds_before[8'h10], cmds_after[8'h78] - cmds_before[8'h78]));
+
+      // read the pair back with plane 1 as the first half
+      cmds_before = u_phy.target[7].cmd_count;
+      op = make_pair(62, EP_READ, 7, 0, 61, 3, 63, 60);
+      op.scramble = 1'b1;
+      send_op(op);
+      wait_op_evt(63, EP_READ, evt2);
+      wait_op_evt(62, EP_READ, evt);
+      cmds_after = u_phy.target[7].cmd_count;
+      check((evt.kind == EVT_DOUT_DONE) && (evt2.kind == EVT_DOUT_DONE)
+            && (landed[62] == 32'hFFFF) && (landed[63] == 32'hFFFF),
+            "read pair ends each half with EVT_DOUT_DONE and lands 16 slots for each tag");
+      buffer_read(1'b0);
+      bad = read_mismatches(random_page(1200));
+      buffer_read(1'b1);
+      bad += read_mismatches(random_page(1100));
+      check(bad == 0, $sformatf("read pair data of both planes (%0d beats wrong)", bad));
+      check((cmds_after[8'h32] - cmds_before[8'h32] == 1) && (cmds_after[8'h30] - cmds_before[8'h30] == 1)
+            && (cmds_after[8'h06] - cmds_before[8'h06] >= 2),
+            $sformatf("read pair is 00h-32h, 00h-30h and a 06h-E0h per plane (%0d %0d %0d)",
+                      cmds_after[8'h32] - cmds_before[8'h32], cmds_after[8'h30] - cmds_before[8'h30],
+                      cmds_after[8'h06] - cmds_before[8'h06]));
+
+      // erase pair whose second half fails
+      u_phy.target[7].fail_erase(0, row_b);
+      cmds_before = u_phy.target[7].cmd_count;
+      send_op(make_pair(64, EP_ERASE, 7, 0, 60, 0, 65, 61));
+      wait_op_evt(65, EP_ERASE, evt2);
+      wait_op_evt(64, EP_ERASE, evt);
+      cmds_after = u_phy.target[7].cmd_count;
+      check((evt.kind == EVT_DONE) && (evt.status == ST_SUCCESS) && !evt.nand_status[0]
+            && (evt2.kind == EVT_DONE) && (evt2.status == ST_ERASE_FAIL) && evt2.nand_status[0],
+            $sformatf("erase pair with a failing plane reports each plane (%s %s)",
+                      evt.status.name(), evt2.status.name()));
+      check(!u_phy.target[7].page_written(0, row_a) && u_phy.target[7].page_written(0, row_b)
+            && (cmds_after[8'h60] - cmds_before[8'h60] == 2) && (cmds_after[8'hD0] - cmds_before[8'hD0] == 1),
+            "erase pair is 60h-60h-D0h and erases only the good plane");
+
+      // program pair whose first half fails
+      row_a = ROW_W'((62 << 8) | 5);
+      row_b = ROW_W'((63 << 8) | 5);
+      u_phy.target[7].fail_program(0, row_a);
+      send_op(make_pair(66, EP_PROGRAM, 7, 0, 62, 5, 67, 63));
+      wait_op_evt(67, EP_PROGRAM, evt2);
+      wait_op_evt(66, EP_PROGRAM, evt);
+      check((evt.status == ST_PROGRAM_FAIL) && (evt2.status == ST_SUCCESS)
+            && !u_phy.target[7].page_written(0, row_a)
+            && (read_mismatches(u_phy.target[7].read_page(0, row_b)) == 0),
+            $sformatf("program pair with a failing plane reports each plane (%s %s)",
+                      evt.status.name(), evt2.status.name()));
     end
 
     repeat (200) @(posedge clk);
