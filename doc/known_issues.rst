@@ -86,6 +86,11 @@ Weaknesses
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.
+   * - sequence table space with pairs
+     - The multi-plane code of the reset contents takes addresses 41 to 51,
+       which leaves 12 free words. Suspend, resume, retry and retry-restore
+       programs together with pairs may not fit, and software must then give
+       up pairing in that bank or shorten its programs.
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.

@@ -191,7 +191,11 @@ reset in mid-traffic, first-clock access  ``reset``
 ========================================  ==========================
 
 Channel abort by ``CH_ABORT``, read retry, suspension and multi-plane pairs
-have no top-level test yet.
+have no top-level test yet. Multi-plane pairs are tested at unit level by the
+``seq`` and ``chan`` suites (program, read and erase pairs, a failing half of a
+program and of an erase pair, write protection, a timed-out read pair and a
+reset abort of a busy pair), and the ``chan`` suite measures program throughput
+with and without pairing.
 
 Unit suites and mutants
 -----------------------

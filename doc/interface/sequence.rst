@@ -30,8 +30,8 @@ number   entry point             reset program    scope   used for
 6        ``EP_SUSPEND``          not valid        LUN     suspend of a program or erase
 7        ``EP_RESUME``           not valid        LUN     resume of a parked operation
 8        ``EP_RETRY_READ``       not valid        LUN     one read-retry step
-9        ``EP_MP_FIRST``         not valid        LUN     first plane of a pair
-10       ``EP_MP_SECOND``        not valid        LUN     second plane of a pair
+9        ``EP_MP_FIRST``         41               LUN     pairing enable, never run
+10       ``EP_MP_SECOND``        not valid        LUN     not used
 11       ``EP_FEATURE``          35               target  EFh set features
 12       ``EP_RESEL_DOUT``       28               LUN     preamble of a resumed data-out
 13       ``EP_RESEL_DIN``        32               LUN     preamble of a resumed data-in
@@ -40,7 +40,9 @@ number   entry point             reset program    scope   used for
 =======  ======================  ===============  ======  ===========================
 
 Entries 12 and 13 are never dispatched. The sequencer runs them as preambles of
-a data transfer, and their END returns to the transfer.
+a data transfer, and their END returns to the transfer. Entry 9 is never run
+either. The scheduler forms multi-plane pairs only in an epoch whose bank has it
+valid, so software turns pairing off for a bank by clearing its valid bit.
 
 Microinstruction format
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -54,13 +56,16 @@ that the table does not list ends the operation with ``EVT_DONE`` and status
 opcode  name                argument
 ======  ==================  =========================================================
 0       ``END``             none
-1       ``CMD``             7:0 command byte
-2       ``ADDR``            9:8 mode (0 full, 1 row, 2 literal, 3 column), 7:0 literal
-3       ``DIN``             none
-4       ``DOUT``            9:8 destination (0 page, 1 failed slots, 2 result)
+1       ``CMD``             7:0 command byte, 15:8 pair byte, 21:16 pair program
+                            counter, 22 pair branch
+2       ``ADDR``            13:12 plane, 9:8 mode (0 full, 1 row, 2 literal,
+                            3 column), 7:0 literal
+3       ``DIN``             13:12 plane
+4       ``DOUT``            13:12 plane, 9:8 destination (0 page, 1 failed slots,
+                            2 result)
 5       ``WAIT_READY``      2:0 timeout class
-6       ``STATUS_POLL``     0 use 78h with the row address (else 70h), 1 loop until
-                            RDY, 2 record the status
+6       ``STATUS_POLL``     13:12 plane, 0 use 78h with the row address (else 70h),
+                            1 loop until RDY, 2 record the status
 7       ``FEATURE_WRITE``   7:0 command byte, 15:8 feature address, 17:16 parameter
                             source, 18 one LUN address cycle before the feature address
 8       ``DELAY``           15:0 clocks
@@ -69,7 +74,9 @@ opcode  name                argument
 Microinstructions
 ~~~~~~~~~~~~~~~~~
 
-``CMD`` sends one command cycle.
+``CMD`` sends one command cycle. When bit 22 is set and the operation is a
+multi-plane pair, it sends the pair byte instead and the operation continues at
+the pair program counter.
 
 ``ADDR`` sends address cycles, each least significant byte first. A full
 address is the two column cycles followed by the three row cycles, a row
@@ -163,6 +170,65 @@ must leave the LUN selected with its column pointer at the resume column. The
 same preamble starts a data-out that follows a 78h poll, because the LUN is
 then in status mode.
 
+Multi-plane pairs
+~~~~~~~~~~~~~~~~~
+
+A pair is one operation that carries two commands of the same kind (read,
+program or erase) to one LUN, on blocks of different planes. The scheduler
+sends it with the entry of its kind and ``pair_valid`` set. The first plane is
+the operation's ``tag``, ``block`` and ``buf_id``, and the second plane is
+``pair_tag``, ``pair_block`` and ``pair_buf_id``. Both planes share the page,
+the epoch and the SCRAMBLE flag, and the keystream of each plane is seeded from
+its own row address. The sequencer does not check the planes. The pair fields
+of any other entry are ignored.
+
+A pair runs the program of its kind, and two argument fields let one program
+serve single operations and pairs. The pair branch of ``CMD`` (bit 22) leads a
+pair into the code of its second plane. The plane field (bits 13:12) of
+``ADDR``, ``DIN``, ``DOUT`` and ``STATUS_POLL`` selects the row, page buffer,
+tag and status register of a pair:
+
+=====  ==================================================================
+plane  meaning
+=====  ==================================================================
+0      the first plane
+1      the second plane
+2      each plane in turn for ``DOUT`` and ``STATUS_POLL``, the first
+       plane for ``ADDR`` and ``DIN``
+=====  ==================================================================
+
+For an operation that is not a pair every plane value names its own block.
+
+Each plane has its own recorded status byte, and a ``STATUS_POLL`` records into
+the byte of the plane it addresses. With plane 2 the first plane's poll runs as
+usual, and once it has read a ready status the second plane's 78h and status
+read follow in the same bus hold. With plane 2 a ``DOUT`` transfers the first
+plane's page and then the second plane's page. If short segments wait when the
+first page ends, the operation leaves the bus before the second page, as it
+does after a cut chunk.
+
+A transfer of a plane other than the one last addressed on the LUN starts with
+its reselect preamble, and the ``ADDR`` of a preamble addresses the plane of the
+transfer it serves. The data-out of each plane of a read pair therefore starts
+with 06h, that plane's full address and E0h. With the reset contents the bus
+carries:
+
+=======  ===================================================================
+kind     cycles
+=======  ===================================================================
+read     00h, first address, 32h and a wait, then 00h, second address,
+         30h and a wait, then 06h, first address, E0h and the first page,
+         then 06h, second address, E0h and the second page
+program  80h, first address, first page, 11h and a wait, then 80h, second
+         address, second page, 10h and a wait, then 78h and a status read
+         for each plane
+erase    60h, first row, 60h, second row, D0h and a wait, then 78h and a
+         status read for each plane
+=======  ===================================================================
+
+The waits after 32h and 11h are ordinary ``WAIT_READY`` steps with the read and
+program timeout classes.
+
 Outcome
 ~~~~~~~
 
@@ -185,38 +251,56 @@ else, or nothing recorded          ``SUCCESS``
 The result of a read status operation is the recorded status byte, and that
 of a read ID is the beat read with destination 2.
 
+A pair gives two events, first the one for ``tag`` and then the one for
+``pair_tag``, with no other event between them. Both carry the operation's entry
+and kind, and the second carries the second plane's recorded status byte as
+``nand_status``. When a program or erase pair reaches END, each half takes its
+status from its own recorded byte by the table above, so a plane that failed
+reports ``PROGRAM_FAIL`` or ``ERASE_FAIL`` while the other reports ``SUCCESS``.
+A half with no recorded byte takes the status of the first half. A timeout or a
+reset abort gives both halves the same kind and status, and a read pair then
+sends a ``DM_DOUT_ABORT`` for each half, the first half first. The suspend
+events of a LUN busy with a pair carry ``tag`` and the first plane's status, as
+for a single operation.
+
 Reset contents
 ~~~~~~~~~~~~~~
 
 Both banks of every channel start with this table. Every other address holds
-END.
+END, and addresses 52 to 63 are free for the programs that software loads.
 
-===  ==========================  ===  ==========================
-pc   microinstruction            pc   microinstruction
-===  ==========================  ===  ==========================
-0    CMD 00h                     20   ADDR literal 00h
-1    ADDR full                   21   DOUT result
-2    CMD 30h                     22   END
-3    WAIT_READY ``TO_READ``      23   STATUS_POLL 78h, record
-4    DOUT page                   24   END
-5    END                         25   CMD FFh
-6    CMD 80h                     26   WAIT_READY ``TO_RESET``
-7    ADDR full                   27   END
-8    DIN                         28   CMD 06h
-9    CMD 10h                     29   ADDR full
-10   WAIT_READY ``TO_PROGRAM``   30   CMD E0h
-11   STATUS_POLL 78h, loop,      31   END
-     record
-12   END                         32   CMD 85h
-13   CMD 60h                     33   ADDR full
-14   ADDR row                    34   END
-15   CMD D0h                     35   FEATURE_WRITE EFh, operand
-16   WAIT_READY ``TO_ERASE``     36   WAIT_READY ``TO_FEATURE``
-17   STATUS_POLL 78h, loop,      37   END
-     record
-18   END                         38   CMD FFh
-19   CMD 90h                     39   WAIT_READY ``TO_RESET``
-===  ==========================  ===  ==========================
+===  ==================================  ===  ==================================
+pc   microinstruction                    pc   microinstruction
+===  ==================================  ===  ==================================
+0    CMD 00h                             26   WAIT_READY ``TO_RESET``
+1    ADDR full                           27   END
+2    CMD 30h, pair 32h to 41             28   CMD 06h
+3    WAIT_READY ``TO_READ``              29   ADDR full
+4    DOUT page, each plane               30   CMD E0h
+5    END                                 31   END
+6    CMD 80h                             32   CMD 85h
+7    ADDR full                           33   ADDR full
+8    DIN                                 34   END
+9    CMD 10h, pair 11h to 45             35   FEATURE_WRITE EFh, operand
+10   WAIT_READY ``TO_PROGRAM``           36   WAIT_READY ``TO_FEATURE``
+11   STATUS_POLL 78h, loop, record,      37   END
+     each plane
+12   END                                 38   CMD FFh
+13   CMD 60h                             39   WAIT_READY ``TO_RESET``
+14   ADDR row                            40   END
+15   CMD D0h, pair 60h to 50             41   WAIT_READY ``TO_READ``
+16   WAIT_READY ``TO_ERASE``             42   CMD 00h
+17   STATUS_POLL 78h, loop, record,      43   ADDR full, second plane
+     each plane
+18   END                                 44   CMD 30h, pair 30h to 3
+19   CMD 90h                             45   WAIT_READY ``TO_PROGRAM``
+20   ADDR literal 00h                    46   CMD 80h
+21   DOUT result                         47   ADDR full, second plane
+22   END                                 48   DIN, second plane
+23   STATUS_POLL 78h, record             49   CMD 10h, pair 10h to 10
+24   END                                 50   ADDR row, second plane
+25   CMD FFh                             51   CMD D0h, pair D0h to 16
+===  ==================================  ===  ==================================
 
 The timeout classes are ``TO_READ`` 0, ``TO_PROGRAM`` 1, ``TO_ERASE`` 2,
 ``TO_RESET`` 3, ``TO_FEATURE`` 4, ``TO_SUSPEND`` 5, ``TO_RESUME`` 6 and

@@ -128,9 +128,15 @@ test                        what it checks
                             status, both banks with different profiles, a scrambled
                             round trip, interleaved programs and reads on both LUNs
                             of a CE with reselection, a read while the CE mate
-                            programs, and a busy timeout of read, program, erase,
-                            set features and reset, all data compared, and in
-                            ``tb_pnf_chan_perf`` the suspend-to-read latency and the
-                            data bus busy fraction of sustained reads (figures in the
-                            sequencer document)
+                            programs, a busy timeout of read, program, erase,
+                            set features and reset, and multi-plane pairs on the
+                            slow profile beside a streaming CE mate (a program pair
+                            whose second plane fails, a read pair into both
+                            buffers, a write-protected erase pair, a read pair that
+                            times out with a data-out abort per half, a program
+                            pair aborted by a target reset), all data compared, and
+                            in ``tb_pnf_chan_perf`` the suspend-to-read latency, the
+                            data bus busy fraction of sustained reads and the
+                            program throughput with and without pairing (figures in
+                            the sequencer document)
 ==========================  ===========================================================

@@ -102,11 +102,12 @@ command           address cycles  action
 80h ... 11h       5               plane queued for a two-plane program, busy ``t_plane``
 85h               5               change write column, selects LUN and plane, keeps data
 60h ... D0h       3               block erase, busy ``t_bers`` (D1h queues a plane)
+60h ... 60h       3               plane queued for a two-plane erase, no busy time
 06h ... E0h       5               change read column, selects LUN and plane for data-out
 05h ... E0h       2               change read column on the selected LUN
 90h               1               ID bytes (address 20h gives "ONFI")
 70h               0               status of the last selected LUN
-78h               3               selects the LUN and reads its status
+78h               3               selects the LUN and reads the status of the row's plane
 FFh               0               target reset, both LUNs, busy ``t_rst``
 FAh               3               LUN reset, busy ``t_rst``
 EFh               1               set features on both LUNs, one data-in beat (P1 in bits
@@ -131,7 +132,11 @@ Flash Control for Solid-State Disks", section 2.1.4): bit 0 FAIL, bit 6 RDY,
 bit 7 WP (1 = not protected, the live WP# pin). The suspended flag goes to bit
 ``suspend_bit`` (2, as the reset profile's ``susp_bit``). After a reset with
 WP# high the status is C0h. FAIL is reported only while the LUN is ready, and
-a new read, program or erase clears it.
+a new read, program or erase clears it. Each plane has its own FAIL. A status
+read after 78h shows the FAIL of the addressed plane, and one after 70h shows
+FAIL when either plane failed. A single-plane program or erase sets FAIL on both
+planes, and a plane of a pair that failed leaves its page or block unchanged
+while the other plane is written.
 
 Suspend and resume
 ~~~~~~~~~~~~~~~~~~

@@ -160,6 +160,29 @@ set by a full or column address. A chunk that starts without the flag runs the
 ``t_ccs`` or ``t_adl``. A chunk that starts with the flag set runs ``t_rr``
 (data-out) or ``t_adl`` (data-in).
 
+Multi-plane pairs
+-----------------
+
+A pair occupies one context. At dispatch the context also stores the second
+plane's tag, buffer and row address, computed with the same profile fields as
+the first. The dynamic state holds the plane that the LUN's column pointer was
+last set to, a plane-step bit for plane-2 microinstructions and the second
+plane's status byte.
+
+The executor resolves the plane field at decode. Inside a reselect preamble the
+plane is that of the transfer being served, which the executor latches when the
+transfer starts, because the preamble's own microinstructions replace the
+transfer's in the decode register. For the same reason the second page of a
+plane-2 ``DOUT`` fetches its microinstruction again before it starts. A
+transfer whose plane differs from the positioned plane runs the preamble even
+when the positioned flag is set. A plane-2 ``STATUS_POLL`` reloads the address
+register with the second row and goes back to the command state when the first
+status is ready, so the second poll needs no fetch.
+
+The tag, buffer and row that the data path latches at the start of a transfer
+come from the transfer's plane, so slot events and the keystream seed follow the
+plane without any change to ``pnf_seq_dp``.
+
 Data path
 ---------
 
@@ -272,6 +295,10 @@ A round-robin encoder picks one context in ``CTX_DONE`` that is not held back
 behind a suspend of its LUN. In the next clock the event is built from that
 context and placed in the output register, and the context is freed. Internal ops are freed without an event. One event leaves at
 most every third clock, which is far above the rate at which operations end.
+A pair keeps the picked context for a second event, built with the second
+plane's tag, buffer and status once the first event has left the output
+register, and only then frees the context. A data-out abort for the second half
+waits the same way, so the data mover never sees the halves out of order.
 
 Assertions
 ----------
@@ -336,6 +363,25 @@ ready, before its status poll         ``EVT_DONE``, no 61h on the bus, the read 
                                       after the program
 ====================================  ================================================
 
+It then runs multi-plane pairs on one LUN, with the expected data taken from
+the NAND model's array and the keystream computed from the specification:
+
+====================================  ================================================
+case                                  expected
+====================================  ================================================
+scrambled program pair                two ``EVT_DONE`` with ``SUCCESS``, first half
+                                      first, each plane's page scrambled with its own
+                                      row, two 80h, one 11h, one 10h, two 78h
+read pair with plane 1 as the first   two ``EVT_DOUT_DONE``, 16 slots landed for each
+half                                  tag, both buffers hold their plane's page, one
+                                      32h, one 30h, a 06h for each plane
+erase pair whose second plane fails   ``SUCCESS`` and ``ERASE_FAIL`` with FAIL only in
+                                      the second ``nand_status``, two 60h and one D0h,
+                                      only the first block erased
+program pair whose first plane fails  ``PROGRAM_FAIL`` and ``SUCCESS``, only the
+                                      second page written
+====================================  ================================================
+
 Every case checks the read data, exactly one terminal event per operation, and
 that the NAND model saw no command to a busy LUN and no protocol error.
 
@@ -348,7 +394,12 @@ times at random offsets per profile. It measures the clocks from the model's
 reads 24 pages on LUN 0 of CEs 4 to 7 with ``t_r`` of 4,000 clocks. A stand-in
 scheduler sends the next read as soon as one of the two buffers is free, and a
 buffer is freed 600 clocks after its last slot has landed. Busy clocks are those
-that start a data-in or data-out cycle, counted from the fifth page on.
+that start a data-in or data-out cycle, counted from the fifth page on. The
+program case runs four programs back to back on LUN 1 of each of CEs 0 to 3
+with ``t_prog`` of 30,000 clocks, once as single-plane programs and once as
+pairs, and divides the host data (16,384 bytes a page) by the clocks from the
+first issue to the last event. Buffers are assumed staged, so the figures show
+the channel and the array alone.
 
 ======================================  =========  ===========
 measurement                             limit      result
@@ -356,9 +407,12 @@ measurement                             limit      result
 suspend to read, reset profile          600        328 clocks
 suspend to read, two-clock data cycle   600        192 clocks
 data bus busy, sustained reads          90% min    96.1%
+program throughput, single plane        none       527 MB/s
+program throughput, plane pairs         none       774 MB/s
 ======================================  =========  ===========
 
 The figures come from ``bash dv/unit/chan/run.sh <build>``, which prints them.
+Program throughput is given at 320 MHz.
 
 Known limitations
 -----------------
@@ -366,8 +420,10 @@ Known limitations
 ==============================================  ==========================================
 limitation                                      reason
 ==============================================  ==========================================
-Multi-plane pair fields (``pair_*``) are not    the pair is run as two separate ops
-used.
+The multi-plane code of the reset contents      a part that needs suspend, resume, retry
+fills addresses 41 to 51, leaving 12 free       and retry-restore programs together with
+words.                                          pairs may not fit, so software then gives
+                                                up pairing or shortens the programs
 The follow register holds one op per channel.   a second suspension on the channel waits
                                                 for the first read to be installed
 ==============================================  ==========================================

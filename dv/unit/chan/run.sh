@@ -51,6 +51,12 @@ for tb in $tests; do
   fi
   passed=$((passed + $(echo "$counts" | cut -d' ' -f1)))
   failed=$((failed + $(echo "$counts" | cut -d' ' -f3)))
+  # the error limit lets a run go on past a failed assertion, which still fails the suite
+  errors=$(grep -c '%Error' "$build/$tb.log")
+  if [ "$errors" -gt 0 ]; then
+    echo "FAIL $tb reported $errors assertion or model errors"
+    failed=$((failed + 1))
+  fi
 done
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

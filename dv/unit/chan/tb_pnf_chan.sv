@@ -634,9 +634,11 @@ module tb_pnf_chan;
     end
 
     // write protect fails both planes
+    @(negedge clk);
     cfg_wp = 1'b1;
     issue_pair(EP_ERASE, 6, 1, 80, 81, 0, 3, tag, pair_tag);
     wait_pair(tag, pair_tag, evt, pair_evt);
+    @(negedge clk);
     cfg_wp = 1'b0;
     if (evt.status == ST_WRITE_PROTECTED && pair_evt.status == ST_WRITE_PROTECTED
         && u_phy.target[6].page_written(1, row_of(1, 80, 2))) begin
