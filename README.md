@@ -100,6 +100,7 @@ stream build is not built.
 | buffer release tail at the top level | 1,000 clocks | 511 to 550 clocks | `top` suite (`throughput`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | suspend to read command, CE mate busy, other CEs streaming | 600 clocks | 328 clocks (reset profile), 192 (two-clock data cycle) | `chan` suite (`tb_pnf_chan_perf`) |
+| program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
 | buffer release tail at 90% load on eight channels | 1,000 clocks | 803 clocks | `dmover` suite (`+throughput`) |
 | host write capacity of the data mover | 0.95 beats per clock | 0.998 | `dmover` suite (`+capacity`) |
 | decoder against galois, 0 to t+8 errors | same correction or failure | every case of t = 8, 40, 72 (all t with `long`) | `bch_dec` suite |
