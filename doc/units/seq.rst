@@ -361,6 +361,8 @@ bus behind a data-out on another CE   read runs inside the suspension, the resum
 suspend after a program has turned    ``EVT_NOT_SUSPENDED`` ahead of the program's
 ready, before its status poll         ``EVT_DONE``, no 61h on the bus, the read runs
                                       after the program
+suspend of an erase set to fail,      the read runs, the resumed erase ends with
+with a read inside                    ``ERASE_FAIL`` and leaves the block unchanged
 ====================================  ================================================
 
 It then runs multi-plane pairs on one LUN, with the expected data taken from

@@ -778,6 +778,37 @@ module tb_pnf_seq_chan;
                       evt.status.name(), evt2.status.name()));
     end
 
+    // a failing erase keeps its FAIL through a suspension with a read inside
+    begin
+      pnf_seq_op_t      op;
+      logic [ROW_W-1:0] erase_row;
+      logic [ROW_W-1:0] read_row;
+      erase_row = ROW_W'((1 << 20) | (20 << 8));
+      read_row = ROW_W'((1 << 20) | (21 << 8) | 1);
+      page = random_page(1300);
+      u_phy.target[5].write_page(1, read_row, page);
+      u_phy.target[5].write_page(1, erase_row, page);
+      u_phy.target[5].fail_erase(1, erase_row);
+      send_op(make_op(70, EP_ERASE, 5, 1, 20, 0));
+      while (!u_phy.target[5].lun[1].busy(u_phy.now)) begin
+        @(posedge clk);
+      end
+      send_op(make_op(70, EP_SUSPEND, 5, 1, 20, 0));
+      op = make_op(71, EP_READ, 5, 1, 21, 1);
+      op.buf_id = 1'b1;
+      send_op(op);
+      wait_op_evt(70, EP_SUSPEND, evt);
+      wait_op_evt(71, EP_READ, evt2);
+      buffer_read(1'b1);
+      check((evt.kind == EVT_SUSPENDED) && (evt2.kind == EVT_DOUT_DONE) && (read_mismatches(page) == 0),
+            "read inside the suspension of a failing erase");
+      send_op(make_op(70, EP_RESUME, 5, 1, 20, 0));
+      wait_op_evt(70, EP_ERASE, evt);
+      check((evt.kind == EVT_DONE) && (evt.status == ST_ERASE_FAIL) && evt.nand_status[0]
+            && u_phy.target[5].page_written(1, erase_row),
+            $sformatf("failing erase keeps its FAIL through a suspension (%s)", evt.status.name()));
+    end
+
     repeat (200) @(posedge clk);
     check(busy_violations() == 0, $sformatf("nand model saw no command to a busy lun (%0d)", busy_violations()));
     begin
