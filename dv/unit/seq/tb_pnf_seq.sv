@@ -1090,7 +1090,7 @@ module tb_pnf_seq;
             "read status result");
       tag_next++;
 
-      op = make_op(tag_next, EP_MP_FIRST, 5, 1, 0, 0);
+      op = make_op(tag_next, EP_RETRY_RESTORE, 5, 1, 0, 0);
       send_op(op);
       wait_evt(tag_next, evt);
       check((evt.kind == EVT_DONE) && (evt.status == ST_INVALID), "invalid entry ends with INVALID");
