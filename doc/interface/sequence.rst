@@ -201,8 +201,8 @@ For an operation that is not a pair every plane value names its own block.
 
 Each plane has its own recorded status byte, and a ``STATUS_POLL`` records into
 the byte of the plane it addresses. With plane 2 the first plane's poll runs as
-usual, and once it has read a ready status the second plane's 78h and status
-read follow in the same bus hold. With plane 2 a ``DOUT`` transfers the first
+usual, and when it ends the second plane's 78h and status read follow in the
+same bus hold. With plane 2 a ``DOUT`` transfers the first
 plane's page and then the second plane's page. If short segments wait when the
 first page ends, the operation leaves the bus before the second page, as it
 does after a cut chunk.
