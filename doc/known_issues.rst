@@ -37,8 +37,8 @@ Features not built
        interface and the stream data path are not written yet. The ring build
        comes first.
    * - multi-plane grouping
-     - The scheduler and the sequencer run a pair as two single-plane
-       operations. The ``pair_*`` fields of the sequencer op are unused.
+     - The sequencer runs pairs and is tested with them at unit level only.
+       There is no top-level test of pairs.
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
        the case.
