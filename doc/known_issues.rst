@@ -37,8 +37,8 @@ Features not built
        interface and the stream data path are not written yet. The ring build
        comes first.
    * - multi-plane grouping
-     - The scheduler and the sequencer run a pair as two single-plane
-       operations. The ``pair_*`` fields of the sequencer op are unused.
+     - The sequencer runs pairs and is tested with them at unit level only.
+       There is no top-level test of pairs.
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
        the case.
@@ -86,6 +86,11 @@ Weaknesses
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.
+   * - sequence table space with pairs
+     - The multi-plane code of the reset contents takes addresses 41 to 51,
+       which leaves 12 free words. Suspend, resume, retry and retry-restore
+       programs together with pairs may not fit, and software must then give
+       up pairing in that bank or shorten its programs.
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.
