@@ -29,8 +29,8 @@ page buffers per channel       2                   2
 host side                      AXI4 master, rings  AXI4-Stream ports
 =============================  ==================  ==================
 
-The stream build's ports are fixed by this specification. Its RTL is not part
-of the current release (see the known issues).
+The two builds share every unit behind the host side. Their differences at the
+ports are given in the stream section of this specification.
 
 Clock and reset
 ---------------
@@ -193,6 +193,8 @@ tag). The host then sends exactly 513 beats on ``s_wdata`` for that program (512
 data beats and the metadata beat), and it must send the pages in the order of
 the requests. This rule keeps a program that is waiting for its LUN from
 holding the write-data stream while another program's data is at its head.
+The transfers on each stream, the order of data requests and read data, and
+the behaviour in reset are given in the stream section.
 
 Host memory structures
 ----------------------
@@ -450,6 +452,8 @@ a completion-entry write                    posting stops, ``GLOBAL_STATUS.CQ_ER
 .. include:: interface/registers.rst
 
 .. include:: interface/host.rst
+
+.. include:: interface/stream.rst
 
 .. include:: interface/sequence.rst
 
