@@ -2,7 +2,8 @@ module pnf_dmover
   import pnf_pkg::*;
   import pnf_dmover_pkg::*;
 #(
-  parameter int unsigned NUM_CH = RING_NUM_CH
+  parameter int unsigned NUM_CH = RING_NUM_CH,
+  parameter bit HOST_STREAM = 1'b0
 ) (
   input  logic clk,
   input  logic rst_n,
@@ -168,6 +169,9 @@ module pnf_dmover
   logic [BUF_W-1:0] desc_buf_q;
   logic [TAG_W-1:0] desc_tag_q;
   logic [BUF_W-1:0] assign_buf;
+  logic [HADDR_W-1:0] desc_data_ptr;
+  logic [HADDR_W-1:0] desc_meta_ptr;
+  logic               desc_sg;
 
   // sequencer events
   logic [NUM_CH-1:0]     evt_enable;
@@ -199,6 +203,7 @@ module pnf_dmover
   logic                 rd_grant;
   logic [BUF_INDEX_W-1:0] rd_grant_buf;
   logic                 rd_enable;
+  logic [NUM_BUFS-1:0]  rd_room;
   logic                 rd_r_ready;
   logic [NUM_IDS-1:0]   rd_id_busy;
   logic                 rd_id_free;
@@ -272,9 +277,9 @@ module pnf_dmover
       .start         (buf_start[b]),
       .start_assign  (sched_dmover_assign),
       .desc_load     (buf_desc_load[b]),
-      .desc_data_ptr (fe_dmover_desc.data_ptr),
-      .desc_meta_ptr (fe_dmover_desc.meta_ptr),
-      .desc_sg       (fe_dmover_desc.flags[FLAG_SG]),
+      .desc_data_ptr (desc_data_ptr),
+      .desc_meta_ptr (desc_meta_ptr),
+      .desc_sg       (desc_sg),
       .desc_sg_count (fe_dmover_desc.sg_count),
       .landed        (buf_landed[b]),
       .abort         (buf_abort[b]),
@@ -370,6 +375,17 @@ module pnf_dmover
         default: desc_state_q <= DESC_IDLE;
       endcase
     end
+  end
+
+  // host addresses
+  if (HOST_STREAM) begin : g_stream_addr
+    assign desc_data_ptr = stream_addr(desc_tag_q, fe_dmover_desc.cid, 1'b0);
+    assign desc_meta_ptr = stream_addr(desc_tag_q, fe_dmover_desc.cid, 1'b1);
+    assign desc_sg = 1'b0;
+  end else begin : g_ring_addr
+    assign desc_data_ptr = fe_dmover_desc.data_ptr;
+    assign desc_meta_ptr = fe_dmover_desc.meta_ptr;
+    assign desc_sg = fe_dmover_desc.flags[FLAG_SG];
   end
 
   always_comb begin
@@ -526,11 +542,35 @@ module pnf_dmover
     .clk        (clk),
     .rst_n      (rst_n),
     .req_valid  (buf_rd_offer_valid),
-    .req_enable ({NUM_BUFS{rd_enable}}),
+    .req_enable ({NUM_BUFS{rd_enable}} & rd_room),
     .req_ready  (buf_rd_offer_ready),
     .grant_valid(rd_grant),
     .grant_index(rd_grant_buf)
   );
+
+  // open reads per buffer
+  if (HOST_STREAM) begin : g_rd_limit
+    localparam int unsigned OPEN_W = $clog2(STREAM_RD_LIMIT + 1);
+    logic [NUM_BUFS-1:0][OPEN_W-1:0] rd_open_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_open_q <= '0;
+      end else begin
+        for (int b = 0; b < NUM_BUFS; b++) begin
+          rd_open_q[b] <= rd_open_q[b]
+                          + OPEN_W'(rd_grant && (rd_grant_buf == BUF_INDEX_W'(b)))
+                          - OPEN_W'(rd_evt_valid && rd_evt_burst_done && (rd_evt_buf == BUF_W'(b)));
+        end
+      end
+    end
+
+    for (genvar b = 0; b < NUM_BUFS; b++) begin : g_room
+      assign rd_room[b] = (rd_open_q[b] < OPEN_W'(STREAM_RD_LIMIT));
+    end
+  end else begin : g_rd_no_limit
+    assign rd_room = '1;
+  end
 
   assign rd_sel = buf_rd_offer[rd_grant_buf];
   assign rd_tag = '{buf_index: BUF_W'(rd_grant_buf), kind: rd_sel.kind, pos: rd_sel.pos};

@@ -58,6 +58,31 @@ package pnf_dmover_pkg;
     logic [POS_W-1:0]     words_hi;
   } pnf_dmover_list_beat_t;
 
+  // host addresses in the stream build
+  // The stream interface finds the command and the position of every burst in
+  // its address: word in bits 13:5, tag in 21:14, metadata beat in bit 22 and
+  // cid in 47:32.
+  localparam int unsigned STREAM_WORD_LSB = 5;
+  localparam int unsigned STREAM_WORD_W = 9;
+  localparam int unsigned STREAM_TAG_LSB = 14;
+  localparam int unsigned STREAM_META_BIT = 22;
+  localparam int unsigned STREAM_CID_LSB = 32;
+
+  // Each buffer keeps at most four host reads open in the stream build, so the
+  // 32 read IDs never all wait on pages that come later on the write-data stream.
+  localparam int unsigned STREAM_RD_LIMIT = 4;
+
+  function automatic logic [HADDR_W-1:0] stream_addr(input logic [TAG_W-1:0] tag,
+                                                     input logic [CID_W-1:0] cid,
+                                                     input logic meta);
+    logic [HADDR_W-1:0] addr;
+    addr = '0;
+    addr[STREAM_TAG_LSB+:TAG_W] = tag;
+    addr[STREAM_META_BIT] = meta;
+    addr[STREAM_CID_LSB+:CID_W] = cid;
+    return addr;
+  endfunction
+
   function automatic logic [BUF_ADDR_W-1:0] pbuf_word(input logic [SLOT_W-1:0] slot,
                                                       input logic [BUF_ADDR_W-1:0] word);
     return ({6'd0, slot} << 5) + ({6'd0, slot} << 2) + word;

@@ -4,6 +4,7 @@ module pnf_core
   parameter int unsigned NUM_CH = RING_NUM_CH,
   parameter int unsigned NUM_CE = RING_NUM_CE,
   parameter int unsigned NUM_DEC = RING_NUM_DEC,
+  parameter bit HOST_STREAM = 1'b0,
   localparam int unsigned NUM_LUNS = NUM_CH * LUNS_PER_CH
 ) (
   input  logic clk,
@@ -423,7 +424,8 @@ module pnf_core
   end
 
   pnf_dmover #(
-    .NUM_CH(NUM_CH)
+    .NUM_CH     (NUM_CH),
+    .HOST_STREAM(HOST_STREAM)
   ) u_dmover (
     .clk                       (clk),
     .rst_n                     (rst_n),
