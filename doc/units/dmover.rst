@@ -254,6 +254,24 @@ sustained read                 longest tail, last slot landed to release,
 capacity                       0.998 beats per clock (limit 0.95)
 =============================  ==============================================
 
+Stream build
+~~~~~~~~~~~~
+
+``pnf_dmover`` has a parameter ``HOST_STREAM``, set only by ``pnf_stream_top``.
+With it set, a context loads addresses built from its tag and the command's cid
+(``stream_addr`` in ``pnf_dmover_pkg``) in place of the descriptor's pointers,
+and never reads a scatter-gather list. The address layout is given with the
+stream interface. The rest of the data mover is unchanged, and the stream
+interface answers its host reads and writes.
+
+Each context then keeps at most ``STREAM_RD_LIMIT`` (four) host reads open,
+counted from the grant to the last beat of each burst. The write-data stream
+delivers pages strictly in request order, so a burst of a later page is
+answered only after every page before it. Without the limit, the reads of
+later pages could take all 32 read IDs while the head page still waits for
+one, and no burst would finish. With eight contexts and four reads each, the
+head page always has an ID for its next burst. The ring build has no limit.
+
 AXI master
 ----------
 

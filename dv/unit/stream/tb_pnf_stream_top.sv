@@ -1,0 +1,381 @@
+`timescale 1ns / 1ps
+
+module tb_pnf_stream_top;
+
+  import pnf_pkg::*;
+
+  localparam int unsigned NUM_CH = STREAM_NUM_CH;
+  localparam int unsigned NUM_CE = STREAM_NUM_CE;
+  localparam int unsigned DESC_BITS = $bits(pnf_desc_t);
+  localparam int unsigned CQE_BITS = $bits(pnf_cqe_t);
+  localparam int unsigned TUSER_W = TAG_W + 1 + SLOT_W;
+  localparam int unsigned PAGE_BEATS = 513;
+  localparam int unsigned TIMEOUT = 400000;
+
+  logic clk;
+  logic rst_n;
+
+  logic                   s_axil_awvalid;
+  logic                   s_axil_awready;
+  logic [AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic                   s_axil_wvalid;
+  logic                   s_axil_wready;
+  logic                   s_axil_bvalid;
+  logic [1:0]             s_axil_bresp;
+  logic                   s_axil_arvalid;
+  logic                   s_axil_arready;
+  logic                   s_axil_rvalid;
+  logic [31:0]            s_axil_rdata;
+  logic [1:0]             s_axil_rresp;
+
+  logic                 s_cmd_tvalid;
+  logic                 s_cmd_tready;
+  logic [DESC_BITS-1:0] s_cmd_tdata;
+  logic                 s_wdata_tvalid;
+  logic                 s_wdata_tready;
+  logic [WORD_BITS-1:0] s_wdata_tdata;
+  logic                 s_wdata_tlast;
+  logic                 m_rdata_tvalid;
+  logic                 m_rdata_tready;
+  logic [WORD_BITS-1:0] m_rdata_tdata;
+  logic [TUSER_W-1:0]   m_rdata_tuser;
+  logic                 m_rdata_tlast;
+  logic                 m_cmpl_tvalid;
+  logic                 m_cmpl_tready;
+  logic [CQE_BITS-1:0]  m_cmpl_tdata;
+  logic                 irq;
+
+  logic          [NUM_CH-1:0][NUM_CE-1:0]  phy_ce_n;
+  logic          [NUM_CH-1:0]              phy_cle;
+  logic          [NUM_CH-1:0]              phy_ale;
+  logic          [NUM_CH-1:0]              phy_we_n;
+  logic          [NUM_CH-1:0]              phy_re_n;
+  logic          [NUM_CH-1:0]              phy_wp_n;
+  logic          [NUM_CH-1:0]              phy_dq_oe;
+  logic          [NUM_CH-1:0][DQ_W-1:0]    phy_dq_out;
+  logic          [NUM_CH-1:0]              phy_dq_out_valid;
+  logic          [NUM_CH-1:0][DQ_W-1:0]    phy_dq_in;
+  logic          [NUM_CH-1:0]              phy_dq_in_valid;
+  logic          [NUM_CH-1:0][NUM_CE-1:0]  phy_rb_n;
+  logic          [NUM_CH-1:0][EPOCH_W-1:0] phy_epoch;
+  pnf_cyc_type_e [NUM_CH-1:0]              phy_cyc_type;
+  logic          [NUM_CH-1:0][1:0]         phy_phase;
+  logic          [NUM_CH-1:0]              phy_phase_start;
+
+  pnf_stream_top u_dut (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_axil_awvalid  (s_axil_awvalid),
+    .s_axil_awready  (s_axil_awready),
+    .s_axil_awaddr   (s_axil_awaddr),
+    .s_axil_awprot   (3'd0),
+    .s_axil_wvalid   (s_axil_wvalid),
+    .s_axil_wready   (s_axil_wready),
+    .s_axil_wdata    (32'd0),
+    .s_axil_wstrb    (4'hF),
+    .s_axil_bvalid   (s_axil_bvalid),
+    .s_axil_bready   (1'b1),
+    .s_axil_bresp    (s_axil_bresp),
+    .s_axil_arvalid  (s_axil_arvalid),
+    .s_axil_arready  (s_axil_arready),
+    .s_axil_araddr   ('0),
+    .s_axil_arprot   (3'd0),
+    .s_axil_rvalid   (s_axil_rvalid),
+    .s_axil_rready   (1'b1),
+    .s_axil_rdata    (s_axil_rdata),
+    .s_axil_rresp    (s_axil_rresp),
+    .s_cmd_tvalid    (s_cmd_tvalid),
+    .s_cmd_tready    (s_cmd_tready),
+    .s_cmd_tdata     (s_cmd_tdata),
+    .s_wdata_tvalid  (s_wdata_tvalid),
+    .s_wdata_tready  (s_wdata_tready),
+    .s_wdata_tdata   (s_wdata_tdata),
+    .s_wdata_tlast   (s_wdata_tlast),
+    .m_rdata_tvalid  (m_rdata_tvalid),
+    .m_rdata_tready  (m_rdata_tready),
+    .m_rdata_tdata   (m_rdata_tdata),
+    .m_rdata_tuser   (m_rdata_tuser),
+    .m_rdata_tlast   (m_rdata_tlast),
+    .m_cmpl_tvalid   (m_cmpl_tvalid),
+    .m_cmpl_tready   (m_cmpl_tready),
+    .m_cmpl_tdata    (m_cmpl_tdata),
+    .irq             (irq),
+    .phy_ce_n        (phy_ce_n),
+    .phy_cle         (phy_cle),
+    .phy_ale         (phy_ale),
+    .phy_we_n        (phy_we_n),
+    .phy_re_n        (phy_re_n),
+    .phy_wp_n        (phy_wp_n),
+    .phy_dq_oe       (phy_dq_oe),
+    .phy_dq_out      (phy_dq_out),
+    .phy_dq_out_valid(phy_dq_out_valid),
+    .phy_dq_in       (phy_dq_in),
+    .phy_dq_in_valid (phy_dq_in_valid),
+    .phy_rb_n        (phy_rb_n),
+    .phy_epoch       (phy_epoch),
+    .phy_cyc_type    (phy_cyc_type),
+    .phy_phase       (phy_phase),
+    .phy_phase_start (phy_phase_start)
+  );
+
+  int unsigned phy_errors[NUM_CH];
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
+    pnf_phy_model #(
+      .NUM_CE (NUM_CE),
+      .CHANNEL(ch)
+    ) u_phy (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .phy_ce_n        (phy_ce_n[ch]),
+      .phy_cle         (phy_cle[ch]),
+      .phy_ale         (phy_ale[ch]),
+      .phy_we_n        (phy_we_n[ch]),
+      .phy_re_n        (phy_re_n[ch]),
+      .phy_wp_n        (phy_wp_n[ch]),
+      .phy_dq_oe       (phy_dq_oe[ch]),
+      .phy_dq_out      (phy_dq_out[ch]),
+      .phy_dq_out_valid(phy_dq_out_valid[ch]),
+      .phy_dq_in       (phy_dq_in[ch]),
+      .phy_dq_in_valid (phy_dq_in_valid[ch]),
+      .phy_rb_n        (phy_rb_n[ch]),
+      .phy_epoch       (phy_epoch[ch]),
+      .phy_cyc_type    (phy_cyc_type[ch]),
+      .phy_phase       (phy_phase[ch]),
+      .phy_phase_start (phy_phase_start[ch])
+    );
+
+    always @(posedge clk) begin
+      phy_errors[ch] <= u_phy.total_errors();
+    end
+  end
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  assign s_axil_awvalid = 1'b0;
+  assign s_axil_awaddr = '0;
+  assign s_axil_wvalid = 1'b0;
+  assign s_axil_arvalid = 1'b0;
+
+  int errors;
+  int passed;
+  int failed;
+
+  function automatic void error(string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("%0t error: %s", $time, what);
+    end
+  endfunction
+
+  function automatic logic [WORD_BITS-1:0] page_word(int cid, int beat);
+    logic [WORD_BITS-1:0] value;
+    for (int lane = 0; lane < 8; lane++) begin
+      value[32*lane+:32] = 32'(cid) * 32'h9E37_79B9 ^ 32'(beat) * 32'h85EB_CA6B ^ 32'(lane * 3);
+    end
+    return value;
+  endfunction
+
+  // host: completion stream
+  int       tag_cid[NUM_TAGS];
+  int       requests[$];
+  pnf_cqe_t done[int];
+
+  initial m_cmpl_tready = 1'b0;
+
+  always @(posedge clk) begin
+    pnf_cqe_t entry;
+    m_cmpl_tready <= ($urandom_range(3) != 0);
+    if (m_cmpl_tvalid && m_cmpl_tready) begin
+      entry = pnf_cqe_t'(m_cmpl_tdata);
+      if (entry.status == ST_DATA_REQUEST) begin
+        requests.push_back(entry.tag);
+        if (entry.cid != 16'(tag_cid[entry.tag])) begin
+          error($sformatf("data request for tag %0d carries cid %0h", entry.tag, entry.cid));
+        end
+      end else begin
+        if (entry.cid != 16'(tag_cid[entry.tag])) begin
+          error($sformatf("completion of tag %0d carries cid %0h", entry.tag, entry.cid));
+        end
+        done[entry.tag] = entry;
+      end
+    end
+  end
+
+  // host: write data in request order
+  int wdata_beat;
+
+  initial begin
+    s_wdata_tvalid = 1'b0;
+    s_wdata_tdata = '0;
+    s_wdata_tlast = 1'b0;
+    wdata_beat = 0;
+  end
+
+  always @(posedge clk) begin
+    if (s_wdata_tvalid && s_wdata_tready) begin
+      if (wdata_beat == PAGE_BEATS - 1) begin
+        wdata_beat = 0;
+        void'(requests.pop_front());
+      end else begin
+        wdata_beat++;
+      end
+    end
+    if (s_wdata_tvalid && !s_wdata_tready) begin
+      // hold the offer
+    end else if (requests.size() != 0 && $urandom_range(3) != 0) begin
+      s_wdata_tvalid <= 1'b1;
+      s_wdata_tdata <= page_word(tag_cid[requests[0]], wdata_beat);
+      s_wdata_tlast <= (wdata_beat == PAGE_BEATS - 1);
+    end else begin
+      s_wdata_tvalid <= 1'b0;
+    end
+  end
+
+  // host: read data
+  int rdata_beats[NUM_TAGS];
+  int rdata_expect_slot[NUM_TAGS];
+  bit rdata_meta[NUM_TAGS];
+  int rdata_source[NUM_TAGS];
+
+  initial m_rdata_tready = 1'b0;
+
+  always @(posedge clk) begin
+    int tag;
+    int slot;
+    m_rdata_tready <= ($urandom_range(3) != 0);
+    if (m_rdata_tvalid && m_rdata_tready) begin
+      tag = int'(m_rdata_tuser[TAG_W-1:0]);
+      slot = int'(m_rdata_tuser[TUSER_W-1 -: SLOT_W]);
+      if (done.exists(tag)) begin
+        error($sformatf("read data for tag %0d after its completion", tag));
+      end
+      if (m_rdata_tuser[TAG_W]) begin
+        rdata_meta[tag] = 1'b1;
+        if (m_rdata_tdata !== page_word(rdata_source[tag], 512)) begin
+          error($sformatf("metadata of tag %0d differs", tag));
+        end
+        if (!m_rdata_tlast || rdata_expect_slot[tag] != SLOTS_PER_PAGE) begin
+          error($sformatf("metadata packet of tag %0d out of place", tag));
+        end
+      end else begin
+        if (slot != rdata_expect_slot[tag]) begin
+          error($sformatf("tag %0d slot %0d, expected slot %0d", tag, slot, rdata_expect_slot[tag]));
+        end
+        if (m_rdata_tdata !== page_word(rdata_source[tag], 32 * slot + rdata_beats[tag])) begin
+          error($sformatf("tag %0d slot %0d beat %0d differs", tag, slot, rdata_beats[tag]));
+        end
+        if (m_rdata_tlast != (rdata_beats[tag] == 31)) begin
+          error($sformatf("tag %0d slot %0d tlast on beat %0d", tag, slot, rdata_beats[tag]));
+        end
+        if (m_rdata_tlast) begin
+          rdata_beats[tag] = 0;
+          rdata_expect_slot[tag]++;
+        end else begin
+          rdata_beats[tag]++;
+        end
+      end
+    end
+  end
+
+  // host: commands, tags tracked from the pool order
+  int next_tag;
+
+  task automatic send(pnf_opcode_e opcode, int ch, int ce, int lun, int block, int page, int cid,
+                      output int tag);
+    pnf_desc_t desc;
+    desc = '0;
+    desc.opcode = opcode;
+    desc.t_level = 4'd9;
+    desc.cid = 16'(cid);
+    desc.ch = 3'(ch);
+    desc.ce = 3'(ce);
+    desc.lun = 1'(lun);
+    desc.block = 16'(block);
+    desc.page = 16'(page);
+    desc.data_ptr = 64'hDEAD_BEEF_0000_0013;
+    tag = next_tag;
+    next_tag++;
+    tag_cid[tag] = cid;
+    @(negedge clk);
+    s_cmd_tvalid = 1'b1;
+    s_cmd_tdata = desc;
+    do @(posedge clk); while (!s_cmd_tready);
+    @(negedge clk);
+    s_cmd_tvalid = 1'b0;
+  endtask
+
+  task automatic wait_done(int tag, string what);
+    int clocks;
+    clocks = 0;
+    while (!done.exists(tag) && clocks < TIMEOUT) begin
+      @(posedge clk);
+      clocks++;
+    end
+    if (!done.exists(tag)) begin
+      error($sformatf("%s (tag %0d) did not complete", what, tag));
+    end else if (done[tag].status != ST_SUCCESS) begin
+      error($sformatf("%s (tag %0d) completed with status %0d", what, tag, done[tag].status));
+    end
+  endtask
+
+  task automatic finish_test(string name);
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+    errors = 0;
+  endtask
+
+  initial begin
+    int program_tag[NUM_CH];
+    int read_tag[NUM_CH];
+    int clocks;
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    next_tag = 0;
+    s_cmd_tvalid = 1'b0;
+    s_cmd_tdata = '0;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // one program and one read back on every channel
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      send(OPC_PROGRAM, ch, ch, ch % 2, 10 + ch, 3, 16'h200 + ch, program_tag[ch]);
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      wait_done(program_tag[ch], $sformatf("program on channel %0d", ch));
+    end
+    finish_test("program_all_channels");
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      send(OPC_READ, ch, ch, ch % 2, 10 + ch, 3, 16'h300 + ch, read_tag[ch]);
+      rdata_source[read_tag[ch]] = 16'h200 + ch;
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      wait_done(read_tag[ch], $sformatf("read on channel %0d", ch));
+      if (rdata_expect_slot[read_tag[ch]] != SLOTS_PER_PAGE || !rdata_meta[read_tag[ch]]) begin
+        error($sformatf("read on channel %0d sent %0d slots before its completion", ch,
+                        rdata_expect_slot[read_tag[ch]]));
+      end
+    end
+    finish_test("read_all_channels");
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (phy_errors[ch] != 0) begin
+        error($sformatf("PHY model of channel %0d reports %0d errors", ch, phy_errors[ch]));
+      end
+    end
+    finish_test("phy_models_clean");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
