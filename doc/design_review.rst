@@ -115,8 +115,12 @@ here exists in the suite. Where no test exists yet, the row says so.
        another program that cannot be staged.
      - high
      - The block asks for each program's data with a data-request entry on the
-       completion stream, and the host sends write data in request order.
-     - not built yet (stream build)
+       completion stream, and the host sends write data in request order. The
+       stream interface accepts every read of the data mover at once and
+       serves the head page's bursts by tag and word, and each buffer keeps at
+       most four reads open so that the head page always has a read ID.
+     - ``stream`` suite: ``review_order``. The top-level case (LUN 0 erasing,
+       program A to LUN 0, then program B to LUN 1) is not run yet.
    * - R-4
      - An AXI error response on program data or on a read's data write has no
        outcome, so bad data is programmed, or a read reports success for data

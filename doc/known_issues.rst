@@ -32,10 +32,16 @@ Features not built
 
    * - item
      - reason
-   * - stream build (``pnf_stream_top``)
-     - Its ports and the data-request rule are specified, but the stream
-       interface and the stream data path are not written yet. The ring build
-       comes first.
+   * - stream build top-level tests
+     - ``pnf_stream_top`` is built, lints and elaborates clean, and passes
+       its unit suite and a smoke program and read on all four channels
+       (``stream`` and ``stream_top`` suites). The top-level tests of the
+       plan (main path, random traffic with back-pressure on every stream,
+       the R-3 review case and sustained reads with four LUNs per channel)
+       are not written, so the stream build has no reference-model check.
+   * - stream interface mutants
+     - The stream interface files are not in ``dv/mutant_units.txt`` yet, so
+       no mutant is drawn from them.
    * - multi-plane grouping
      - The scheduler and the sequencer run a pair as two single-plane
        operations. The ``pair_*`` fields of the sequencer op are unused.
@@ -61,6 +67,9 @@ Targets not measured
    * - commit cost under 1% on other channels
      - Not measured. A commit stalls nothing by design, and the cost is
        AXI4-Lite traffic only.
+   * - data bus busy on the stream build
+     - The 90% figure with four LUNs per channel is measured on the ring build
+       only.
    * - suspend latency at the top level
      - Measured at channel level only (328 clocks), because no top-level test
        suspends an erase yet.
@@ -74,6 +83,24 @@ Weaknesses
 
    * - item
      - reason
+   * - stream command rate
+     - ``s_cmd`` takes at most one descriptor every two clocks, because the
+       descriptor waits in one register for the front end.
+   * - stream write-data rate
+     - Each burst of a page costs one clock to match its read in the burst
+       table, so a page of 513 beats takes at least 518 clocks on
+       ``s_wdata``.
+   * - aborted programs in the stream build
+     - A program that was asked for its data still needs its whole page on
+       ``s_wdata`` after an abort or an offline, because its buffer is held
+       until the page has arrived. A host that stops sending stalls the
+       buffer and every later page.
+   * - stream read-ID bound
+     - The limit of four open reads per buffer keeps the head page from
+       waiting for a read ID. It matters only when more than six programs
+       fetch data at once. With one staged program per channel and no
+       multi-plane grouping that should not happen, and the limit has been
+       exercised only by the unit bench's model of the data mover.
    * - die reset between retry steps
      - A die reset that lands while a read waits between two retry steps,
        with nothing of it in the sequencer, does not stop the read. Its loop

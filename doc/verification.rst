@@ -193,6 +193,22 @@ reset in mid-traffic, first-clock access  ``reset``
 Channel abort by ``CH_ABORT``, read retry, suspension and multi-plane pairs
 have no top-level test yet.
 
+Stream build
+------------
+
+The stream build has no top-level test environment yet. Two suites cover it.
+The ``stream`` suite runs the stream interface against models of the front end
+and the data mover on four seeds, with random back-pressure on every port, the
+review order of R-3 and a reset in mid-traffic followed by an offer on every
+port in the first clock. The ``stream_top`` suite builds ``pnf_stream_top`` with
+the PHY and NAND models, programs one page on each channel through the
+streams, reads the pages back and compares every beat. The stream interface
+document lists their tests.
+
+The top-level stream tests of the plan (main path on all four channels,
+random traffic with back-pressure on every stream, the review case of R-3 at
+the top level, and sustained reads with four LUNs per channel) are not written.
+
 Unit suites and mutants
 -----------------------
 
