@@ -27,20 +27,22 @@ are otherwise those of the ring build, so a READ or PROGRAM is never INVALID
 because of its pointers.
 
 ``s_cmd_tready`` is low until the configuration bank has loaded its reset
-contents, while no tag is free, and in the clock after each transfer. The
-block therefore takes at most one descriptor every two clocks.
+contents, and from each transfer until the front end has taken that
+descriptor, which needs a free tag. The block therefore takes at most one
+descriptor every two clocks, and while no tag is free one descriptor waits
+inside it.
 
 Tags
 ~~~~
 
-Every accepted descriptor takes a tag from a pool that works as a FIFO. After
-reset the pool holds tags 0 to 255 in that order. A descriptor takes the tag
-at the front of the pool in the clock of its transfer on ``s_cmd``, and a tag
-goes to the back of the pool in the clock its completion entry is transferred
-on ``m_cmpl``. When both happen in one clock, the descriptor takes the front
-tag before the returned tag is appended. The host can therefore keep its own
-copy of the pool and know the tag of every command from the moment it is
-accepted, which it needs to sort the read data on ``m_rdata``.
+Every accepted descriptor takes a tag from a pool that works as a FIFO. The
+n-th descriptor transferred on ``s_cmd`` after reset gets the n-th tag of this
+sequence: tags 0 to 255 in order, followed by the tag of every completion
+entry in the order in which the entries are transferred on ``m_cmpl``. A tag
+is free again from the clock its completion entry is transferred. The host can
+therefore keep its own copy of the pool and know the tag of every command from
+the moment it is accepted, which it needs to sort the read data on
+``m_rdata``.
 
 Completion stream
 ~~~~~~~~~~~~~~~~~
@@ -157,8 +159,8 @@ Where stream transfers meet
      - the host sends A's page, then B's
    * - a descriptor on ``s_cmd`` and a completion on ``m_cmpl`` in the same
        clock
-     - the descriptor takes the front tag of the pool, then the completed tag
-       is appended
+     - the completed tag joins the end of the tag sequence, and the
+       descriptor gets its tag by its place in the sequence
    * - a data request and a completion ready together
      - either goes first
    * - slot packets of reads on different channels
