@@ -3,7 +3,9 @@ Host-side units
 
 Four units sit between the host and the scheduler: the configuration bank
 (``pnf_cfg``), the command front end (``pnf_fe``), the ring interface
-(``pnf_ring_if``, ring build only) and the completion unit (``pnf_cmpl``).
+(``pnf_ring_if``, ring build only) and the completion unit (``pnf_cmpl``). In
+the stream build the stream interface (``pnf_stream_if``) replaces the ring
+interface and has its own document.
 Their registers and ring behaviour are specified in the register map and the
 rings section of the interface specification. This document covers how they
 are built.
