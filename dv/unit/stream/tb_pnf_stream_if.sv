@@ -842,6 +842,8 @@ module tb_pnf_stream_if;
     next_cid = 16'h100;
     host_eager = 1'b0;
     ar_prefer = -1;
+    rst_n = 1'b1;
+    #0.5;
     rst_n = 1'b0;
     cfg_init_done = 1'b0;
     s_cmd_tvalid = 1'b0;
