@@ -178,5 +178,8 @@ test                        what it covers
 
 ``tb_pnf_stream_top`` programs one page on each of the four channels through
 the streams, reads the four pages back and compares every beat and the
-metadata with what was sent. It also checks that each read's packets came in
-slot order before its completion and that the PHY models saw no timing error.
+metadata with what was sent. It checks that each read's packets came in slot
+order before its completion and that the PHY models saw no timing error. It
+then runs the review case at the top: an erase on LUN 0 of CE 0, program A to
+another block of that LUN and program B to LUN 1, where B must be asked for
+its data before A.

@@ -180,6 +180,7 @@ module tb_pnf_stream_top;
   // host: completion stream
   int       tag_cid[NUM_TAGS];
   int       requests[$];
+  int       request_log[$];
   pnf_cqe_t done[int];
 
   initial m_cmpl_tready = 1'b0;
@@ -191,6 +192,7 @@ module tb_pnf_stream_top;
       entry = pnf_cqe_t'(m_cmpl_tdata);
       if (entry.status == ST_DATA_REQUEST) begin
         requests.push_back(entry.tag);
+        request_log.push_back(entry.tag);
         if (entry.cid != 16'(tag_cid[entry.tag])) begin
           error($sformatf("data request for tag %0d carries cid %0h", entry.tag, entry.cid));
         end
@@ -334,6 +336,9 @@ module tb_pnf_stream_top;
   initial begin
     int program_tag[NUM_CH];
     int read_tag[NUM_CH];
+    int erase_tag;
+    int tag_a;
+    int tag_b;
     int clocks;
     passed = 0;
     failed = 0;
@@ -341,6 +346,8 @@ module tb_pnf_stream_top;
     next_tag = 0;
     s_cmd_tvalid = 1'b0;
     s_cmd_tdata = '0;
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -366,6 +373,20 @@ module tb_pnf_stream_top;
       end
     end
     finish_test("read_all_channels");
+
+    // LUN 0 of CE 0 erasing, then program A to it and program B to LUN 1
+    request_log.delete();
+    send(OPC_ERASE, 0, 0, 0, 30, 0, 16'h400, erase_tag);
+    repeat (2000) @(posedge clk);
+    send(OPC_PROGRAM, 0, 0, 0, 32, 5, 16'h401, tag_a);
+    send(OPC_PROGRAM, 0, 0, 1, 31, 5, 16'h402, tag_b);
+    wait_done(erase_tag, "erase");
+    wait_done(tag_a, "program A");
+    wait_done(tag_b, "program B");
+    if (request_log.size() != 2 || request_log[0] != tag_b || request_log[1] != tag_a) begin
+      error($sformatf("data requests %p, expected B (%0d) before A (%0d)", request_log, tag_b, tag_a));
+    end
+    finish_test("review_erase_then_programs");
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (phy_errors[ch] != 0) begin

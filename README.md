@@ -33,7 +33,7 @@ the other channels carry traffic.
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL by unit, the ring build's file list `pnf_ring.f`, lint waivers |
+| `rtl/` | RTL by unit, the file lists of the ring build (`pnf_ring.f`) and the stream build (`pnf_stream.f`), lint waivers |
 | `include/` | register header `pnf_regs.h` |
 | `dv/unit/` | unit testbenches, one `run.sh` each |
 | `dv/tb/`, `dv/tests/`, `dv/refmodel/` | top-level testbench, tests and reference model |
@@ -89,8 +89,15 @@ READ_ID through the rings (`smoke`); program, read back, erase, read ID and
 status on all eight channels with SG lists and direct buffers, scrambling on
 and off (`main_path`); reset under traffic and first-clock accesses
 (`reset`); design-review cases DR-1 to DR-3 (`review`); sustained reads
-(`throughput`). The random-traffic test fails (see the known issues). The
-stream build is not built.
+(`throughput`). The random-traffic test fails (see the known issues).
+
+The stream build (`pnf_stream_top`, file list `rtl/pnf_stream.f`) has four
+channels of four CEs, two decoders and AXI4-Stream command, write-data,
+read-data and completion ports. Its stream interface is tested at unit level
+with back-pressure on every port and a reset in mid-traffic (`stream` suite),
+and one program and read per channel pass through the whole stream top with
+the PHY and NAND models (`stream_top` suite). Its top-level tests against the
+reference model are not written yet.
 
 ## Measured results
 
