@@ -21,6 +21,7 @@ suite=(
   "reset 4 300000"
   "review 6 300000"
   "throughput 5 300000"
+  "invalid_pointers 7 100000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

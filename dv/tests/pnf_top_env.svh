@@ -264,7 +264,9 @@
     end
     desc.cid = take_cid();
     buffer = buffer_of(desc.cid);
-    if (desc.opcode == OPC_READ || desc.opcode == OPC_PROGRAM) begin
+    // a descriptor that fails intake never touches host memory, and its pointers may name the buffer of
+    // a command still queued, so nothing is written for it
+    if ((desc.opcode == OPC_READ || desc.opcode == OPC_PROGRAM) && !ref_model.intake_invalid(desc)) begin
       if (desc.meta_ptr == 0) desc.meta_ptr = buffer + META_OFFSET;
       if (desc.flags[FLAG_SG] && sg_count == 0) begin
         // the test wrote its own list

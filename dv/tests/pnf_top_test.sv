@@ -7,6 +7,7 @@ module pnf_top_test;
 `include "test_reset.svh"
 `include "test_throughput.svh"
 `include "test_review.svh"
+`include "test_invalid_pointers.svh"
 
   function automatic void watchdog_expired();
     activity_summary();
@@ -36,6 +37,7 @@ module pnf_top_test;
       "reset": test_reset();
       "throughput": test_throughput();
       "review": test_review();
+      "invalid_pointers": test_invalid_pointers();
       default: begin
         fail($sformatf("no test named %s", test_name));
       end
