@@ -162,11 +162,21 @@ non-zero on any failure.
      - 5
      - Sustained reads on four LUNs per channel on separate CEs, tR = 4,000
        clocks, t = 72, all eight channels, no back-pressure. Prints each
-       channel's data-bus busy fraction (DQ data beats per clock) and the
-       largest release tail, from the page's last data-out beat to the write
-       response of its metadata beat. A figure below 90% or a tail of 1,000
-       clocks or more is reported, not failed.
+       channel's data-bus busy fraction (DQ data beats per clock) over the
+       window from the 4th to the 20th completed read of the channel, and the
+       mean and largest release tail over every page whose data-out ends in
+       that window, from the page's last data-out beat to the write response
+       of its metadata beat. The test fails when a channel is below 90% busy,
+       a tail reaches 1,000 clocks, or a page in the window has no tail.
      - read throughput target, DR-9
+   * - ``invalid_pointers``
+     - 7
+     - Two programs (direct and SG) not yet fetched, then three descriptors
+       that fail intake and point into their buffers (a misaligned data
+       pointer, a misaligned metadata pointer, an SG count of 40), all under
+       one doorbell. The malformed ones complete INVALID, and both array pages
+       and their read-back data match what was programmed.
+     - malformed descriptors touch no host memory
 
 Cover points
 ------------

@@ -25,6 +25,7 @@
     pnf_expect reads [NUM_CH][TP_LUNS][$];
     longint unsigned window_cycle [NUM_CH][2];
     longint unsigned window_beats [NUM_CH][2];
+    longint unsigned window_mem_cycle [NUM_CH][2];
     int unsigned done_count [NUM_CH];
     real worst_busy = 1.0;
     longint unsigned worst_tail = 0;
@@ -91,10 +92,12 @@
               if (count >= TP_WINDOW_FIRST && done_count[channel] < TP_WINDOW_FIRST) begin
                 window_cycle[channel][0] = tb_top.cycle;
                 window_beats[channel][0] = tb_top.data_beats[channel];
+                window_mem_cycle[channel][0] = tb_top.u_mem.cycle;
               end
               if (count >= TP_WINDOW_LAST) begin
                 window_cycle[channel][1] = tb_top.cycle;
                 window_beats[channel][1] = tb_top.data_beats[channel];
+                window_mem_cycle[channel][1] = tb_top.u_mem.cycle;
               end
               done_count[channel] = count;
             end
@@ -105,29 +108,41 @@
     join
     wait_quiet(200_000);
 
-    // figures
+    // figures over the pages whose data-out ended inside the window
     for (int ch = 0; ch < NUM_CH; ch++) begin
       real busy = real'(window_beats[ch][1] - window_beats[ch][0]) / real'(window_cycle[ch][1] - window_cycle[ch][0]);
       longint unsigned tail_max = 0;
       longint unsigned tail_sum = 0;
       int unsigned tail_count = 0;
       for (int ce = 0; ce < TP_LUNS; ce++) begin
+        check(page_end[ch][ce].size() == reads[ch][ce].size(),
+              $sformatf("ch %0d ce %0d: %0d page ends seen for %0d reads", ch, ce, page_end[ch][ce].size(),
+                        reads[ch][ce].size()));
         foreach (reads[ch][ce][i]) begin
           longint unsigned meta = reads[ch][ce][i].desc.meta_ptr;
-          if (i < page_end[ch][ce].size() && host_mem.watch_time[meta] > page_end[ch][ce][i]) begin
-            longint unsigned tail = host_mem.watch_time[meta] - page_end[ch][ce][i];
-            tail_sum += tail;
-            tail_count++;
-            if (tail > tail_max) tail_max = tail;
+          longint unsigned tail;
+          if (i >= page_end[ch][ce].size()) continue;
+          if (page_end[ch][ce][i] < window_mem_cycle[ch][0] || page_end[ch][ce][i] > window_mem_cycle[ch][1]) continue;
+          if (host_mem.watch_time[meta] <= page_end[ch][ce][i]) begin
+            fail($sformatf("ch %0d ce %0d read %0d: metadata written at %0d, before its page end at %0d", ch, ce, i,
+                           host_mem.watch_time[meta], page_end[ch][ce][i]));
+            continue;
           end
+          tail = host_mem.watch_time[meta] - page_end[ch][ce][i];
+          tail_sum += tail;
+          tail_count++;
+          if (tail > tail_max) tail_max = tail;
         end
       end
+      check(tail_count != 0, $sformatf("ch %0d: no release tail measured in the window", ch));
       if (busy < worst_busy) worst_busy = busy;
       if (tail_max > worst_tail) worst_tail = tail_max;
-      $display("THROUGHPUT channel %0d data bus busy %5.1f%% over %0d clocks, release tail mean %0d max %0d clocks%s",
+      $display("THROUGHPUT channel %0d data bus busy %5.1f%% over %0d clocks, release tail mean %0d max %0d clocks over %0d pages%s",
                ch, 100.0 * busy, window_cycle[ch][1] - window_cycle[ch][0],
-               tail_count ? tail_sum / tail_count : 0, tail_max, busy < 0.9 ? "  (below the 90% target)" : "");
+               tail_count ? tail_sum / tail_count : 0, tail_max, tail_count, busy < 0.9 ? "  (below the 90% target)" : "");
     end
     $display("THROUGHPUT lowest channel %5.1f%% (target 90%%), largest release tail %0d clocks (budget 1000)%s",
              100.0 * worst_busy, worst_tail, (worst_busy < 0.9 || worst_tail >= 1000) ? ", target missed" : ", target met");
+    check(worst_busy >= 0.9, $sformatf("lowest channel data bus busy %5.1f%%, target 90%%", 100.0 * worst_busy));
+    check(worst_tail < 1000, $sformatf("largest release tail %0d clocks, budget 1000", worst_tail));
   endtask
