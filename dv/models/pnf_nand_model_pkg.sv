@@ -121,6 +121,9 @@ package pnf_nand_model_pkg;
     bit [EPOCH_W-1:0] parked_epoch;
 
     longint unsigned read_started_at;
+    int unsigned     read_started_row;
+    int unsigned     suspend_commands;
+    int unsigned     resume_commands;
     longint unsigned ops_done [NUM_KINDS];
 
     function new(input int unsigned lun_index, input pnf_nand_times lun_times);
@@ -158,6 +161,8 @@ package pnf_nand_model_pkg;
       end
       kind = KIND_IDLE;
       if (effect_pending && !suspended) begin
+        // a read during a suspension clears fail_bit, so the outcome is taken again here
+        fail_bit = effect_fail;
         apply_effect();
       end
     endfunction
@@ -413,6 +418,7 @@ package pnf_nand_model_pkg;
           check_idle(l, now, "read");
           op_start(l, epoch);
           lun[l].read_started_at = cmd_at;
+          lun[l].read_started_row = row;
         end
         8'h80, 8'h85: begin
           check_idle(l, now, (cmd == 8'h80) ? "program" : "change write column");
@@ -655,6 +661,7 @@ package pnf_nand_model_pkg;
     function void suspend(input int unsigned l, input bit [EPOCH_W-1:0] epoch,
                           input longint unsigned now);
       lun[l].update(now);
+      lun[l].suspend_commands++;
       op_continue(l, epoch, "suspend");
       lun[l].parked_epoch = epoch;
       if (!lun[l].busy(now) || lun[l].stuck
@@ -669,6 +676,7 @@ package pnf_nand_model_pkg;
 
     function void resume(input int unsigned l, input bit [EPOCH_W-1:0] epoch,
                          input longint unsigned now);
+      lun[l].resume_commands++;
       check_idle(l, now, "resume");
       if (!lun[l].suspended) begin
         return;
