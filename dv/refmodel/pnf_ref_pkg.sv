@@ -387,4 +387,23 @@ package pnf_ref_pkg;
 
   endclass
 
+  // suspension in which a read runs against one erase or program, from the LUN_LIMITS rules
+  class pnf_ref_suspend_plan;
+    int unsigned suspend_limit;
+    int unsigned reads_per_suspend;
+
+    function new(int unsigned limit, int unsigned per_suspend);
+      suspend_limit = limit;
+      reads_per_suspend = per_suspend;
+    endfunction
+
+    // Reads are counted in the order they reach the LUN, and 0 means after the op has ended. A read
+    // that arrives only after the previous one completed always finds the op resumed.
+    function int unsigned place(int unsigned index, bit one_at_a_time);
+      int unsigned per = one_at_a_time ? 1 : reads_per_suspend;
+      if (reads_per_suspend == 0 || index >= suspend_limit * per) return 0;
+      return index / per + 1;
+    endfunction
+  endclass
+
 endpackage
