@@ -13,7 +13,8 @@ esac
 build=${1:-build/top}
 shift || true
 
-# name, seed and watchdog in clocks of every test in the default suite
+# name, seed, watchdog in clocks and extra plusargs of every test in the default suite
+# (a name such as random@11 runs the test random under a log name of its own)
 suite=(
   "smoke 1 100000"
   "main_path 2 300000"
@@ -21,12 +22,14 @@ suite=(
   "reset 4 300000"
   "review 6 300000"
   "throughput 5 300000"
+  "suspend 7 1500000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
 long=(
-  "random 11 2000000"
-  "random 12 2000000"
+  "random 11 3000000 +COMMANDS=60"
+  "random 12 3000000 +COMMANDS=60"
+  "suspend_latency 21 4000000 +ROUNDS=8"
 )
 
 [ "$mode" = long ] && suite=("${long[@]}")
@@ -34,7 +37,10 @@ if [ $# -gt 0 ]; then
   selected=()
   for name in "$@"; do
     for entry in "${suite[@]}"; do
-      [ "${entry%% *}" = "$name" ] && selected+=("$entry")
+      label=${entry%% *}
+      if [ "$label" = "$name" ] || [ "${label%%@*}" = "$name" ]; then
+        selected+=("$entry")
+      fi
     done
   done
 else
@@ -96,29 +102,30 @@ fi
 
 # a test gets a wall-clock limit of one second for every 200 clocks of its watchdog, 20 minutes at least
 run_one() {
-  local name=$1 seed=$2 watchdog=$3
-  local log="$build/$name.log" limit=$((watchdog / 200))
-  [ "$mode" = long ] && log="$build/$name.$seed.log"
+  local label=$1 seed=$2 watchdog=$3 extra=${4:-}
+  local name=${label%%@*}
+  local log="$build/$label.log" limit=$((watchdog / 200))
+  [ "$mode" = long ] && log="$build/$label.$seed.log"
   [ "$limit" -lt 1200 ] && limit=1200
   timeout "$limit" "$build/obj/tb_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+error+limit+1000 > "$log" 2>&1
+    +verilator+error+limit+1000 $extra > "$log" 2>&1
   if grep -q "^TEST $name PASS" "$log" && ! grep -q "%Error" "$log"; then
-    echo "PASS $name (seed $seed)"
+    echo "PASS $label (seed $seed)"
   else
-    echo "FAIL $name (seed $seed), see $log"
+    echo "FAIL $label (seed $seed), see $log"
   fi
 }
 export -f run_one
 export build mode
 
-results=$(printf '%s\n' "${selected[@]}" | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2')
+results=$(printf '%s\n' "${selected[@]}" | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2 $3')
 echo "$results" | sort
 for entry in "${selected[@]}"; do
   read -r name seed _ <<< "$entry"
   log="$build/$name.log"
   [ "$mode" = long ] && log="$build/$name.$seed.log"
-  grep -E "^(THROUGHPUT|TAIL)" "$log" 2>/dev/null
+  grep -E "^(THROUGHPUT|TAIL|SUSPEND_LATENCY)" "$log" 2>/dev/null
 done
 
 passed=$(echo "$results" | grep -c "^PASS")
