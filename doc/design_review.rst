@@ -55,7 +55,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - high
      - A per-LUN cap on reads per suspension, then resume. The parked
        operation's busy timer is frozen.
-     - ``sched`` suite: ``dr5_suspend_cap``, ``random_suspend``
+     - ``sched`` suite: ``dr5_suspend_cap``, ``random_suspend``; ``top`` suite, ``suspend`` (ten reads mid-erase, limit 3, two reads per suspension, erase timeout below its parked time)
    * - DR-6
      - The erase finishes with FAIL just before the suspend command lands. The
        operation is parked anyway and the resumed erase completes as a success.
@@ -63,7 +63,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - Status is read after the suspend program. If the part does not report
        "suspended", the operation completes with that status and the read runs
        without park or resume.
-     - ``sched`` suite: ``dr6_suspend_finds_done``
+     - ``sched`` suite: ``dr6_suspend_finds_done``; ``top`` suite, ``suspend`` (erase and program set to fail, ended as the 61h starts on the bus)
    * - DR-7
      - A staged program under memory back-pressure is aborted with read bursts
        outstanding. Its buffer is reused and the late bursts land in the next
@@ -81,7 +81,7 @@ here exists in the suite. Where no test exists yet, the row says so.
        suspension polls every 32 clocks at most. The ready poll, the confirming
        status and the read's command are one bus hold ahead of other short
        segments.
-     - ``chan`` suite, ``tb_pnf_chan_perf``: suspend to read with the CE mate busy and other CEs streaming, reset and slow profiles
+     - ``chan`` suite, ``tb_pnf_chan_perf``: suspend to read with the CE mate busy and other CEs streaming, reset and slow profiles; ``top`` suite, ``suspend`` (the same at the top level, with the bus hold checked) and ``suspend_latency`` (``make test-long``)
    * - DR-9
      - With two buffers per channel, a buffer release tail of 1,400 clocks
        already misses the 90% data-bus target.

@@ -58,6 +58,57 @@ For a read of a known page the model gives the status, ``max_corrected`` and
 comparison covers every host data byte and the metadata pair of every slot
 that decoded. The bytes of a failed slot must still hold the poison pattern.
 
+Suspension
+----------
+
+The reset contents hold no suspend or resume program, so the tests that
+suspend load them through the shadow bank, commit it and load the other bank
+too, so that every later epoch of the channel has them. Both programs act on
+the row of the suspended operation:
+
+=========  ====================================================================
+entry      program
+=========  ====================================================================
+suspend    pc 48 to 52: CMD 61h, ADDR row, WAIT_READY ``TO_SUSPEND``,
+           STATUS_POLL 78h recorded without a loop, END
+resume     pc 53 to 55: CMD D2h, ADDR row, END
+=========  ====================================================================
+
+The NAND model takes 61h and D2h with three row cycles. For every LUN a test
+watches, it records each 00h with its row and the number of the suspension it
+fell in (0 when no operation was parked), the clock at which each erase or
+program busy time ended, and every suspend and resume command. The reference
+model (``pnf_ref_suspend_plan``) gives the suspension each read must fall in
+from ``SUSPEND_LIMIT`` and ``READS_PER_SUSPEND``. Reads that arrive one at a
+time, each after the previous one completed, take one suspension each up to
+the limit. Reads queued together fill each suspension up to
+``READS_PER_SUSPEND``. Every later read runs after the operation has ended.
+
+The suspend latency is the time from the end of the model's suspend busy time
+to the read's 00h, measured in clocks by the NAND model. It is measured with
+the CE mate programming back to back and reads streaming data out on three
+other CEs of the channel, under the reset profile and under a slow profile
+written to the shadow bank and committed:
+
+==========================  ==================================================
+slow profile field          value
+==========================  ==================================================
+command cycle phases        5, 4 and 1 clocks
+address cycle phases        5 and 4 clocks
+data-in cycle               2 clocks
+data-out cycle              two phases of 1 clock
+status read phases          6 and 2 clocks
+``T_WHR``, ``T_ADL``        30 clocks
+``POLL_INTERVAL``           200 clocks
+==========================  ==================================================
+
+The same rounds check the bus hold of the fast path. The read's 00h must follow
+the confirming 78h status read of its LUN directly, its five address cycles
+and 30h must follow the 00h, and when the CE mate was busy at the end of the
+suspend busy time, the 78h poll that found the LUN ready must come directly
+before the confirming status read. A cycle of any other operation in between
+fails the round.
+
 Checkers
 --------
 
@@ -96,8 +147,16 @@ with its fixed seed and its own watchdog. Every simulation starts from random
 flop values (``+verilator+rand+reset+2``) and runs with assertions on. A test
 passes when it prints ``TEST <name> PASS`` and its log holds no ``%Error``, so a
 failing bound assertion fails the test. The script prints one line per test,
-the throughput figures and a final ``N passed, N failed`` line, and exits
-non-zero on any failure.
+the throughput and suspend latency figures and a final ``N passed, N failed``
+line, and exits non-zero on any failure. An entry may add plusargs, and an
+entry named ``test@label`` runs ``test`` under a log of its own, so that one
+test can run at several seeds.
+
+``make test-long`` runs the entries kept out of CI for their length
+(``dv/run_top.sh --long``): ``random`` at seeds 11 and 12 with 60 commands per
+channel, and ``suspend_latency`` (seed 21), which runs the latency rounds of
+``suspend`` on all eight channels at once, eight rounds each, with the reset
+profile on channels 0 to 3 and the slow profile on channels 4 to 7.
 
 .. code-block:: text
 
@@ -140,9 +199,14 @@ non-zero on any failure.
        RESET_LUN while the CE mate programs with reads queued behind it, a
        read offset moved by SET_FEATURE, forty queued commands when the
        channel goes offline, and error responses on a program's data and on a
-       read's data writes. At the end ``ERR_COUNT`` of every LUN.
-     - invariants, error handling, epoch commit, DR-4, corner cases of FFh
-       mid-program and offline with 40 queued
+       read's data writes. At the end ``ERR_COUNT`` of every LUN. The
+       suspend and resume programs are loaded on every channel and half of
+       the LUNs get random suspend limits, so random reads suspend erases and
+       programs, and the run fails if none was suspended. The reads queued
+       behind the program in the RESET_LUN case have a suspend limit of 0.
+       ``+COMMANDS`` sets the commands per channel of the random phase (14).
+     - invariants, error handling, epoch commit, suspension, DR-4, corner
+       cases of FFh mid-program and offline with 40 queued
    * - ``reset``
      - 4
      - Three resets in mid-traffic. Pins during reset and in the first clock
@@ -167,6 +231,25 @@ non-zero on any failure.
        response of its metadata beat. A figure below 90% or a tail of 1,000
        clocks or more is reported, not failed.
      - read throughput target, DR-9
+   * - ``suspend``
+     - 7
+     - One case per channel, all at once. Channel 0: an erase suspended for
+       one read, then for two reads queued together (two suspensions). Channel
+       1: a program suspended for a read, the array page and a read-back
+       compared. Channels 2 and 3: the suspend-limit corner with
+       ``SUSPEND_LIMIT`` 3 and 2 and one read per suspension, each read sent
+       after the previous one completed, then a new erase that is suspended
+       again. Channel 4: ten reads queued mid-erase with ``SUSPEND_LIMIT`` 3
+       and ``READS_PER_SUSPEND`` 2, and an erase timeout of 30,000 clocks in a
+       committed bank, below the time the erase spends parked. Channel 5: an
+       erase and a program set to fail, ended by the testbench in the clock
+       the suspend's 61h starts on the bus. Channels 6 and 7: three latency
+       rounds each, reset and slow profile. Every case checks the suspension
+       of each read against the reference model, the number of suspend and
+       resume commands, that the operation ended once, its status and the
+       read data.
+     - erase and program suspension, corner case of the third suspension,
+       DR-5, DR-6, DR-8, suspend latency target
 
 Cover points
 ------------
@@ -188,10 +271,13 @@ every status except LUN_FAILED            ``random``
 busy timeout and automatic die reset      ``random``
 commit of a changed bank under traffic    ``random``
 reset in mid-traffic, first-clock access  ``reset``
+erase and program suspension              ``suspend``, ``random``
+suspend limit reached, reads wait         ``suspend``
+suspend latency, reset and slow profile   ``suspend``
 ========================================  ==========================
 
-Channel abort by ``CH_ABORT``, read retry, suspension and multi-plane pairs
-have no top-level test yet.
+Channel abort by ``CH_ABORT``, read retry and multi-plane pairs have no
+top-level test yet.
 
 Unit suites and mutants
 -----------------------

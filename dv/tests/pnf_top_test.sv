@@ -7,6 +7,7 @@ module pnf_top_test;
 `include "test_reset.svh"
 `include "test_throughput.svh"
 `include "test_review.svh"
+`include "test_suspend.svh"
 
   function automatic void watchdog_expired();
     activity_summary();
@@ -36,6 +37,8 @@ module pnf_top_test;
       "reset": test_reset();
       "throughput": test_throughput();
       "review": test_review();
+      "suspend": test_suspend();
+      "suspend_latency": test_suspend_latency();
       default: begin
         fail($sformatf("no test named %s", test_name));
       end

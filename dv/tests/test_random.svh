@@ -202,7 +202,30 @@
     wait_done(e);
   endtask
 
+  // random suspend limits on the luns the random traffic uses
+  task automatic random_limits();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int ce = 0; ce < 4; ce++) begin
+        for (int lun = 0; lun < 2; lun++) begin
+          if ($urandom_range(1) == 0) set_lun_limits(ch, ce, lun, $urandom_range(7), $urandom_range(3), 1 + $urandom_range(7));
+        end
+      end
+    end
+  endtask
+
+  function automatic int unsigned suspensions_seen();
+    int unsigned total = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int ce = 0; ce < NUM_CE; ce++) begin
+        for (int lun = 0; lun < 2; lun++) total += tb_top.targets[ch][ce].lun[lun].ops_done[KIND_SUSPEND];
+      end
+    end
+    return total;
+  endfunction
+
   task automatic test_random();
+    int unsigned commands = 14;
+    void'($value$plusargs("COMMANDS=%d", commands));
     hold_reset();
     set_nand_times(1500, 2500, 5000);
     random_array();
@@ -212,11 +235,13 @@
     wait_init();
     ring_setup(48, 12);
     start_poller();
+    for (int ch = 0; ch < NUM_CH; ch++) load_suspend_programs(ch);
+    random_limits();
     commit_stop = 1'b0;
     fork
       commit_loop();
       begin
-        random_traffic(14);
+        random_traffic(commands);
         commit_stop = 1'b1;
       end
     join
@@ -233,6 +258,9 @@
     wait_quiet(400_000);
     check_ring_idle();
     check_error_counts();
+    note($sformatf("%0d suspensions took effect", suspensions_seen()));
+    if (suspensions_seen() != 0) hit("suspend_in_random");
+    check(suspensions_seen() != 0, "the random traffic suspended at least one erase or program");
   endtask
 
   // RESET_LUN on a CE whose other lun is programming, with reads queued behind it
@@ -242,6 +270,8 @@
     pnf_expect reset_entry;
     pnf_expect reads[$];
     pnf_expect e;
+    // the reads must stay queued behind the program, not run in a suspension
+    set_lun_limits(ch, 4, 1, 0, 2);
     submit(make_desc(OPC_PROGRAM, ch, 4, 1, 600, 0, 9), known);
     wait_done(known);
     tb_top.phy_times[ch].t_prog = 60_000;
