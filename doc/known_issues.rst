@@ -81,8 +81,24 @@ Weaknesses
        offset, but the read completes with its decoded status instead of
        ABORTED_BY_RESET.
    * - suspend latency bound
-     - The 600-clock figure is measured on random channel-level cases, not
-       proved.
+     - The 600-clock figure is measured on random channel-level and
+       top-level cases, not proved.
+   * - suspend that finds its operation finished, at the top level
+     - The ``suspend`` test ends the operation in the clock its 61h starts on
+       the bus, so the suspend program runs against a ready LUN. The narrower
+       case of an operation that ends while its suspend waits to start, where
+       the suspend sends no cycle at all, is covered by the ``sched`` and
+       ``seq`` suites only.
+   * - read chained behind a read of the same suspension
+     - A read that becomes a chain head only when the read before it on the
+       same block is final may lose the race against the resume, which is
+       dispatched when no read can be picked. The top-level tests queue reads
+       to different blocks, so this order is not checked there.
+   * - FAIL during a suspension in the NAND model
+     - While a failing erase or program is suspended and the LUN is ready,
+       78h shows FAIL together with the suspended bit, because the model sets
+       FAIL when the operation starts. The sequencer ignores FAIL when the
+       suspended bit is set, so no test depends on it.
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.

@@ -63,15 +63,16 @@ Suspension
 
 The reset contents hold no suspend or resume program, so the tests that
 suspend load them through the shadow bank, commit it and load the other bank
-too, so that every later epoch of the channel has them. Both programs act on
-the row of the suspended operation:
+too, so that every later epoch of the channel has them. They sit at the end
+of the table, clear of the reset programs, and both act on the row of the
+suspended operation:
 
 =========  ====================================================================
 entry      program
 =========  ====================================================================
-suspend    pc 48 to 52: CMD 61h, ADDR row, WAIT_READY ``TO_SUSPEND``,
+suspend    pc 56 to 60: CMD 61h, ADDR row, WAIT_READY ``TO_SUSPEND``,
            STATUS_POLL 78h recorded without a loop, END
-resume     pc 53 to 55: CMD D2h, ADDR row, END
+resume     pc 61 to 63: CMD D2h, ADDR row, END
 =========  ====================================================================
 
 The NAND model takes 61h and D2h with three row cycles. For every LUN a test

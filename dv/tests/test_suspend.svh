@@ -1,5 +1,5 @@
-  localparam int unsigned SUSPEND_PC = 48;
-  localparam int unsigned RESUME_PC = 53;
+  localparam int unsigned SUSPEND_PC = 56;
+  localparam int unsigned RESUME_PC = 61;
   localparam int unsigned SUSPEND_LATENCY_LIMIT = 600;
   localparam bit [7:0] SUSPEND_CMD = 8'h61;
   localparam bit [7:0] RESUME_CMD = 8'hD2;
