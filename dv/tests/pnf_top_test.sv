@@ -8,6 +8,7 @@ module pnf_top_test;
 `include "test_throughput.svh"
 `include "test_review.svh"
 `include "test_invalid_pointers.svh"
+`include "test_suspend.svh"
 
   function automatic void watchdog_expired();
     activity_summary();
@@ -38,6 +39,8 @@ module pnf_top_test;
       "throughput": test_throughput();
       "review": test_review();
       "invalid_pointers": test_invalid_pointers();
+      "suspend": test_suspend();
+      "suspend_latency": test_suspend_latency();
       default: begin
         fail($sformatf("no test named %s", test_name));
       end
