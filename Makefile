@@ -13,7 +13,7 @@ BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 # suites whose units pass their own tests, so their mutants run in CI
 MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec
 
-.PHONY: all lint elab test test-long model mutants synth clean
+.PHONY: all lint elab test test-long plant-epoch model mutants synth clean
 
 all: lint test elab
 
@@ -33,6 +33,10 @@ test:
 # long seeds and long measurements, outside CI
 test-long:
 	python3 scripts/run_suites.py --list dv/suites_long.txt --build $(BUILD)/test-long --jobs $(JOBS)
+
+# the epoch-mix check must fail a test with a planted epoch change, outside CI
+plant-epoch:
+	bash dv/plant_epoch.sh $(BUILD)/top
 
 model:
 	bash model/run.sh $(BUILD)/model

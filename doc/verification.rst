@@ -86,6 +86,14 @@ These checks run in every test:
   ends the test at once. Either way the log lists the missing commands and
   the host memory and NAND activity seen so far.
 
+The epoch-mix check is itself tested by ``make plant-epoch`` (outside CI).
+It runs ``commit`` with ``+PLANT_EPOCH=40000``, which makes ``tb_top`` invert
+bit 0 of the epoch that channel 6's PHY model sees from the start of the first
+data-out cycle after clock 40,000, and it passes only when the test fails with
+channel 6 reporting bus cycles that mixed epochs. Every test reaches these
+checks, because the end of a test, a command that never completes and the
+watchdog all end in the same model checks.
+
 Tests
 -----
 
@@ -167,6 +175,44 @@ non-zero on any failure.
        response of its metadata beat. A figure below 90% or a tail of 1,000
        clocks or more is reported, not failed.
      - read throughput target, DR-9
+   * - ``commit``
+     - 7
+     - Programs and reads on CEs 4 to 7 of all eight channels throughout. On
+       channel 3 a profile with longer phases (two clocks per data beat) is
+       copied, staged and committed while a read of CE 0 is between beats
+       1,024 and 3,584 of its data-out. The read ends under epoch 0 at one
+       clock per beat, the next read of the LUN moves its 4,608 beats under
+       epoch 1 in 9,216 clocks, and the PHY model checks at least that many
+       epoch-1 cycles against the new profile. While the old bank is busy,
+       ``CH_COMMIT``, ``CH_COPY`` and writes to the shadow profile, entry,
+       sequence and retry tables respond SLVERR and change nothing, and the
+       other channels' ``CH_STATUS`` is unchanged. After the drain the shadow
+       bank takes a write and a copy, and a second commit runs the copied
+       profile in bank 0. A program under the new profile is checked in the
+       array and read back.
+     - corner case of a profile commit during data-out, commit refused and
+       accepted
+   * - ``commit_tables``
+     - 8
+     - Same traffic. On channel 3 a sequence-table commit changes the
+       READ_ID address to 20h, so READ_ID returns the ONFI signature
+       (4946_4E4Fh) while channel 4 still returns the ID bytes. Then a
+       retry-table commit adds ``EP_RETRY_READ`` and ``EP_RETRY_RESTORE``
+       programs and three retry offsets, of which only step 2 reads the
+       injected page cleanly. A read dispatched before that commit completes
+       UNCORRECTABLE with no retry, the shadow retry writes are refused
+       meanwhile, and two reads after it complete SUCCESS with
+       ``retry_steps`` 2 and the die's offset restored to entry 0.
+     - sequence-table and retry-table commit
+   * - ``commit_cost``
+     - 9
+     - Two runs of the ``throughput`` traffic from reset, six reads per LUN,
+       the second with a changed profile phase and retry entry committed on
+       channel 0 whenever its shadow bank is free (tried every 3,000 clocks,
+       a refused shadow write otherwise). Prints every channel's data-bus
+       busy in both runs and fails if any of channels 1 to 7 loses 1% or
+       more.
+     - commit cost target
 
 Cover points
 ------------
@@ -174,9 +220,9 @@ Cover points
 Every test prints one ``COVER`` line per cover point with its hit count, and
 the table gives the test that must hit each one.
 
-========================================  ==========================
+========================================  ================================================
 cover point                               hit by
-========================================  ==========================
+========================================  ================================================
 every opcode 01h to 07h                   ``random``
 reads and programs at every t (1 to 9)    ``random``
 direct buffer, SG list of 1, 2 to 31      ``main_path``, ``random``
@@ -186,9 +232,12 @@ submission and completion ring wrap       ``random``, ``reset``
 completion ring full                      ``random`` (12 entries)
 every status except LUN_FAILED            ``random``
 busy timeout and automatic die reset      ``random``
-commit of a changed bank under traffic    ``random``
+commit of a changed bank under traffic    ``random``, ``commit``, ``commit_cost``
+commit during a read's data-out           ``commit``
+commit refused while the shadow is busy   ``commit``, ``commit_tables``, ``commit_cost``
+sequence-table and retry-table commit     ``commit_tables``
 reset in mid-traffic, first-clock access  ``reset``
-========================================  ==========================
+========================================  ================================================
 
 Channel abort by ``CH_ABORT``, read retry, suspension and multi-plane pairs
 have no top-level test yet.

@@ -21,12 +21,16 @@ suite=(
   "reset 4 300000"
   "review 6 300000"
   "throughput 5 300000"
+  "commit 7 600000"
+  "commit_tables 8 600000"
+  "commit_cost 9 600000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
 long=(
   "random 11 2000000"
   "random 12 2000000"
+  "commit_cost_long 9 1500000"
 )
 
 [ "$mode" = long ] && suite=("${long[@]}")
@@ -118,7 +122,7 @@ for entry in "${selected[@]}"; do
   read -r name seed _ <<< "$entry"
   log="$build/$name.log"
   [ "$mode" = long ] && log="$build/$name.$seed.log"
-  grep -E "^(THROUGHPUT|TAIL)" "$log" 2>/dev/null
+  grep -E "^(THROUGHPUT|TAIL|COMMIT_COST)" "$log" 2>/dev/null
 done
 
 passed=$(echo "$results" | grep -c "^PASS")

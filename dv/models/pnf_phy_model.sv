@@ -50,6 +50,11 @@ module pnf_phy_model
   longint unsigned data_clocks;
   bit              trace;
 
+  // data-out per chip enable and epoch, and cycles whose phase counts were checked
+  longint unsigned ce_dout_beats [NUM_CE][256];
+  longint unsigned ce_dout_clocks [NUM_CE][256];
+  longint unsigned checked_cycles [256];
+
   // cycle being tracked
   bit              cur_open;
   pnf_cyc_type_e   cur_type;
@@ -228,6 +233,7 @@ module pnf_phy_model
   function automatic void check_counts();
     bit ended;
     ended = 1'b0;
+    checked_cycles[cur_epoch]++;
     for (int p = 0; p < NUM_PHASES; p++) begin
       int unsigned want;
       want = cur_timing[p].count;
@@ -335,6 +341,10 @@ module pnf_phy_model
         reply.due = last + LATENCY;
         if (cur_type == CYC_DOUT) begin
           dout_beats++;
+          ce_dout_beats[cur_ce][cur_epoch]++;
+          for (int p = 0; p < NUM_PHASES; p++) begin
+            ce_dout_clocks[cur_ce][cur_epoch] += cur_clocks[p];
+          end
           reply.data = target[cur_ce].data_out(cur_epoch, last);
         end else begin
           reply.data = target[cur_ce].status_out(last);

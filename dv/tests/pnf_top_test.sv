@@ -7,6 +7,8 @@ module pnf_top_test;
 `include "test_reset.svh"
 `include "test_throughput.svh"
 `include "test_review.svh"
+`include "test_commit.svh"
+`include "test_commit_cost.svh"
 
   function automatic void watchdog_expired();
     activity_summary();
@@ -36,6 +38,10 @@ module pnf_top_test;
       "reset": test_reset();
       "throughput": test_throughput();
       "review": test_review();
+      "commit": test_commit();
+      "commit_tables": test_commit_tables();
+      "commit_cost": test_commit_cost();
+      "commit_cost_long": test_commit_cost(16);
       default: begin
         fail($sformatf("no test named %s", test_name));
       end

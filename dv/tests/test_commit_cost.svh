@@ -1,0 +1,157 @@
+  localparam int unsigned CC_CH = 0;
+  localparam int unsigned CC_LUNS = 4;
+  localparam int unsigned CC_IN_FLIGHT = 2;
+  localparam int unsigned CC_WINDOW_FIRST = 4;
+  localparam int unsigned CC_COMMIT_GAP = 3000;
+  localparam real CC_LOSS_LIMIT = 0.01;
+
+  int unsigned cc_windows_open;
+  int unsigned cc_commits;
+  int unsigned cc_refusals;
+
+  // a changed profile and retry entry committed on one channel whenever its shadow bank is free
+  task automatic cost_commit_loop();
+    while (cc_windows_open != 0) begin
+      logic [31:0] status;
+      clocks(CC_COMMIT_GAP);
+      if (cc_windows_open == 0) break;
+      reg_read(ch_reg(CC_CH, CH_STATUS), status);
+      if (status[CH_STATUS_SHADOW_BUSY]) begin
+        // the bank can drain between the status read and the write, so OKAY is also right
+        logic [1:0] resp;
+        tb_top.u_axil.write(shadow_reg(CC_CH, phase_reg(CYC_CMD, 0)), 32'h3305, resp);
+        if (resp == RESP_SLVERR) cc_refusals++;
+        else check(resp == 2'b00, $sformatf("shadow write responded %0d", resp));
+      end else begin
+        pnf_profile_t profile = pnf_seq_default_pkg::default_profile();
+        profile.cyc[CYC_CMD][0].count = (cc_commits % 2 == 0) ? 5 : 4;
+        reg_write(shadow_reg(CC_CH, phase_reg(CYC_CMD, 0)), phase_value(profile, CYC_CMD, 0));
+        reg_write(shadow_reg(CC_CH, BANK_RETRY + 4), cc_commits);
+        phy_set_profile(CC_CH, 8'(status[7:0] + 1), profile);
+        reg_write(ch_reg(CC_CH, CH_COMMIT), 1);
+        cc_commits++;
+      end
+    end
+  endtask
+
+  // sustained reads on four LUNs of every channel; busy is data beats per clock between completions
+  // CC_WINDOW_FIRST and the last four of each channel
+  task automatic cost_run(int unsigned reads_per_lun, bit with_commits, output real busy [NUM_CH]);
+    pnf_expect reads [NUM_CH][CC_LUNS][$];
+    longint unsigned window_cycle [NUM_CH][2];
+    longint unsigned window_beats [NUM_CH][2];
+    int unsigned window_last = CC_LUNS * (reads_per_lun - 1);
+
+    stop_poller();
+    hold_reset();
+    set_nand_times(4000, 2000, 5000);
+    host_mem.quiet();
+    bring_up();
+    cc_commits = 0;
+    cc_refusals = 0;
+
+    // one page per lun, a fresh block in each run
+    fork
+      begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          for (int ce = 0; ce < CC_LUNS; ce++) begin
+            fork
+              automatic int unsigned channel = ch;
+              automatic int unsigned chip = ce;
+              begin
+                pnf_expect program_entry;
+                submit(make_desc(OPC_PROGRAM, channel, chip, 0, 30 + with_commits, 0, 9), program_entry);
+                wait_done(program_entry);
+              end
+            join_none
+          end
+        end
+        wait fork;
+      end
+    join
+
+    cc_windows_open = NUM_CH;
+    fork
+      begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          for (int ce = 0; ce < CC_LUNS; ce++) begin
+            fork
+              automatic int unsigned channel = ch;
+              automatic int unsigned chip = ce;
+              for (int n = 0; n < reads_per_lun; n++) begin
+                pnf_expect read;
+                while (n >= CC_IN_FLIGHT && !reads[channel][chip][n - CC_IN_FLIGHT].completed) clocks(8);
+                submit(make_desc(OPC_READ, channel, chip, 0, 30 + with_commits, 0, 9), read);
+                reads[channel][chip].push_back(read);
+              end
+            join_none
+          end
+        end
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          fork
+            automatic int unsigned channel = ch;
+            begin
+              int unsigned done_count = 0;
+              while (done_count < window_last) begin
+                int unsigned count = 0;
+                @(posedge tb_top.clk);
+                for (int ce = 0; ce < CC_LUNS; ce++) begin
+                  foreach (reads[channel][ce][i]) if (reads[channel][ce][i].completed) count++;
+                end
+                if (count >= CC_WINDOW_FIRST && done_count < CC_WINDOW_FIRST) begin
+                  window_cycle[channel][0] = tb_top.cycle;
+                  window_beats[channel][0] = tb_top.data_beats[channel];
+                end
+                if (count >= window_last) begin
+                  window_cycle[channel][1] = tb_top.cycle;
+                  window_beats[channel][1] = tb_top.data_beats[channel];
+                end
+                done_count = count;
+              end
+              cc_windows_open--;
+            end
+          join_none
+        end
+        if (with_commits) begin
+          fork
+            cost_commit_loop();
+          join_none
+        end
+        wait fork;
+      end
+    join
+    wait_quiet(200_000);
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      busy[ch] = real'(window_beats[ch][1] - window_beats[ch][0]) / real'(window_cycle[ch][1] - window_cycle[ch][0]);
+    end
+  endtask
+
+  // data-bus busy of the other seven channels with and without commits on one channel
+  task automatic test_commit_cost(int unsigned reads_per_lun = 6);
+    real quiet_busy [NUM_CH];
+    real commit_busy [NUM_CH];
+    real loss_sum = 0.0;
+    real worst_loss = -1.0;
+    longint unsigned start = tb_top.cycle;
+
+    cost_run(reads_per_lun, 1'b0, quiet_busy);
+    cost_run(reads_per_lun, 1'b1, commit_busy);
+    check(cc_commits >= 3, $sformatf("only %0d commits landed in the measured window", cc_commits));
+    if (cc_refusals != 0) hit("commit_refused_busy");
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      real loss = (quiet_busy[ch] - commit_busy[ch]) / quiet_busy[ch];
+      $display("COMMIT_COST channel %0d data bus busy %6.2f%% without commits, %6.2f%% with commits on channel %0d, loss %5.2f%%%s",
+               ch, 100.0 * quiet_busy[ch], 100.0 * commit_busy[ch], CC_CH, 100.0 * loss,
+               ch == CC_CH ? " (committing channel)" : "");
+      if (ch == CC_CH) continue;
+      loss_sum += loss;
+      if (loss > worst_loss) worst_loss = loss;
+      check(loss < CC_LOSS_LIMIT, $sformatf("channel %0d loses %5.2f%% of its data-bus busy to commits on channel %0d",
+                                            ch, 100.0 * loss, CC_CH));
+    end
+    $display("COMMIT_COST %0d commits and %0d refused shadow writes on channel %0d, other channels mean loss %5.2f%%, largest %5.2f%% (target under 1%%), %0d reads per LUN, %0d clocks",
+             cc_commits, cc_refusals, CC_CH, 100.0 * loss_sum / (NUM_CH - 1), 100.0 * worst_loss, reads_per_lun,
+             tb_top.cycle - start);
+  endtask
