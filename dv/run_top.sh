@@ -24,6 +24,9 @@ suite=(
   "throughput 5 300000"
   "invalid_pointers 7 100000"
   "suspend 7 1500000"
+  "commit 7 600000"
+  "commit_tables 8 600000"
+  "commit_cost 9 600000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -31,6 +34,7 @@ long=(
   "random 11 3000000 +COMMANDS=60"
   "random 12 3000000 +COMMANDS=60"
   "suspend_latency 21 4000000 +ROUNDS=8"
+  "commit_cost_long 9 1500000"
 )
 
 [ "$mode" = long ] && suite=("${long[@]}")
@@ -128,7 +132,7 @@ for entry in "${selected[@]}"; do
   read -r name seed _ <<< "$entry"
   log="$build/$name.log"
   [ "$mode" = long ] && log="$build/$name.$seed.log"
-  grep -E "^(THROUGHPUT|TAIL|SUSPEND_LATENCY)" "$log" 2>/dev/null
+  grep -E "^(THROUGHPUT|TAIL|SUSPEND_LATENCY|COMMIT_COST)" "$log" 2>/dev/null
 done
 
 passed=$(echo "$results" | grep -c "^PASS")

@@ -9,6 +9,8 @@ module pnf_top_test;
 `include "test_review.svh"
 `include "test_invalid_pointers.svh"
 `include "test_suspend.svh"
+`include "test_commit.svh"
+`include "test_commit_cost.svh"
 
   function automatic void watchdog_expired();
     activity_summary();
@@ -41,6 +43,10 @@ module pnf_top_test;
       "invalid_pointers": test_invalid_pointers();
       "suspend": test_suspend();
       "suspend_latency": test_suspend_latency();
+      "commit": test_commit();
+      "commit_tables": test_commit_tables();
+      "commit_cost": test_commit_cost();
+      "commit_cost_long": test_commit_cost(16);
       default: begin
         fail($sformatf("no test named %s", test_name));
       end
