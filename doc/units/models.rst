@@ -193,6 +193,13 @@ The flips are spread with a stride of 1,009 bits over the first ``span_bytes``
 (1,026) bytes of the slot, so they are distinct and fall inside the codeword at
 every t. They are the same on every read with the same offset.
 
+With ``log_events`` set, a target appends a ``pnf_nand_event_t`` to
+``events`` for every array confirm (30h, 10h, D0h and their multi-plane forms),
+every FFh and FAh, and every parameter beat of EFh or D5h. A record holds the
+clock, the command byte, the LUN (-1 when the command acts on both), the
+feature address, the parameter or the row, and the epoch. The tests use it to
+check the order of retry feature writes, resets and array operations on a CE.
+
 Checks
 ~~~~~~
 

@@ -31,6 +31,16 @@ package pnf_nand_model_pkg;
     OUT_ID
   } out_mode_e;
 
+  // one array, feature or reset command as the target took it
+  typedef struct {
+    longint unsigned  at;
+    bit [7:0]         cmd;
+    int               lun;
+    bit [7:0]         feature_addr;
+    bit [31:0]        value;
+    bit [EPOCH_W-1:0] epoch;
+  } pnf_nand_event_t;
+
   // busy times in clocks
   class pnf_nand_times;
     longint unsigned t_r = 4000;
@@ -243,6 +253,8 @@ package pnf_nand_model_pkg;
     longint unsigned cmd_at;
 
     int unsigned cmd_count [256];
+    bit              log_events;
+    pnf_nand_event_t events [$];
     int unsigned errors;
     int unsigned busy_errors;
     int unsigned epoch_errors;
@@ -258,6 +270,22 @@ package pnf_nand_model_pkg;
         lun[l] = new(l, times);
       end
       out_mode = OUT_NONE;
+    endfunction
+
+    function void log_event(input bit [7:0] value, input int l, input bit [7:0] feature,
+                            input bit [31:0] parameter_value, input bit [EPOCH_W-1:0] epoch,
+                            input longint unsigned now);
+      pnf_nand_event_t record;
+      if (!log_events) begin
+        return;
+      end
+      record.at = now;
+      record.cmd = value;
+      record.lun = l;
+      record.feature_addr = feature;
+      record.value = parameter_value;
+      record.epoch = epoch;
+      events.push_back(record);
     endfunction
 
     function void error(input string what);
@@ -372,6 +400,7 @@ package pnf_nand_model_pkg;
           addr_needed = 0;
           cmd_open = 1'b0;
           out_mode = OUT_NONE;
+          log_event(value, -1, 8'h00, 32'd0, epoch, now);
           for (int l = 0; l < 2; l++) begin
             lun[l].reset_lun(now);
             op_start(l, epoch);
@@ -443,6 +472,7 @@ package pnf_nand_model_pkg;
           cmd_open = 1'b0;
         end
         8'hFA: begin
+          log_event(cmd, l, 8'h00, 32'd0, epoch, now);
           lun[l].reset_lun(now);
           op_start(l, epoch);
           cmd_open = 1'b0;
@@ -507,16 +537,19 @@ package pnf_nand_model_pkg;
         {8'h00, 8'h30}, {8'h00, 8'h32}: begin
           check_idle(l, now, "read confirm");
           op_continue(l, epoch, "read confirm");
+          log_event(value, l, 8'h00, row, epoch, now);
           array_read(l, row, value == 8'h32, now);
         end
         {8'h80, 8'h10}, {8'h85, 8'h10}, {8'h80, 8'h11}, {8'h85, 8'h11}: begin
           check_idle(l, now, "program confirm");
           op_continue(l, epoch, "program confirm");
+          log_event(value, l, 8'h00, row, epoch, now);
           array_program(l, row, value == 8'h11, now);
         end
         {8'h60, 8'hD0}, {8'h60, 8'hD1}: begin
           check_idle(l, now, "erase confirm");
           op_continue(l, epoch, "erase confirm");
+          log_event(value, l, 8'h00, row, epoch, now);
           array_erase(l, row, value == 8'hD1, now);
         end
         {8'h06, 8'hE0}: begin
@@ -685,6 +718,7 @@ package pnf_nand_model_pkg;
       if (feature_open) begin
         feature_open = 1'b0;
         cmd_open = 1'b0;
+        log_event(cmd, feature_target ? -1 : int'(feature_lun), feature_addr, value, epoch, now);
         for (int l = 0; l < 2; l++) begin
           if (feature_target || l == feature_lun) begin
             op_continue(l, epoch, "feature parameters");
