@@ -59,6 +59,8 @@ package pnf_ref_pkg;
     int              retry_steps;
     int              max_corrected;
     int              fail_map;
+    bit [15:0]       fail_map_free;
+    int              retry_bank;
     pnf_segment_t    segments[$];
     longint unsigned meta_addr;
     bit              completed;
@@ -72,6 +74,8 @@ package pnf_ref_pkg;
       retry_steps = 0;
       max_corrected = 0;
       fail_map = 0;
+      fail_map_free = '0;
+      retry_bank = -1;
       completed = 1'b0;
     endfunction
 
@@ -117,6 +121,25 @@ package pnf_ref_pkg;
     bit program_fail;
     bit erase_fail;
     bit stuck_busy;
+
+    // errors that fall with the read offset, as the nand model gives them
+    bit          retry_model;
+    bit [7:0]    right_offset;
+    int unsigned floor_errors;
+    int unsigned step_errors;
+
+    // slots whose decode may go either way (t+1 to t+8 errors)
+    bit [15:0]   uncertain;
+
+    function int unsigned errors_at(int unsigned slot, bit [7:0] offset);
+      int distance;
+      longint unsigned count;
+      if (!retry_model || bit_errors[slot] <= floor_errors) return bit_errors[slot];
+      distance = int'($signed(offset)) - int'($signed(right_offset));
+      if (distance < 0) distance = -distance;
+      count = longint'(floor_errors) + longint'(step_errors) * longint'(distance);
+      return (count > bit_errors[slot]) ? bit_errors[slot] : int'(count);
+    endfunction
   endclass
 
   class pnf_ref_model;
@@ -141,6 +164,11 @@ package pnf_ref_pkg;
     int unsigned error_count[MAX_LUNS];
     int unsigned retry_len[MAX_CH];
 
+    // retry tables as the test loaded them, and the bank new reads will use (-1 unknown)
+    bit [7:0] retry_offset[MAX_CH][2][LUNS_PER_CH][16];
+    int unsigned bank_retry_len[MAX_CH][2];
+    int read_bank[MAX_CH];
+
     function new(int unsigned channels = RING_NUM_CH, int unsigned ces = RING_NUM_CE);
       num_ch = channels;
       num_ce = ces;
@@ -153,6 +181,49 @@ package pnf_ref_pkg;
       mismatches = 0;
       foreach (error_count[g]) error_count[g] = 0;
       foreach (retry_len[c]) retry_len[c] = 0;
+      foreach (read_bank[c]) read_bank[c] = -1;
+      foreach (bank_retry_len[c, b]) bank_retry_len[c][b] = 0;
+      foreach (retry_offset[c, b, l, k]) retry_offset[c][b][l][k] = 8'd0;
+    endfunction
+
+    // step at which every slot decodes, or the failed slots at the table end
+    function void predict_recovery(pnf_expect expect_entry, pnf_fault fault);
+      int unsigned t = T_STEP * expect_entry.desc.t_level;
+      int unsigned ch = expect_entry.desc.ch;
+      int unsigned lun = 2 * expect_entry.desc.ce + expect_entry.desc.lun;
+      int bank = expect_entry.retry_bank;
+      int unsigned length = (bank < 0) ? 0 : bank_retry_len[ch][bank];
+      bit [15:0] failing = '0;
+      bit [15:0] keep = expect_entry.status_mask & ~((16'h1 << ST_SUCCESS) | (16'h1 << ST_UNCORRECTABLE));
+      int unsigned step = 0;
+      expect_entry.max_corrected = 0;
+      for (int k = 0; k < SLOTS_PER_PAGE; k++) begin
+        int unsigned count = fault.errors_at(k, (bank < 0) ? 8'd0 : retry_offset[ch][bank][lun][0]);
+        if (count > t || fault.uncertain[k]) failing[k] = 1'b1;
+        else if (count > expect_entry.max_corrected) expect_entry.max_corrected = count;
+      end
+      while (failing != 0 && step < length) begin
+        step++;
+        for (int k = 0; k < SLOTS_PER_PAGE; k++) begin
+          int unsigned count;
+          if (!failing[k]) continue;
+          count = fault.errors_at(k, retry_offset[ch][bank][lun][step]);
+          if (count <= t) begin
+            failing[k] = 1'b0;
+            if (count > expect_entry.max_corrected) expect_entry.max_corrected = count;
+          end
+        end
+      end
+      expect_entry.retry_steps = step;
+      expect_entry.fail_map = failing;
+      expect_entry.fail_map_free = fault.uncertain;
+      expect_entry.status_mask = keep;
+      if (failing & ~fault.uncertain) expect_entry.allow(ST_UNCORRECTABLE);
+      else if (failing != 0) begin
+        expect_entry.allow(ST_SUCCESS);
+        expect_entry.allow(ST_UNCORRECTABLE);
+      end else expect_entry.allow(ST_SUCCESS);
+      if (fault.uncertain != 0) expect_entry.max_corrected = -1;
     endfunction
 
     // decode outcome of a known page under its injected errors
@@ -165,6 +236,10 @@ package pnf_ref_pkg;
       if (!faults.exists(page_key(expect_entry.desc))) return;
       fault = faults[page_key(expect_entry.desc)];
       if (!fault.has_errors) return;
+      if (fault.retry_model || fault.uncertain != 0 || expect_entry.retry_bank >= 0) begin
+        predict_recovery(expect_entry, fault);
+        return;
+      end
       foreach (fault.bit_errors[k]) begin
         if (fault.bit_errors[k] > t) expect_entry.fail_map[k] = 1'b1;
         else if (fault.bit_errors[k] > expect_entry.max_corrected) expect_entry.max_corrected = fault.bit_errors[k];
@@ -261,6 +336,7 @@ package pnf_ref_pkg;
       expect_entry.desc = desc;
       expect_entry.segments = segments;
       expect_entry.meta_addr = desc.meta_ptr;
+      expect_entry.retry_bank = read_bank[desc.ch];
       if (by_cid.exists(desc.cid) && !by_cid[desc.cid].completed) begin
         $display("ERROR: testbench reused command identifier %0d while it was outstanding", desc.cid);
       end

@@ -415,7 +415,8 @@
         if (expect_entry.max_corrected >= 0 && cqe.max_corrected != expect_entry.max_corrected) begin
           fail($sformatf("%s: max_corrected %0d, expected %0d", where, cqe.max_corrected, expect_entry.max_corrected));
         end
-        if (expect_entry.fail_map >= 0 && cqe.fail_map != expect_entry.fail_map[15:0]) begin
+        if (expect_entry.fail_map >= 0 &&
+            (cqe.fail_map & ~expect_entry.fail_map_free) != (expect_entry.fail_map[15:0] & ~expect_entry.fail_map_free)) begin
           fail($sformatf("%s: fail_map %04h, expected %04h", where, cqe.fail_map, expect_entry.fail_map[15:0]));
         end
       end
