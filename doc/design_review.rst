@@ -48,7 +48,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - Entry points carry a LUN or target scope. Target-scope operations wait
        for both LUNs and hold both. A target reset ends every operation on both
        LUNs with ABORTED_BY_RESET.
-     - ``sched`` suite: ``target_scope_hold``, ``die_reset_at_once``; the top-level test of FFh with the CE mate programming does not exist yet
+     - ``sched`` suite: ``target_scope_hold``, ``die_reset_at_once``; top-level ``die_reset`` (FFh with both LUNs of the CE programming) and ``recovery`` (retry loop with the CE mate's work queued)
    * - DR-5
      - Reads to a LUN arrive faster than they finish, so one erase suspension
        never ends, or the frozen erase times out and a healthy die is reset.
@@ -71,7 +71,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - high
      - Buffers and tags are released only after every request that targets
        them has drained. Late data of an aborted command is dropped.
-     - ``dmover`` suite, ``+directed`` run: programs staged under 12% memory ready and 400-clock read latency, each followed by another program in the same buffer, no staging burst outstanding at the staged event
+     - ``dmover`` suite, ``+directed`` run: programs staged under 12% memory ready and 400-clock read latency, each followed by another program in the same buffer, no staging burst outstanding at the staged event; top-level ``abort`` (CH_ABORT during staging, then a program in the freed buffer read back)
    * - DR-8
      - With R/B# held low by the CE mate, the read after a suspend waits for a
        poll interval, a running chunk, the poll and another chunk, well over the
@@ -132,7 +132,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - medium
      - After a die reset that interrupts a recovery, entry 0 of the read's
        epoch is written to the LUN before it takes new work.
-     - ``sched`` suite: ``r5_reset_in_retry`` (see the known issues for a reset between retry steps)
+     - ``sched`` suite: ``r5_reset_in_retry``; top-level ``die_reset`` (reset after the second retry step's data-out)
    * - R-6
      - A commit lands between the scheduler's scope check and the sequencer's
        first fetch, so the operation runs with the scope of the other bank and

@@ -58,6 +58,15 @@ For a read of a known page the model gives the status, ``max_corrected`` and
 comparison covers every host data byte and the metadata pair of every slot
 that decoded. The bytes of a failed slot must still hold the poison pattern.
 
+When the test has loaded retry tables and committed them, a read takes the bank
+of its channel's epoch at submission, and the model runs the retry loop of the
+specification over the NAND model's offset rule. Step 0 uses entry 0, step k
+re-reads the slots still failing at entry k, and the loop ends at the first step
+where none fails or at ``RETRY_LEN``. This gives ``retry_steps``, ``fail_map``
+and ``max_corrected`` (the largest count of any slot when it decoded). Slots
+given t + 1 to t + 8 errors may decode or fail, and the model leaves their
+``fail_map`` bits free, while the data comparison still follows the completion.
+
 Checkers
 --------
 
@@ -167,6 +176,72 @@ non-zero on any failure.
        response of its metadata beat. A figure below 90% or a tail of 1,000
        clocks or more is reported, not failed.
      - read throughput target, DR-9
+   * - ``recovery``
+     - 7
+     - A retry program (target-scope EFh of feature 89h with entry k, read,
+       data-out of the failed slots, and a restore of entry 0) and retry
+       tables are committed on channels 0 to 2. Reads whose failed slots
+       decode only near the right read offset recover at step 3 with t = 72
+       and t = 16, at step 1 with all sixteen slots failing, and at steps 5
+       and 6 for one page read at t = 24 and t = 16. One loop reaches the end
+       of its seven-step table (UNCORRECTABLE, good slots written), and one
+       read needs no retry. The feature writes in the NAND model's event log
+       must be entries 1 to the predicted step in order, then entry 0, all in
+       the read's epoch, with one array read per step. New tables are
+       committed during step five of a nine-step loop, which must finish
+       with the entries and epoch of the old bank, and a loop started after
+       the commit must use the new ones. In a target-scope loop on LUN 0, a
+       read and a program queued for LUN 1 must not reach the array between
+       the loop's first feature write and its restore. At the end
+       ``ERR_COUNT`` of every LUN.
+     - read recovery, retry-table swap during step five, target-scope retry,
+       per-die error counts
+   * - ``ecc_levels``
+     - 8
+     - On three channels, one page at every t from 8 to 72, the nine in
+       flight together with t chosen per command and scrambling alternating.
+       The array image after each program. A read with up to t errors in
+       every slot and exactly t in one (SUCCESS, ``max_corrected`` = t), then
+       a read with t + 1 to t + 8 errors in three slots, decided by the
+       decoder: a slot in ``fail_map`` keeps the poison pattern and every
+       other slot carries the programmed data.
+     - runtime t at every level, errors past t
+   * - ``die_reset``
+     - 9
+     - RESET_LUN to LUN 0 while both LUNs of its CE program, with five reads
+       queued behind them and another CE of the channel carrying programs
+       and reads. Both programs complete ABORTED_BY_RESET and leave the array
+       unchanged, and every queued read reaches the array after the FFh and
+       returns the reference model's data. RESET_LUN to LUN 1 while LUN 0 is
+       in data-out (ABORTED_BY_RESET), with a read queued behind it. A
+       program that never finishes times out (TIMEOUT, counted), and the
+       automatic reset stops the CE mate's program. A die reset submitted
+       once the second retry step's data-out has ended: the read completes
+       ABORTED_BY_RESET, and entry 0 of its epoch is written before the next
+       array read on the CE.
+     - FFh mid-program with reads queued, DR-4, R-5, busy timeout and
+       automatic reset
+   * - ``abort``
+     - 10
+     - Channel 2 goes offline with forty commands queued on four LUNs. Every
+       command completes once, at most one per LUN runs and the rest are
+       ABORTED, commands submitted while offline complete OFFLINE, no more
+       array operations start than commands ran, SWEEP_BUSY clears, no chip
+       enable is asserted for 5,000 clocks, and the channel carries programs
+       and reads once back in service. ``CH_ABORT`` on channel 5 while its
+       staged program still fetches data under 85% memory back-pressure: the
+       program completes ABORTED and never reaches the array, and the next
+       program, in the freed buffer, writes and reads back its own data.
+       Channels 0, 1 and 3 carry traffic throughout.
+     - offline with 40 queued, channel abort, DR-7
+   * - ``status``
+     - 11
+     - PROGRAM_FAIL and ERASE_FAIL on two channels, each followed by good
+       work on the same LUN. WRITE_PROTECTED for a program and an erase with
+       ``CH_CTRL.WP`` set, READ_STATUS without bit 7, a read that succeeds,
+       and a program once WP is cleared. At the end ``ERR_COUNT`` of every
+       LUN.
+     - fail and write-protect statuses, per-die error counts
 
 Cover points
 ------------
@@ -185,13 +260,19 @@ scrambling on and off                     ``main_path``, ``random``
 submission and completion ring wrap       ``random``, ``reset``
 completion ring full                      ``random`` (12 entries)
 every status except LUN_FAILED            ``random``
-busy timeout and automatic die reset      ``random``
+busy timeout and automatic die reset      ``random``, ``die_reset``
+retry steps 0, 1, 3, 5, 6 and 7           ``recovery``
+commit in retry step 5                    ``recovery``
+corrected and beyond-t reads at every t   ``ecc_levels``
+FFh with both LUNs of the CE programming  ``die_reset``
+die reset in data-out and in a retry      ``die_reset``
+loop
+offline with 40 queued, staged abort      ``abort``
 commit of a changed bank under traffic    ``random``
 reset in mid-traffic, first-clock access  ``reset``
 ========================================  ==========================
 
-Channel abort by ``CH_ABORT``, read retry, suspension and multi-plane pairs
-have no top-level test yet.
+Suspension and multi-plane pairs have no top-level test yet.
 
 Unit suites and mutants
 -----------------------

@@ -21,6 +21,11 @@ suite=(
   "reset 4 300000"
   "review 6 300000"
   "throughput 5 300000"
+  "recovery 7 1500000"
+  "ecc_levels 8 1500000"
+  "die_reset 9 1500000"
+  "abort 10 1500000"
+  "status 11 1000000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -7,6 +7,12 @@ module pnf_top_test;
 `include "test_reset.svh"
 `include "test_throughput.svh"
 `include "test_review.svh"
+`include "recovery_env.svh"
+`include "test_recovery.svh"
+`include "test_ecc_levels.svh"
+`include "test_die_reset.svh"
+`include "test_abort.svh"
+`include "test_status.svh"
 
   function automatic void watchdog_expired();
     activity_summary();
@@ -36,6 +42,11 @@ module pnf_top_test;
       "reset": test_reset();
       "throughput": test_throughput();
       "review": test_review();
+      "recovery": test_recovery();
+      "ecc_levels": test_ecc_levels();
+      "die_reset": test_die_reset();
+      "abort": test_abort();
+      "status": test_status();
       default: begin
         fail($sformatf("no test named %s", test_name));
       end
