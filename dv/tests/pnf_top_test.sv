@@ -11,6 +11,12 @@ module pnf_top_test;
 `include "test_suspend.svh"
 `include "test_commit.svh"
 `include "test_commit_cost.svh"
+`include "recovery_env.svh"
+`include "test_recovery.svh"
+`include "test_ecc_levels.svh"
+`include "test_die_reset.svh"
+`include "test_abort.svh"
+`include "test_status.svh"
 
   function automatic void watchdog_expired();
     activity_summary();
@@ -47,6 +53,11 @@ module pnf_top_test;
       "commit_tables": test_commit_tables();
       "commit_cost": test_commit_cost();
       "commit_cost_long": test_commit_cost(16);
+      "recovery": test_recovery();
+      "ecc_levels": test_ecc_levels();
+      "die_reset": test_die_reset();
+      "abort": test_abort();
+      "status": test_status();
       default: begin
         fail($sformatf("no test named %s", test_name));
       end
