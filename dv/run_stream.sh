@@ -1,0 +1,84 @@
+#!/usr/bin/env bash
+# usage: dv/run_stream.sh [build folder] [test ...]
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=${1:-build/stream}
+shift || true
+
+# name, seed and watchdog in clocks of every test of the stream build
+suite=(
+  "stream_main_path 21 600000"
+  "stream_review 22 400000"
+  "stream_random 23 3000000"
+  "stream_reset 24 600000"
+  "stream_throughput 25 1500000"
+)
+
+if [ $# -gt 0 ]; then
+  selected=()
+  for name in "$@"; do
+    for entry in "${suite[@]}"; do
+      [ "${entry%% *}" = "$name" ] && selected+=("$entry")
+    done
+  done
+else
+  selected=("${suite[@]}")
+fi
+if [ "${#selected[@]}" -eq 0 ]; then
+  echo "no test selected"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+mkdir -p "$build"
+cd "$root"
+log="$build/build.log"
+verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-6}" --output-groups 32 \
+  --output-split 20000 --output-split-cfuncs 2000 \
+  --timescale 1ns/1ps --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+  --Mdir "$build/obj" -o tb_stream_top --top-module tb_stream_top \
+  -f "$root/rtl/pnf_stream.f" \
+  -f "$root/rtl/pnf_stream_chk.f" \
+  -I"$root/dv/tests" \
+  "$root/dv/models/pnf_nand_model_pkg.sv" \
+  "$root/dv/refmodel/pnf_ref_pkg.sv" \
+  "$root/dv/tests/pnf_top_regs_pkg.sv" \
+  "$root/dv/models/pnf_axil_master.sv" \
+  "$root/dv/models/pnf_phy_model.sv" \
+  "$root/dv/tests/pnf_stream_test.sv" \
+  "$root/dv/tb/tb_stream_top.sv" > "$log" 2>&1
+if [ $? -ne 0 ]; then
+  grep -E "%Error" "$log" | head -20
+  echo "build failed, see $log"
+  echo "0 passed, ${#selected[@]} failed"
+  exit 1
+fi
+
+run_one() {
+  local name=$1 seed=$2 watchdog=$3
+  timeout 1800 "$build/obj/tb_stream_top" +TEST="$name" +WATCHDOG="$watchdog" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+error+limit+1000 > "$build/$name.log" 2>&1
+  if grep -q "^TEST $name PASS" "$build/$name.log" && ! grep -q "%Error" "$build/$name.log"; then
+    echo "PASS $name (seed $seed)"
+  else
+    echo "FAIL $name (seed $seed), see $build/$name.log"
+  fi
+}
+export -f run_one
+export build
+
+results=$(printf '%s\n' "${selected[@]}" | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2')
+echo "$results" | sort
+for entry in "${selected[@]}"; do
+  name=${entry%% *}
+  grep -E "^THROUGHPUT" "$build/$name.log" 2>/dev/null
+done
+
+passed=$(echo "$results" | grep -c "^PASS")
+failed=$(echo "$results" | grep -c "^FAIL")
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
