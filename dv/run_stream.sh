@@ -1,8 +1,13 @@
 #!/usr/bin/env bash
-# usage: dv/run_stream.sh [build folder] [test ...]
+# usage: dv/run_stream.sh [--build-only] [build folder] [test ...]
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
+mode=default
+if [ "${1:-}" = --build-only ]; then
+  mode=build-only
+  shift
+fi
 build=${1:-build/stream}
 shift || true
 
@@ -25,7 +30,7 @@ if [ $# -gt 0 ]; then
 else
   selected=("${suite[@]}")
 fi
-if [ "${#selected[@]}" -eq 0 ]; then
+if [ "${#selected[@]}" -eq 0 ] && [ "$mode" != build-only ]; then
   echo "no test selected"
   echo "0 passed, 1 failed"
   exit 1
@@ -34,27 +39,44 @@ fi
 mkdir -p "$build"
 cd "$root"
 log="$build/build.log"
-verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-6}" --output-groups 32 \
-  --output-split 20000 --output-split-cfuncs 2000 \
-  --timescale 1ns/1ps --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-  --Mdir "$build/obj" -o tb_stream_top --top-module tb_stream_top \
-  -f "$root/rtl/pnf_stream.f" \
-  -f "$root/rtl/pnf_stream_chk.f" \
-  -I"$root/dv/tests" \
-  "$root/dv/models/pnf_nand_model_pkg.sv" \
-  "$root/dv/refmodel/pnf_ref_pkg.sv" \
-  "$root/dv/tests/pnf_top_regs_pkg.sv" \
-  "$root/dv/models/pnf_axil_master.sv" \
-  "$root/dv/models/pnf_phy_model.sv" \
-  "$root/dv/tests/pnf_stream_test.sv" \
-  "$root/dv/tb/tb_stream_top.sv" > "$log" 2>&1
-if [ $? -ne 0 ]; then
-  grep -E "%Error" "$log" | head -20
-  echo "build failed, see $log"
-  echo "0 passed, ${#selected[@]} failed"
-  exit 1
+
+# the build is skipped when its sources and options match the last good build
+stamp=$( (
+  cat "$0" "$root/rtl/pnf_stream.f" "$root/rtl/pnf_stream_chk.f"
+  find "$root/rtl" "$root/dv/tb" "$root/dv/tests" "$root/dv/models" "$root/dv/refmodel" \
+    -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat
+) | sha256sum | cut -d' ' -f1)
+if [ -x "$build/obj/tb_stream_top" ] && [ "$(cat "$build/obj/stamp" 2> /dev/null)" = "$stamp" ]; then
+  echo "build of tb_stream_top is up to date"
+else
+  rm -f "$build/obj/stamp"
+  verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-6}" --output-groups 32 \
+    --output-split 20000 --output-split-cfuncs 2000 \
+    --timescale 1ns/1ps --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+    --Mdir "$build/obj" -o tb_stream_top --top-module tb_stream_top \
+    -f "$root/rtl/pnf_stream.f" \
+    -f "$root/rtl/pnf_stream_chk.f" \
+    -I"$root/dv/tests" \
+    "$root/dv/models/pnf_nand_model_pkg.sv" \
+    "$root/dv/refmodel/pnf_ref_pkg.sv" \
+    "$root/dv/tests/pnf_top_regs_pkg.sv" \
+    "$root/dv/models/pnf_axil_master.sv" \
+    "$root/dv/models/pnf_phy_model.sv" \
+    "$root/dv/tests/pnf_stream_test.sv" \
+    "$root/dv/tb/tb_stream_top.sv" > "$log" 2>&1
+  if [ $? -ne 0 ]; then
+    grep -E "%Error" "$log" | head -20
+    echo "build failed, see $log"
+    echo "0 passed, ${#selected[@]} failed"
+    exit 1
+  fi
+  echo "$stamp" > "$build/obj/stamp"
+fi
+if [ "$mode" = build-only ]; then
+  echo "build of tb_stream_top done"
+  exit 0
 fi
 
 run_one() {
