@@ -427,18 +427,54 @@ with and without pairing.
 Stream build
 ------------
 
-The stream build has no top-level test environment yet. Two suites cover it.
-The ``stream`` suite runs the stream interface against models of the front end
-and the data mover on four seeds, with random back-pressure on every port, the
-review order of R-3 and a reset in mid-traffic followed by an offer on every
-port in the first clock. The ``stream_top`` suite builds ``pnf_stream_top`` with
-the PHY and NAND models, programs one page on each channel through the
-streams, reads the pages back and compares every beat. The stream interface
-document lists their tests.
+``tb_stream_top`` runs ``pnf_stream_top`` (four channels of four CEs) with the
+PHY and NAND models of the ring testbench and the same reference model. The
+test program (``pnf_stream_test``) acts as the attached host. It keeps its own
+copy of the tag sequence, so it knows the tag of every command from the clock
+its descriptor is taken, and it checks the tag of every completion entry and
+data request against it. It sends one page on ``s_wdata`` per data request,
+in request order, and collects ``m_rdata`` packets by tag. A completion is
+judged one clock after its transfer, so that every beat transferred in the
+same clock is already collected. Throughout every test a checker counts any
+clock in which a ready or valid of the streams is high in reset, or an output
+stream changes its payload or drops its valid before the transfer.
 
-The top-level stream tests of the plan (main path on all four channels,
-random traffic with back-pressure on every stream, the review case of R-3 at
-the top level, and sustained reads with four LUNs per channel) are not written.
+For a read, every slot outside ``fail_map`` must have sent exactly one packet,
+in slot order, of 32 consecutive beats with ``tlast`` on the last, and no
+failed slot may have sent one. The metadata packet must follow the slot
+packets for SUCCESS and UNCORRECTABLE and be absent otherwise, and the
+completion must come after the last beat. The data and metadata pairs of the
+decoded slots are compared with the reference model's page. A program's
+completion must come after the last beat of its page, and a program that
+completed SUCCESS or PROGRAM_FAIL must have had a data request.
+
+=====================  ====  ================================================================
+test                   seed  what it does
+=====================  ====  ================================================================
+``stream_main_path``   21    READ_ID and READ_STATUS on every channel, erases, then programs
+                             and reads back three pages on two LUNs of every channel with
+                             every t level and scrambling on and off, with back-pressure on
+                             ``m_rdata`` and ``m_cmpl``
+``stream_review``      22    LUN 0 of CE 0 erasing, program A to LUN 0, then program B to
+                             LUN 1. B's data request must come first, B must complete while
+                             the erase runs and A only after it. Both pages are read back.
+``stream_random``      23    240 random reads, programs, erases, READ_ID and READ_STATUS on
+                             few blocks of every LUN, with random gaps on ``s_cmd`` and
+                             ``s_wdata`` and random ``tready`` on ``m_rdata`` and ``m_cmpl``
+``stream_reset``       24    40 commands cut by a reset in mid-traffic. In the first clock
+                             after the reset a descriptor and the first beat of its page are
+                             offered; ``s_wdata`` must not take the beat before the data
+                             request. The block then carries traffic again.
+``stream_throughput``  25    sustained reads with four LUNs per channel on separate CEs,
+                             tR = 4,000 clocks, t = 72, two reads in flight per LUN, no
+                             back-pressure. Each channel's data-bus busy over reads 13 to 52
+                             of the channel must be 90% or more.
+=====================  ====  ================================================================
+
+The ``stream`` suite tests the stream interface alone against models of the
+front end and the data mover, with random back-pressure on every port, the
+review order and a reset in mid-traffic. The ``stream_top`` suite runs one
+program and read per channel through the whole stream top.
 
 Unit suites and mutants
 -----------------------
