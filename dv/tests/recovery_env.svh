@@ -38,7 +38,7 @@
   endtask
 
   // the phy model checks every epoch against a profile it was given
-  function automatic void phy_profile(int unsigned ch, int unsigned epoch);
+  function automatic void recovery_phy_profile(int unsigned ch, int unsigned epoch);
     pnf_profile_t profile = pnf_seq_default_pkg::default_profile();
     case (ch)
       0: tb_top.g_ch[0].u_phy.set_profile(epoch, profile);
@@ -53,7 +53,7 @@
   endfunction
 
   task automatic commit_channel(int unsigned ch);
-    phy_profile(ch, (channel_epoch[ch] + 1) % 256);
+    recovery_phy_profile(ch, (channel_epoch[ch] + 1) % 256);
     reg_write(ch_reg(ch, CH_COMMIT), 32'h1);
     channel_epoch[ch] = (channel_epoch[ch] + 1) % 256;
     ref_model.read_bank[ch] = channel_epoch[ch] % 2;

@@ -41,7 +41,7 @@
   endfunction
 
   // every phase of the reset profile made longer
-  function automatic pnf_profile_t slow_profile();
+  function automatic pnf_profile_t commit_slow_profile();
     pnf_profile_t profile = pnf_seq_default_pkg::default_profile();
     profile.cyc[CYC_CMD][0].count = 6;
     profile.cyc[CYC_CMD][1].count = 4;
@@ -135,7 +135,7 @@
     pnf_expect second_read;
     pnf_desc_t desc;
     logic [31:0] status;
-    pnf_profile_t slow = slow_profile();
+    pnf_profile_t slow = commit_slow_profile();
     longint unsigned beats_at_commit;
     longint unsigned beats;
     longint unsigned dout_clocks;
