@@ -119,8 +119,9 @@ here exists in the suite. Where no test exists yet, the row says so.
        stream interface accepts every read of the data mover at once and
        serves the head page's bursts by tag and word, and each buffer keeps at
        most four reads open so that the head page always has a read ID.
-     - ``stream`` suite: ``review_order``. The top-level case (LUN 0 erasing,
-       program A to LUN 0, then program B to LUN 1) is not run yet.
+     - ``stream`` suite: ``review_order``. ``stream_top`` suite:
+       ``review_erase_then_programs`` (LUN 0 erasing, program A to LUN 0,
+       then program B to LUN 1, B requested first).
    * - R-4
      - An AXI error response on program data or on a read's data write has no
        outcome, so bad data is programmed, or a read reports success for data

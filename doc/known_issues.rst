@@ -35,10 +35,12 @@ Features not built
    * - stream build top-level tests
      - ``pnf_stream_top`` is built, lints and elaborates clean, and passes
        its unit suite and a smoke program and read on all four channels
-       (``stream`` and ``stream_top`` suites). The top-level tests of the
-       plan (main path, random traffic with back-pressure on every stream,
-       the R-3 review case and sustained reads with four LUNs per channel)
-       are not written, so the stream build has no reference-model check.
+       (``stream`` and ``stream_top`` suites), where it also meets the 90%
+       bus-busy target on sustained reads. The top-level tests of the plan
+       (main path, random traffic with back-pressure on every stream, the
+       R-3 review case and sustained reads) are not written against the
+       reference model, so the stream build has no reference-model check and
+       no random traffic at the top.
    * - stream interface mutants
      - The stream interface files are not in ``dv/mutant_units.txt`` yet, so
        no mutant is drawn from them.
@@ -67,9 +69,6 @@ Targets not measured
    * - commit cost under 1% on other channels
      - Not measured. A commit stalls nothing by design, and the cost is
        AXI4-Lite traffic only.
-   * - data bus busy on the stream build
-     - The 90% figure with four LUNs per channel is measured on the ring build
-       only.
    * - suspend latency at the top level
      - Measured at channel level only (328 clocks), because no top-level test
        suspends an erase yet.

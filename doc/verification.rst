@@ -202,7 +202,9 @@ and the data mover on four seeds, with random back-pressure on every port, the
 review order of R-3 and a reset in mid-traffic followed by an offer on every
 port in the first clock. The ``stream_top`` suite builds ``pnf_stream_top`` with
 the PHY and NAND models, programs one page on each channel through the
-streams, reads the pages back and compares every beat. The stream interface
+streams, reads the pages back and compares every beat, runs the R-3 case
+(an erase on LUN 0, then programs to LUN 0 and LUN 1) and measures the data
+bus on sustained reads with four LUNs per channel. The stream interface
 document lists their tests.
 
 The top-level stream tests of the plan (main path on all four channels,

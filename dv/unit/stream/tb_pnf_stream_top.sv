@@ -118,7 +118,9 @@ module tb_pnf_stream_top;
     .phy_phase_start (phy_phase_start)
   );
 
-  int unsigned phy_errors[NUM_CH];
+  int unsigned     phy_errors[NUM_CH];
+  longint unsigned data_beats[NUM_CH];
+  longint unsigned cycle;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
     pnf_phy_model #(
@@ -147,11 +149,15 @@ module tb_pnf_stream_top;
 
     always @(posedge clk) begin
       phy_errors[ch] <= u_phy.total_errors();
+      data_beats[ch] <= u_phy.din_beats + u_phy.dout_beats;
     end
   end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
 
   assign s_axil_awvalid = 1'b0;
   assign s_axil_awaddr = '0;
@@ -183,11 +189,14 @@ module tb_pnf_stream_top;
   int       request_log[$];
   pnf_cqe_t done[int];
 
+  bit full_ready;
+
   initial m_cmpl_tready = 1'b0;
+  initial full_ready = 1'b0;
 
   always @(posedge clk) begin
     pnf_cqe_t entry;
-    m_cmpl_tready <= ($urandom_range(3) != 0);
+    m_cmpl_tready <= full_ready || ($urandom_range(3) != 0);
     if (m_cmpl_tvalid && m_cmpl_tready) begin
       entry = pnf_cqe_t'(m_cmpl_tdata);
       if (entry.status == ST_DATA_REQUEST) begin
@@ -246,7 +255,7 @@ module tb_pnf_stream_top;
   always @(posedge clk) begin
     int tag;
     int slot;
-    m_rdata_tready <= ($urandom_range(3) != 0);
+    m_rdata_tready <= full_ready || ($urandom_range(3) != 0);
     if (m_rdata_tvalid && m_rdata_tready) begin
       tag = int'(m_rdata_tuser[TAG_W-1:0]);
       slot = int'(m_rdata_tuser[TUSER_W-1 -: SLOT_W]);
@@ -387,6 +396,106 @@ module tb_pnf_stream_top;
       error($sformatf("data requests %p, expected B (%0d) before A (%0d)", request_log, tag_b, tag_a));
     end
     finish_test("review_erase_then_programs");
+
+    // sustained reads, four LUNs per channel on separate CEs, two in flight
+    // per LUN, bus busy measured between the 4th and the 20th completion
+    begin
+      localparam int unsigned READS = 6;
+      localparam int unsigned FIRST = 4;
+      localparam int unsigned LAST = 20;
+      int lun_tag[NUM_CH][NUM_CE];
+      int issued[NUM_CH][NUM_CE];
+      int reads[NUM_CH][NUM_CE][$];
+      int completed[NUM_CH];
+      longint unsigned window_cycle[NUM_CH][2];
+      longint unsigned window_beats[NUM_CH][2];
+      real busy;
+      real worst;
+      int total;
+      int tag;
+      bit measured;
+      full_ready = 1'b1;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        for (int ce = 0; ce < NUM_CE; ce++) begin
+          send(OPC_PROGRAM, ch, ce, 0, 40, 0, 16'h1000 + 16 * ch + ce, lun_tag[ch][ce]);
+        end
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        for (int ce = 0; ce < NUM_CE; ce++) begin
+          wait_done(lun_tag[ch][ce], "program for the sustained reads");
+          issued[ch][ce] = 0;
+        end
+        completed[ch] = 0;
+      end
+      total = 0;
+      clocks = 0;
+      measured = 1'b0;
+      while (!(total == NUM_CH * NUM_CE * READS && measured) && clocks < 4 * TIMEOUT) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          for (int ce = 0; ce < NUM_CE; ce++) begin
+            if (issued[ch][ce] < READS
+                && (issued[ch][ce] < 2 || done.exists(reads[ch][ce][issued[ch][ce] - 2]))) begin
+              send(OPC_READ, ch, ce, 0, 40, 0, 16'h2000 + total, tag);
+              rdata_source[tag] = 16'h1000 + 16 * ch + ce;
+              reads[ch][ce].push_back(tag);
+              issued[ch][ce]++;
+              total++;
+            end
+          end
+        end
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          int count;
+          count = 0;
+          for (int ce = 0; ce < NUM_CE; ce++) begin
+            foreach (reads[ch][ce][i]) begin
+              if (done.exists(reads[ch][ce][i])) begin
+                count++;
+              end
+            end
+          end
+          if (count >= FIRST && completed[ch] < FIRST) begin
+            window_cycle[ch][0] = cycle;
+            window_beats[ch][0] = data_beats[ch];
+          end
+          if (count >= LAST && completed[ch] < LAST) begin
+            window_cycle[ch][1] = cycle;
+            window_beats[ch][1] = data_beats[ch];
+          end
+          completed[ch] = count;
+        end
+        measured = 1'b1;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          measured &= (completed[ch] >= LAST);
+        end
+        @(posedge clk);
+        clocks++;
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        for (int ce = 0; ce < NUM_CE; ce++) begin
+          foreach (reads[ch][ce][i]) begin
+            wait_done(reads[ch][ce][i], "sustained read");
+          end
+        end
+      end
+      worst = 1.0;
+      if (!measured) begin
+        error("the measurement window never closed");
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        busy = real'(window_beats[ch][1] - window_beats[ch][0])
+               / real'(window_cycle[ch][1] - window_cycle[ch][0]);
+        if (busy < worst) begin
+          worst = busy;
+        end
+        $display("THROUGHPUT channel %0d data bus busy %5.1f%% over %0d clocks", ch, 100.0 * busy,
+                 window_cycle[ch][1] - window_cycle[ch][0]);
+      end
+      $display("THROUGHPUT lowest channel %5.1f%% (target 90%%)", 100.0 * worst);
+      if (worst < 0.9) begin
+        error("data bus busy below 90% on a channel");
+      end
+    end
+    finish_test("sustained_reads");
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (phy_errors[ch] != 0) begin

@@ -95,9 +95,10 @@ The stream build (`pnf_stream_top`, file list `rtl/pnf_stream.f`) has four
 channels of four CEs, two decoders and AXI4-Stream command, write-data,
 read-data and completion ports. Its stream interface is tested at unit level
 with back-pressure on every port and a reset in mid-traffic (`stream` suite),
-and one program and read per channel pass through the whole stream top with
-the PHY and NAND models (`stream_top` suite). Its top-level tests against the
-reference model are not written yet.
+and one program and read per channel, the review case of an erase followed by
+programs to two LUNs, and sustained reads pass through the whole stream top
+with the PHY and NAND models (`stream_top` suite). Its top-level tests against
+the reference model are not written yet.
 
 ## Measured results
 
@@ -106,6 +107,7 @@ reference model are not written yet.
 | data bus busy, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `top` suite (`throughput`) |
 | buffer release tail at the top level | 1,000 clocks | 511 to 550 clocks | `top` suite (`throughput`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
+| data bus busy, stream build, sustained reads on all four channels, four LUNs per channel on separate CEs, tR 4,000 clocks | 90% on every channel | 96.0% on every channel | `stream_top` suite (`sustained_reads`) |
 | suspend to read command, CE mate busy, other CEs streaming | 600 clocks | 328 clocks (reset profile), 192 (two-clock data cycle) | `chan` suite (`tb_pnf_chan_perf`) |
 | buffer release tail at 90% load on eight channels | 1,000 clocks | 803 clocks | `dmover` suite (`+throughput`) |
 | host write capacity of the data mover | 0.95 beats per clock | 0.998 | `dmover` suite (`+capacity`) |
