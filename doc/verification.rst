@@ -474,7 +474,8 @@ test                   seed  what it does
 The ``stream`` suite tests the stream interface alone against models of the
 front end and the data mover, with random back-pressure on every port, the
 review order and a reset in mid-traffic. The ``stream_top`` suite runs one
-program and read per channel through the whole stream top.
+program and read per channel through the whole stream top, the same review
+case and a sustained-read measurement, checked against the data it sent.
 
 Unit suites and mutants
 -----------------------
