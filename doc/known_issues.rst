@@ -22,6 +22,10 @@ Failing tests
        programmed wrongly or the model expects the wrong version of it. After
        a channel is taken offline, ``CH_STATUS`` still shows SWEEP_BUSY when
        the test reads it. Neither is diagnosed yet.
+   * - ``top`` suite: ``suspend``
+     - New, and not run yet, because no top-level build of it has finished.
+       Its tasks and the suspend programs it loads are checked only by a lint
+       of the testbench against the port list of the top.
 
 Features not built
 ------------------
@@ -62,8 +66,9 @@ Targets not measured
      - Not measured. A commit stalls nothing by design, and the cost is
        AXI4-Lite traffic only.
    * - suspend latency at the top level
-     - Measured at channel level only (328 clocks), because no top-level test
-       suspends an erase yet.
+     - Measured at channel level only (328 clocks). The top-level tests
+       ``suspend`` and ``suspend_latency`` measure it, but neither has run
+       yet, because no top-level build of them has finished.
 
 Weaknesses
 ----------

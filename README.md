@@ -89,8 +89,10 @@ READ_ID through the rings (`smoke`); program, read back, erase, read ID and
 status on all eight channels with SG lists and direct buffers, scrambling on
 and off (`main_path`); reset under traffic and first-clock accesses
 (`reset`); design-review cases DR-1 to DR-3 (`review`); sustained reads
-(`throughput`). The random-traffic test fails (see the known issues). The
-stream build is not built.
+(`throughput`). The random-traffic test fails (see the known issues). Erase
+and program suspension, the suspend limit, DR-5, DR-6 and the suspend latency
+have a top-level test (`suspend`, and `suspend_latency` under
+`make test-long`) that has not run yet. The stream build is not built.
 
 ## Measured results
 
