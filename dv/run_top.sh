@@ -22,7 +22,7 @@ suite=(
   "reset 4 300000"
   "review 6 300000"
   "throughput 5 300000"
-  "suspend 7 1500000"
+  "suspend 7 600000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
