@@ -23,6 +23,7 @@ suite=(
   "review 6 300000"
   "throughput 5 300000"
   "suspend 7 600000"
+  "invalid_pointers 7 100000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -8,6 +8,7 @@ module pnf_top_test;
 `include "test_throughput.svh"
 `include "test_review.svh"
 `include "test_suspend.svh"
+`include "test_invalid_pointers.svh"
 
   function automatic void watchdog_expired();
     activity_summary();
@@ -39,6 +40,7 @@ module pnf_top_test;
       "review": test_review();
       "suspend": test_suspend();
       "suspend_latency": test_suspend_latency();
+      "invalid_pointers": test_invalid_pointers();
       default: begin
         fail($sformatf("no test named %s", test_name));
       end
