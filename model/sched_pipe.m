@@ -36,6 +36,7 @@ type
     tag: tag_t;
     gen: boolean;
     match: array [tag_t] of boolean;
+    upper: array [tag_t] of boolean;
   end;
 
 var
@@ -47,6 +48,8 @@ var
   p3: stage_t;
   budget: 0..BUDGET;
   before: array [tag_t] of array [tag_t] of boolean;
+  pointer: array [lun_t] of array [cls_t] of tag_t;
+  passed: array [tag_t] of boolean;
 
 function in_pipe(l: lun_t): boolean;
 begin
@@ -74,10 +77,14 @@ begin
       before[t][u] := false;
     end;
   end;
+  for t: tag_t do
+    passed[t] := false;
+  end;
   for l: lun_t do
     lun_busy[l] := false;
     for c: cls_t do
       elig[l][c] := 0;
+      pointer[l][c] := 0;
     end;
   end;
   clear_stage(p1);
@@ -129,6 +136,11 @@ ruleset enq: enq_t; el: lun_t; eb: blk_t; ec: cls_t; ret: ret_t; abort: boolean;
       for u: tag_t do
         before[u][ret] := false;
       end;
+      if ret = NTAG - 1 then
+        for u: tag_t do
+          passed[u] := false;
+        end;
+      end;
       undefine nt[ret];
       nt[ret].valid := false;
       nt[ret].gen := table[ret].gen;
@@ -178,12 +190,32 @@ ruleset enq: enq_t; el: lun_t; eb: blk_t; ec: cls_t; ret: ret_t; abort: boolean;
         nt[t].dispatched := true;
         nb[p3.lun] := true;
         ne[p3.lun][table[t].cls] := ne[p3.lun][table[t].cls] - 1;
+        pointer[p3.lun][p3.cls] := (t = NTAG - 1 ? 0 : t + 1);
+        -- the highest tag, the one that waits longest under a lowest-first pick, is watched
+        if t = NTAG - 1 then
+          for u: tag_t do
+            passed[u] := false;
+          end;
+        elsif eligible(NTAG - 1) & table[NTAG - 1].lun = p3.lun & table[NTAG - 1].cls = p3.cls then
+          assert !passed[t] "a waiting entry passed twice by the same tag";
+          passed[t] := true;
+        end;
       end;
     end;
 
-    -- priority encode, payload read
+    -- rotating priority encode, payload read
     if p2.valid then
       found := false;
+      for u: tag_t do
+        if p2.upper[u] & !found then
+          found := true;
+          n3.valid := true;
+          n3.lun := p2.lun;
+          n3.cls := p2.cls;
+          n3.tag := u;
+          n3.gen := table[u].gen;
+        end;
+      end;
       for u: tag_t do
         if p2.match[u] & !found then
           found := true;
@@ -203,6 +235,7 @@ ruleset enq: enq_t; el: lun_t; eb: blk_t; ec: cls_t; ret: ret_t; abort: boolean;
       n2.cls := p1.cls;
       for u: tag_t do
         n2.match[u] := eligible(u) & table[u].lun = p1.lun & table[u].cls = p1.cls;
+        n2.upper[u] := n2.match[u] & u >= pointer[p1.lun][p1.cls];
       end;
     end;
 

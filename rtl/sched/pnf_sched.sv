@@ -79,7 +79,13 @@ module pnf_sched
   logic                                query_valid;
   logic              [GLUN_W-1:0]      query_lun;
   logic              [3:0]             query_groups;
+  logic              [TAG_W-1:0]       query_pointer;
   logic              [NUM_TAGS-1:0]    query_match;
+  logic              [NUM_TAGS-1:0]    query_upper;
+  logic [1:0]        [NUM_TAGS-1:0]    query_pair;
+  logic                                pair_set_valid;
+  logic              [TAG_W-1:0]       pair_set_tag;
+  logic              [NUM_TAGS-1:0]    entry_multi_plane;
   logic              [NUM_TAGS-1:0]    entry_valid;
   logic              [NUM_TAGS-1:0]    entry_head;
   logic              [NUM_TAGS-1:0]    entry_marked;
@@ -111,16 +117,22 @@ module pnf_sched
     .set_tag         (set_tag),
     .set_phase       (set_phase),
     .set_bank        (set_bank),
+    .pair_set_valid  (pair_set_valid),
+    .pair_set_tag    (pair_set_tag),
     .mark_ch         (mark_ch),
     .query_valid     (query_valid),
     .query_lun       (query_lun),
     .query_groups    (query_groups),
+    .query_pointer   (query_pointer),
     .query_match     (query_match),
+    .query_upper     (query_upper),
+    .query_pair      (query_pair),
     .entry_valid     (entry_valid),
     .entry_head      (entry_head),
     .entry_marked    (entry_marked),
     .entry_counted   (entry_counted),
     .entry_bank      (entry_bank),
+    .entry_multi_plane(entry_multi_plane),
     .entry_phase     (entry_phase),
     .entry_class     (entry_class),
     .entry_lun       (entry_lun),
@@ -217,12 +229,15 @@ module pnf_sched
   logic              [NUM_LUNS-1:0] pick_request;
   pnf_sched_action_e [NUM_LUNS-1:0] pick_action;
   logic              [NUM_CH-1:0]   ch_ready;
+  logic                             commit_ok;
   logic                             p3_valid_q;
   logic              [LUN_IDX_W-1:0] p3_lun_q;
   pnf_sched_action_e                p3_action_q;
   logic              [TAG_W-1:0]    p3_tag_q;
   pnf_opclass_e                     p3_class_q;
   logic              [BLOCK_W-1:0]  p3_block_q;
+  logic              [1:0]          p3_pair_found_q;
+  logic [1:0]        [TAG_W-1:0]    p3_pair_tag_q;
 
   pnf_sched_pick #(
     .NUM_CH(NUM_CH)
@@ -232,10 +247,14 @@ module pnf_sched
     .pick_request (pick_request),
     .pick_action  (pick_action),
     .ch_ready     (ch_ready),
+    .pick_commit  (commit_ok),
     .query_valid  (query_valid),
     .query_lun    (query_lun),
     .query_groups (query_groups),
+    .query_pointer(query_pointer),
     .query_match  (query_match),
+    .query_upper  (query_upper),
+    .query_pair   (query_pair),
     .payload_re   (payload_re),
     .payload_raddr(payload_raddr),
     .entry_class  (entry_class),
@@ -245,7 +264,9 @@ module pnf_sched
     .p3_action_q  (p3_action_q),
     .p3_tag_q     (p3_tag_q),
     .p3_class_q   (p3_class_q),
-    .p3_block_q   (p3_block_q)
+    .p3_block_q   (p3_block_q),
+    .p3_pair_found_q(p3_pair_found_q),
+    .p3_pair_tag_q(p3_pair_tag_q)
   );
 
   // channel view
@@ -280,6 +301,7 @@ module pnf_sched
   logic              [NUM_LUNS-1:0]   lun_free;
   logic              [NUM_LUNS-1:0]   lun_stageable;
   logic              [NUM_LUNS-1:0]   lun_reset_idle;
+  logic              [NUM_LUNS-1:0]   lun_reset_hold;
   logic              [NUM_LUNS-1:0]   lun_read_ok;
   logic              [NUM_LUNS-1:0]   lun_suspend_ok;
   logic              [NUM_LUNS-1:0]   lun_scope_free;
@@ -300,7 +322,6 @@ module pnf_sched
   logic              [NUM_LUNS/2-1:0] recovery_q;
   logic              [NUM_LUNS/2-1:0] recovery_lun_q;
 
-  logic                 commit_ok;
   pnf_sched_grant_t     commit_grant;
   logic                 staged_set;
   logic [CH_IDX_W-1:0]  staged_set_ch;
@@ -366,6 +387,7 @@ module pnf_sched
       .lun_free        (lun_free[l]),
       .lun_stageable   (lun_stageable[l]),
       .lun_reset_idle  (lun_reset_idle[l]),
+      .lun_reset_hold  (lun_reset_hold[l]),
       .lun_read_ok     (lun_read_ok[l]),
       .lun_suspend_ok  (lun_suspend_ok[l]),
       .lun_scope_free  (lun_scope_free[l]),
@@ -422,6 +444,9 @@ module pnf_sched
   logic                 commit_buf;
   logic                 secondary_free;
   pnf_seq_op_t          commit_op;
+  logic                 pair_plane;
+  logic [TAG_W-1:0]     pair_tag;
+  logic                 pair_ok;
 
   assign commit_ch = p3_lun_q[LUN_IDX_W-1:CH_SHIFT];
   assign commit_clun = p3_lun_q[CLUN_W-1:0];
@@ -433,6 +458,15 @@ module pnf_sched
   assign commit_entry_ok = p3_valid_q && entry_valid[p3_tag_q] && entry_head[p3_tag_q]
                          && !entry_marked[p3_tag_q] && (entry_phase[p3_tag_q] == PH_QUEUED)
                          && (entry_lun[p3_tag_q] == GLUN_W'(p3_lun_q)) && !mark_ch[commit_ch];
+
+  // erase pairs: the partner of the other plane must still be an unmarked queued head of the LUN
+  assign pair_plane = !p3_block_q[0];
+  assign pair_tag = p3_pair_tag_q[pair_plane];
+  assign pair_ok = (p3_action_q == ACT_OTHER) && (p3_class_q == CLS_ERASE) && entry_multi_plane[p3_tag_q]
+                 && p3_pair_found_q[pair_plane] && cfg_ch_entries[commit_ch][commit_epoch[0]][EP_MP_FIRST].valid
+                 && entry_valid[pair_tag] && entry_head[pair_tag] && !entry_marked[pair_tag]
+                 && (entry_phase[pair_tag] == PH_QUEUED) && (entry_class[pair_tag] == CLS_ERASE)
+                 && (entry_lun[pair_tag] == GLUN_W'(p3_lun_q)) && (entry_block[pair_tag][0] == pair_plane);
 
   always_comb begin
     commit_ok = 1'b0;
@@ -447,7 +481,7 @@ module pnf_sched
         ACT_STAGE: commit_ok = lun_stageable[p3_lun_q] && !staged_q[commit_ch].valid
                              && buf_available[commit_ch] && !assign_valid_q;
         ACT_RESET: commit_ok = lun_reset_idle[p3_lun_q] && lun_reset_idle[p3_lun_q ^ LUN_IDX_W'(1)]
-                             && !ch_busy[commit_ch];
+                             && !lun_reset_hold[p3_lun_q] && !ch_busy[commit_ch];
         default: commit_fail = lun_q[p3_lun_q].failed && secondary_free;
       endcase
     end
@@ -463,7 +497,9 @@ module pnf_sched
       buf_id: commit_buf,
       block: p3_block_q,
       page: pick_payload.page,
-      scramble: pick_payload.scramble
+      scramble: pick_payload.scramble,
+      pair_valid: pair_ok,
+      pair_tag: pair_tag
     };
     commit_op = '0;
     commit_op.tag = p3_tag_q;
@@ -476,6 +512,9 @@ module pnf_sched
     commit_op.scramble = pick_payload.scramble;
     commit_op.feat_addr = pick_payload.feat_addr;
     commit_op.feat_param = pick_payload.feat_param;
+    commit_op.pair_valid = pair_ok;
+    commit_op.pair_tag = pair_tag;
+    commit_op.pair_block = entry_block[pair_tag];
   end
 
   // event decode: a read ends with rrm's final, or earlier when the sequencer stops it
@@ -592,6 +631,9 @@ module pnf_sched
   end
 
   // table phase port
+  assign pair_set_valid = commit_ok && pair_ok;
+  assign pair_set_tag = pair_tag;
+
   always_comb begin
     set_valid = 1'b0;
     set_tag = p3_tag_q;

@@ -296,20 +296,20 @@ module pnf_sched_chan
 
   // bank counts: an op counts from dispatch, or staging, until it is final
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic add;
-    logic sub_retire;
-    logic sub_lun;
+    logic [1:0] add;
+    logic       sub_retire;
+    logic       sub_lun;
 
     always_comb begin
-      add = 1'b0;
+      add = '0;
       if (commit_here && (commit_grant.epoch[0] == b[0])) begin
-        add = 1'b1;
+        add = commit_grant.pair_valid ? 2'd2 : 2'd1;
       end
       if (direct_valid && (direct_kind == DIR_RESET) && (cfg_epoch[0] == b[0])) begin
-        add = 1'b1;
+        add = 2'd1;
       end
       if (direct_valid && (direct_kind == DIR_RESTORE) && (direct_lun.restore_epoch[0] == b[0])) begin
-        add = 1'b1;
+        add = 2'd1;
       end
       sub_lun = 1'b0;
       for (int k = 0; k < LUNS_PER_CH; k++) begin
@@ -324,7 +324,7 @@ module pnf_sched_chan
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bank_count_q[b] <= '0;
-      end else if (add || sub_retire || sub_lun) begin
+      end else if ((add != '0) || sub_retire || sub_lun) begin
         bank_count_q[b] <= bank_count_q[b] + BANK_COUNT_W'(add)
                          - BANK_COUNT_W'(sub_retire) - BANK_COUNT_W'(sub_lun);
       end

@@ -43,7 +43,8 @@ module pnf_sched_chk
   input logic [TAG_W-1:0]             retire_tag,
   input pnf_sched_lun_t [NUM_LUNS-1:0] lun_q,
   input logic [NUM_CH-1:0][BUFS_PER_CH-1:0] buf_busy_q,
-  input logic [NUM_CH-1:0][1:0][TAG_W+1:0] bank_count_q
+  input logic [NUM_CH-1:0][1:0][TAG_W+1:0] bank_count_q,
+  input logic [NUM_CH-1:0]            sched_cfg_sweep_busy
 );
 
   // handshakes hold their payload
@@ -79,6 +80,20 @@ module pnf_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     retire_valid && entry_marked[retire_tag] |-> entry_head[retire_tag])
     else $error("marked tag %0d retired behind its chain", retire_tag);
+
+  // sweep busy follows the marked entries of the channel, whatever the offline level
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_sweep
+    logic [NUM_TAGS-1:0] marked_here;
+
+    for (genvar i = 0; i < NUM_TAGS; i++) begin : g_one
+      assign marked_here[i] = entry_valid[i] && entry_marked[i]
+                            && (entry_lun[i][GLUN_W-1-:CH_W] == CH_W'(c));
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_cfg_sweep_busy[c] == (|marked_here))
+      else $error("sweep busy of channel %0d disagrees with its marked entries", c);
+  end
 
   // per-block order: a running or staged entry has no older entry of its block
   always @(posedge clk) begin
@@ -185,5 +200,6 @@ bind pnf_sched pnf_sched_chk #(
   .retire_tag                (retire_tag),
   .lun_q                     (lun_q),
   .buf_busy_q                (buf_busy_q),
-  .bank_count_q              (bank_count_q)
+  .bank_count_q              (bank_count_q),
+  .sched_cfg_sweep_busy      (sched_cfg_sweep_busy)
 );

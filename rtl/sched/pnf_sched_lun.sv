@@ -52,6 +52,7 @@ module pnf_sched_lun
   output logic              lun_free,
   output logic              lun_stageable,
   output logic              lun_reset_idle,
+  output logic              lun_reset_hold,
   output logic              lun_read_ok,
   output logic              lun_suspend_ok,
   output logic              lun_scope_free,
@@ -86,6 +87,8 @@ module pnf_sched_lun
   logic quiet;
   logic suspension_read;
   logic op_running;
+  logic held_read;
+  logic ev_terminal;
   logic [EPOCH_W-1:0] running_epoch;
 
   assign read_work = has_work[GRP_READ];
@@ -98,6 +101,13 @@ module pnf_sched_lun
   assign restore_any = lun_q.restore_pending || lun_q.restore_busy;
 
   assign lun_reset_idle = !lun_q.resetting && !lun_q.reset_pending;
+
+  // A die reset of the CE waits while a read sits between two retry steps, and
+  // goes right after the next step is dispatched. It then stops that step in
+  // the sequencer, so the read ends ABORTED_BY_RESET and owes its restore.
+  assign held_read = lun_q.own_valid && (lun_q.own_class == CLS_READ) && lun_q.own_retried
+                   && !lun_q.seq_busy;
+  assign lun_reset_hold = held_read || mate_in.held_read;
   assign quiet = !lun_q.mate_hold && lun_reset_idle && !lun_q.failed && !restore_any && !mate_in.restore
                && !ce_recovery;
   assign lun_free = quiet && !lun_q.own_valid && !lun_q.park_valid;
@@ -121,8 +131,10 @@ module pnf_sched_lun
   assign suspend_epoch = running_epoch;
   assign suspend_block = lun_q.park_valid ? lun_q.park_block : lun_q.own_block;
   assign suspend_page = lun_q.park_valid ? lun_q.park_page : lun_q.own_page;
+  // an op whose terminal event lands in this clock is not parked, or its park would never end
   assign lun_suspend_ok = op_running && quiet && (lun_q.suspend_count < cfg_limits.suspend_limit)
-                        && (cfg_limits.reads_per_suspend != '0) && cfg_suspend_ok[running_epoch[0]];
+                        && (cfg_limits.reads_per_suspend != '0) && cfg_suspend_ok[running_epoch[0]]
+                        && !(ev_hit && ev_terminal);
 
   // pick request, registered
   logic              request;
@@ -133,7 +145,7 @@ module pnf_sched_lun
     action = ACT_READ;
     if (lun_q.failed && |has_work) begin
       action = ACT_FAIL;
-    end else if (reset_work && lun_reset_idle && mate_in.reset_idle) begin
+    end else if (reset_work && lun_reset_idle && mate_in.reset_idle && !lun_reset_hold) begin
       action = ACT_RESET;
     end else if (read_wanted && ch_read_ready && lun_read_ok) begin
       action = ACT_READ;
@@ -159,7 +171,7 @@ module pnf_sched_lun
   end
 
   // ops that the channel loads directly
-  assign want_reset = lun_q.reset_pending && !lun_q.resetting && mate_in.reset_idle;
+  assign want_reset = lun_q.reset_pending && !lun_q.resetting && mate_in.reset_idle && !lun_reset_hold;
   assign want_restore = lun_q.restore_pending && lun_reset_idle && mate_in.reset_idle && !lun_q.failed
                       && !lun_q.seq_busy && !mate_in.seq_busy;
   assign want_resume = lun_q.park_valid && (lun_q.park_state == PARK_PARKED) && lun_reset_idle
@@ -168,14 +180,14 @@ module pnf_sched_lun
                          || (!lun_q.own_valid
                              && ((lun_q.reads_served >= cfg_limits.reads_per_suspend) || !read_wanted)));
   assign want_retry = lun_q.retry_pending && lun_q.own_valid && !lun_q.seq_busy && ce_recovery_mine
-                    && !mate_in.seq_busy && lun_reset_idle && mate_in.reset_idle
+                    && !mate_in.seq_busy && !lun_q.resetting && !mate_in.resetting
+                    && ((lun_reset_idle && mate_in.reset_idle) || held_read)
                     && !lun_q.park_valid && !mate_in.park_valid && !restore_any && !mate_in.restore;
   assign want_staged = lun_free && (!ch_staged_scope || lun_scope_free)
                      && (!read_work || !ch_buf_available
                          || (lun_q.consecutive_reads >= cfg_limits.bypass_limit));
 
   // event decode
-  logic ev_terminal;
   logic ev_stopped;
   logic ev_read_family;
   logic ev_read_normal;
@@ -272,13 +284,20 @@ module pnf_sched_lun
           lun_d.reset_tag = ev_tag;
         end
       end else if (ev_terminal) begin
-        if (own_match) begin
+        // the first half of a pair hands the op over to the second, whose event follows at once
+        if (own_match && lun_q.own_pair_valid) begin
+          lun_d.own_tag = lun_q.own_pair_tag;
+          lun_d.own_pair_valid = 1'b0;
+        end else if (own_match) begin
           lun_d.own_valid = 1'b0;
           lun_d.seq_busy = 1'b0;
           mate_out.hold_release = lun_q.own_scope;
           buf_free = lun_q.own_class == CLS_PROGRAM;
         end
-        if (park_match) begin
+        if (park_match && lun_q.park_pair_valid) begin
+          lun_d.park_tag = lun_q.park_pair_tag;
+          lun_d.park_pair_valid = 1'b0;
+        end else if (park_match) begin
           lun_d.park_valid = 1'b0;
           mate_out.hold_release = lun_q.park_scope;
           buf_free = lun_q.park_class == CLS_PROGRAM;
@@ -312,6 +331,8 @@ module pnf_sched_lun
           if ((commit_grant.action == ACT_SUSPEND) && !lun_q.park_valid) begin
             lun_d.park_valid = 1'b1;
             lun_d.park_tag = lun_q.own_tag;
+            lun_d.park_pair_valid = lun_q.own_pair_valid;
+            lun_d.park_pair_tag = lun_q.own_pair_tag;
             lun_d.park_class = lun_q.own_class;
             lun_d.park_scope = lun_q.own_scope;
             lun_d.park_epoch = lun_q.own_epoch;
@@ -321,6 +342,8 @@ module pnf_sched_lun
           end
           lun_d.own_valid = 1'b1;
           lun_d.own_tag = commit_grant.tag;
+          lun_d.own_pair_valid = commit_grant.pair_valid;
+          lun_d.own_pair_tag = commit_grant.pair_tag;
           lun_d.own_class = commit_grant.opclass;
           lun_d.own_scope = commit_grant.scope;
           lun_d.own_epoch = commit_grant.epoch;
@@ -359,6 +382,7 @@ module pnf_sched_lun
     if (staged_hit) begin
       lun_d.own_valid = 1'b1;
       lun_d.own_tag = staged_grant.tag;
+      lun_d.own_pair_valid = 1'b0;
       lun_d.own_class = CLS_PROGRAM;
       lun_d.own_scope = staged_grant.scope;
       lun_d.own_epoch = staged_grant.epoch;
@@ -424,7 +448,9 @@ module pnf_sched_lun
   assign mate_out.seq_busy = lun_q.seq_busy;
   assign mate_out.park_valid = lun_q.park_valid;
   assign mate_out.reset_idle = lun_reset_idle;
+  assign mate_out.resetting = lun_q.resetting;
   assign mate_out.restore = restore_any;
+  assign mate_out.held_read = held_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -13,12 +13,16 @@ module pnf_sched_pick
   input  logic              [NUM_LUNS-1:0] pick_request,
   input  pnf_sched_action_e [NUM_LUNS-1:0] pick_action,
   input  logic              [NUM_CH-1:0]   ch_ready,
+  input  logic                             pick_commit,
 
   // lun cam of the table
   output logic                query_valid,
   output logic [GLUN_W-1:0]   query_lun,
   output logic [3:0]          query_groups,
+  output logic [TAG_W-1:0]    query_pointer,
   input  logic [NUM_TAGS-1:0] query_match,
+  input  logic [NUM_TAGS-1:0] query_upper,
+  input  logic [1:0][NUM_TAGS-1:0] query_pair,
 
   // payload memory read
   output logic             payload_re,
@@ -34,7 +38,9 @@ module pnf_sched_pick
   output pnf_sched_action_e    p3_action_q,
   output logic [TAG_W-1:0]     p3_tag_q,
   output pnf_opclass_e         p3_class_q,
-  output logic [BLOCK_W-1:0]   p3_block_q
+  output logic [BLOCK_W-1:0]   p3_block_q,
+  output logic [1:0]           p3_pair_found_q,
+  output logic [1:0][TAG_W-1:0] p3_pair_tag_q
 );
 
   localparam int unsigned CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -110,16 +116,76 @@ module pnf_sched_pick
     endcase
   end
 
-  // stage 2: priority encode, payload read
+  // rotation pointers, one per LUN and rotated group
+  // The search of a group starts at the tag after its last pick, so a waiting
+  // head is passed over by at most one pick of every other tag.
+  localparam int unsigned NUM_ROTATED = 3;
+
+  function automatic logic [1:0] rotation_of(input pnf_sched_action_e action);
+    unique case (action)
+      ACT_READ, ACT_SUSPEND: return 2'd0;
+      ACT_STAGE: return 2'd1;
+      ACT_OTHER: return 2'd2;
+      default: return 2'd3;
+    endcase
+  endfunction
+
+  logic [NUM_LUNS-1:0][NUM_ROTATED-1:0][TAG_W-1:0] pointer_q;
+  logic [1:0]                                      p1_rotation;
+  logic [1:0]                                      p3_rotation;
+
+  assign p1_rotation = rotation_of(p1_action_q);
+  assign p3_rotation = rotation_of(p3_action_q);
+  assign query_pointer = (p1_rotation == 2'd3) ? '0 : pointer_q[p1_lun_q][p1_rotation];
+
+  for (genvar l = 0; l < NUM_LUNS; l++) begin : g_pointer
+    for (genvar g = 0; g < NUM_ROTATED; g++) begin : g_group
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pointer_q[l][g] <= '0;
+        end else if (pick_commit && (p3_lun_q == LUN_IDX_W'(l)) && (p3_rotation == 2'(g))) begin
+          pointer_q[l][g] <= p3_tag_q + TAG_W'(1);
+        end
+      end
+    end
+  end
+
+  // stage 2: rotating priority encode, payload read
   logic             match_found;
+  logic             upper_found;
   logic [TAG_W-1:0] match_tag;
+  logic [TAG_W-1:0] lowest_tag;
+  logic [TAG_W-1:0] upper_tag;
 
   always_comb begin
     match_found = |query_match;
-    match_tag = '0;
+    upper_found = |query_upper;
+    lowest_tag = '0;
+    upper_tag = '0;
     for (int i = NUM_TAGS - 1; i >= 0; i--) begin
       if (query_match[i]) begin
-        match_tag = TAG_W'(i);
+        lowest_tag = TAG_W'(i);
+      end
+      if (query_upper[i]) begin
+        upper_tag = TAG_W'(i);
+      end
+    end
+  end
+
+  assign match_tag = upper_found ? upper_tag : lowest_tag;
+
+  // multi-plane partner candidates, the lowest tag of each plane
+  logic [1:0]            pair_found;
+  logic [1:0][TAG_W-1:0] pair_tag;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      pair_found[p] = |query_pair[p];
+      pair_tag[p] = '0;
+      for (int i = NUM_TAGS - 1; i >= 0; i--) begin
+        if (query_pair[p][i]) begin
+          pair_tag[p] = TAG_W'(i);
+        end
       end
     end
   end
@@ -154,6 +220,8 @@ module pnf_sched_pick
       p3_tag_q <= match_tag;
       p3_class_q <= entry_class[match_tag];
       p3_block_q <= entry_block[match_tag];
+      p3_pair_found_q <= pair_found;
+      p3_pair_tag_q <= pair_tag;
     end
   end
 

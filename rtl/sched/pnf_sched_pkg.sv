@@ -58,6 +58,8 @@ package pnf_sched_pkg;
   typedef struct packed {
     logic                      own_valid;
     logic [TAG_W-1:0]          own_tag;
+    logic                      own_pair_valid;
+    logic [TAG_W-1:0]          own_pair_tag;
     pnf_opclass_e              own_class;
     logic                      own_scope;
     logic [EPOCH_W-1:0]        own_epoch;
@@ -83,6 +85,8 @@ package pnf_sched_pkg;
     logic                      park_valid;
     pnf_sched_park_e           park_state;
     logic [TAG_W-1:0]          park_tag;
+    logic                      park_pair_valid;
+    logic [TAG_W-1:0]          park_pair_tag;
     pnf_opclass_e              park_class;
     logic                      park_scope;
     logic [EPOCH_W-1:0]        park_epoch;
@@ -108,7 +112,9 @@ package pnf_sched_pkg;
     logic seq_busy;
     logic park_valid;
     logic reset_idle;
+    logic resetting;
     logic restore;
+    logic held_read;
   } pnf_sched_mate_t;
 
   // op handed to a LUN by a pick commit or a staged program dispatch
@@ -122,6 +128,8 @@ package pnf_sched_pkg;
     logic [BLOCK_W-1:0] block;
     logic [PAGE_W-1:0]  page;
     logic               scramble;
+    logic               pair_valid;
+    logic [TAG_W-1:0]   pair_tag;
   } pnf_sched_grant_t;
 
   typedef struct packed {

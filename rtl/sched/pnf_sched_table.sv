@@ -24,6 +24,10 @@ module pnf_sched_table
   input  pnf_sched_phase_e set_phase,
   input  logic             set_bank,
 
+  // second half of a multi-plane pair, taken with the first
+  input  logic             pair_set_valid,
+  input  logic [TAG_W-1:0] pair_set_tag,
+
   // abort and offline
   input  logic [NUM_CH-1:0] mark_ch,
 
@@ -31,7 +35,10 @@ module pnf_sched_table
   input  logic                    query_valid,
   input  logic [GLUN_W-1:0]       query_lun,
   input  logic [3:0]              query_groups,
+  input  logic [TAG_W-1:0]        query_pointer,
   output logic [NUM_TAGS-1:0]     query_match,
+  output logic [NUM_TAGS-1:0]     query_upper,
+  output logic [1:0][NUM_TAGS-1:0] query_pair,
 
   // entry state
   output logic             [NUM_TAGS-1:0] entry_valid,
@@ -39,6 +46,7 @@ module pnf_sched_table
   output logic             [NUM_TAGS-1:0] entry_marked,
   output logic             [NUM_TAGS-1:0] entry_counted,
   output logic             [NUM_TAGS-1:0] entry_bank,
+  output logic             [NUM_TAGS-1:0] entry_multi_plane,
   output pnf_sched_phase_e [NUM_TAGS-1:0] entry_phase,
   output pnf_opclass_e     [NUM_TAGS-1:0] entry_class,
   output logic [NUM_TAGS-1:0][GLUN_W-1:0]  entry_lun,
@@ -69,8 +77,10 @@ module pnf_sched_table
   logic [NUM_TAGS-1:0] retire_onehot;
   logic [NUM_TAGS-1:0] enq_onehot;
   logic [NUM_TAGS-1:0] set_onehot;
+  logic [NUM_TAGS-1:0] pair_set_onehot;
   logic [NUM_TAGS-1:0] release_onehot;
   logic [NUM_TAGS-1:0] link_onehot;
+  logic [NUM_TAGS-1:0] marked_next;
   logic                enq_head;
 
   assign enq_lun = glun_of(enq_entry.lun);
@@ -109,9 +119,12 @@ module pnf_sched_table
     assign retire_onehot[i] = retire_valid & (retire_tag == TAG_W'(i));
     assign enq_onehot[i] = enq_valid & (enq_entry.tag == TAG_W'(i));
     assign set_onehot[i] = set_valid & (set_tag == TAG_W'(i));
+    assign pair_set_onehot[i] = pair_set_valid & (pair_set_tag == TAG_W'(i));
     assign release_onehot[i] = retire_releases & (retire_next == TAG_W'(i));
     assign entry_mark = entry_valid[i] & (entry_phase[i] != PH_RUNNING)
                       & mark_any_ch[entry_lun[i][GLUN_W-1-:CH_W]];
+    assign marked_next[i] = enq_onehot[i] ? enq_marked
+                          : (entry_valid[i] & ~retire_onehot[i] & (entry_marked[i] | entry_mark));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -146,7 +159,7 @@ module pnf_sched_table
         if (entry_mark) begin
           entry_marked[i] <= 1'b1;
         end
-        if (set_onehot[i] && set_phase != PH_QUEUED) begin
+        if ((set_onehot[i] && set_phase != PH_QUEUED) || pair_set_onehot[i]) begin
           entry_counted[i] <= 1'b1;
         end
       end
@@ -159,6 +172,8 @@ module pnf_sched_table
         entry_phase[i] <= PH_QUEUED;
       end else if (set_onehot[i]) begin
         entry_phase[i] <= set_phase;
+      end else if (pair_set_onehot[i]) begin
+        entry_phase[i] <= PH_RUNNING;
       end
     end
 
@@ -171,20 +186,40 @@ module pnf_sched_table
         entry_class[i] <= enq_entry.opclass;
         entry_lun[i] <= enq_lun;
         entry_block[i] <= enq_entry.block;
+        entry_multi_plane[i] <= enq_entry.multi_plane;
       end
-      if (set_onehot[i]) begin
+      if (set_onehot[i] || pair_set_onehot[i]) begin
         entry_bank[i] <= set_bank;
       end
     end
 
-    // pick cam, registered
+    // pick cam, registered, with the matches at or above the rotation pointer
+    logic query_hit;
+    logic query_above;
+
+    assign query_hit = query_valid & entry_valid[i] & entry_head[i] & ~entry_marked[i]
+                     & (entry_phase[i] == PH_QUEUED) & (entry_lun[i] == query_lun)
+                     & query_groups[group_of(entry_class[i])];
+
+    if (i == 0) begin : g_first
+      assign query_above = query_pointer == '0;
+    end else if (i == NUM_TAGS - 1) begin : g_last
+      assign query_above = 1'b1;
+    end else begin : g_rest
+      assign query_above = TAG_W'(i) >= query_pointer;
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         query_match[i] <= 1'b0;
+        query_upper[i] <= 1'b0;
+        query_pair[0][i] <= 1'b0;
+        query_pair[1][i] <= 1'b0;
       end else begin
-        query_match[i] <= query_valid & entry_valid[i] & entry_head[i] & ~entry_marked[i]
-                        & (entry_phase[i] == PH_QUEUED) & (entry_lun[i] == query_lun)
-                        & query_groups[group_of(entry_class[i])];
+        query_match[i] <= query_hit;
+        query_upper[i] <= query_hit & query_above;
+        query_pair[0][i] <= query_hit & entry_multi_plane[i] & (entry_class[i] == CLS_ERASE) & ~entry_block[i][0];
+        query_pair[1][i] <= query_hit & entry_multi_plane[i] & (entry_class[i] == CLS_ERASE) & entry_block[i][0];
       end
     end
 
@@ -208,15 +243,22 @@ module pnf_sched_table
   assign set_group = group_of(entry_class[set_tag]);
   assign set_takes = set_valid & (entry_phase[set_tag] == PH_QUEUED) & (set_phase != PH_QUEUED);
 
+  // the second half is always a queued erase of the first half's LUN
+  logic pair_takes;
+
+  assign pair_takes = pair_set_valid & (entry_phase[pair_set_tag] == PH_QUEUED);
+
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_count
     logic enq_here;
     logic release_here;
     logic take_here;
+    logic pair_here;
     logic retire_here;
 
     assign enq_here = enq_valid && enq_head && !enq_marked && (enq_lun == GLUN_W'(l));
     assign release_here = retire_releases && !successor_marked && (retire_lun == GLUN_W'(l));
     assign take_here = set_takes && (set_lun == GLUN_W'(l));
+    assign pair_here = pair_takes && (entry_lun[pair_set_tag] == GLUN_W'(l));
     assign retire_here = retire_eligible && (retire_lun == GLUN_W'(l));
 
     for (genvar g = 0; g < 4; g++) begin : g_group
@@ -224,11 +266,13 @@ module pnf_sched_table
       logic               add_enq;
       logic               add_release;
       logic               sub_take;
+      logic               sub_pair;
       logic               sub_retire;
 
       assign add_enq = enq_here && (enq_group == pnf_sched_group_e'(g));
       assign add_release = release_here && (successor_group == pnf_sched_group_e'(g));
       assign sub_take = take_here && (set_group == pnf_sched_group_e'(g));
+      assign sub_pair = pair_here && (GRP_OTHER == pnf_sched_group_e'(g));
       assign sub_retire = retire_here && (retire_group == pnf_sched_group_e'(g));
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -236,9 +280,9 @@ module pnf_sched_table
           count_q <= '0;
         end else if (mark_ch[l / LUNS_PER_CH]) begin
           count_q <= '0;
-        end else if (add_enq || add_release || sub_take || sub_retire) begin
+        end else if (add_enq || add_release || sub_take || sub_pair || sub_retire) begin
           count_q <= count_q + COUNT_W'(add_enq) + COUNT_W'(add_release)
-                   - COUNT_W'(sub_take) - COUNT_W'(sub_retire);
+                   - COUNT_W'(sub_take) - COUNT_W'(sub_pair) - COUNT_W'(sub_retire);
         end
       end
 
@@ -246,19 +290,22 @@ module pnf_sched_table
     end
   end
 
-  // sweep busy flags, registered
+  // sweep busy flags, registered from the next marks
   for (genvar c = 0; c < NUM_CH; c++) begin : g_sweep
     logic [NUM_TAGS-1:0] marked_here;
 
     for (genvar i = 0; i < NUM_TAGS; i++) begin : g_one
-      assign marked_here[i] = entry_valid[i] & entry_marked[i] & (entry_lun[i][GLUN_W-1-:CH_W] == CH_W'(c));
+      logic [CH_W-1:0] channel;
+
+      assign channel = enq_onehot[i] ? enq_entry.lun.ch : entry_lun[i][GLUN_W-1-:CH_W];
+      assign marked_here[i] = marked_next[i] & (channel == CH_W'(c));
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         sweep_busy[c] <= 1'b0;
       end else begin
-        sweep_busy[c] <= |marked_here | mark_ch[c];
+        sweep_busy[c] <= |marked_here;
       end
     end
   end

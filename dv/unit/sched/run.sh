@@ -26,12 +26,15 @@ tests="dr1_back_to_back dr1_retire_same_clock read_bypass no_bypass_same_block b
 target_scope_hold die_reset_at_once abort_stale_link epoch_latched timeout_reset_failed
 op_waits_assign final_before_dout scope_failed_mate staged_failed_lun host_error
 dr5_suspend_cap suspend_limit_third dr6_suspend_finds_done reset_while_parked
-retry_steps r1_parked_retry r1_both_luns_fail r5_reset_in_retry r6_epoch_scope"
+retry_steps r1_parked_retry r1_both_luns_fail r5_reset_in_retry r6_epoch_scope
+sweep_offline_clear fair_pick reset_between_steps suspend_meets_end
+mp_erase_pair mp_pair_abort mp_pair_suspend"
 
 # name, log suffix and plusargs of every run; four runs at a time
 runs=$(for t in $tests; do echo "$t - -"; done
   for s in 1 2 3 4; do echo "random _$s +SEED=$s"; done
-  for s in 1 2 3; do echo "random_suspend _$s +SEED=$s"; done)
+  for s in 1 2 3; do echo "random_suspend _$s +SEED=$s"; done
+  for s in 1 2; do echo "random_mp _$s +SEED=$s"; done)
 
 one() {
   local suffix=$2 args=$3

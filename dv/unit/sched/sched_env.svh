@@ -39,6 +39,7 @@
     int         tag;
     pnf_entry_e entry;
     int         left;
+    int         pair;
   } ctx_t;
 
   ctx_t         ctx[NUM_LUNS];
@@ -65,6 +66,8 @@
   int           suspend_total;
   int           resume_total;
   int           erase_done_cycle = -1;
+  bit           fail_tag[NUM_TAGS];
+  int           pair_ops;
 
   // recovery stub
   int           retry_plan[NUM_TAGS];
@@ -156,6 +159,9 @@
   task automatic stop_one(input int l, inout ctx_t c);
     if (c.busy) begin
       evq[l / LUNS_PER_CH].push_back(make_evt(c.tag, l, c.entry, EVT_RESET_ABORT));
+      if (c.pair >= 0) begin
+        evq[l / LUNS_PER_CH].push_back(make_evt(c.pair, l, c.entry, EVT_RESET_ABORT));
+      end
       c.busy = 1'b0;
     end
   endtask
@@ -220,7 +226,7 @@
             if (op_target(c, op)) begin
               stop_ctx(l ^ 1);
             end
-            reset_ctx[l] = '{busy: 1'b1, tag: int'(op.tag), entry: op.entry, left: op_latency};
+            reset_ctx[l] = '{busy: 1'b1, tag: int'(op.tag), entry: op.entry, left: op_latency, pair: -1};
             reset_mate[l] = op_target(c, op);
           end else if (op.entry == EP_SUSPEND) begin
             // the op may end while its suspend is on the way, and the suspend then finds it done
@@ -228,19 +234,19 @@
                 || (ctx[l].busy && (ctx[l].tag != int'(op.tag) || !(ctx[l].entry inside {EP_ERASE, EP_PROGRAM})))) begin
               fail($sformatf("suspend of tag %0d that does not run on LUN %0d", op.tag, l));
             end
-            susp[l] = '{busy: 1'b1, tag: int'(op.tag), entry: EP_SUSPEND, left: susp_latency};
+            susp[l] = '{busy: 1'b1, tag: int'(op.tag), entry: EP_SUSPEND, left: susp_latency, pair: -1};
             suspend_total++;
           end else if (op.entry == EP_RESUME) begin
             if (!park[l].busy || park[l].tag != int'(op.tag) || ctx[l].busy || resume_ctx[l].busy) begin
               fail($sformatf("resume of tag %0d that is not parked on LUN %0d", op.tag, l));
             end
-            resume_ctx[l] = '{busy: 1'b1, tag: int'(op.tag), entry: EP_RESUME, left: resume_latency};
+            resume_ctx[l] = '{busy: 1'b1, tag: int'(op.tag), entry: EP_RESUME, left: resume_latency, pair: -1};
             resume_total++;
           end else if (is_array_op(op.entry) && susp[l].busy) begin
             if (follow[l].busy || op.entry != EP_READ) begin
               fail($sformatf("op %s tag %0d behind a suspend on LUN %0d", op.entry.name(), op.tag, l));
             end
-            follow[l] = '{busy: 1'b1, tag: int'(op.tag), entry: op.entry, left: op_latency};
+            follow[l] = '{busy: 1'b1, tag: int'(op.tag), entry: op.entry, left: op_latency, pair: -1};
           end else if (is_array_op(op.entry)) begin
             if (park[l].busy && op.entry != EP_READ) begin
               fail($sformatf("op %s tag %0d to LUN %0d with a parked op", op.entry.name(), op.tag, l));
@@ -258,14 +264,23 @@
               fail($sformatf("target-scope op tag %0d while LUN %0d is busy", op.tag, l ^ 1));
             end
             ctx[l] = '{busy: 1'b1, tag: int'(op.tag), entry: op.entry,
-                       left: (op.entry == EP_ERASE) ? erase_latency : op_latency};
+                       left: (op.entry == EP_ERASE) ? erase_latency : op_latency,
+                       pair: op.pair_valid ? int'(op.pair_tag) : -1};
+            if (op.pair_valid) begin
+              pair_ops++;
+              if (op.entry != EP_ERASE || op.pair_block[0] == op.block[0]) begin
+                fail($sformatf("pair of tags %0d and %0d is not an erase on two planes", op.tag, op.pair_tag));
+              end
+            end
             count_served(l);
           end else begin
             fail($sformatf("unexpected entry %s", op.entry.name()));
           end
-          if (op.entry inside {EP_READ, EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_FEATURE, EP_RESET, EP_READ_STATUS}) begin
+          for (int half = 0; half < 2; half++) begin
+          if (op.entry inside {EP_READ, EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_FEATURE, EP_RESET, EP_READ_STATUS}
+              && (half == 0 || op.pair_valid)) begin
             int t;
-            t = int'(op.tag);
+            t = (half == 0) ? int'(op.tag) : int'(op.pair_tag);
             if (!cmds[t].active) begin
               fail($sformatf("dispatch of inactive tag %0d", t));
             end
@@ -287,6 +302,7 @@
                 end
               end
             end
+          end
           end
         end
       end
@@ -341,7 +357,13 @@
               kind = EVT_DONE;
             end
             evq[l / LUNS_PER_CH].push_back(make_evt(ctx[l].tag, l, ctx[l].entry, kind,
-                                                    fail_lun[l] && ctx[l].entry inside {EP_ERASE, EP_PROGRAM}));
+                                                    (fail_lun[l] || fail_tag[ctx[l].tag])
+                                                    && ctx[l].entry inside {EP_ERASE, EP_PROGRAM}));
+            if (ctx[l].pair >= 0) begin
+              evq[l / LUNS_PER_CH].push_back(make_evt(ctx[l].pair, l, ctx[l].entry, kind,
+                                                      (fail_lun[l] || fail_tag[ctx[l].pair])
+                                                      && ctx[l].entry inside {EP_ERASE, EP_PROGRAM}));
+            end
             if (ctx[l].entry inside {EP_ERASE, EP_PROGRAM}) fail_lun[l] = 1'b0;
             if (ctx[l].entry == EP_ERASE) erase_done_cycle = cycle;
             ctx[l] = follow[l];
@@ -516,7 +538,7 @@
 
   // intake
   task automatic enqueue(input int tag, input pnf_opclass_e opclass, input int ch, input int ce, input int lun,
-                         input int block, input int page = 0);
+                         input int block, input int page = 0, input bit multi_plane = 1'b0);
     pnf_sched_entry_t e;
     bit accepted;
     e = '0;
@@ -525,6 +547,7 @@
     e.lun = '{ch: CH_W'(ch), ce: CE_W'(ce), lun: lun[0]};
     e.block = BLOCK_W'(block);
     e.page = PAGE_W'(page);
+    e.multi_plane = multi_plane;
     cmds[tag] = '{active: 1'b1, final_seen: 1'b0, opclass: opclass, lun: glun(ch, ce, lun), block: block,
                   seqno: next_seqno, dispatch_cycle: -1, final_cycle: -1, cmpl_status: -1,
                   cmpl_cycle: -1, epoch: -1, buf_id: -1};

@@ -595,8 +595,271 @@
     check(cmds[2].epoch == 0 && cmds[3].epoch == 1, "epochs not latched with the scope");
   endtask
 
+  // SWEEP_BUSY clears once the last marked entry is gone, with the channel still offline
+  task automatic test_sweep_offline_clear();
+    int cleared;
+    hold_lun[0] = 1'b1;
+    enqueue(1, CLS_ERASE, 0, 0, 0, 5);
+    wait_dispatch(1);
+    enqueue(2, CLS_READ, 0, 0, 0, 5);
+    enqueue(3, CLS_READ, 0, 0, 0, 6);
+    enqueue(4, CLS_PROGRAM, 0, 0, 0, 7);
+    enqueue(5, CLS_READ, 1, 0, 0, 6);
+    cfg_ch_offline[0] <= 1'b1;
+    wait_cycles(40);
+    check(sched_cfg_sweep_busy[0], "sweep not busy while an entry waits behind the erase");
+    check(!sched_cfg_sweep_busy[1], "sweep busy on the channel that stays online");
+    check(cmds[3].cmpl_status == ST_ABORTED_CODE && cmds[4].cmpl_status == ST_ABORTED_CODE,
+          "queued heads not aborted");
+    check(cmds[2].cmpl_cycle < 0, "entry behind the erase aborted before the erase ended");
+    release_lun(0);
+    wait_idle();
+    check(cmds[2].cmpl_status == ST_ABORTED_CODE, "entry behind the erase not aborted");
+    cleared = 0;
+    for (int n = 0; n < 20 && !cleared; n++) begin
+      @(posedge clk);
+      cleared = !sched_cfg_sweep_busy[0];
+    end
+    check(cleared, "SWEEP_BUSY stays high with no marked entry left");
+    check(cfg_ch_offline[0], "channel left offline during the check");
+    cfg_ch_offline[0] <= 1'b0;
+    wait_cycles(2);
+    cfg_ch_abort[0] <= 1'b1;
+    @(posedge clk);
+    cfg_ch_abort[0] <= 1'b0;
+    wait_cycles(3);
+    check(!sched_cfg_sweep_busy[0], "SWEEP_BUSY set by an abort with nothing queued");
+    enqueue(6, CLS_READ, 0, 0, 0, 6);
+    wait_idle();
+    check(cmds[6].dispatch_cycle > 0, "channel does not run after it came back online");
+  endtask
+
+  // a read with tag 255 among a stream of lower-tag reads to other blocks of its LUN
+  localparam int FAIR_TAGS = 10;
+
+  int lun0_read_picks;
+
+  always @(posedge clk) begin
+    if (rst_n && sched_seq_valid[0] && seq_sched_ready[0] && sched_seq_op[0].entry == EP_READ
+        && sched_seq_op[0].lun == '0) begin
+      lun0_read_picks++;
+    end
+  end
+
+  task automatic test_fair_pick();
+    int picks_at_enqueue;
+    int picks_before;
+    int next_block;
+    int refills;
+    hold_lun[0] = 1'b1;
+    for (int t = 0; t < FAIR_TAGS; t++) enqueue(t, CLS_READ, 0, 0, 0, t);
+    wait_dispatch(0);
+    picks_at_enqueue = lun0_read_picks;
+    enqueue(255, CLS_READ, 0, 0, 0, 100);
+    release_lun(0);
+    next_block = FAIR_TAGS;
+    refills = 0;
+    while (cmds[255].dispatch_cycle < 0 && refills < 400) begin
+      for (int t = 0; t < FAIR_TAGS; t++) begin
+        if (cmds[t].final_seen && !dut.entry_valid[t] && cycle > cmds[t].final_cycle + 2) begin
+          enqueue(t, CLS_READ, 0, 0, 0, next_block);
+          next_block = (next_block == 99) ? FAIR_TAGS : next_block + 1;
+          refills++;
+        end
+      end
+      @(posedge clk);
+    end
+    picks_before = lun0_read_picks - picks_at_enqueue - 1;
+    wait_idle();
+    check(cmds[255].dispatch_cycle > 0, "tag 255 never dispatched");
+    check(refills < 400, "tag 255 waited through the whole stream");
+    check(picks_before <= FAIR_TAGS - 1,
+          $sformatf("tag 255 waited %0d picks, bound is one per other tag (%0d)", picks_before, FAIR_TAGS - 1));
+  endtask
+
+  // die reset while a read waits between two retry steps, nothing of it in the sequencer
+  int reset_abort_seen[NUM_TAGS];
+
+  always @(posedge clk) begin
+    if (rst_n && seq_sched_evt_valid[0] && sched_seq_evt_ready[0] && seq_sched_evt[0].kind == EVT_RESET_ABORT) begin
+      reset_abort_seen[seq_sched_evt[0].tag]++;
+    end
+  end
+
+  task automatic test_reset_between_steps();
+    int requested;
+    int step_at;
+    int reset_at;
+    int restore_at;
+    enable_retry(0, 1'b0);
+    retry_plan[1] = 4;
+    rrm_delay = 300;
+    cfg_ch_epoch[0] <= 8'd4;
+    enqueue(1, CLS_READ, 0, 0, 0, 3);
+    wait_dispatch(1);
+    cfg_ch_epoch[0] <= 8'd5;
+    while (!(retry_seen[1] >= 2 && !ctx[0].busy && retry_fifo.size() > 0)) @(posedge clk);
+    wait_cycles(20);
+    check(!ctx[0].busy && !dut.lun_q[0].seq_busy, "read still in the sequencer");
+    requested = cycle;
+    enqueue(2, CLS_RESET, 0, 0, 1, 0);
+    enqueue(3, CLS_READ, 0, 0, 0, 8);
+    wait_idle();
+    step_at = first_op(EP_RETRY_READ, 1, 0, requested);
+    reset_at = first_op(EP_RESET, 2);
+    restore_at = first_op(EP_RETRY_RESTORE, 1, 0, reset_at);
+    check(reset_abort_seen[1] == 1, "read not stopped by the reset");
+    check(count_ops(EP_RETRY_READ, 1) == 3, $sformatf("%0d retry steps, expected 3", count_ops(EP_RETRY_READ, 1)));
+    check(step_at > 0 && reset_at > step_at, "reset did not follow the read's next step");
+    check(reset_at - requested < 300 + 60, $sformatf("reset waited %0d clocks", reset_at - requested));
+    check(restore_at > cmds[2].final_cycle, "no restore after the reset");
+    foreach (op_log[i]) begin
+      if (op_log[i].entry == EP_RETRY_RESTORE && op_log[i].cycle == restore_at) begin
+        check(op_log[i].epoch == 4, $sformatf("restore on epoch %0d, read had 4", op_log[i].epoch));
+      end
+    end
+    check(cmds[3].dispatch_cycle > restore_at, "new read went before the restore");
+    check(sched_cfg_bank_busy[0] == 2'b00, "bank still busy");
+  endtask
+
+  // a suspend pick that reaches P3 in the clock its op's terminal event lands parks nothing
+  int suspend_meets_end;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.p3_valid_q && dut.p3_action_q == pnf_sched_pkg::ACT_SUSPEND && dut.ev_seq_q
+        && dut.ev_lun_q == dut.p3_lun_q && dut.ev_q.kind == EVT_DONE) begin
+      suspend_meets_end++;
+    end
+  end
+
+  task automatic test_suspend_meets_end();
+    enable_suspend(0);
+    erase_latency = 100;
+    for (int d = 0; d < 24; d++) begin
+      enqueue(1, CLS_ERASE, 0, 0, 0, 1);
+      wait_dispatch(1);
+      wait_cycles(88 + d);
+      enqueue(2, CLS_READ, 0, 0, 0, 5);
+      wait_idle();
+      check(retire_count[1] == d + 1, $sformatf("offset %0d: erase retired %0d times", d, retire_count[1] - d));
+      check(!dut.lun_q[0].park_valid, $sformatf("offset %0d: park left behind", d));
+    end
+    check(suspend_meets_end > 0, "no suspend pick met the end of its erase");
+  endtask
+
+  // multi-plane erase pairs
+  task automatic enable_mp(input int ch, input bit on = 1'b1);
+    for (int b = 0; b < 2; b++) begin
+      cfg_ch_entries[ch][b][EP_MP_FIRST] = '{valid: on, target_scope: 1'b0, pc: 6'd41};
+    end
+  endtask
+
+  int erase_status_tag[NUM_TAGS];
+
+  always @(posedge clk) begin
+    if (rst_n && seq_sched_evt_valid[0] && sched_seq_evt_ready[0] && seq_sched_evt[0].entry == EP_ERASE
+        && seq_sched_evt[0].kind == EVT_DONE) begin
+      erase_status_tag[seq_sched_evt[0].tag] = int'(seq_sched_evt[0].status);
+    end
+  end
+
+  // hold LUN 0 with a read so that both erases are queued before either is picked
+  task automatic queue_erases(input int hold_tag, input int first, input int first_block, input bit first_mp,
+                              input int second, input int second_block, input bit second_mp);
+    hold_lun[0] = 1'b1;
+    enqueue(hold_tag, CLS_READ, 0, 0, 0, 40 + hold_tag);
+    wait_dispatch(hold_tag);
+    enqueue(first, CLS_ERASE, 0, 0, 0, first_block, 0, first_mp);
+    enqueue(second, CLS_ERASE, 0, 0, 0, second_block, 0, second_mp);
+    wait_cycles(20);
+    release_lun(0);
+    wait_idle();
+  endtask
+
+  task automatic test_mp_erase_pair();
+    enable_mp(0);
+    fail_tag[3] = 1'b1;
+    queue_erases(1, 2, 2, 1'b1, 3, 3, 1'b1);
+    fail_tag[3] = 1'b0;
+    check(pair_ops == 1 && count_ops(EP_ERASE) == 1, $sformatf("%0d pairs in %0d erase ops, expected one pair",
+                                                               pair_ops, count_ops(EP_ERASE)));
+    check(cmds[2].dispatch_cycle == cmds[3].dispatch_cycle && cmds[2].dispatch_cycle > 0, "halves not sent together");
+    check(erase_status_tag[2] == 0 && erase_status_tag[3] == 2, "halves do not carry their own status");
+    check(retire_count[2] == 1 && retire_count[3] == 1, "a half retired other than once");
+    check(sched_cfg_bank_busy[0] == 2'b00, "bank still busy after the pair");
+
+    // same plane, one flag missing, pairing switched off in the bank
+    queue_erases(4, 5, 4, 1'b1, 6, 6, 1'b1);
+    queue_erases(7, 8, 2, 1'b1, 9, 3, 1'b0);
+    enable_mp(0, 1'b0);
+    queue_erases(10, 11, 2, 1'b1, 12, 3, 1'b1);
+    check(pair_ops == 1, $sformatf("%0d pairs, only the first case may pair", pair_ops));
+    check(count_ops(EP_ERASE) == 7, $sformatf("%0d erase ops, expected 7", count_ops(EP_ERASE)));
+  endtask
+
+  // an abort before the pair is picked aborts both halves, after it both run to their end
+  task automatic test_mp_pair_abort();
+    enable_mp(0);
+    hold_lun[0] = 1'b1;
+    enqueue(1, CLS_READ, 0, 0, 0, 40);
+    wait_dispatch(1);
+    enqueue(2, CLS_ERASE, 0, 0, 0, 2, 0, 1'b1);
+    enqueue(3, CLS_ERASE, 0, 0, 0, 3, 0, 1'b1);
+    cfg_ch_abort[0] <= 1'b1;
+    @(posedge clk);
+    cfg_ch_abort[0] <= 1'b0;
+    release_lun(0);
+    wait_idle();
+    check(cmds[2].cmpl_status == ST_ABORTED_CODE && cmds[3].cmpl_status == ST_ABORTED_CODE, "queued pair not aborted");
+    check(cmds[2].dispatch_cycle < 0 && cmds[3].dispatch_cycle < 0 && pair_ops == 0, "aborted pair dispatched");
+
+    hold_lun[0] = 1'b1;
+    enqueue(10, CLS_READ, 0, 0, 0, 40);
+    wait_dispatch(10);
+    enqueue(4, CLS_ERASE, 0, 0, 0, 6, 0, 1'b1);
+    enqueue(5, CLS_ERASE, 0, 0, 0, 7, 0, 1'b1);
+    enqueue(6, CLS_READ, 0, 0, 0, 6);
+    release_lun(0);
+    while (ctx[0].busy) @(posedge clk);
+    hold_lun[0] = 1'b1;
+    wait_dispatch(4);
+    wait_cycles(10);
+    cfg_ch_abort[0] <= 1'b1;
+    @(posedge clk);
+    cfg_ch_abort[0] <= 1'b0;
+    release_lun(0);
+    wait_idle();
+    check(pair_ops == 1, "second pair not formed");
+    check(erase_status_tag[4] == 0 && erase_status_tag[5] == 0 && cmds[4].cmpl_status < 0 && cmds[5].cmpl_status < 0,
+          "running pair did not complete normally");
+    check(cmds[6].cmpl_status == ST_ABORTED_CODE, "read behind the running pair not aborted");
+  endtask
+
+  // a pair suspended for a read is parked, resumed and ends once per half
+  task automatic test_mp_pair_suspend();
+    enable_mp(0);
+    enable_suspend(0);
+    erase_latency = 600;
+    hold_lun[0] = 1'b1;
+    enqueue(1, CLS_READ, 0, 0, 0, 40);
+    wait_dispatch(1);
+    enqueue(2, CLS_ERASE, 0, 0, 0, 2, 0, 1'b1);
+    enqueue(3, CLS_ERASE, 0, 0, 0, 3, 0, 1'b1);
+    wait_cycles(20);
+    release_lun(0);
+    wait_dispatch(2);
+    wait_cycles(40);
+    enqueue(4, CLS_READ, 0, 0, 0, 9);
+    wait_idle();
+    check(pair_ops == 1, "erases not paired");
+    check(suspend_total == 1 && resume_total == 1, $sformatf("%0d suspends, %0d resumes", suspend_total, resume_total));
+    check(cmds[4].dispatch_cycle < cmds[2].final_cycle, "read did not run inside the suspension");
+    check(retire_count[2] == 1 && retire_count[3] == 1, "a half retired other than once");
+    check(!dut.lun_q[0].park_valid && !dut.lun_q[0].own_valid, "LUN not released after the pair");
+  endtask
+
   // random traffic on few blocks, with aborts, on fixed seeds
-  task automatic test_random(input int seed, input bit suspend);
+  task automatic test_random(input int seed, input bit suspend, input bit multi_plane = 1'b0);
     int unsigned rng;
     int tags_free[$];
     rng = $urandom(seed);
@@ -608,6 +871,10 @@
         cfg_lun_limits[l] = '{suspend_limit: 3'($urandom_range(1, 4)), reads_per_suspend: 3'($urandom_range(1, 3)),
                               bypass_limit: 4'd6};
       end
+    end
+    if (multi_plane) begin
+      enable_mp(0);
+      enable_mp(1);
     end
     for (int t = 0; t < 64; t++) tags_free.push_back(t);
     for (int n = 0; n < 600; n++) begin
@@ -628,7 +895,8 @@
       kind = $urandom_range(0, 9);
       opclass = (kind < 5) ? CLS_READ : (kind < 8) ? CLS_PROGRAM : (kind < 9) ? CLS_ERASE : CLS_READ_ID;
       op_latency = $urandom_range(5, 40);
-      enqueue(t, opclass, $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 2));
+      enqueue(t, opclass, $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 2), 0,
+              multi_plane && opclass == CLS_ERASE);
       if ($urandom_range(0, 99) == 0) begin
         int c;
         c = $urandom_range(0, 1);
@@ -672,6 +940,14 @@
       "r1_both_luns_fail": test_r1_both_luns_fail();
       "r5_reset_in_retry": test_r5_reset_in_retry();
       "r6_epoch_scope": test_r6_epoch_scope();
+      "sweep_offline_clear": test_sweep_offline_clear();
+      "fair_pick": test_fair_pick();
+      "reset_between_steps": test_reset_between_steps();
+      "suspend_meets_end": test_suspend_meets_end();
+      "mp_erase_pair": test_mp_erase_pair();
+      "mp_pair_abort": test_mp_pair_abort();
+      "mp_pair_suspend": test_mp_pair_suspend();
+      "random_mp": test_random(seed, 1'b1, 1'b1);
       "random": test_random(seed, 1'b0);
       "random_suspend": test_random(seed, 1'b1);
       default: fail({"unknown test ", name});
