@@ -395,6 +395,76 @@ bank respond SLVERR and change nothing. Software polls ``CH_STATUS`` for the
 shadow bank to become free. A commit on one channel changes nothing on the
 other channels and stalls no operation.
 
+Scheduling
+----------
+
+Commands to the same block of a LUN run and complete in arrival order.
+Commands of one LUN to different blocks carry no order, so a read may pass a
+queued program or erase to another block. After ``BYPASS_LIMIT`` reads in a row
+on a LUN, a queued non-read goes next.
+
+Among the commands of one LUN that may go next, each kind (reads, programs and
+other operations) is taken in rotation by tag. A dispatch moves the LUN's
+pointer for that kind to the tag after the dispatched one, and the next
+dispatch of the kind takes the first waiting tag at or above the pointer,
+wrapping from 255 to 0. A command that may go is therefore passed over at most
+once by every other tag of its LUN and kind, at most 255 times in all, whatever
+tags the later commands carry.
+
+Suspension
+~~~~~~~~~~
+
+A read to another block of a LUN that is busy with an erase or program
+suspends that operation when all of the following hold:
+
+* the operation's suspend count is below ``SUSPEND_LIMIT``,
+* ``READS_PER_SUSPEND`` is not 0,
+* ``EP_SUSPEND`` and ``EP_RESUME`` are valid in the bank of the operation's
+  epoch.
+
+The read's page buffer is reserved before the suspend is sent. Up to
+``READS_PER_SUSPEND`` reads run in one suspension, one after another, and the
+operation is then resumed even if reads still wait. It is also resumed when no
+read may go. Every suspension increments the count, which is cleared when the
+next non-read operation starts on the LUN. At the limit, reads wait until the
+operation has finished and its status has been read. The operation completes
+once, with its own status. Which waiting reads fall into which suspension
+follows the rotation above.
+
+When the suspend finds that the operation had already finished, the operation
+completes with the status of that status read (ERASE_FAIL for a failing
+erase), nothing is parked, no resume is sent, and the read runs after the
+status read. The busy timeout of a parked operation counts only the time in
+which it is not parked. A die reset of the LUN ends a parked operation with
+ABORTED_BY_RESET, and nothing is resumed.
+
+Multi-plane operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+Two erases are issued as one multi-plane operation when all of the following
+hold at the moment the first of them is dispatched:
+
+* both descriptors set the ``MULTI_PLANE`` flag,
+* both go to the same LUN, and their blocks are in different planes (block
+  bit 0 differs),
+* each is the oldest waiting command of its block and could be dispatched
+  alone,
+* ``EP_MP_FIRST`` is valid in the bank of the channel's current epoch.
+
+When several erases of the other plane qualify, the one with the lowest tag is
+taken. The sequencer runs the pair with the sequence table's multi-plane
+programs and reads the status of each plane with 78h. Each command of a pair
+completes on its own, with its own status, so one half can complete
+ERASE_FAIL while the other completes SUCCESS. A pair is suspended, resumed,
+timed out and reset as one operation, and both halves then complete with the
+same outcome. A command whose partner is not there or not eligible runs alone,
+and the order of the two completions of a pair is free.
+
+Reads and programs are not paired yet and run as single-plane operations
+whatever their ``MULTI_PLANE`` flag. The intended rule is the one above with
+equal page numbers, both buffers of the channel for a read pair, and both
+programs staged for a program pair.
+
 Where requests meet
 -------------------
 
@@ -417,8 +487,21 @@ running command to the same block              is final; its tag is held until t
 die reset (RESET_LUN or after a timeout)       the transfer stops at the next bus-cycle boundary; every
 during data-out                                operation on both LUNs of the CE completes ABORTED_BY_RESET;
                                                queued commands then run
-die reset during a read's retry loop           the read completes ABORTED_BY_RESET; the default retry entry 0 of
-                                               the read's epoch is written to the LUN before it takes new work
+die reset during a read's retry loop, in a     the read completes ABORTED_BY_RESET; the default retry entry 0 of
+retry step or between two steps                the read's epoch is written to the LUN before it takes new work;
+                                               between two steps the reset waits until the read's next step has
+                                               been sent to the sequencer, which it then stops
+die reset when the read's last retry step has  the read completes with its decoded status; entry 0 is written
+decoded and only its restore is left           again before the LUN takes new work
+a read with a high tag while lower-tag reads   the read is dispatched after at most one read of every other tag
+keep arriving for other blocks of its LUN      of the LUN (see Scheduling)
+abort or offline of a channel                  ``SWEEP_BUSY`` is set while any aborted command of the channel is
+                                               still in the block and clears when the last one has completed,
+                                               also while the channel stays offline
+erase pair suspended for a read                the pair is suspended and resumed as one operation; both halves
+                                               complete with their own status
+abort or offline while one command of a        an unstarted half completes ABORTED; a started pair completes
+multi-plane pair is queued                     normally with both halves
 completion ring full                           completions wait in the block, tags stay held, intake stops when
                                                no tag is free; nothing is lost
 doorbell write in the clock the submission     the new tail is taken; descriptors are fetched up to it across

@@ -19,9 +19,11 @@ Failing tests
      - Four reads of one page (channel 1, CE 2, LUN 1, block 203, page 0)
        return 16,315 of its 16,384 bytes different from the reference
        model's image, the same way every time, so either the page was
-       programmed wrongly or the model expects the wrong version of it. After
-       a channel is taken offline, ``CH_STATUS`` still shows SWEEP_BUSY when
-       the test reads it. Neither is diagnosed yet.
+       programmed wrongly or the model expects the wrong version of it. This
+       is not diagnosed yet. The test also saw SWEEP_BUSY stay set after an
+       offline, because the flag followed the offline level. The flag now
+       follows the marked entries alone (unit test ``sweep_offline_clear``),
+       and the top-level test has not been run again since.
 
 Features not built
 ------------------
@@ -36,9 +38,11 @@ Features not built
      - Its ports and the data-request rule are specified, but the stream
        interface and the stream data path are not written yet. The ring build
        comes first.
-   * - multi-plane grouping
-     - The scheduler and the sequencer run a pair as two single-plane
-       operations. The ``pair_*`` fields of the sequencer op are unused.
+   * - multi-plane reads and programs
+     - The scheduler pairs erases only. Reads and programs with the
+       ``MULTI_PLANE`` flag run as single-plane operations, because pairing
+       them needs two buffer reservations, two staged programs per channel and
+       a LUN that holds two reads through their retry loops.
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
        the case.
@@ -74,12 +78,11 @@ Weaknesses
 
    * - item
      - reason
-   * - die reset between retry steps
-     - A die reset that lands while a read waits between two retry steps,
-       with nothing of it in the sequencer, does not stop the read. Its loop
-       continues and ends with its own restore, so no work runs at a retry
-       offset, but the read completes with its decoded status instead of
-       ABORTED_BY_RESET.
+   * - die reset held by a read between retry steps
+     - A die reset of a CE waits while a read of the CE sits between two
+       retry steps, until the read's next step is sent, so that the reset can
+       stop it. The wait includes the decode of the last step's slots and, if
+       the CE mate has an op in the sequencer, the rest of that op.
    * - suspend latency bound
      - The 600-clock figure is measured on random channel-level cases, not
        proved.

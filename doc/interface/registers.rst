@@ -98,7 +98,9 @@ three registers does nothing and responds OKAY.
 
 Bank ``b`` is busy while any operation counted against it is on the channel.
 ``SHADOW_BUSY`` and ``ACTIVE_BUSY`` show this for the two banks, and
-``SWEEP_BUSY`` is high while an abort or offline sweep is running.
+``SWEEP_BUSY`` is high while any command of the channel that an abort or
+offline marked is still in the scheduler. It clears when the last one has
+completed, even while ``OFFLINE`` stays set.
 
 LUN registers
 ~~~~~~~~~~~~~

@@ -77,6 +77,7 @@ field                    meaning
 =======================  =======================================================
 ``own_*``                op in the LUN's active context: tag, class, epoch,
                          buffer, block, page
+``own_pair_*``           second half of a multi-plane erase pair
 ``own_scope``            the op is target scope and also holds the CE mate
 ``own_retried``          a retry step of the read has been dispatched
 ``seq_busy``             the sequencer has the active op in a context
@@ -130,12 +131,22 @@ For its request a LUN takes the first action that applies:
    owed.
 
 P1 compares the LUN with every table entry in the groups of the chosen action,
-P2 encodes the lowest matching tag, reads the payload memory and takes the
-entry's class and block, and P3 checks every condition again on the state of
-its own clock before it commits. A pick whose conditions no longer hold is
+P2 encodes the first matching tag in rotation order, reads the payload memory
+and takes the entry's class and block, and P3 checks every condition again on
+the state of its own clock before it commits. A pick whose conditions no longer hold is
 dropped and the LUN comes round again. Retires need no bypass into the
 pipeline, because an entry in the match vector was eligible and cannot retire
 before P3 reads the table again.
+
+Each LUN has a rotation pointer for each of three groups: reads (actions 3 and
+4), staged programs (action 6) and other ops (action 5). P1 registers, beside
+the match vector, the matches whose tag is at or above the pointer of the
+action's group. P2 takes the lowest of those, or the lowest match when there
+is none, and a commit sets the pointer to the committed tag plus one, modulo
+256. Resets and refusals use no pointer and take the lowest tag. A head that
+stays eligible is therefore passed over by at most one commit of every other
+tag of its LUN and group, at most 255 commits, however its tag compares with
+the tags that keep arriving.
 
 The bypass limit is reached when ``consecutive_reads`` is at least
 ``cfg_lun_limits[lun].bypass_limit`` and the LUN has an eligible non-read op or
@@ -186,8 +197,8 @@ E1          LUN update from the decoded LUN strobe, read finalize, retire and
 R           per-LUN pick request and action registers
 P0          round robin over 16 LUNs per channel, then over channels
 P1          LUN CAM over the 256 table entries, registered match vector
-P2          256-input priority encoder, payload read, class and block of the
-            found entry
+P2          two 256-input priority encoders (matches at or above the pointer,
+            and all matches), payload read, class and block of the found entry
 P3          recheck against current state, commit, op and assign registers
 ==========  ===================================================================
 
@@ -259,6 +270,10 @@ status travels on the op's own ``EVT_DONE``, which the sequencer sends after
 it and which the completion unit posts, so the scheduler retires the op at that
 event only. No resume is sent, and the read runs after the op's status read.
 
+A suspend is not committed in a clock in which a terminal event reaches the
+LUN, because the event ends the op in the same clock and its park record
+would then never be cleared.
+
 The op leaves the park record at its terminal event (``EVT_DONE``,
 ``EVT_TIMEOUT`` or ``EVT_RESET_ABORT``) in any park state. A die reset of the
 LUN therefore ends a parked op with ``ABORTED_BY_RESET`` and nothing is
@@ -266,6 +281,27 @@ resumed. A timeout of the suspend or resume op itself requests the automatic
 die reset with the parked op's tag. Staged programs are never picked for a LUN
 that is erasing, programming or parked, and a free LUN excludes a parked one,
 so no other op can reach the die while its op is parked.
+
+Multi-plane erase pairs
+-----------------------
+
+Each table entry keeps the descriptor's ``multi_plane`` flag. Beside the match
+vector, P1 registers two partner vectors, the matching erases with the flag
+set whose block bit 0 is 0 and 1. P2 encodes the lowest tag of each, and P3
+takes the one of the other plane than the picked entry. The pair goes when the
+picked entry is an erase with the flag, picked with action 5, the partner is
+still an unmarked queued head of the same LUN, and ``EP_MP_FIRST`` is valid in
+the bank of the commit's epoch. Otherwise the picked entry goes alone.
+
+The commit sets both entries running through the table's second phase port,
+takes both off the LUN's eligible count and adds two to the bank count. The op
+carries the partner in ``pair_valid``, ``pair_tag`` and ``pair_block``. The
+LUN keeps the partner's tag in ``own_pair_*``, and a suspension moves it into
+``park_pair_*``. The sequencer returns the two terminal events back to back,
+first ``tag`` and then ``pair_tag``. The first one retires its entry and hands
+the LUN's op over to the partner's tag, and the second ends the op as for a
+single erase. Suspend and resume events carry the first tag, which the park
+record holds until the first terminal event.
 
 Epochs and bank counts
 ----------------------
@@ -288,8 +324,8 @@ An op whose entry point has target scope is dispatched only when its own LUN
 is free and its CE mate is free or failed. It holds both LUNs until its
 terminal event.
 
-A die-reset descriptor is dispatched at once, whatever the two LUNs are doing,
-and marks both LUNs of the CE (when ``EP_RESET`` has target scope) as
+A die-reset descriptor is dispatched at once, whatever the two LUNs are doing
+(with the one exception below), and marks both LUNs of the CE (when ``EP_RESET`` has target scope) as
 resetting until the reset's own terminal event. Ops that the reset stops come
 back as ``EVT_RESET_ABORT`` and are final, parked ops included. After
 ``EVT_TIMEOUT`` of any op the scheduler dispatches ``EP_LUN_RESET`` with the
@@ -305,6 +341,18 @@ the sequencer, ``EP_RETRY_RESTORE`` is dispatched with the read's tag and
 epoch, and neither LUN of the CE takes new work before its terminal event. A
 restore that times out is not repeated, and a failed LUN owes none.
 
+A read that has dispatched a retry step and now waits for the next one, with
+nothing in the sequencer, has no context that a reset could stop. While such a
+read holds either LUN of a CE, a die reset of that CE (descriptor or
+automatic) is held back. The read's next step or restore is dispatched as soon
+as ``pnf_rrm`` asks for it, even while a reset is pending on the CE, and the
+reset follows in the next free slot of the op register. The reset then stops
+that op in the sequencer. A stopped retry step ends the read with
+``ABORTED_BY_RESET`` (the sequencer's abort reaches the data mover), a stopped
+restore leaves the read with its decoded status, and in both cases the LUN owes
+the restore described above. The hold lasts at most the decode of the last
+step's slots and the rest of any op of the CE mate already in the sequencer.
+
 Abort and offline
 -----------------
 
@@ -314,9 +362,12 @@ enters in that clock, and nothing new is picked on the channel. Marked entries
 never run. A marked entry is retired with ``ABORTED`` only when it is a chain
 head, so an entry behind a running op keeps its tag and its place until that
 op is final. The sweep retires one marked head a clock when no event retires
-in that clock. ``sched_cfg_sweep_busy[ch]`` is high while marked entries of
-the channel remain. Ops already handed to the sequencer finish normally, and
-so do suspensions, resumes and restores, which are not table entries.
+in that clock. ``sched_cfg_sweep_busy[ch]`` is registered from the next
+state of the marks and is high exactly while at least one marked entry of the
+channel is in the table. It does not follow ``cfg_ch_offline``, and clears
+once the last marked entry has retired while the channel stays offline. Ops
+already handed to the sequencer finish normally, and so do suspensions,
+resumes and restores, which are not table entries.
 
 Read recovery
 -------------
@@ -336,13 +387,8 @@ only the first LUN's own steps.
 Not implemented
 ---------------
 
-Multi-plane grouping is not built, so ``multi_plane`` is ignored and
-``pair_valid`` is always low. A die reset that lands while a recovering read
-is between two retry steps (decoding, with no op in the sequencer) does not
-stop the read. Its loop goes on, writes the next step's offset and ends with
-its own restore, so the LUN still takes no new work at a retry offset, but the
-read completes with its decode result and not ``ABORTED_BY_RESET``. The
-scheduler cannot tell whether the sequencer has reached the busy wait of the
+Reads and programs are never paired, so their ``multi_plane`` flag is ignored.
+The scheduler cannot tell whether the sequencer has reached the busy wait of the
 op it suspends, so it relies on the sequencer to suspend only an op that waits
 for ready.
 
@@ -358,8 +404,12 @@ run                contents                                            states
 =================  ==================================================  ===========
 ``msg_faults``     message model, two commands, every fault            461,214
 ``msg_three``      message model, three commands, aborts and retries   4,134,998
-``pipe``           table and pick pipeline, clock by clock             414,340
+``pipe``           table and pick pipeline, clock by clock             1,745,532
 =================  ==================================================  ===========
+
+The ``pipe`` run with the rotation pointers took 276 seconds on two threads of
+a loaded machine. With the rotation removed from P1 it fails the passed-twice
+check after 189,272 states, which is the starvation of the lowest-first pick.
 
 The message model has two tags, one CE with two LUNs, two blocks, two buffers,
 two epochs and two banks. The front end, scheduler, sequencer (active and
@@ -375,14 +425,19 @@ deadlock. ``msg_faults`` allows one busy timeout, reset timeouts, host errors,
 one abort and one retry loop. ``msg_three`` has three commands and leaves out
 timeouts and host errors, which would take it past five minutes. The model
 makes the suspend and resume programs atomic, so a reset that lands during a
-suspend program is not covered.
+suspend program is not covered. It does not contain multi-plane pairs, and its
+die reset still goes at once when a read waits between two retry steps, so the
+hold described under die reset is covered by the unit tests only.
 
 The pipeline model has three tags, two LUNs and two blocks and fires one rule
 per clock, with an optional enqueue, retire and abort and a free choice of the
-round-robin grant. It checks the eligible counters against the table, that
-every waiting entry is named by a predecessor, that a block has one tail, that
-a LUN runs one entry, per-block order, and that a committed pick reads the
-payload of the entry it dispatches.
+round-robin grant. P1 and P2 follow the rotation pointers of the RTL, which
+start at 0 whenever the model has drained. It checks the eligible counters
+against the table, that every waiting entry is named by a predecessor, that a
+block has one tail, that a LUN runs one entry, per-block order, that a
+committed pick reads the payload of the entry it dispatches, and that no tag
+passes over a waiting entry of tag 2 (the one a lowest-first pick would starve)
+twice. To keep the state count down only tag 2 is watched.
 
 Decisions
 ~~~~~~~~~
@@ -476,15 +531,43 @@ test                        checks
 ``r6_epoch_scope``          commit while a feature op waits for the sequencer:
                             its epoch and scope stay, the next op takes the new
                             bank's target scope
+``sweep_offline_clear``     offline with entries queued and one behind a running
+                            erase: ``sched_cfg_sweep_busy`` stays high until
+                            the last marked entry retires, then clears with the
+                            channel still offline, and an abort with nothing
+                            queued does not set it
+``fair_pick``               a read with tag 255 among a stream of reads with
+                            tags 0 to 9 to other blocks of its LUN: it is
+                            dispatched after at most nine other reads
+``suspend_meets_end``       a read enqueued at 24 offsets around the end of an
+                            erase, so that a suspend pick reaches P3 in the
+                            clock the erase's ``EVT_DONE`` lands: the erase
+                            retires once and no park record is left
+``mp_erase_pair``           two flagged erases on different planes go as one
+                            op and complete with their own statuses (one
+                            ``ERASE_FAIL``); same-plane erases, a missing flag
+                            and an invalid ``EP_MP_FIRST`` give no pair
+``mp_pair_abort``           abort with a pair queued aborts both halves, abort
+                            with a pair running lets both end normally and
+                            aborts the read chained behind it
+``mp_pair_suspend``         a read suspends a running pair, which is resumed
+                            and ends once per half
+``reset_between_steps``     target reset while a read waits between retry
+                            steps 2 and 3: step 3 goes, the reset follows and
+                            stops it, the read ends with ``EVT_RESET_ABORT``,
+                            the restore of the read's epoch goes before the
+                            LUN's next read
 ``random`` (seeds 1 to 4)   mixed traffic on few blocks with aborts
 ``random_suspend``          the same with suspension enabled and random limits
 (seeds 1 to 3)
+``random_mp`` (seeds 1, 2)  the same with every erase flagged for pairing
 ==========================  ===================================================
 
 The bound checker ``pnf_sched_chk`` asserts the held payloads of the op, assign
 and completion outputs, intake onto a free entry only, that only unmarked heads
 leave the queue, that a marked entry retires only as a head, per-block order,
-that array ops go only to a LUN held by that op, that suspend and resume name
+that array ops go only to a LUN held by that op, that
+``sched_cfg_sweep_busy`` equals the presence of marked entries of its channel, that suspend and resume name
 the LUN's parked op in the matching park state, that only a read runs beside a
 parked op, buffer reservation and release, and the range of the bank counts.
 
