@@ -482,6 +482,9 @@ COMMIT in the clock the scheduler takes the    the operation runs entirely with 
 epoch for a dispatch                           next dispatch on the channel takes the new epoch
 abort or offline in the clock the scheduler    the operation is dispatched and completes normally; every
 dispatches an entry of that channel            command still queued completes ABORTED
+abort or offline while a program is staged     the program completes ABORTED once its outstanding host reads
+(buffer reserved, no bus cycle yet)            have drained; it never reaches the NAND, and its buffer takes new
+                                               work only after the drain
 abort of a command that waits behind a         the command completes ABORTED only after the running command
 running command to the same block              is final; its tag is held until then
 die reset (RESET_LUN or after a timeout)       the transfer stops at the next bus-cycle boundary; every
