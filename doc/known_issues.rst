@@ -46,7 +46,9 @@ Features not built
      - The scheduler pairs erases only. Reads and programs with the
        ``MULTI_PLANE`` flag run as single-plane operations, because pairing
        them needs two buffer reservations, two staged programs per channel and
-       a LUN that holds two reads through their retry loops.
+       a LUN that holds two reads through their retry loops. The sequencer
+       runs pairs of every kind and is tested with them at unit level only.
+       There is no top-level test of pairs.
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
        the case.
@@ -110,6 +112,11 @@ Weaknesses
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.
+   * - sequence table space with pairs
+     - The multi-plane code of the reset contents takes addresses 41 to 51,
+       which leaves 12 free words. Suspend, resume, retry and retry-restore
+       programs together with pairs may not fit, and software must then give
+       up pairing in that bank or shorten its programs.
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.

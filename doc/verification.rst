@@ -278,7 +278,11 @@ suspend latency, reset and slow profile   ``suspend``
 ========================================  ==========================
 
 Channel abort by ``CH_ABORT``, read retry and multi-plane pairs have no
-top-level test yet.
+top-level test yet. Multi-plane pairs are tested at unit level by the
+``seq`` and ``chan`` suites (program, read and erase pairs, a failing half of a
+program and of an erase pair, write protection, a timed-out read pair and a
+reset abort of a busy pair), and the ``chan`` suite measures program throughput
+with and without pairing.
 
 Unit suites and mutants
 -----------------------
