@@ -89,7 +89,10 @@ The suspend latency is the time from the end of the model's suspend busy time
 to the read's 00h, measured in clocks by the NAND model. It is measured with
 the CE mate programming back to back and reads streaming data out on three
 other CEs of the channel, under the reset profile and under a slow profile
-written to the shadow bank and committed:
+written to the shadow bank and committed. A round fails when the figure reaches
+600 clocks, and each test prints its worst figure per profile on a
+``SUSPEND_LATENCY`` line. The slow profile differs from the reset profile in
+these fields:
 
 ==========================  ==================================================
 slow profile field          value
