@@ -24,6 +24,9 @@ Failing tests
        offline, because the flag followed the offline level. The flag now
        follows the marked entries alone (unit test ``sweep_offline_clear``),
        and the top-level test has not been run again since.
+   * - ``top`` suite: ``random@8``, ``random@9``
+     - The random test at seeds 8 and 9, added and not run yet. They are
+       listed with ``random`` until its fixes have been run.
    * - ``top`` suite: ``suspend``
      - New, and not run yet, because no top-level build of it has finished.
        Its tasks and the suspend programs it loads are checked only by a lint

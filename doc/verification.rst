@@ -192,7 +192,7 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        array check.
      - main path, scrambler, page layout
    * - ``random``
-     - 3
+     - 3, 8, 9
      - Random programs, reads, erases, status, ID and malformed descriptors
        on all channels with every t, memory back-pressure and reordering,
        bit errors within t and past t, program and erase failures, random

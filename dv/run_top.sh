@@ -19,6 +19,8 @@ suite=(
   "smoke 1 100000"
   "main_path 2 300000"
   "random 3 700000"
+  "random@8 8 700000"
+  "random@9 9 700000"
   "reset 4 300000"
   "review 6 300000"
   "throughput 5 300000"
