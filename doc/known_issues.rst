@@ -16,21 +16,29 @@ Failing tests
    * - test
      - reason
    * - ``top`` suite: ``random``
-     - After a channel is taken offline, ``CH_STATUS`` still shows SWEEP_BUSY
-       when the test reads it. The page mismatch listed before (channel 1,
+     - After a channel was taken offline, ``CH_STATUS`` still showed
+       SWEEP_BUSY when the test read it. The page mismatch listed before (channel 1,
        CE 2, LUN 1, block 203, page 0, 16,315 of 16,384 bytes different) was
        caused by the testbench. A malformed descriptor pointed into the buffer
        of another command that was still queued, and the testbench wrote a
        page there for it, so the program was written with data that the
        reference model did not expect. The testbench now writes nothing for a
-       descriptor that fails intake. The test has not been run since that
-       change.
+       descriptor that fails intake. SWEEP_BUSY now follows the marked
+       entries alone (``sched`` unit test ``sweep_offline_clear``). The test
+       has not been run since these changes.
    * - ``top`` suite: ``throughput``
      - The test now fails when a channel is below 90% busy or a release tail
        reaches 1,000 clocks, and it counts every page whose data-out ends in
        the measuring window. Before, it counted one page per channel and
        reported a miss without failing. It has not been run since the change,
        so the figures over every page are not known.
+   * - ``top`` suite: ``random@8``, ``random@9``
+     - The random test at seeds 8 and 9, added and not run yet. They are
+       listed with ``random`` until its fixes have been run.
+   * - ``top`` suite: ``suspend``
+     - New, and not run yet, because no top-level build of it has finished.
+       Its tasks and the suspend programs it loads are checked only by a lint
+       of the testbench against the port list of the top.
 
 Features not built
 ------------------
@@ -53,8 +61,12 @@ Features not built
    * - stream interface mutants
      - The stream interface files are not in ``dv/mutant_units.txt`` yet, so
        no mutant is drawn from them.
-   * - multi-plane grouping
-     - The sequencer runs pairs and is tested with them at unit level only.
+   * - multi-plane reads and programs
+     - The scheduler pairs erases only. Reads and programs with the
+       ``MULTI_PLANE`` flag run as single-plane operations, because pairing
+       them needs two buffer reservations, two staged programs per channel and
+       a LUN that holds two reads through their retry loops. The sequencer
+       runs pairs of every kind and is tested with them at unit level only.
        There is no top-level test of pairs.
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
@@ -79,8 +91,9 @@ Targets not measured
      - Not measured. A commit stalls nothing by design, and the cost is
        AXI4-Lite traffic only.
    * - suspend latency at the top level
-     - Measured at channel level only (328 clocks), because no top-level test
-       suspends an erase yet.
+     - Measured at channel level only (328 clocks). The top-level tests
+       ``suspend`` and ``suspend_latency`` measure it, but neither has run
+       yet, because no top-level build of them has finished.
 
 Weaknesses
 ----------
@@ -109,12 +122,11 @@ Weaknesses
        fetch data at once. With one staged program per channel and no
        multi-plane grouping that should not happen, and the limit has been
        exercised only by the unit bench's model of the data mover.
-   * - die reset between retry steps
-     - A die reset that lands while a read waits between two retry steps,
-       with nothing of it in the sequencer, does not stop the read. Its loop
-       continues and ends with its own restore, so no work runs at a retry
-       offset, but the read completes with its decoded status instead of
-       ABORTED_BY_RESET.
+   * - die reset held by a read between retry steps
+     - A die reset of a CE waits while a read of the CE sits between two
+       retry steps, until the read's next step is sent, so that the reset can
+       stop it. The wait includes the decode of the last step's slots and, if
+       the CE mate has an op in the sequencer, the rest of that op.
    * - suspend latency bound
      - The 600-clock figure is measured on random channel-level and
        top-level cases, not proved.

@@ -98,7 +98,10 @@ The suspend latency is the time from the end of the model's suspend busy time
 to the read's 00h, measured in clocks by the NAND model. It is measured with
 the CE mate programming back to back and reads streaming data out on three
 other CEs of the channel, under the reset profile and under a slow profile
-written to the shadow bank and committed:
+written to the shadow bank and committed. A round fails when the figure reaches
+600 clocks, and each test prints its worst figure per profile on a
+``SUSPEND_LATENCY`` line. The slow profile differs from the reset profile in
+these fields:
 
 ==========================  ==================================================
 slow profile field          value
@@ -206,7 +209,7 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        array check.
      - main path, scrambler, page layout
    * - ``random``
-     - 3
+     - 3, 8, 9
      - Random programs, reads, erases, status, ID and malformed descriptors
        on all channels with every t, memory back-pressure and reordering,
        bit errors within t and past t, program and erase failures, random
