@@ -45,9 +45,11 @@ Features not built
    * - layout (``make pnr``) and full-chip timing
      - Not run. Units are synthesized and timed one by one before placement
        (``doc/units/synthesis.rst``).
-   * - scheduler synthesis
-     - ABC did not finish mapping ``pnf_sched`` within 54 minutes, so it has no
-       cell count or slack, and ``make synth`` does not finish.
+   * - ``make synth`` end to end
+     - The scheduler has been synthesized from its parts and timed, but the
+       whole ring build has not been run through ``make synth`` with it, so no
+       path between the scheduler and the other units is timed and the
+       configuration bank has no ASAP7 figure after its change.
 
 Targets not measured
 --------------------
@@ -97,7 +99,23 @@ Weaknesses
        about 1,000 clocks per second, most of it in the BCH decoder pool. The
        pool now verilates to 4 MB of C++ instead of 97 MB and idles at a
        sixteenth of its former cost, but the chip figures have not been
-       measured again. The CI run is well over its ten-minute aim.
+       measured again. Verilator groups its C++ into as many files as build
+       jobs by default, so at two jobs the chip's 146 MB of C++ was compiled
+       as two fast and two slow files of about 36 MB each. The top-level
+       build now asks for 64 groups, and its build time with them has not been
+       measured. The CI run is well over its ten-minute aim.
+   * - scheduler at 320 MHz
+     - Two paths of ``pnf_sched`` fail at 3,125 ps before placement, both
+       through a linear priority encoder over the 256 entries: the sweep
+       encoder to the table's LUN counters (-3,002 ps) and the pick encoder
+       to ``p3_class_q`` and ``p3_block_q`` (-2,080 ps in
+       ``pnf_sched_pick`` alone). The figures are from
+       ``syn/syn_top.sh build/synth rtl/pnf_ring.f pnf_sched``.
+   * - CI time on this machine
+     - ``.ci/run`` runs the chip build beside lint, elab, the unit suites and
+       the mutants, but its time has not been measured end to end, because
+       the machine was loaded far past its core count whenever it ran. The
+       45-minute limit is therefore unconfirmed.
    * - CI time
      - ``make elab`` elaborates each unit alone and the top with the units as
        black boxes, because a flat elaboration of the chip ran past 30

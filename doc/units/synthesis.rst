@@ -58,10 +58,11 @@ them as black boxes. A module that is instantiated several times, such as
 ``pnf_chan``, ``pnf_bch_dec`` and ``pnf_sched_lun``, is synthesized once and
 its netlist serves every instance. Cell counts and areas are summed over the
 instances, and the instance counts are read from the parent's netlist.
-The entry table is mapped with ABC's fast script (``abc -fast``), because the
-default script had not finished it after an hour of wall-clock time on a
-loaded machine. Its cell count and slack are therefore somewhat worse than
-the default mapping would give.
+The entry table is mapped with a shorter ABC script (``SYN_ABC_FAST=1``),
+which leaves out fraiging, sequential sweeping, retiming and choice
+computation, because the default script had not finished it after an hour of
+wall-clock time on a loaded machine. Its cell count and slack can therefore be
+worse than the default mapping would give.
 
 ``syn/syn_top.sh`` is controlled by these environment variables:
 
@@ -114,8 +115,11 @@ Cells and area count standard cells only. The reg-to-reg column is the worst
 slack between two flip-flops or macros of the unit, and the worst-slack column
 covers the path groups reg2reg, in2reg, reg2out and in2out, so the port
 budget enters it. ``pnf_seq``,
-``pnf_phy_if`` and ``pnf_pbuf`` are parts of ``pnf_chan``, and the four
-``pnf_bch_dec_*`` stages are parts of ``pnf_bch_dec``.
+``pnf_phy_if`` and ``pnf_pbuf`` are parts of ``pnf_chan``, the four
+``pnf_bch_dec_*`` stages are parts of ``pnf_bch_dec``, and the five
+``pnf_sched_*`` rows are parts of ``pnf_sched``, whose row sums them over their
+instances (one table, 128 LUNs, eight channels, one pick pipeline and one
+event stage) with its own 16,329 cells.
 
 .. list-table::
    :header-rows: 1
@@ -149,12 +153,47 @@ budget enters it. ``pnf_seq``,
      - 1,446
      - in2reg: ``seq_cfg_retry_bank[0]`` to ``g_chan[0].u_chan.g_bank[1].u_seq_ram.ram_rdata[14]``
    * - ``pnf_sched``
-     - n/a
-     - n/a
-     - n/a
-     - n/a
-     - n/a
-     - not finished, see below
+     - 361,278
+     - 44,340
+     - 46,165
+     - -3,002
+     - -3,002
+     - reg2reg: ``u_table/sweep_candidates[254]`` to ``u_table/g_count[108].g_group[0].count_q[4]``
+   * - ``pnf_sched_table``
+     - 121,459
+     - 16,136
+     - 16,690
+     - 1,706
+     - 710
+     - in2reg: ``retire_tag[1]`` to ``g_count[108].g_group[0].count_q[4]``
+   * - ``pnf_sched_lun``
+     - 1,122
+     - 190
+     - 152
+     - 2,544
+     - 836
+     - in2out: ``ev_tag[4]`` to ``mate_out[8]``
+   * - ``pnf_sched_chan``
+     - 7,864
+     - 369
+     - 826
+     - 2,499
+     - 452
+     - in2out: ``want_reset[15]`` to ``direct_clun[0]``
+   * - ``pnf_sched_pick``
+     - 11,444
+     - 95
+     - 1,136
+     - 1,686
+     - -2,776
+     - in2out: ``query_match[254]`` to ``payload_raddr[0]``
+   * - ``pnf_sched_event``
+     - 5,657
+     - 659
+     - 712
+     - 2,354
+     - 849
+     - in2out: ``cmpl_busy`` to ``staged_entering``
    * - ``pnf_chan``
      - 71,979
      - 11,780
@@ -254,7 +293,8 @@ budget enters it. ``pnf_seq``,
      - 1,214
      - reg2out: ``rr_next_q[2]`` to ``cmpl_seq_evt_ready[5]``
 
-Each row was measured with ``syn/syn_unit.sh UNIT rtl/pnf_ring.f``.
+Each row was measured with ``syn/syn_unit.sh UNIT rtl/pnf_ring.f``, and the
+``pnf_sched`` rows with ``syn/syn_top.sh build/synth rtl/pnf_ring.f pnf_sched``.
 
 The arrays that became macros are listed below. Every other array is built
 from flip-flops. In ``pnf_cfg`` the 16 retry tables are macros, while the 16
@@ -324,7 +364,7 @@ part                    instances  cells each  flip-flops   area (um^2)
 ======================  =========  ==========  ===========  ==============
 ``pnf_bch_dec``                 4     312,469       10,030          45,428
 ``pnf_bch_enc_pool``            1     125,013        9,775          18,820
-``pnf_sched``                   1         n/a          n/a             n/a
+``pnf_sched``                   1     361,278       44,340          46,165
 ``pnf_dmover``                  1     186,998       35,434          27,623
 ``pnf_chan``                    8      71,979       11,780          10,346
 ``pnf_cfg``                     1     286,133       47,564          39,185
@@ -334,7 +374,7 @@ part                    instances  cells each  flip-flops   area (um^2)
 ``pnf_axi_master``              1      17,531        3,571           2,535
 ``pnf_ring_if``                 1      13,136        2,782           1,933
 top level                       1      50,108          116           5,067
-total                               2,569,719      246,485         369,193
+total                               2,930,997      290,825         415,358
 ======================  =========  ==========  ===========  ==============
 
 The top netlist was timed together with the unit netlists. The worst setup
@@ -342,15 +382,41 @@ slack is 1,035 ps, on a path between units. It starts at the completion unit's
 round-robin pointer (``u_core.u_cmpl`` ``rr_next_q``), leaves the unit as
 ``cmpl_dmover_ready`` after 940 ps and ends at the done-merge arbiter of the
 data mover (``u_core.u_dmover`` ``u_done_merge.grant_index``), 45 cells in
-all. The worst hold slack is 35 ps. The scheduler is missing from these
-figures. Its instance was an untimed black box, so no path into or out of
-``pnf_sched`` was checked, and its cells are not in the total.
+all. The worst hold slack is 35 ps. These timing figures come from the run
+before the scheduler was synthesized, when its instance was an untimed black
+box. The total includes the scheduler's cells, but ``make synth`` has not yet
+been run end to end with it, so no path between the scheduler and the other
+units has been timed, and the ``pnf_cfg`` row still gives its cells before the
+change described above.
 
 Failing paths
 -------------
 
-No unit has a negative setup slack at 3,125 ps. The tightest reg-to-reg
-paths are these:
+Two scheduler paths fail at 3,125 ps. Both are linear priority encoders over
+the 256 entries, mapped as ripples of about 130 ``AO21`` cells.
+
+======================  ==========  ===============================================
+path                    slack (ps)  logic
+======================  ==========  ===============================================
+``u_table/sweep_``      -3,002      sweep encoder in ``pnf_sched``, then the entry
+``candidates[254]`` to              state at the found index, ``retire_tag``, the
+the table's LUN                     table's ``next_q`` and ``entry_class`` lookups
+counters                            and the counter update, 173 cells
+``query_match[254]``    -2,080      pick encoder in stage 2 of ``pnf_sched_pick``,
+to ``p3_class_q``,                  then ``entry_class`` and ``entry_block`` at the
+``p3_block_q``                      found tag, 141 cells (-2,776 ps to the payload
+                                    RAM address, with the port budgets)
+======================  ==========  ===============================================
+
+The second figure is for ``pnf_sched_pick`` alone, with the port budgets of
+the constraints, and is about -1,150 ps inside the scheduler. The fix is a tree
+encoder, and a registered sweep index for the first path, and is left to the
+scheduler's RTL. The ``cfg_ch_entries`` to LUN counter paths of the scheduler
+(-778 ps) include the 938 ps input budget, while ``pnf_cfg`` drives these
+ports from flops, so they are about +160 ps in the chip.
+
+No other unit has a negative setup slack at 3,125 ps. The tightest reg-to-reg
+paths of the other units are these:
 
 ==================  ==========  ====================================================
 unit                slack (ps)  path
@@ -364,7 +430,7 @@ unit                slack (ps)  path
                                 handed to the executor (``u_seq.dp_exec_scram``), 36 cells
 ==================  ==========  ====================================================
 
-The hold slack at the slow corner is at least 35 ps in every unit. The fast
+The hold slack at the slow corner is at least 15 ps in every unit (``pnf_sched``). The fast
 corner has not been timed.
 
 Not run
@@ -376,8 +442,9 @@ The following was not run:
   these figures;
 * the fast corner, and hold after clock tree synthesis;
 * recovery and removal checks of ``rst_n``;
-* ``pnf_sched``, whose ABC mapping (about 370,000 generic gates and 42,000
-  flip-flops) had not finished after 54 minutes;
+* ``make synth`` end to end, and so the timing of the scheduler against the
+  other units and the ``pnf_cfg`` figures after its change, because every
+  synthesis ran on a machine loaded far past its core count;
 * ``pnf_bch_dec_pool`` as one flat module, which had not finished its coarse
   optimization after 31 minutes and was replaced by the decoder and its four
   stages on their own and by the top-level run;
