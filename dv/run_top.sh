@@ -51,8 +51,8 @@ cd "$root"
 log="$build/build.log"
 rtl_f=${PNF_RTL_F:-$root/rtl/pnf_ring.f}
 
-# The build is skipped when its sources and options match the last good build, so that CI can
-# build the chip early, beside the other checks, and the suite run reuses it.
+# the build is skipped when its sources and options match the last good build, so that CI can
+# build the chip early, beside the other checks, and the suite run reuses it
 stamp=$( (
   echo "$rtl_f"
   cat "$0" "$rtl_f" "$root/rtl/pnf_ring_chk.f"
