@@ -27,6 +27,7 @@ variable          meaning                                     default
 ``SYN_BLACKBOX``  modules read as black boxes
 ``SYN_NETLISTS``  netlists of those modules from earlier
                   runs, timed together with this one
+``SYN_ABC_FAST``  1 maps with the shorter ABC script          0
 ================  ==========================================  =====================
 
 The design is read with its hierarchy kept. Every instance of ``pnf_ram_1p``
