@@ -48,8 +48,7 @@ Features not built
    * - ``make synth`` end to end
      - The scheduler has been synthesized from its parts and timed, but the
        whole ring build has not been run through ``make synth`` with it, so no
-       path between the scheduler and the other units is timed and the
-       configuration bank has no ASAP7 figure after its change.
+       path between the scheduler and the other units is timed.
 
 Targets not measured
 --------------------

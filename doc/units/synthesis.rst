@@ -147,12 +147,12 @@ event stage) with its own 16,329 cells.
      - 726
      - in2reg: ``cfg_ring[80]`` to ``sq_fetch_q[4]``
    * - ``pnf_cfg``
-     - 286,133
+     - 262,104
      - 47,564
-     - 39,185
-     - 2,159
-     - 1,446
-     - in2reg: ``seq_cfg_retry_bank[0]`` to ``g_chan[0].u_chan.g_bank[1].u_seq_ram.ram_rdata[14]``
+     - 36,942
+     - 2,143
+     - 1,403
+     - in2reg: ``seq_cfg_mi_bank[7]`` to ``g_chan[7].u_chan.g_bank[0].u_seq_ram.ram_rdata[9]``
    * - ``pnf_sched``
      - 361,278
      - 44,340
@@ -341,7 +341,9 @@ through a second bank-select multiplexer. Each bank is now written in its own
 process from its own flops or from the other bank's, which removes both
 multiplexers and leaves about three per bit: the copy source, the write data
 and the read path. The behaviour at the ports and registers is unchanged and
-the ``cfg`` suite passes unchanged.
+the ``cfg`` suite passes unchanged. On ASAP7 the unit went from 286,133 cells
+and 39,185 um^2 to 262,104 cells and 36,942 um^2, with the same 47,564
+flip-flops.
 
 What remains is needed by the register map and the ports. The sixteen
 sequence tables are flop arrays below the macro limit (32,768 flip-flops with
@@ -368,14 +370,14 @@ part                    instances  cells each  flip-flops   area (um^2)
 ``pnf_sched``                   1     361,278       44,340          46,165
 ``pnf_dmover``                  1     186,998       35,434          27,623
 ``pnf_chan``                    8      71,979       11,780          10,346
-``pnf_cfg``                     1     286,133       47,564          39,185
+``pnf_cfg``                     1     262,104       47,564          36,942
 ``pnf_fe``                      1      35,039        6,902           5,083
 ``pnf_cmpl``                    1      24,840        4,953           3,663
 ``pnf_rrm``                     1       5,213        1,028             803
 ``pnf_axi_master``              1      17,531        3,571           2,535
 ``pnf_ring_if``                 1      13,136        2,782           1,933
 top level                       1      50,108          116           5,067
-total                               2,930,997      290,825         415,358
+total                               2,906,968      290,825         413,115
 ======================  =========  ==========  ===========  ==============
 
 The top netlist was timed together with the unit netlists. The worst setup
@@ -387,8 +389,7 @@ all. The worst hold slack is 35 ps. These timing figures come from the run
 before the scheduler was synthesized, when its instance was an untimed black
 box. The total includes the scheduler's cells, but ``make synth`` has not yet
 been run end to end with it, so no path between the scheduler and the other
-units has been timed, and the ``pnf_cfg`` row still gives its cells before the
-change described above.
+units has been timed.
 
 Failing paths
 -------------
@@ -444,8 +445,8 @@ The following was not run:
 * the fast corner, and hold after clock tree synthesis;
 * recovery and removal checks of ``rst_n``;
 * ``make synth`` end to end, and so the timing of the scheduler against the
-  other units and the ``pnf_cfg`` figures after its change, because every
-  synthesis ran on a machine loaded far past its core count;
+  other units, because every synthesis ran on a machine loaded far past its
+  core count;
 * ``pnf_bch_dec_pool`` as one flat module, which had not finished its coarse
   optimization after 31 minutes and was replaced by the decoder and its four
   stages on their own and by the top-level run;
