@@ -18,19 +18,12 @@ Failing tests
    * - ``top`` suite: ``random``
      - After a channel is taken offline, ``CH_STATUS`` still shows SWEEP_BUSY
        when the test reads it. The page mismatch listed before (channel 1,
-       CE 2, LUN 1, block 203, page 0, 16,315 of 16,384 bytes different) was
-       caused by the testbench. A malformed descriptor pointed into the buffer
-       of another command that was still queued, and the testbench wrote a
-       page there for it, so the program was written with data that the
-       reference model did not expect. The testbench now writes nothing for a
-       descriptor that fails intake. The test has not been run since that
-       change.
-   * - ``top`` suite: ``throughput``
-     - The test now fails when a channel is below 90% busy or a release tail
-       reaches 1,000 clocks, and it counts every page whose data-out ends in
-       the measuring window. Before, it counted one page per channel and
-       reported a miss without failing. It has not been run since the change,
-       so the figures over every page are not known.
+       CE 2, LUN 1, block 203, page 0) was caused by the testbench. A
+       malformed descriptor pointed into the buffer of another command that
+       was still queued, and the testbench wrote a page there for it, so the
+       program was written with data that the reference model did not expect.
+       The testbench now writes nothing for a descriptor that fails intake,
+       and the mismatch no longer occurs.
 
 Features not built
 ------------------

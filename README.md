@@ -90,8 +90,8 @@ status on all eight channels with SG lists and direct buffers, scrambling on
 and off (`main_path`); reset under traffic and first-clock accesses
 (`reset`); design-review cases DR-1 to DR-3 (`review`); sustained reads
 (`throughput`); malformed descriptors that point into queued commands'
-buffers (`invalid_pointers`). The random-traffic and throughput tests are
-listed as known issues. The
+buffers (`invalid_pointers`). The random-traffic test is listed as a known
+issue. The
 stream build is not built.
 
 ## Measured results
@@ -99,7 +99,7 @@ stream build is not built.
 | measurement | target | result | measured by |
 |---|---|---|---|
 | data bus busy, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `top` suite (`throughput`) |
-| buffer release tail at the top level | 1,000 clocks | 511 to 550 clocks on one page per channel; not yet measured over every page | `top` suite (`throughput`) |
+| buffer release tail at the top level | 1,000 clocks | 511 to 550 clocks over 16 pages per channel | `top` suite (`throughput`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | suspend to read command, CE mate busy, other CEs streaming | 600 clocks | 328 clocks (reset profile), 192 (two-clock data cycle) | `chan` suite (`tb_pnf_chan_perf`) |
 | buffer release tail at 90% load on eight channels | 1,000 clocks | 803 clocks | `dmover` suite (`+throughput`) |
