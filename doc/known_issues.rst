@@ -26,12 +26,6 @@ Failing tests
        descriptor that fails intake. SWEEP_BUSY now follows the marked
        entries alone (``sched`` unit test ``sweep_offline_clear``). The test
        has not been run since these changes.
-   * - ``top`` suite: ``throughput``
-     - The test now fails when a channel is below 90% busy or a release tail
-       reaches 1,000 clocks, and it counts every page whose data-out ends in
-       the measuring window. Before, it counted one page per channel and
-       reported a miss without failing. It has not been run since the change,
-       so the figures over every page are not known.
    * - ``top`` suite: ``random@8``, ``random@9``
      - The random test at seeds 8 and 9, added and not run yet. They are
        listed with ``random`` until its fixes have been run.

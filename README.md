@@ -107,7 +107,7 @@ the reference model are not written yet.
 | measurement | target | result | measured by |
 |---|---|---|---|
 | data bus busy, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `top` suite (`throughput`) |
-| buffer release tail at the top level | 1,000 clocks | 511 to 550 clocks on one page per channel; not yet measured over every page | `top` suite (`throughput`) |
+| buffer release tail at the top level | 1,000 clocks | 511 to 550 clocks over 16 pages per channel | `top` suite (`throughput`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | data bus busy, stream build, sustained reads on all four channels, four LUNs per channel on separate CEs, tR 4,000 clocks | 90% on every channel | 96.0% on every channel | `stream_top` suite (`sustained_reads`) |
 | suspend to read command, CE mate busy, other CEs streaming | 600 clocks | 328 clocks (reset profile), 192 (two-clock data cycle) | `chan` suite (`tb_pnf_chan_perf`) |
