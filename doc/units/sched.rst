@@ -197,10 +197,15 @@ E1          LUN update from the decoded LUN strobe, read finalize, retire and
 R           per-LUN pick request and action registers
 P0          round robin over 16 LUNs per channel, then over channels
 P1          LUN CAM over the 256 table entries, registered match vector
-P2          two 256-input priority encoders (matches at or above the pointer,
-            and all matches), payload read, class and block of the found entry
+P2          256-input priority encoders for the matches at or above the
+            pointer, all matches and the two partner vectors, payload read,
+            class and block of the found entry
 P3          recheck against current state, commit, op and assign registers
 ==========  ===================================================================
+
+Every 256-input priority encoder (P2 and the sweep) is a tree of 16 groups
+of 16 bits, the lowest group with a set bit selecting its group's index, so
+that its depth is that of two 16-input encoders and a 16-to-1 mux.
 
 An event reaches the LUN state one clock later than it would without E0, and a
 pick request is one clock old when it is granted. Neither changes a decision,

@@ -559,12 +559,7 @@ module pnf_sched
 
   always_comb begin
     sweep_found = |sweep_candidates;
-    sweep_index = '0;
-    for (int i = NUM_TAGS - 1; i >= 0; i--) begin
-      if (sweep_candidates[i]) begin
-        sweep_index = TAG_W'(i);
-      end
-    end
+    sweep_index = pnf_sched_pkg::first_set(sweep_candidates);
     staged_drop_go = 1'b0;
     staged_drop_ch = '0;
     for (int c = NUM_CH - 1; c >= 0; c--) begin

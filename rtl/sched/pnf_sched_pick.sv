@@ -157,20 +157,10 @@ module pnf_sched_pick
   logic [TAG_W-1:0] lowest_tag;
   logic [TAG_W-1:0] upper_tag;
 
-  always_comb begin
-    match_found = |query_match;
-    upper_found = |query_upper;
-    lowest_tag = '0;
-    upper_tag = '0;
-    for (int i = NUM_TAGS - 1; i >= 0; i--) begin
-      if (query_match[i]) begin
-        lowest_tag = TAG_W'(i);
-      end
-      if (query_upper[i]) begin
-        upper_tag = TAG_W'(i);
-      end
-    end
-  end
+  assign match_found = |query_match;
+  assign upper_found = |query_upper;
+  assign lowest_tag = pnf_sched_pkg::first_set(query_match);
+  assign upper_tag = pnf_sched_pkg::first_set(query_upper);
 
   assign match_tag = upper_found ? upper_tag : lowest_tag;
 
@@ -181,12 +171,7 @@ module pnf_sched_pick
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       pair_found[p] = |query_pair[p];
-      pair_tag[p] = '0;
-      for (int i = NUM_TAGS - 1; i >= 0; i--) begin
-        if (query_pair[p][i]) begin
-          pair_tag[p] = TAG_W'(i);
-        end
-      end
+      pair_tag[p] = pnf_sched_pkg::first_set(query_pair[p]);
     end
   end
 

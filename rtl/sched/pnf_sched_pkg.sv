@@ -144,6 +144,29 @@ package pnf_sched_pkg;
     logic                scramble;
   } pnf_sched_staged_t;
 
+  // lowest set bit of a tag vector, as a tree of 16 groups of 16
+  function automatic logic [TAG_W-1:0] first_set(input logic [NUM_TAGS-1:0] bits);
+    logic [15:0]      group_any;
+    logic [15:0][3:0] group_index;
+    logic [3:0]       group;
+    for (int g = 0; g < 16; g++) begin
+      group_any[g] = |bits[16*g+:16];
+      group_index[g] = '0;
+      for (int i = 15; i >= 0; i--) begin
+        if (bits[16*g+i]) begin
+          group_index[g] = 4'(i);
+        end
+      end
+    end
+    group = '0;
+    for (int g = 15; g >= 0; g--) begin
+      if (group_any[g]) begin
+        group = 4'(g);
+      end
+    end
+    return {group, group_index[group]};
+  endfunction
+
   function automatic pnf_sched_group_e group_of(input pnf_opclass_e opclass);
     unique case (opclass)
       CLS_READ: return GRP_READ;
