@@ -22,6 +22,17 @@ Failing tests
        programmed wrongly or the model expects the wrong version of it. After
        a channel is taken offline, ``CH_STATUS`` still shows SWEEP_BUSY when
        the test reads it. Neither is diagnosed yet.
+   * - ``top`` suite: ``recovery``, ``ecc_levels``, ``status``
+     - Not run yet. The chip build with these tests did not finish in time,
+       so they have no result, and their cases may still hold testbench
+       errors.
+   * - ``top`` suite: ``die_reset``
+     - Not run yet. Its case of a die reset after the second retry step's
+       data-out is expected to fail while the weakness "die reset between
+       retry steps" below stands.
+   * - ``top`` suite: ``abort``
+     - Not run yet. Its offline case is expected to fail while SWEEP_BUSY
+       stays set after an offline, as seen in ``random``.
 
 Features not built
 ------------------
