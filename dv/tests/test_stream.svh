@@ -188,36 +188,41 @@
 
     // two reads in flight per lun
     foreach (reads_done[ch]) reads_done[ch] = 0;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      fork
-        automatic int unsigned channel = ch;
-        begin
-          pnf_expect in_flight[$];
-          for (int i = 0; i < 2 * STP_LUNS; i++) begin
-            pnf_expect r;
-            submit(make_desc(OPC_READ, channel, i % STP_LUNS, 0, 10, 0, 9), r);
-            in_flight.push_back(r);
-          end
-          while (reads_done[channel] < STP_LUNS * (STP_WARM + STP_COUNT)) begin
-            pnf_expect head = in_flight.pop_front();
-            pnf_expect r;
-            wait_done(head);
-            reads_done[channel]++;
-            if (reads_done[channel] == STP_LUNS * STP_WARM) begin
-              mark_cycle[channel][0] = tb_stream_top.cycle;
-              mark_beats[channel][0] = tb_stream_top.data_beats[channel];
+    // the inner wait covers only the channel threads, not the stream drivers
+    fork
+      begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          fork
+            automatic int unsigned channel = ch;
+            begin
+              pnf_expect in_flight[$];
+              for (int i = 0; i < 2 * STP_LUNS; i++) begin
+                pnf_expect r;
+                submit(make_desc(OPC_READ, channel, i % STP_LUNS, 0, 10, 0, 9), r);
+                in_flight.push_back(r);
+              end
+              while (reads_done[channel] < STP_LUNS * (STP_WARM + STP_COUNT)) begin
+                pnf_expect head = in_flight.pop_front();
+                pnf_expect r;
+                wait_done(head);
+                reads_done[channel]++;
+                if (reads_done[channel] == STP_LUNS * STP_WARM) begin
+                  mark_cycle[channel][0] = tb_stream_top.cycle;
+                  mark_beats[channel][0] = tb_stream_top.data_beats[channel];
+                end
+                if (reads_done[channel] == STP_LUNS * (STP_WARM + STP_COUNT)) begin
+                  mark_cycle[channel][1] = tb_stream_top.cycle;
+                  mark_beats[channel][1] = tb_stream_top.data_beats[channel];
+                end
+                submit(make_desc(OPC_READ, channel, head.desc.ce, 0, 10, 0, 9), r);
+                in_flight.push_back(r);
+              end
             end
-            if (reads_done[channel] == STP_LUNS * (STP_WARM + STP_COUNT)) begin
-              mark_cycle[channel][1] = tb_stream_top.cycle;
-              mark_beats[channel][1] = tb_stream_top.data_beats[channel];
-            end
-            submit(make_desc(OPC_READ, channel, head.desc.ce, 0, 10, 0, 9), r);
-            in_flight.push_back(r);
-          end
+          join_none
         end
-      join_none
-    end
-    wait fork;
+        wait fork;
+      end
+    join
     wait_quiet();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       real busy = real'(mark_beats[ch][1] - mark_beats[ch][0]) / real'(mark_cycle[ch][1] - mark_cycle[ch][0]);
