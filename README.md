@@ -29,6 +29,11 @@ the other channels carry traffic.
                                                        | PHY, 32 bit per clock
 ```
 
+The diagram shows the ring build (`pnf_ring_top`). In the stream build
+(`pnf_stream_top`) the stream interface takes the place of `ring_if` and
+`axi_master`, with AXI4-Stream command, write-data, read-data and completion
+ports.
+
 ## Layout
 
 | folder | contents |
@@ -48,15 +53,20 @@ the other channels carry traffic.
 | command | what it does |
 |---|---|
 | `make test` | runs every suite in `dv/suites.txt` and ends with `N passed, N failed` |
-| `make lint` | Verilator `-Wall` and slang on the ring build |
-| `make elab` | Yosys elaborates each unit and the top and fails on latches, logic loops, conflicting drivers and undriven nets |
+| `make lint` | Verilator `-Wall` and slang on every shipped build (`lint-ring`, `lint-stream`) |
+| `make elab` | Yosys elaborates each unit and the top of every shipped build and fails on latches, logic loops, conflicting drivers and undriven nets |
 | `make mutants` | applies the mutants of `dv/mutants.csv` for the suites in `MUTANT_SUITES` and runs each against its suite |
+| `make test-long` | runs the long suites of `dv/suites_long.txt` (further top-level seeds, long measurements, the decoder's long mode), outside CI |
 | `make model` | runs the Murphi models (Debian package `rumur`), outside CI |
+| `make synth` | synthesizes the ring build on ASAP7 unit by unit (the scheduler from its parts) and times the top with every unit netlist |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
 
-`.ci/run` installs the Python package it needs (galois) and runs `make lint`,
-`make elab`, `make mutants` and `make test`. Tests listed in
-`dv/known_issues.txt` run but do not fail `make test`.
+`.ci/run` installs galois and runs the test command of this table through
+its suite runner: the whole-chip builds start first, `make lint`, `make elab`
+and the unit suites run beside them, then the top-level suites run on the early
+builds and the mutants of every unit suite that passed. It ends with each
+step's wall-clock and CPU time and `N passed, N failed`. Tests listed in
+`dv/known_issues.txt` run but do not fail the run.
 
 ## Features
 
@@ -68,13 +78,16 @@ Built and tested at unit level:
   submission and completion rings, completion unit with per-LUN error counters
   (`fe` suite)
 - die scheduler: atomic per-block chaining, read bypass with a bypass limit,
+  a pick that rotates by tag so that no head waits more than 255 picks,
   buffer reservation and program staging, target-scope holds, die reset and
-  automatic reset after a timeout, abort and offline sweeps, erase and program
-  suspension with its limits, retry dispatch with one recovery per CE
-  (`sched` suite, Murphi models)
+  automatic reset after a timeout (also between two retry steps), abort and
+  offline sweeps with SWEEP_BUSY cleared by the last marked entry, erase and
+  program suspension with its limits, retry dispatch with one recovery per CE,
+  multi-plane erase pairs (`sched` suite, Murphi models)
 - channel sequencer with two contexts per LUN, 256-clock data chunks, 06h and
   85h reselection, 78h polling, busy timeouts, die reset, suspend with one bus
-  hold, scrambler (`seq` and `chan` suites)
+  hold, multi-plane read, program and erase pairs with per-plane status,
+  scrambler (`seq` and `chan` suites)
 - PHY interface driven from per-profile phase tables, page buffers with the
   NAND side first (`phy_if`, `pbuf` suites)
 - data mover with scatter-gather, program staging, in-order host writes,
@@ -82,47 +95,53 @@ Built and tested at unit level:
   recovery manager (`dmover`, `axi_master`, `rrm` suites)
 - BCH encoder and decoder pools with t chosen per job from 8 to 72, matched
   against galois (`bch_enc`, `bch_dec` suites)
+- stream interface with the tag sequence, data requests and slot packets
+  (`stream` suite)
 
-End to end at the top level, with the NAND, PHY and AXI memory models and
-the reference model (`top` suite): register reset values and access rules,
+End to end on the ring build, with the NAND, PHY and AXI memory models and the
+reference model (`top` suite): register reset values and access rules,
 READ_ID through the rings (`smoke`); program, read back, erase, read ID and
 status on all eight channels with SG lists and direct buffers, scrambling on
 and off (`main_path`); reset under traffic and first-clock accesses
 (`reset`); design-review cases DR-1 to DR-3 (`review`); sustained reads
 (`throughput`); malformed descriptors that point into queued commands'
-buffers (`invalid_pointers`). The random-traffic and throughput tests are
-listed as known issues.
+buffers (`invalid_pointers`).
 
-The stream build (`pnf_stream_top`, file list `rtl/pnf_stream.f`) has four
-channels of four CEs, two decoders and AXI4-Stream command, write-data,
-read-data and completion ports. Its stream interface is tested at unit level
-with back-pressure on every port and a reset in mid-traffic (`stream` suite),
-and one program and read per channel, the review case of an erase followed by
-programs to two LUNs, and sustained reads pass through the whole stream top
-with the PHY and NAND models (`stream_top` suite). Its top-level tests against
-the reference model are not written yet.
+End to end on the stream build (`pnf_stream_top`, file list
+`rtl/pnf_stream.f`, four channels of four CEs, two decoders) with the same
+models and reference model (`stream_tests` suite): main path on all four
+channels at every t, the staging-order review case, random traffic with
+back-pressure on every stream, reset in mid-traffic with an offer on every
+port in the first clock after it, and sustained reads.
+
+Top-level tests of suspension and the suspend latency, the epoch commit and
+its cost, read recovery, every t, die reset, abort and offline, and the error
+statuses are in the `top` suite, together with the random test at three seeds.
+The results of the last run are in the known issues.
 
 ## Measured results
 
 | measurement | target | result | measured by |
 |---|---|---|---|
-| data bus busy, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `top` suite (`throughput`) |
-| buffer release tail at the top level | 1,000 clocks | 511 to 550 clocks over 16 pages per channel | `top` suite (`throughput`) |
+| data bus busy, ring build, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `top` suite (`throughput`) |
+| buffer release tail at the top level, every page of the window | 1,000 clocks | 511 to 550 clocks | `top` suite (`throughput`) |
+| data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `stream_tests` suite (`stream_throughput`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
-| data bus busy, stream build, sustained reads on all four channels, four LUNs per channel on separate CEs, tR 4,000 clocks | 90% on every channel | 96.0% on every channel | `stream_top` suite (`sustained_reads`) |
-| suspend to read command, CE mate busy, other CEs streaming | 600 clocks | 328 clocks (reset profile), 192 (two-clock data cycle) | `chan` suite (`tb_pnf_chan_perf`) |
-| program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
+| suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 328 clocks (reset profile), 192 (two-clock data cycle) | `chan` suite (`tb_pnf_chan_perf`) |
+| program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz, sequencer alone | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
 | buffer release tail at 90% load on eight channels | 1,000 clocks | 803 clocks | `dmover` suite (`+throughput`) |
 | host write capacity of the data mover | 0.95 beats per clock | 0.998 | `dmover` suite (`+capacity`) |
 | decoder against galois, 0 to t+8 errors | same correction or failure | every case of t = 8, 40, 72 (all t with `long`) | `bch_dec` suite |
 | encoder against galois | same parity | every t | `bch_enc` suite |
-| scheduler protocol | no error, no deadlock | 3 model runs clean | `make model` |
-| one-line RTL mutants caught by their unit suites | 30, at most two waived | 30 of 30 killed, none waived | `make mutants` |
-| setup slack at 320 MHz, ASAP7 slow corner, before placement | 0 ps or more | +560 ps worst over every unit but the scheduler (not finished) | `syn/syn_unit.sh` per unit |
-| standard cells of the ring build without the scheduler | none set | 2.57 million cells, 369,193 um² | `syn/syn_top.sh` (last step run by hand) |
+| scheduler pick order | no tag passes a waiting entry twice | 1,745,532 states, no error | `make model` (`pipe` model) |
+| one-line RTL mutants caught by their unit suites | 30, at most two waived | MUTANTS_RESULT | `make mutants` |
+| setup slack at 320 MHz, ASAP7 slow corner, before placement | 0 ps or more | -3,002 ps in `pnf_sched` (two paths through linear priority encoders, since rebuilt as trees and not synthesized again); +452 ps worst over every other unit and the scheduler's table, LUN, channel and event parts | `syn/syn_top.sh build/synth rtl/pnf_ring.f pnf_sched`, `syn/syn_unit.sh` per unit |
+| hold slack, same conditions | 0 ps or more | +15 ps worst (`pnf_sched`) | same |
+| standard cells of the ring build | none set | 2.91 million cells, 413,115 um² (sum of unit runs; `make synth` not yet run end to end) | `syn/syn_unit.sh` per unit, `syn/syn_top.sh ... pnf_sched` |
 
-The commit cost on other channels is not measured yet. Synthesis results per
-unit are in `doc/units/synthesis.rst`.
+The scheduler alone is 361,278 cells with 44,340 flip-flops. The configuration
+bank went from 286,133 to 262,104 cells. Synthesis results per unit are in
+`doc/units/synthesis.rst`.
 
 ## Known issues
 
