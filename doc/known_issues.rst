@@ -23,6 +23,15 @@ Failing tests
        a channel is taken offline, ``CH_STATUS`` still shows SWEEP_BUSY when
        the test reads it. Neither is diagnosed yet.
 
+Tests not yet run
+-----------------
+
+``commit``, ``commit_tables`` and ``commit_cost`` of the ``top`` suite,
+``commit_cost_long`` of ``make test-long`` and the ``make plant-epoch`` check
+are written and build, but have not been run to completion. They are listed in
+``dv/known_issues.txt`` until they have, so that a failure is reported without
+failing ``make test``.
+
 Features not built
 ------------------
 
@@ -38,7 +47,8 @@ Features not built
        comes first.
    * - multi-plane grouping
      - The scheduler and the sequencer run a pair as two single-plane
-       operations. The ``pair_*`` fields of the sequencer op are unused.
+       operations. The ``pair_*`` fields of the sequencer op are unused, and
+       no top-level test runs a pair.
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
        the case.
@@ -59,8 +69,9 @@ Targets not measured
    * - target
      - state
    * - commit cost under 1% on other channels
-     - Not measured. A commit stalls nothing by design, and the cost is
-       AXI4-Lite traffic only.
+     - Measured by ``commit_cost`` (``top`` suite, six reads per LUN) and
+       ``commit_cost_long`` (``make test-long``, sixteen reads per LUN), which
+       have not been run to completion yet, so there is no figure.
    * - suspend latency at the top level
      - Measured at channel level only (328 clocks), because no top-level test
        suspends an erase yet.
@@ -74,6 +85,16 @@ Weaknesses
 
    * - item
      - reason
+   * - epoch of a status poll
+     - The PHY model starts a new command sequence at every 78h, and the NAND
+       model does not tie a status read to an operation, so a 78h poll of an
+       operation's busy wait that carried another epoch would not be caught.
+       Idle cycles (the profile's gaps) are not checked for their epoch
+       either.
+   * - retry length in the reference model
+     - The reference model keeps one retry length per channel, not per epoch.
+       ``commit_tables`` therefore sets the expected status and retry steps of
+       the reads on either side of its retry-table commit itself.
    * - die reset between retry steps
      - A die reset that lands while a read waits between two retry steps,
        with nothing of it in the sequencer, does not stop the read. Its loop

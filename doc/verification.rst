@@ -239,8 +239,13 @@ sequence-table and retry-table commit     ``commit_tables``
 reset in mid-traffic, first-clock access  ``reset``
 ========================================  ================================================
 
-Channel abort by ``CH_ABORT``, read retry, suspension and multi-plane pairs
-have no top-level test yet.
+Channel abort by ``CH_ABORT``, suspension and multi-plane pairs have no
+top-level test yet, and read retry runs at the top level only in
+``commit_tables``.
+
+``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
+sixteen reads per LUN, so that each channel's window runs from its fourth to
+its sixtieth completion instead of its twentieth.
 
 Unit suites and mutants
 -----------------------

@@ -52,6 +52,8 @@ the other channels carry traffic.
 | `make elab` | Yosys elaborates each unit and the top and fails on latches, logic loops, conflicting drivers and undriven nets |
 | `make mutants` | applies the mutants of `dv/mutants.csv` for the suites in `MUTANT_SUITES` and runs each against its suite |
 | `make model` | runs the Murphi models (Debian package `rumur`), outside CI |
+| `make test-long` | long seeds and long measurements (`dv/suites_long.txt`, the `long` list of `dv/run_top.sh`), outside CI |
+| `make plant-epoch` | runs `commit` with an epoch change planted on channel 6 and passes only if the epoch-mix check fails it, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
 
 `.ci/run` installs the Python package it needs (galois) and runs `make lint`,
@@ -109,7 +111,9 @@ stream build is not built.
 | setup slack at 320 MHz, ASAP7 slow corner, before placement | 0 ps or more | +560 ps worst over every unit but the scheduler (not finished) | `syn/syn_unit.sh` per unit |
 | standard cells of the ring build without the scheduler | none set | 2.57 million cells, 369,193 um² | `syn/syn_top.sh` (last step run by hand) |
 
-The commit cost on other channels is not measured yet. Synthesis results per
+The commit cost on other channels is measured by `commit_cost` (`top` suite)
+and `commit_cost_long` (`make test-long`), which have not been run to
+completion yet, so there is no figure. Synthesis results per
 unit are in `doc/units/synthesis.rst`.
 
 ## Known issues
