@@ -26,11 +26,12 @@ Failing tests
 Tests not yet run
 -----------------
 
-``commit``, ``commit_tables`` and ``commit_cost`` of the ``top`` suite,
-``commit_cost_long`` of ``make test-long`` and the ``make plant-epoch`` check
-are written and build, but have not been run to completion. They are listed in
-``dv/known_issues.txt`` until they have, so that a failure is reported without
-failing ``make test``.
+``commit``, ``commit_tables`` and ``commit_cost`` of the ``top`` suite and
+``commit_cost_long`` of ``make test-long`` are written and build, but have not
+been run to completion. They are listed in ``dv/known_issues.txt`` until they
+have, so that a failure is reported without failing ``make test``. The planted
+run of ``make plant-epoch`` has been run: both models reported the flipped
+data-out cycles of channel 6 from clock 40,004 on.
 
 Features not built
 ------------------

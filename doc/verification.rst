@@ -90,7 +90,8 @@ The epoch-mix check is itself tested by ``make plant-epoch`` (outside CI).
 It runs ``commit`` with ``+PLANT_EPOCH=40000``, which makes ``tb_top`` invert
 bit 0 of the epoch that channel 6's PHY model sees from the start of the first
 data-out cycle after clock 40,000, and it passes only when the test fails with
-channel 6 reporting bus cycles that mixed epochs. Every test reaches these
+channel 6's PHY model and NAND model both reporting cycles of another epoch
+inside the running operation. Every test reaches these
 checks, because the end of a test, a command that never completes and the
 watchdog all end in the same model checks.
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/plant_epoch.sh [build folder]
 # Runs the commit test with +PLANT_EPOCH, which flips the epoch that channel 6's PHY model sees in
-# the middle of a data-out, and passes only when the epoch-mix check fails the test.
+# the middle of a data-out, and passes only when the epoch checks of the PHY and NAND models fail it.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -15,10 +15,12 @@ if grep -q "^TEST commit PASS" "$log"; then
   echo "FAIL plant_epoch: the commit test passed with a planted epoch change"
   exit 1
 fi
-if grep -Eq "channel 6: [1-9][0-9]* bus cycles mixed epochs" "$log"; then
-  grep -E "channel 6: .* mixed epochs" "$log"
+# the run stops at the error limit, so the epoch errors of the models are taken as they are reported
+if grep -Eq "ch6 phy at [0-9]+: .* carries epoch [0-9]+ inside a sequence of epoch" "$log" \
+    && grep -Eq "ch6\.ce[0-9]: .* carries epoch [0-9]+, its op started in epoch" "$log"; then
+  grep -m 2 -E "carries epoch" "$log"
   echo "PASS plant_epoch: the planted epoch change was caught"
   exit 0
 fi
-echo "FAIL plant_epoch: the commit test did not fail on the epoch-mix check, see $log"
+echo "FAIL plant_epoch: the commit test did not fail on the epoch checks, see $log"
 exit 1
