@@ -34,6 +34,16 @@ Failing tests
        Its tasks and the suspend programs it loads are checked only by a lint
        of the testbench against the port list of the top.
 
+Tests not yet run
+-----------------
+
+``commit``, ``commit_tables`` and ``commit_cost`` of the ``top`` suite and
+``commit_cost_long`` of ``make test-long`` are written and build, but have not
+been run to completion. They are listed in ``dv/known_issues.txt`` until they
+have, so that a failure is reported without failing ``make test``. The planted
+run of ``make plant-epoch`` has been run: both models reported the flipped
+data-out cycles of channel 6 from clock 40,004 on.
+
 Features not built
 ------------------
 
@@ -83,8 +93,9 @@ Targets not measured
    * - target
      - state
    * - commit cost under 1% on other channels
-     - Not measured. A commit stalls nothing by design, and the cost is
-       AXI4-Lite traffic only.
+     - Measured by ``commit_cost`` (``top`` suite, six reads per LUN) and
+       ``commit_cost_long`` (``make test-long``, sixteen reads per LUN), which
+       have not been run to completion yet, so there is no figure.
    * - suspend latency at the top level
      - Measured at channel level only (328 clocks). The top-level tests
        ``suspend`` and ``suspend_latency`` measure it, but neither has run
@@ -122,6 +133,16 @@ Weaknesses
        retry steps, until the read's next step is sent, so that the reset can
        stop it. The wait includes the decode of the last step's slots and, if
        the CE mate has an op in the sequencer, the rest of that op.
+   * - epoch of a status poll
+     - The PHY model starts a new command sequence at every 78h, and the NAND
+       model does not tie a status read to an operation, so a 78h poll of an
+       operation's busy wait that carried another epoch would not be caught.
+       Idle cycles (the profile's gaps) are not checked for their epoch
+       either.
+   * - retry length in the reference model
+     - The reference model keeps one retry length per channel, not per epoch.
+       ``commit_tables`` therefore sets the expected status and retry steps of
+       the reads on either side of its retry-table commit itself.
    * - suspend latency bound
      - The 600-clock figure is measured on random channel-level and
        top-level cases, not proved.
