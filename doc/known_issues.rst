@@ -53,15 +53,6 @@ Features not built
 
    * - item
      - reason
-   * - stream build top-level tests
-     - ``pnf_stream_top`` is built, lints and elaborates clean, and passes
-       its unit suite and a smoke program and read on all four channels
-       (``stream`` and ``stream_top`` suites), where it also meets the 90%
-       bus-busy target on sustained reads. The top-level tests of the plan
-       (main path, random traffic with back-pressure on every stream, the
-       R-3 review case and sustained reads) are not written against the
-       reference model, so the stream build has no reference-model check and
-       no random traffic at the top.
    * - stream interface mutants
      - The stream interface files are not in ``dv/mutant_units.txt`` yet, so
        no mutant is drawn from them.
@@ -192,7 +183,10 @@ Weaknesses
        encoder to the table's LUN counters (-3,002 ps) and the pick encoder
        to ``p3_class_q`` and ``p3_block_q`` (-2,080 ps in
        ``pnf_sched_pick`` alone). The figures are from
-       ``syn/syn_top.sh build/synth rtl/pnf_ring.f pnf_sched``.
+       ``syn/syn_top.sh build/synth rtl/pnf_ring.f pnf_sched``. Both encoders
+       have since been rebuilt as 16 x 16 trees and the pick gained a rotation
+       pointer compare, and the scheduler has not been synthesized again, so
+       its slack now is not known.
    * - CI time on this machine
      - ``.ci/run`` runs the chip build beside lint, elab, the unit suites and
        the mutants, but its time has not been measured end to end, because

@@ -114,13 +114,17 @@ if [ "$mode" = build-only ]; then
   exit 0
 fi
 
-# a test gets a wall-clock limit of one second for every 200 clocks of its watchdog, 20 minutes at least
+# A test of the default suite gets 15 minutes of wall-clock time, so that three rounds of eight
+# tests fit in the suite runner's hour; a long run gets a second for every 200 clocks of its
+# watchdog. The cycle watchdog is the test's own limit.
 run_one() {
   local label=$1 seed=$2 watchdog=$3 extra=${4:-}
   local name=${label%%@*}
-  local log="$build/$label.log" limit=$((watchdog / 200))
-  [ "$mode" = long ] && log="$build/$label.$seed.log"
-  [ "$limit" -lt 1200 ] && limit=1200
+  local log="$build/$label.log" limit=900
+  if [ "$mode" = long ]; then
+    log="$build/$label.$seed.log"
+    limit=$((watchdog / 200))
+  fi
   timeout "$limit" "$build/obj/tb_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+error+limit+1000 $extra > "$log" 2>&1
