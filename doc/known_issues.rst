@@ -6,43 +6,43 @@ test or a known weakness, with its reason. Tests listed in
 ``dv/known_issues.txt`` run in every ``make test`` and are reported there, but
 do not fail it.
 
-Failing tests
--------------
+Failing and unproven tests
+--------------------------
+
+Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
+reported, but do not fail it. Each new top-level test stays listed until it
+has passed on the merged tree.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - test
-     - reason
+     - state
    * - ``top`` suite: ``random``
-     - After a channel was taken offline, ``CH_STATUS`` still showed
-       SWEEP_BUSY when the test read it. The page mismatch listed before (channel 1,
-       CE 2, LUN 1, block 203, page 0, 16,315 of 16,384 bytes different) was
-       caused by the testbench. A malformed descriptor pointed into the buffer
-       of another command that was still queued, and the testbench wrote a
-       page there for it, so the program was written with data that the
-       reference model did not expect. The testbench now writes nothing for a
-       descriptor that fails intake. SWEEP_BUSY now follows the marked
-       entries alone (``sched`` unit test ``sweep_offline_clear``). The test
-       has not been run since these changes.
-   * - ``top`` suite: ``random@8``, ``random@9``
-     - The random test at seeds 8 and 9, added and not run yet. They are
-       listed with ``random`` until its fixes have been run.
-   * - ``top`` suite: ``suspend``
-     - New, and not run yet, because no top-level build of it has finished.
-       Its tasks and the suspend programs it loads are checked only by a lint
-       of the testbench against the port list of the top.
-
-Tests not yet run
------------------
-
-``commit``, ``commit_tables`` and ``commit_cost`` of the ``top`` suite and
-``commit_cost_long`` of ``make test-long`` are written and build, but have not
-been run to completion. They are listed in ``dv/known_issues.txt`` until they
-have, so that a failure is reported without failing ``make test``. The planted
-run of ``make plant-epoch`` has been run: both models reported the flipped
-data-out cycles of channel 6 from clock 40,004 on.
+     - Its last run failed only because ``CH_STATUS`` still showed
+       SWEEP_BUSY after a channel was taken offline. SWEEP_BUSY now follows
+       the marked entries alone (``sched`` unit test ``sweep_offline_clear``).
+       The page mismatch listed before (channel 1, CE 2, LUN 1, block 203,
+       page 0) was caused by the testbench. A malformed descriptor pointed into
+       the buffer of another command that was still queued, and the testbench
+       wrote a page there for it, so the program was written with data that
+       the reference model did not expect. The testbench now writes nothing
+       for a descriptor that fails intake, and the directed test
+       ``invalid_pointers`` passes.
+   * - ``make test-long``: ``random@8``, ``random@9``
+     - The random test at seeds 8 and 9, not yet run to completion. They run
+       outside CI, because the CI suite's time is taken by the new tests.
+   * - ``top`` suite: ``commit``, ``commit_tables``, ``commit_cost``
+     - Each passed once on a build of the commit tests without the last
+       scheduler and test changes, with a loss of 0.00% on channels 1 to 7
+       for ten commits on channel 0 in ``commit_cost``. They have not yet run
+       on the merged tree.
+   * - ``top`` suite: ``suspend``, ``recovery``, ``ecc_levels``,
+       ``die_reset``, ``abort``, ``status``
+     - New and not yet run to completion. The builds that held them did not
+       finish on a machine loaded far past its core count. Their checks are
+       unverified and may still hold testbench errors.
 
 Features not built
 ------------------
@@ -84,9 +84,10 @@ Targets not measured
    * - target
      - state
    * - commit cost under 1% on other channels
-     - Measured by ``commit_cost`` (``top`` suite, six reads per LUN) and
-       ``commit_cost_long`` (``make test-long``, sixteen reads per LUN), which
-       have not been run to completion yet, so there is no figure.
+     - ``commit_cost`` (``top`` suite) gave a loss of 0.00% on channels 1 to 7
+       for ten commits on channel 0, on a build of the commit tests before the
+       last merge. It has not run on the merged tree, and ``commit_cost_long``
+       (``make test-long``) has not run.
    * - suspend latency at the top level
      - Measured at channel level only (328 clocks). The top-level tests
        ``suspend`` and ``suspend_latency`` measure it, but neither has run
@@ -188,10 +189,17 @@ Weaknesses
        pointer compare, and the scheduler has not been synthesized again, so
        its slack now is not known.
    * - CI time on this machine
-     - ``.ci/run`` runs the chip build beside lint, elab, the unit suites and
-       the mutants, but its time has not been measured end to end, because
-       the machine was loaded far past its core count whenever it ran. The
-       45-minute limit is therefore unconfirmed.
+     - ``.ci/run`` is over its 45-minute aim. In its last run on a clean
+       clone (eight cores, the machine otherwise almost idle) lint took 383 s,
+       elab 1,079 s, the unit suites 802 s and each stream chip build about
+       500 s, all side by side, while Verilator's front end alone took more
+       than 30 minutes on the ring chip with its eighteen top-level tests,
+       because the test module's tasks are inlined at every call and its
+       constant loops are unrolled. The test module's main routine comes out
+       as one C++ file of 25 MB. The chip builds now take every core, and
+       each top-level test is given 15 minutes of wall-clock time, so that
+       the run stays inside its two-hour limit, but it is about an hour and a
+       half.
    * - CI time
      - ``make elab`` elaborates each unit alone and the top with the units as
        black boxes, because a flat elaboration of the chip ran past 30

@@ -19,8 +19,6 @@ suite=(
   "smoke 1 100000"
   "main_path 2 300000"
   "random 3 700000"
-  "random@8 8 700000"
-  "random@9 9 700000"
   "reset 4 300000"
   "review 6 300000"
   "throughput 5 300000"
@@ -38,6 +36,8 @@ suite=(
 
 # long seeds and long measurements, run by make test-long and never in CI
 long=(
+  "random@8 8 700000"
+  "random@9 9 700000"
   "random 11 3000000 +COMMANDS=60"
   "random 12 3000000 +COMMANDS=60"
   "suspend_latency 21 4000000 +ROUNDS=8"

@@ -116,8 +116,9 @@ port in the first clock after it, and sustained reads.
 
 Top-level tests of suspension and the suspend latency, the epoch commit and
 its cost, read recovery, every t, die reset, abort and offline, and the error
-statuses are in the `top` suite, together with the random test at three seeds.
-The results of the last run are in the known issues.
+statuses are in the `top` suite beside the random test. They are listed in the
+known issues until they have passed on the merged tree; the commit tests have
+passed once before the last merge.
 
 ## Measured results
 
@@ -126,6 +127,7 @@ The results of the last run are in the known issues.
 | data bus busy, ring build, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `top` suite (`throughput`) |
 | buffer release tail at the top level, every page of the window | 1,000 clocks | 511 to 550 clocks | `top` suite (`throughput`) |
 | data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `stream_tests` suite (`stream_throughput`) |
+| commit cost, data bus busy lost by channels 1 to 7 while channel 0 commits a profile and a retry entry ten times under sustained reads | under 1% | 0.00% (96.03% with and without), on a build of the commit tests before the last merge | `top` suite (`commit_cost`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 328 clocks (reset profile), 192 (two-clock data cycle) | `chan` suite (`tb_pnf_chan_perf`) |
 | program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz, sequencer alone | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
@@ -134,7 +136,7 @@ The results of the last run are in the known issues.
 | decoder against galois, 0 to t+8 errors | same correction or failure | every case of t = 8, 40, 72 (all t with `long`) | `bch_dec` suite |
 | encoder against galois | same parity | every t | `bch_enc` suite |
 | scheduler pick order | no tag passes a waiting entry twice | 1,745,532 states, no error | `make model` (`pipe` model) |
-| one-line RTL mutants caught by their unit suites | 30, at most two waived | MUTANTS_RESULT | `make mutants` |
+| one-line RTL mutants caught by their unit suites | 30, at most two waived | 30 of 30 killed, none waived | `make mutants` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement | 0 ps or more | -3,002 ps in `pnf_sched` (two paths through linear priority encoders, since rebuilt as trees and not synthesized again); +452 ps worst over every other unit and the scheduler's table, LUN, channel and event parts | `syn/syn_top.sh build/synth rtl/pnf_ring.f pnf_sched`, `syn/syn_unit.sh` per unit |
 | hold slack, same conditions | 0 ps or more | +15 ps worst (`pnf_sched`) | same |
 | standard cells of the ring build | none set | 2.91 million cells, 413,115 um² (sum of unit runs; `make synth` not yet run end to end) | `syn/syn_unit.sh` per unit, `syn/syn_top.sh ... pnf_sched` |
