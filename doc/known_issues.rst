@@ -196,10 +196,13 @@ Weaknesses
        than 30 minutes on the ring chip with its eighteen top-level tests,
        because the test module's tasks are inlined at every call and its
        constant loops are unrolled. The test module's main routine comes out
-       as one C++ file of 25 MB. The chip builds now take every core, and
-       each top-level test is given 15 minutes of wall-clock time, so that
-       the run stays inside its two-hour limit, but it is about an hour and a
-       half.
+       as one C++ file of 25 MB, which took more than 20 minutes to compile
+       at ``-O1``. The test program is now compiled at ``-O0`` and the design
+       at ``-O1`` (``dv/tb/tb_top_build.mk``), the chip builds take every
+       core, and each top-level test is given 15 minutes of wall-clock time.
+       These changes were checked on a small design and by a dry run of the
+       chip's generated makefile, not by a whole CI run, so the CI time is
+       expected near an hour and a half and is not measured.
    * - CI time
      - ``make elab`` elaborates each unit alone and the top with the units as
        black boxes, because a flat elaboration of the chip ran past 30
