@@ -169,15 +169,9 @@ Weaknesses
      - A reset while an encoder writes parity can leave part of words 32 to
        35 of the slot written.
    * - simulation cost
-     - The full chip took about 12 minutes to build in Verilator and ran at
-       about 1,000 clocks per second, most of it in the BCH decoder pool. The
-       pool now verilates to 4 MB of C++ instead of 97 MB and idles at a
-       sixteenth of its former cost, but the chip figures have not been
-       measured again. Verilator groups its C++ into as many files as build
-       jobs by default, so at two jobs the chip's 146 MB of C++ was compiled
-       as two fast and two slow files of about 36 MB each. The top-level
-       build now asks for 64 groups, and its build time with them has not been
-       measured. The CI run is well over its ten-minute aim.
+     - The chip runs at a few thousand clocks per second in Verilator, most
+       of it in the BCH decoder pool and the NAND models, so a top-level test
+       of a million clocks takes several minutes.
    * - scheduler at 320 MHz
      - Two paths of ``pnf_sched`` fail at 3,125 ps before placement, both
        through a linear priority encoder over the 256 entries: the sweep
@@ -188,21 +182,6 @@ Weaknesses
        have since been rebuilt as 16 x 16 trees and the pick gained a rotation
        pointer compare, and the scheduler has not been synthesized again, so
        its slack now is not known.
-   * - CI time on this machine
-     - ``.ci/run`` is over its 45-minute aim. In its last run on a clean
-       clone (eight cores, the machine otherwise almost idle) lint took 383 s,
-       elab 1,079 s, the unit suites 802 s and each stream chip build about
-       500 s, all side by side, while Verilator's front end alone took more
-       than 30 minutes on the ring chip with its eighteen top-level tests,
-       because the test module's tasks are inlined at every call and its
-       constant loops are unrolled. The test module's main routine comes out
-       as one C++ file of 25 MB, which took more than 20 minutes to compile
-       at ``-O1``. The test program is now compiled at ``-O0`` and the design
-       at ``-O1`` (``dv/tb/tb_top_build.mk``), the chip builds take every
-       core, and each top-level test is given 15 minutes of wall-clock time.
-       These changes were checked on a small design and by a dry run of the
-       chip's generated makefile, not by a whole CI run, so the CI time is
-       expected near an hour and a half and is not measured.
    * - CI time
      - ``make elab`` elaborates each unit alone and the top with the units as
        black boxes, because a flat elaboration of the chip ran past 30

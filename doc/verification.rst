@@ -38,6 +38,13 @@ unique among the commands in flight, and each command has its own data,
 metadata and scatter-gather area in host memory. A read's destination is filled
 with a poison pattern before the read is submitted.
 
+The tests and their helpers are static methods of one class inside the test
+program (``pnf_top_suite``), each test in its own include file. Verilator
+inlines a module's tasks at every call, which once made the test program
+hundreds of megabytes of C++, while a class method is compiled once. A new
+test is one include file, one line in the test program's ``case`` and one line
+in the suite list of ``dv/run_top.sh``.
+
 Reference model
 ---------------
 

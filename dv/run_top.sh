@@ -73,7 +73,7 @@ rtl_f=${PNF_RTL_F:-$root/rtl/pnf_ring.f}
 # build the chip early, beside the other checks, and the suite run reuses it
 stamp=$( (
   echo "$rtl_f"
-  cat "$0" "$rtl_f" "$root/rtl/pnf_ring_chk.f" "$root/dv/tb/tb_top_build.mk"
+  cat "$0" "$rtl_f" "$root/rtl/pnf_ring_chk.f"
   find "$root/rtl" "$root/dv/tb" "$root/dv/tests" "$root/dv/models" "$root/dv/refmodel" \
     -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat
 ) | sha256sum | cut -d' ' -f1)
@@ -87,7 +87,7 @@ else
     --output-split 20000 --output-split-cfuncs 2000 --output-groups 64 \
     --timescale 1ns/1ps --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 -f $root/dv/tb/tb_top_build.mk" \
+    -MAKEFLAGS "OPT_FAST=-O1" \
     --Mdir "$build/obj" -o tb_top --top-module tb_top \
     -f "$rtl_f" \
     -f "$root/rtl/pnf_ring_chk.f" \

@@ -1,9 +1,3 @@
-  import pnf_pkg::*;
-  import pnf_host_mem_pkg::*;
-  import pnf_ref_pkg::*;
-  import pnf_nand_model_pkg::*;
-  import pnf_top_regs_pkg::*;
-
   localparam int unsigned NUM_CH = RING_NUM_CH;
   localparam int unsigned NUM_CE = RING_NUM_CE;
   localparam int unsigned SQ_ENTRY_BYTES = 64;
@@ -20,71 +14,71 @@
   localparam longint unsigned SG_LIST_OFFSET = 64'h8000;
   localparam host_word_t POISON_WORD = {8{32'hDEAD_BEEF}};
 
-  string test_name;
-  int unsigned failures;
-  int unsigned checks;
-  pnf_ref_model ref_model;
+  static string test_name;
+  static int unsigned failures;
+  static int unsigned checks;
+  static pnf_ref_model ref_model;
 
   // rings
-  int unsigned sq_entries;
-  int unsigned cq_entries;
-  int unsigned sq_tail;
-  int unsigned sq_head;
-  int unsigned cq_head;
-  bit cq_phase;
-  bit poller_enable;
-  bit poller_stop;
-  int unsigned cq_doorbell_batch;
+  static int unsigned sq_entries;
+  static int unsigned cq_entries;
+  static int unsigned sq_tail;
+  static int unsigned sq_head;
+  static int unsigned cq_head;
+  static bit cq_phase;
+  static bit poller_enable;
+  static bit poller_stop;
+  static int unsigned cq_doorbell_batch;
 
   // scoreboard
-  int unsigned next_cid;
-  int unsigned outstanding;
-  int unsigned submitted;
-  int unsigned completed;
-  int unsigned status_count [16];
-  bit cid_live [int unsigned];
-  longint unsigned last_completion_cycle;
-  bit tag_seen [NUM_TAGS];
+  static int unsigned next_cid;
+  static int unsigned outstanding;
+  static int unsigned submitted;
+  static int unsigned completed;
+  static int unsigned status_count [16];
+  static bit cid_live [int unsigned];
+  static longint unsigned last_completion_cycle;
+  static bit tag_seen [NUM_TAGS];
 
   // cover points
-  int unsigned cover_hits [string];
+  static int unsigned cover_hits [string];
 
-  function automatic void hit(string name);
+  static function void hit(string name);
     if (!cover_hits.exists(name)) cover_hits[name] = 0;
     cover_hits[name]++;
   endfunction
 
   // per-test allowances
-  bit reset_chaos;
-  bit submit_busy;
+  static bit reset_chaos;
+  static bit submit_busy;
 
-  function automatic void fail(string what);
+  static function void fail(string what);
     failures++;
     $display("FAIL: [%0d] %s", tb_top.cycle, what);
   endfunction
 
-  function automatic void note(string what);
+  static function void note(string what);
     $display("[%0d] %s", tb_top.cycle, what);
   endfunction
 
-  function automatic void check(bit condition, string what);
+  static function void check(bit condition, string what);
     checks++;
     if (!condition) fail(what);
   endfunction
 
-  task automatic clocks(int unsigned count);
+  static task clocks(int unsigned count);
     repeat (count) @(posedge tb_top.clk);
   endtask
 
   // reset
 
-  task automatic hold_reset(int unsigned count = 20);
+  static task hold_reset(int unsigned count = 20);
     tb_top.rst_n = 1'b0;
     clocks(count);
     tb_top.rst_n <= 1'b1;
   endtask
 
-  task automatic fresh_state();
+  static task fresh_state();
     ref_model = new(NUM_CH, NUM_CE);
     ref_model.id_bytes = 32'hB655_D7EC;
     sq_tail = 0;
@@ -98,19 +92,19 @@
 
   // register access
 
-  task automatic reg_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data, logic [1:0] want = 2'b00);
+  static task reg_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data, logic [1:0] want = 2'b00);
     logic [1:0] resp;
     tb_top.u_axil.write(addr, data, resp);
     if (resp != want) fail($sformatf("register write %05h = %08h responded %0d, expected %0d", addr, data, resp, want));
   endtask
 
-  task automatic reg_read(logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data, input logic [1:0] want = 2'b00);
+  static task reg_read(logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data, input logic [1:0] want = 2'b00);
     logic [1:0] resp;
     tb_top.u_axil.read(addr, data, resp);
     if (resp != want) fail($sformatf("register read %05h responded %0d, expected %0d", addr, resp, want));
   endtask
 
-  task automatic reg_expect(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] value, logic [31:0] mask = '1,
+  static task reg_expect(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] value, logic [31:0] mask = '1,
                             string what = "");
     logic [31:0] data;
     reg_read(addr, data);
@@ -118,7 +112,7 @@
           $sformatf("register %s (%05h) reads %08h, expected %08h under mask %08h", what, addr, data, value, mask));
   endtask
 
-  task automatic wait_init(int unsigned limit = 200_000);
+  static task wait_init(int unsigned limit = 200_000);
     logic [31:0] status;
     int unsigned waited = 0;
     do begin
@@ -132,7 +126,7 @@
 
   // rings
 
-  task automatic ring_setup(int unsigned sq_size = 256, int unsigned cq_size = 256);
+  static task ring_setup(int unsigned sq_size = 256, int unsigned cq_size = 256);
     sq_entries = sq_size;
     cq_entries = cq_size;
     sq_tail = 0;
@@ -150,29 +144,29 @@
     reg_write(REG_CQ_SIZE, cq_size);
   endtask
 
-  task automatic bring_up();
+  static task bring_up();
     fresh_state();
     wait_init();
     ring_setup();
     start_poller();
   endtask
 
-  function automatic int unsigned sq_free();
+  static function int unsigned sq_free();
     return sq_entries - 1 - ((sq_tail + sq_entries - sq_head) % sq_entries);
   endfunction
 
-  function automatic void write_descriptor(longint unsigned addr, pnf_desc_t desc);
+  static function void write_descriptor(longint unsigned addr, pnf_desc_t desc);
     bit [511:0] raw = desc;
     for (int d = 0; d < 16; d++) host_mem.write_dword(addr + 4 * d, raw[32*d+:32]);
   endfunction
 
   // page data placement
 
-  function automatic longint unsigned buffer_of(int unsigned cid);
+  static function longint unsigned buffer_of(int unsigned cid);
     return BUFFER_BASE + longint'(cid) * BUFFER_STRIDE;
   endfunction
 
-  function automatic void make_segments(int unsigned cid, int unsigned count, ref pnf_segment_t segments[$]);
+  static function void make_segments(int unsigned cid, int unsigned count, ref pnf_segment_t segments[$]);
     int unsigned remaining_words = PAGE_DATA_BYTES / HOST_WORD_BYTES;
     longint unsigned addr = SEGMENT_BASE + longint'(cid) * SEGMENT_STRIDE + 32 * $urandom_range(127);
     segments.delete();
@@ -191,7 +185,7 @@
     end
   endfunction
 
-  function automatic void write_sg_list(longint unsigned list_addr, const ref pnf_segment_t segments[$]);
+  static function void write_sg_list(longint unsigned list_addr, const ref pnf_segment_t segments[$]);
     foreach (segments[i]) begin
       host_mem.write_qword(list_addr + SG_ENTRY_BYTES * i, segments[i].addr);
       host_mem.write_dword(list_addr + SG_ENTRY_BYTES * i + 8, segments[i].length);
@@ -200,7 +194,7 @@
   endfunction
 
   // page bytes in the host order of the segments, a word at a time
-  function automatic void place_page(const ref pnf_segment_t segments[$], input pnf_ref_page page);
+  static function void place_page(const ref pnf_segment_t segments[$], input pnf_ref_page page);
     int unsigned offset = 0;
     foreach (segments[i]) begin
       for (int unsigned w = 0; w < segments[i].length / HOST_WORD_BYTES; w++) begin
@@ -212,7 +206,7 @@
     end
   endfunction
 
-  function automatic void poison(const ref pnf_segment_t segments[$], input longint unsigned meta_addr);
+  static function void poison(const ref pnf_segment_t segments[$], input longint unsigned meta_addr);
     foreach (segments[i]) begin
       for (int unsigned w = 0; w < segments[i].length / HOST_WORD_BYTES; w++) begin
         host_mem.write_word(segments[i].addr + w * HOST_WORD_BYTES, POISON_WORD, '1);
@@ -223,7 +217,7 @@
 
   // descriptors
 
-  function automatic pnf_desc_t make_desc(pnf_opcode_e opcode, int unsigned ch, int unsigned ce, int unsigned lun,
+  static function pnf_desc_t make_desc(pnf_opcode_e opcode, int unsigned ch, int unsigned ce, int unsigned lun,
                                           int unsigned block = 0, int unsigned page = 0, int unsigned t_level = 9,
                                           bit scramble = 1'b0);
     pnf_desc_t desc = '0;
@@ -238,7 +232,7 @@
     return desc;
   endfunction
 
-  function automatic int unsigned take_cid();
+  static function int unsigned take_cid();
     int unsigned cid;
     do begin
       cid = next_cid;
@@ -248,7 +242,7 @@
   endfunction
 
   // submit one command; sg_count 0 means a direct buffer
-  task automatic submit(pnf_desc_t desc, output pnf_expect expect_entry, input pnf_ref_page page = null,
+  static task submit(pnf_desc_t desc, output pnf_expect expect_entry, input pnf_ref_page page = null,
                         input int unsigned sg_count = 0, input bit ring_doorbell = 1'b1);
     pnf_segment_t segments[$];
     longint unsigned buffer;
@@ -321,7 +315,7 @@
     submit_busy = 1'b0;
   endtask
 
-  task automatic doorbell();
+  static task doorbell();
     while (submit_busy) clocks(1);
     submit_busy = 1'b1;
     reg_write(REG_SQ_TAIL, sq_tail);
@@ -330,7 +324,7 @@
 
   // completions
 
-  function automatic bit compare_read(pnf_expect expect_entry, pnf_cqe_t cqe, pnf_ref_page page);
+  static function bit compare_read(pnf_expect expect_entry, pnf_cqe_t cqe, pnf_ref_page page);
     int unsigned offset = 0;
     int unsigned bad_bytes = 0;
     int first_bad = -1;
@@ -369,7 +363,7 @@
     return 1'b1;
   endfunction
 
-  function automatic void process_cqe(pnf_cqe_t cqe);
+  static function void process_cqe(pnf_cqe_t cqe);
     pnf_expect expect_entry;
     string where;
     checks++;
@@ -440,13 +434,13 @@
     ref_model.count_error(expect_entry.desc, cqe.status);
   endfunction
 
-  function automatic pnf_cqe_t read_cqe(int unsigned index);
+  static function pnf_cqe_t read_cqe(int unsigned index);
     bit [127:0] raw;
     for (int d = 0; d < 4; d++) raw[32*d+:32] = host_mem.read_dword(CQ_BASE + index * CQ_ENTRY_BYTES + 4 * d);
     return pnf_cqe_t'(raw);
   endfunction
 
-  task automatic poll_completions();
+  static task poll_completions();
     int unsigned consumed = 0;
     forever begin
       pnf_cqe_t cqe = read_cqe(cq_head);
@@ -465,7 +459,7 @@
     if (consumed != 0) reg_write(REG_CQ_HEAD, cq_head);
   endtask
 
-  task automatic start_poller();
+  static task start_poller();
     poller_stop = 1'b0;
     if (poller_enable) return;
     poller_enable = 1'b1;
@@ -480,12 +474,12 @@
     join_none
   endtask
 
-  task automatic stop_poller();
+  static task stop_poller();
     poller_stop = 1'b1;
     while (poller_enable) clocks(1);
   endtask
 
-  task automatic wait_quiet(int unsigned limit = 1_000_000, string what = "outstanding commands");
+  static task wait_quiet(int unsigned limit = 1_000_000, string what = "outstanding commands");
     longint unsigned start = tb_top.cycle;
     while (outstanding != 0 && tb_top.cycle - start < limit) clocks(64);
     if (outstanding != 0) begin
@@ -495,7 +489,7 @@
   endtask
 
   // a command that never completes leaves nothing useful to check, so the test ends here
-  task automatic give_up();
+  static task give_up();
     int unsigned listed = 0;
     foreach (cid_live[cid]) begin
       pnf_expect e = ref_model.by_cid[cid];
@@ -508,7 +502,7 @@
   endtask
 
   // submit one command and wait for it
-  task automatic run_one(pnf_desc_t desc, output pnf_expect expect_entry, input pnf_ref_page page = null,
+  static task run_one(pnf_desc_t desc, output pnf_expect expect_entry, input pnf_ref_page page = null,
                          input int unsigned sg_count = 0, input int unsigned limit = 500_000);
     submit(desc, expect_entry, page, sg_count);
     wait_quiet(limit);
@@ -517,7 +511,7 @@
   // invariants from the models
 
   // what the block did, printed when a test ends
-  function automatic void activity_summary();
+  static function void activity_summary();
     note($sformatf("host memory: %0d read bursts, %0d write bursts, %0d error responses", host_mem.read_bursts,
                    host_mem.write_bursts, host_mem.error_bursts));
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -534,7 +528,7 @@
     end
   endfunction
 
-  function automatic void model_checks();
+  static function void model_checks();
     int unsigned total = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       check(tb_top.busy_errors[ch] == 0, $sformatf("channel %0d: %0d commands reached a busy LUN", ch, tb_top.busy_errors[ch]));
@@ -546,7 +540,7 @@
     check(tb_top.u_axil.errors == 0, $sformatf("AXI-Lite master saw %0d hung transfers", tb_top.u_axil.errors));
   endfunction
 
-  task automatic finish_test();
+  static task finish_test();
     stop_poller();
     clocks(2);
     model_checks();
@@ -560,7 +554,7 @@
     $finish;
   endtask
 
-  task automatic wait_done(pnf_expect expect_entry, int unsigned limit = 200_000);
+  static task wait_done(pnf_expect expect_entry, int unsigned limit = 200_000);
     longint unsigned start = tb_top.cycle;
     while (!expect_entry.completed && tb_top.cycle - start < limit) clocks(32);
     if (!expect_entry.completed) begin
@@ -572,25 +566,25 @@
   endtask
 
   // scrambler keystream of the sequence table section
-  function automatic bit [31:0] keystream_advance(bit [31:0] state);
+  static function bit [31:0] keystream_advance(bit [31:0] state);
     for (int i = 0; i < 32; i++) state = (state >> 1) ^ (state[0] ? 32'hE000_0200 : 32'h0);
     return state;
   endfunction
 
-  function automatic bit [31:0] slot_seed(bit [23:0] row, int unsigned slot);
+  static function bit [31:0] slot_seed(bit [23:0] row, int unsigned slot);
     return {row ^ 24'h9E_3779, 4'(slot), 4'b0001};
   endfunction
 
-  function automatic bit [23:0] row_of(int unsigned lun, int unsigned block, int unsigned page);
+  static function bit [23:0] row_of(int unsigned lun, int unsigned block, int unsigned page);
     return 24'((lun << 20) | ((block & 12'hFFF) << 8) | (page & 8'hFF));
   endfunction
 
-  function automatic int unsigned parity_bytes(int unsigned t_level);
+  static function int unsigned parity_bytes(int unsigned t_level);
     return (t_level == 9) ? 126 : 14 * t_level;
   endfunction
 
   // compare the page in the nand array with the host data it was programmed from
-  function automatic void check_raw_page(pnf_desc_t desc, pnf_ref_page page);
+  static function void check_raw_page(pnf_desc_t desc, pnf_ref_page page);
     page_t raw;
     bit [23:0] row = row_of(desc.lun, desc.block, desc.page);
     int unsigned bad = 0;
@@ -627,7 +621,7 @@
   endfunction
 
   // nand model setup shared by the tests
-  function automatic void set_nand_times(longint unsigned t_r, longint unsigned t_prog, longint unsigned t_bers);
+  static function void set_nand_times(longint unsigned t_r, longint unsigned t_prog, longint unsigned t_bers);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       tb_top.phy_times[ch].t_r = t_r;
       tb_top.phy_times[ch].t_prog = t_prog;
@@ -636,7 +630,7 @@
   endfunction
 
   // bit errors of one page in the nand model and in the reference model
-  function automatic void inject_errors(pnf_desc_t desc, int unsigned counts[SLOTS_PER_PAGE]);
+  static function void inject_errors(pnf_desc_t desc, int unsigned counts[SLOTS_PER_PAGE]);
     pnf_nand_error_spec spec = new(0);
     pnf_fault fault = ref_model.fault_at(pnf_ref_model::page_key(desc));
     foreach (counts[k]) begin
@@ -648,7 +642,7 @@
     tb_top.targets[desc.ch][desc.ce].set_errors(desc.lun, row_of(desc.lun, desc.block, desc.page), spec);
   endfunction
 
-  task automatic wait_tags_free(int unsigned limit = 20_000);
+  static task wait_tags_free(int unsigned limit = 20_000);
     logic [31:0] status;
     longint unsigned start = tb_top.cycle;
     do begin
@@ -661,14 +655,14 @@
   endtask
 
   // ring pointers agree with the host once everything has completed
-  task automatic check_ring_idle();
+  static task check_ring_idle();
     reg_expect(REG_SQ_HEAD, sq_tail, 32'h7FFF, "SQ_HEAD");
     reg_expect(REG_CQ_TAIL, cq_head, 32'h7FFF, "CQ_TAIL");
     wait_tags_free();
   endtask
 
   // per-lun error counts against the completions seen
-  task automatic check_error_counts();
+  static task check_error_counts();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int ce = 0; ce < NUM_CE; ce++) begin
         for (int lun = 0; lun < 2; lun++) begin

@@ -1,5 +1,16 @@
 module pnf_top_test;
 
+  import pnf_pkg::*;
+  import pnf_host_mem_pkg::*;
+  import pnf_ref_pkg::*;
+  import pnf_nand_model_pkg::*;
+  import pnf_top_regs_pkg::*;
+
+  // The tests are static methods of a class because Verilator inlines a module's tasks at every
+  // call, which made the test program hundreds of megabytes of C++. Class methods are compiled
+  // once.
+  class pnf_top_suite;
+
 `include "pnf_top_env.svh"
 `include "test_smoke.svh"
 `include "test_main_path.svh"
@@ -18,51 +29,59 @@ module pnf_top_test;
 `include "test_abort.svh"
 `include "test_status.svh"
 
+    static function void watchdog_expired();
+      activity_summary();
+      model_checks();
+      $display("TEST %s FAIL (watchdog, %0d outstanding)", test_name, outstanding);
+      $finish;
+    endfunction
+
+    static task run();
+      failures = 0;
+      checks = 0;
+      next_cid = 1;
+      submitted = 0;
+      completed = 0;
+      poller_enable = 1'b0;
+      // a falling edge at time zero so that the asynchronous resets act at once
+      tb_top.rst_n = 1'b1;
+      #1;
+      tb_top.rst_n = 1'b0;
+      fresh_state();
+      if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+      wait (tb_top.models_ready);
+      case (test_name)
+        "smoke": test_smoke();
+        "main_path": test_main_path();
+        "random": test_random();
+        "reset": test_reset();
+        "throughput": test_throughput();
+        "review": test_review();
+        "invalid_pointers": test_invalid_pointers();
+        "suspend": test_suspend();
+        "suspend_latency": test_suspend_latency();
+        "commit": test_commit();
+        "commit_tables": test_commit_tables();
+        "commit_cost": test_commit_cost();
+        "commit_cost_long": test_commit_cost(16);
+        "recovery": test_recovery();
+        "ecc_levels": test_ecc_levels();
+        "die_reset": test_die_reset();
+        "abort": test_abort();
+        "status": test_status();
+        default: begin
+          fail($sformatf("no test named %s", test_name));
+        end
+      endcase
+      finish_test();
+    endtask
+
+  endclass
+
   function automatic void watchdog_expired();
-    activity_summary();
-    model_checks();
-    $display("TEST %s FAIL (watchdog, %0d outstanding)", test_name, outstanding);
-    $finish;
+    pnf_top_suite::watchdog_expired();
   endfunction
 
-  initial begin
-    failures = 0;
-    checks = 0;
-    next_cid = 1;
-    submitted = 0;
-    completed = 0;
-    poller_enable = 1'b0;
-    // a falling edge at time zero so that the asynchronous resets act at once
-    tb_top.rst_n = 1'b1;
-    #1;
-    tb_top.rst_n = 1'b0;
-    fresh_state();
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
-    wait (tb_top.models_ready);
-    case (test_name)
-      "smoke": test_smoke();
-      "main_path": test_main_path();
-      "random": test_random();
-      "reset": test_reset();
-      "throughput": test_throughput();
-      "review": test_review();
-      "invalid_pointers": test_invalid_pointers();
-      "suspend": test_suspend();
-      "suspend_latency": test_suspend_latency();
-      "commit": test_commit();
-      "commit_tables": test_commit_tables();
-      "commit_cost": test_commit_cost();
-      "commit_cost_long": test_commit_cost(16);
-      "recovery": test_recovery();
-      "ecc_levels": test_ecc_levels();
-      "die_reset": test_die_reset();
-      "abort": test_abort();
-      "status": test_status();
-      default: begin
-        fail($sformatf("no test named %s", test_name));
-      end
-    endcase
-    finish_test();
-  end
+  initial pnf_top_suite::run();
 
 endmodule

@@ -5,14 +5,14 @@
   localparam int unsigned EP_RETRY_RESTORE_NUM = 14;
   localparam bit [7:0] READ_OFFSET_FEATURE = 8'h89;
 
-  int unsigned channel_epoch [NUM_CH];
+  static int unsigned channel_epoch [NUM_CH];
 
-  function automatic int unsigned shadow_bank(int unsigned ch);
+  static function int unsigned shadow_bank(int unsigned ch);
     return (channel_epoch[ch] + 1) % 2;
   endfunction
 
   // retry read and restore with a target-scope EFh of feature 89h
-  task automatic load_retry_program(int unsigned ch);
+  static task load_retry_program(int unsigned ch);
     logic [31:0] program_words [11];
     program_words = '{mi(7, {10'd0, 2'd1, READ_OFFSET_FEATURE, 8'hEF}), mi(5, 28'd4), mi(1, 28'h00), mi(2, 28'h000),
                       mi(1, 28'h30), mi(5, 28'd0), mi(4, 28'h100), mi(0, 0),
@@ -23,7 +23,7 @@
   endtask
 
   // retry offsets (P1) of one lun in the shadow bank, entry 0 first
-  task automatic load_retry_table(int unsigned ch, int unsigned ce, int unsigned lun, bit [7:0] offsets[$]);
+  static task load_retry_table(int unsigned ch, int unsigned ce, int unsigned lun, bit [7:0] offsets[$]);
     int unsigned bank = shadow_bank(ch);
     int unsigned index = 2 * ce + lun;
     foreach (offsets[k]) begin
@@ -32,13 +32,13 @@
     end
   endtask
 
-  task automatic set_retry_length(int unsigned ch, int unsigned length);
+  static task set_retry_length(int unsigned ch, int unsigned length);
     reg_write(shadow_reg(ch, BANK_RETRY_LEN), length);
     ref_model.bank_retry_len[ch][shadow_bank(ch)] = length;
   endtask
 
   // the phy model checks every epoch against a profile it was given
-  function automatic void recovery_phy_profile(int unsigned ch, int unsigned epoch);
+  static function void recovery_phy_profile(int unsigned ch, int unsigned epoch);
     pnf_profile_t profile = pnf_seq_default_pkg::default_profile();
     case (ch)
       0: tb_top.g_ch[0].u_phy.set_profile(epoch, profile);
@@ -52,14 +52,14 @@
     endcase
   endfunction
 
-  task automatic commit_channel(int unsigned ch);
+  static task commit_channel(int unsigned ch);
     recovery_phy_profile(ch, (channel_epoch[ch] + 1) % 256);
     reg_write(ch_reg(ch, CH_COMMIT), 32'h1);
     channel_epoch[ch] = (channel_epoch[ch] + 1) % 256;
     ref_model.read_bank[ch] = channel_epoch[ch] % 2;
   endtask
 
-  task automatic read_epochs();
+  static task read_epochs();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       logic [31:0] status;
       reg_read(ch_reg(ch, CH_STATUS), status);
@@ -68,12 +68,12 @@
   endtask
 
   // suspension needs software entries that these tests do not load
-  task automatic no_suspension(int unsigned ch, int unsigned ce);
+  static task no_suspension(int unsigned ch, int unsigned ce);
     for (int lun = 0; lun < 2; lun++) reg_write(lun_reg(ch, ce, lun, LUN_LIMITS), 32'h0000_0420);
   endtask
 
   // bit errors that fall with the read offset, in the nand model and the reference model
-  function automatic void inject_retry_errors(pnf_desc_t desc, int unsigned counts[SLOTS_PER_PAGE], bit [7:0] right,
+  static function void inject_retry_errors(pnf_desc_t desc, int unsigned counts[SLOTS_PER_PAGE], bit [7:0] right,
                                               int unsigned floor_count, int unsigned step_count);
     pnf_nand_error_spec spec = new(0);
     pnf_fault fault = ref_model.fault_at(pnf_ref_model::page_key(desc));
@@ -93,7 +93,7 @@
     tb_top.targets[desc.ch][desc.ce].set_errors(desc.lun, row_of(desc.lun, desc.block, desc.page), spec);
   endfunction
 
-  function automatic void clear_errors(pnf_desc_t desc);
+  static function void clear_errors(pnf_desc_t desc);
     pnf_nand_error_spec spec = new(0);
     pnf_fault fault = ref_model.fault_at(pnf_ref_model::page_key(desc));
     fault.has_errors = 1'b0;
@@ -103,12 +103,12 @@
   endfunction
 
   // nand event log of one target
-  function automatic void start_log(int unsigned ch, int unsigned ce);
+  static function void start_log(int unsigned ch, int unsigned ce);
     tb_top.targets[ch][ce].events.delete();
     tb_top.targets[ch][ce].log_events = 1'b1;
   endfunction
 
-  function automatic void offset_writes(int unsigned ch, int unsigned ce, ref pnf_nand_event_t found[$]);
+  static function void offset_writes(int unsigned ch, int unsigned ce, ref pnf_nand_event_t found[$]);
     found.delete();
     foreach (tb_top.targets[ch][ce].events[i]) begin
       pnf_nand_event_t event_record = tb_top.targets[ch][ce].events[i];
@@ -118,7 +118,7 @@
     end
   endfunction
 
-  function automatic int unsigned count_events(int unsigned ch, int unsigned ce, bit [7:0] cmd, int lun = -2);
+  static function int unsigned count_events(int unsigned ch, int unsigned ce, bit [7:0] cmd, int lun = -2);
     int unsigned count = 0;
     foreach (tb_top.targets[ch][ce].events[i]) begin
       if (tb_top.targets[ch][ce].events[i].cmd == cmd && (lun == -2 || tb_top.targets[ch][ce].events[i].lun == lun)) count++;
@@ -126,7 +126,7 @@
     return count;
   endfunction
 
-  task automatic wait_offset_writes(int unsigned ch, int unsigned ce, int unsigned count, int unsigned limit = 200_000);
+  static task wait_offset_writes(int unsigned ch, int unsigned ce, int unsigned count, int unsigned limit = 200_000);
     pnf_nand_event_t found[$];
     longint unsigned start = tb_top.cycle;
     do begin
@@ -138,7 +138,7 @@
   endtask
 
   // feature writes of one retry loop: entries 1 to steps of the bank, then entry 0 when there was a step
-  function automatic void check_offset_writes(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned bank,
+  static function void check_offset_writes(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned bank,
                                               int unsigned epoch, int unsigned steps, string what);
     pnf_nand_event_t found[$];
     bit [7:0] want[$];
@@ -156,7 +156,7 @@
     end
   endfunction
 
-  task automatic wait_lun_kind(int unsigned ch, int unsigned ce, int unsigned lun, busy_kind_e kind,
+  static task wait_lun_kind(int unsigned ch, int unsigned ce, int unsigned lun, busy_kind_e kind,
                                int unsigned limit = 200_000);
     longint unsigned start = tb_top.cycle;
     while (tb_top.targets[ch][ce].lun[lun].kind != kind && tb_top.cycle - start < limit) begin
@@ -167,14 +167,14 @@
   endtask
 
   // program a page with fresh data and wait for it
-  task automatic program_page(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block, int unsigned page,
+  static task program_page(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block, int unsigned page,
                               int unsigned t_level, bit scramble = 1'b0);
     pnf_expect e;
     submit(make_desc(OPC_PROGRAM, ch, ce, lun, block, page, t_level, scramble), e);
     wait_done(e, 400_000);
   endtask
 
-  task automatic wait_sweep_done(int unsigned ch, int unsigned limit = 20_000);
+  static task wait_sweep_done(int unsigned ch, int unsigned limit = 20_000);
     logic [31:0] status;
     longint unsigned start = tb_top.cycle;
     do begin
@@ -187,7 +187,7 @@
   endtask
 
   // programs with read-back on one CE
-  task automatic bystander_traffic(int unsigned ch, int unsigned ce, int unsigned count);
+  static task bystander_traffic(int unsigned ch, int unsigned ce, int unsigned count);
     pnf_expect waiting[$];
     pnf_expect e;
     for (int n = 0; n < count; n++) begin
@@ -199,12 +199,12 @@
     foreach (waiting[i]) wait_done(waiting[i], 400_000);
   endtask
 
-  function automatic void only(pnf_expect e, pnf_status_e status);
+  static function void only(pnf_expect e, pnf_status_e status);
     e.status_mask = '0;
     e.allow(status);
   endfunction
 
-  task automatic wait_data_beats(int unsigned ch, longint unsigned from, longint unsigned count,
+  static task wait_data_beats(int unsigned ch, longint unsigned from, longint unsigned count,
                                  int unsigned limit = 400_000);
     longint unsigned start = tb_top.cycle;
     while (tb_top.data_beats[ch] - from < count && tb_top.cycle - start < limit) clocks(1);

@@ -1,4 +1,4 @@
-  function automatic int unsigned confirms_since(int unsigned ch, int unsigned ce, longint unsigned at);
+  static function int unsigned confirms_since(int unsigned ch, int unsigned ce, longint unsigned at);
     int unsigned count = 0;
     foreach (tb_top.targets[ch][ce].events[i]) begin
       if (tb_top.targets[ch][ce].events[i].at >= at && tb_top.targets[ch][ce].events[i].cmd inside {8'h30, 8'h10, 8'hD0}) begin
@@ -8,7 +8,7 @@
     return count;
   endfunction
 
-  task automatic expect_quiet_bus(int unsigned ch, int unsigned clocks_to_watch);
+  static task expect_quiet_bus(int unsigned ch, int unsigned clocks_to_watch);
     int unsigned busy = 0;
     repeat (clocks_to_watch) begin
       @(posedge tb_top.clk);
@@ -19,7 +19,7 @@
   endtask
 
   // offline with 40 commands queued on four luns
-  task automatic offline_with_queue(int unsigned ch);
+  static task offline_with_queue(int unsigned ch);
     pnf_expect queued[$];
     pnf_expect late[$];
     pnf_expect e;
@@ -82,7 +82,7 @@
   endtask
 
   // abort of a channel whose staged program still has AXI reads outstanding
-  task automatic abort_staged(int unsigned ch);
+  static task abort_staged(int unsigned ch);
     pnf_expect staged;
     pnf_expect queued[$];
     pnf_expect e;
@@ -126,7 +126,7 @@
     wait_done(e, 400_000);
   endtask
 
-  task automatic test_abort();
+  static task test_abort();
     hold_reset();
     set_nand_times(1000, 2000, 3000);
     bring_up();

@@ -2,11 +2,11 @@
   localparam int unsigned CM_WINDOW = 6;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  bit commit_traffic_stop;
-  int unsigned commit_traffic_running;
+  static bit commit_traffic_stop;
+  static int unsigned commit_traffic_running;
 
   // per-channel PHY model access
-  function automatic void phy_set_profile(int unsigned ch, int unsigned epoch, pnf_profile_t profile);
+  static function void phy_set_profile(int unsigned ch, int unsigned epoch, pnf_profile_t profile);
     case (ch)
       0: tb_top.g_ch[0].u_phy.set_profile(epoch, profile);
       1: tb_top.g_ch[1].u_phy.set_profile(epoch, profile);
@@ -19,7 +19,7 @@
     endcase
   endfunction
 
-  function automatic void phy_dout(int unsigned ch, int unsigned ce, int unsigned epoch,
+  static function void phy_dout(int unsigned ch, int unsigned ce, int unsigned epoch,
                                    output longint unsigned beats, output longint unsigned dout_clocks);
     case (ch)
       3: begin
@@ -33,7 +33,7 @@
     endcase
   endfunction
 
-  function automatic longint unsigned phy_checked(int unsigned ch, int unsigned epoch);
+  static function longint unsigned phy_checked(int unsigned ch, int unsigned epoch);
     case (ch)
       3: return tb_top.g_ch[3].u_phy.checked_cycles[epoch];
       default: return tb_top.g_ch[4].u_phy.checked_cycles[epoch];
@@ -41,7 +41,7 @@
   endfunction
 
   // every phase of the reset profile made longer
-  function automatic pnf_profile_t commit_slow_profile();
+  static function pnf_profile_t commit_slow_profile();
     pnf_profile_t profile = pnf_seq_default_pkg::default_profile();
     profile.cyc[CYC_CMD][0].count = 6;
     profile.cyc[CYC_CMD][1].count = 4;
@@ -54,11 +54,11 @@
     return profile;
   endfunction
 
-  function automatic logic [31:0] phase_value(pnf_profile_t profile, int unsigned cycle_type, int unsigned phase);
+  static function logic [31:0] phase_value(pnf_profile_t profile, int unsigned cycle_type, int unsigned phase);
     return {18'd0, profile.cyc[cycle_type][phase].vec, profile.cyc[cycle_type][phase].count};
   endfunction
 
-  task automatic write_shadow_phases(int unsigned ch, pnf_profile_t profile);
+  static task write_shadow_phases(int unsigned ch, pnf_profile_t profile);
     for (int cyc = 0; cyc < NUM_CYC_TYPES; cyc++) begin
       for (int ph = 0; ph < NUM_PHASES; ph++) begin
         reg_write(shadow_reg(ch, phase_reg(cyc, ph)), phase_value(profile, cyc, ph));
@@ -66,7 +66,7 @@
     end
   endtask
 
-  task automatic wait_shadow_free(int unsigned ch, output logic [31:0] status, input int unsigned limit = 300_000);
+  static task wait_shadow_free(int unsigned ch, output logic [31:0] status, input int unsigned limit = 300_000);
     longint unsigned start = tb_top.cycle;
     do begin
       reg_read(ch_reg(ch, CH_STATUS), status);
@@ -77,7 +77,7 @@
   endtask
 
   // programs and read-backs on CEs 4 to 7 of one channel, a few in flight, until stopped
-  task automatic commit_traffic(int unsigned ch);
+  static task commit_traffic(int unsigned ch);
     pnf_expect window [$];
     int unsigned n = 0;
     while (!commit_traffic_stop) begin
@@ -96,7 +96,7 @@
     end
   endtask
 
-  task automatic commit_start_traffic();
+  static task commit_start_traffic();
     commit_traffic_stop = 1'b0;
     commit_traffic_running = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -111,14 +111,14 @@
     end
   endtask
 
-  task automatic commit_stop_traffic();
+  static task commit_stop_traffic();
     commit_traffic_stop = 1'b1;
     clocks(1);
     while (commit_traffic_running != 0) clocks(16);
     wait_quiet(400_000);
   endtask
 
-  task automatic wait_lun_read_started(int unsigned ch, int unsigned ce, int unsigned lun, longint unsigned done_before,
+  static task wait_lun_read_started(int unsigned ch, int unsigned ce, int unsigned lun, longint unsigned done_before,
                                        string what);
     longint unsigned start = tb_top.cycle;
     while (tb_top.targets[ch][ce].lun[lun].ops_done[KIND_READ] == done_before && tb_top.cycle - start < 100_000) clocks(1);
@@ -129,7 +129,7 @@
   endtask
 
   // profile commit while a read of the old epoch is in data-out, then refusal and acceptance of bank changes
-  task automatic test_commit();
+  static task test_commit();
     pnf_expect e;
     pnf_expect first_read;
     pnf_expect second_read;
@@ -258,7 +258,7 @@
   localparam int unsigned RESTORE_PC = 60;
   localparam logic [7:0] RETRY_OFFSET [4] = '{8'h00, 8'h0A, 8'h14, 8'h1E};
 
-  task automatic write_shadow_retry(int unsigned ch, int unsigned ce, int unsigned lun);
+  static task write_shadow_retry(int unsigned ch, int unsigned ce, int unsigned lun);
     int unsigned index = 2 * ce + lun;
     reg_write(shadow_reg(ch, BANK_SEQ + 4 * (RETRY_PC + 0)), mi(7, 28'h1_89EF));
     reg_write(shadow_reg(ch, BANK_SEQ + 4 * (RETRY_PC + 1)), mi(5, 28'(TO_FEATURE)));
@@ -280,7 +280,7 @@
   endtask
 
   // a read that decodes only at retry step 2
-  task automatic expect_retry_success(pnf_expect e);
+  static task expect_retry_success(pnf_expect e);
     e.status_mask = '0;
     e.allow(ST_SUCCESS);
     e.resolve_at_completion = 1'b0;
@@ -290,7 +290,7 @@
   endtask
 
   // sequence-table and retry-table commits on one channel under traffic
-  task automatic test_commit_tables();
+  static task test_commit_tables();
     pnf_expect e;
     pnf_expect other;
     pnf_expect old_read;

@@ -5,12 +5,12 @@
   localparam int unsigned CC_COMMIT_GAP = 3000;
   localparam real CC_LOSS_LIMIT = 0.01;
 
-  int unsigned cc_windows_open;
-  int unsigned cc_commits;
-  int unsigned cc_refusals;
+  static int unsigned cc_windows_open;
+  static int unsigned cc_commits;
+  static int unsigned cc_refusals;
 
   // a changed profile and retry entry committed on one channel whenever its shadow bank is free
-  task automatic cost_commit_loop();
+  static task cost_commit_loop();
     while (cc_windows_open != 0) begin
       logic [31:0] status;
       clocks(CC_COMMIT_GAP);
@@ -36,7 +36,7 @@
 
   // sustained reads on four LUNs of every channel; busy is data beats per clock between completions
   // CC_WINDOW_FIRST and the last four of each channel
-  task automatic cost_run(int unsigned reads_per_lun, bit with_commits, output real busy [NUM_CH]);
+  static task cost_run(int unsigned reads_per_lun, bit with_commits, output real busy [NUM_CH]);
     pnf_expect reads [NUM_CH][CC_LUNS][$];
     longint unsigned window_cycle [NUM_CH][2];
     longint unsigned window_beats [NUM_CH][2];
@@ -128,7 +128,7 @@
   endtask
 
   // data-bus busy of the other seven channels with and without commits on one channel
-  task automatic test_commit_cost(int unsigned reads_per_lun = 6);
+  static task test_commit_cost(int unsigned reads_per_lun = 6);
     real quiet_busy [NUM_CH];
     real commit_busy [NUM_CH];
     real loss_sum = 0.0;

@@ -1,4 +1,4 @@
-  function automatic int first_event_after(int unsigned ch, int unsigned ce, longint unsigned at, bit [7:0] cmd);
+  static function int first_event_after(int unsigned ch, int unsigned ce, longint unsigned at, bit [7:0] cmd);
     foreach (tb_top.targets[ch][ce].events[i]) begin
       if (tb_top.targets[ch][ce].events[i].at > at && tb_top.targets[ch][ce].events[i].cmd == cmd) return i;
     end
@@ -6,7 +6,7 @@
   endfunction
 
   // FFh to lun 0 mid-program, lun 1 of the CE programming too, reads queued behind
-  task automatic reset_mid_program(int unsigned ch, int unsigned ce);
+  static task reset_mid_program(int unsigned ch, int unsigned ce);
     pnf_expect programs[2];
     pnf_expect reads[$];
     pnf_expect reset;
@@ -62,7 +62,7 @@
   endtask
 
   // RESET_LUN while a read is in its data-out
-  task automatic reset_in_data_out(int unsigned ch, int unsigned ce);
+  static task reset_in_data_out(int unsigned ch, int unsigned ce);
     pnf_expect read;
     pnf_expect queued;
     pnf_expect reset;
@@ -82,7 +82,7 @@
   endtask
 
   // a program that never finishes times out; the automatic reset also stops the CE mate
-  task automatic reset_after_timeout(int unsigned ch, int unsigned ce);
+  static task reset_after_timeout(int unsigned ch, int unsigned ce);
     pnf_expect stuck;
     pnf_expect mate;
     pnf_expect queued;
@@ -107,7 +107,7 @@
   endtask
 
   // a die reset lands between two retry steps of a read
-  task automatic reset_between_steps(int unsigned ch, int unsigned ce);
+  static task reset_between_steps(int unsigned ch, int unsigned ce);
     int unsigned counts[SLOTS_PER_PAGE];
     pnf_desc_t desc = make_desc(OPC_READ, ch, ce, 0, 12, 0, 9);
     pnf_expect read;
@@ -159,7 +159,7 @@
     end
   endtask
 
-  task automatic test_die_reset();
+  static task test_die_reset();
     bit [7:0] offsets[$];
     hold_reset();
     set_nand_times(1000, 2000, 3000);

@@ -1,5 +1,5 @@
   // every t on one channel, one lun per level, all levels in flight together
-  task automatic ecc_channel(int unsigned ch, int unsigned rotation);
+  static task ecc_channel(int unsigned ch, int unsigned rotation);
     pnf_desc_t descs[$];
     pnf_expect waiting[$];
     pnf_ref_page pages[$];
@@ -70,7 +70,7 @@
     end
   endtask
 
-  task automatic test_ecc_levels();
+  static task test_ecc_levels();
     hold_reset();
     set_nand_times(1000, 1500, 3000);
     bring_up();

@@ -1,5 +1,5 @@
   // descriptors that fail intake, each pointing into the buffers of two programs not yet fetched
-  task automatic test_invalid_pointers();
+  static task test_invalid_pointers();
     localparam int unsigned CH = 1;
     pnf_expect direct_program;
     pnf_expect list_program;

@@ -1,5 +1,5 @@
   // program, read back, erase, read id and status on one channel
-  task automatic main_path_channel(int unsigned ch);
+  static task main_path_channel(int unsigned ch);
     int unsigned ce = ch;
     int unsigned lun = ch % 2;
     int unsigned block = 20 + 3 * ch;
@@ -31,12 +31,12 @@
           $sformatf("block %0d of ch %0d ce %0d lun %0d is erased in the array", block, ch, ce, lun));
   endtask
 
-  task automatic run_and_wait(pnf_desc_t desc, output pnf_expect e, input int unsigned sg_count = 0);
+  static task run_and_wait(pnf_desc_t desc, output pnf_expect e, input int unsigned sg_count = 0);
     submit(desc, e, null, sg_count);
     wait_done(e);
   endtask
 
-  task automatic test_main_path();
+  static task test_main_path();
     hold_reset();
     set_nand_times(2000, 3000, 6000);
     bring_up();

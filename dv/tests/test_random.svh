@@ -3,10 +3,10 @@
     pnf_desc_t desc;
   } written_t;
 
-  written_t written[$];
-  int unsigned next_page [longint unsigned];
+  static written_t written[$];
+  static int unsigned next_page [longint unsigned];
 
-  function automatic pnf_desc_t random_target(pnf_opcode_e opcode, int unsigned ch);
+  static function pnf_desc_t random_target(pnf_opcode_e opcode, int unsigned ch);
     int unsigned ce = $urandom_range(3);
     int unsigned lun = $urandom_range(1);
     int unsigned block = 200 + $urandom_range(5);
@@ -14,7 +14,7 @@
   endfunction
 
   // one random command on channel ch
-  task automatic random_command(int unsigned ch, int unsigned number);
+  static task random_command(int unsigned ch, int unsigned number);
     pnf_expect e;
     pnf_desc_t desc;
     int unsigned pick = $urandom_range(99);
@@ -106,7 +106,7 @@
   endtask
 
   // random raw pages in blocks 300 and 301
-  function automatic void random_array();
+  static function void random_array();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int ce = 0; ce < 4; ce++) begin
         for (int lun = 0; lun < 2; lun++) begin
@@ -122,7 +122,7 @@
     end
   endfunction
 
-  task automatic random_traffic(int unsigned commands);
+  static task random_traffic(int unsigned commands);
     fork
       begin
         for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -140,7 +140,7 @@
   endtask
 
   // busy timeouts with a shortened timeout in a committed bank
-  task automatic timeout_phase(int unsigned ch);
+  static task timeout_phase(int unsigned ch);
     pnf_expect e;
     pnf_desc_t desc;
     logic [31:0] status;
@@ -183,7 +183,7 @@
   endtask
 
   // program and erase on a write-protected channel
-  task automatic write_protect_phase(int unsigned ch);
+  static task write_protect_phase(int unsigned ch);
     pnf_expect e;
     reg_write(ch_reg(ch, CH_CTRL), 32'h0000_FF02);
     ref_model.write_protect[ch] = 1'b1;
@@ -203,7 +203,7 @@
   endtask
 
   // random suspend limits on the luns the random traffic uses
-  task automatic random_limits();
+  static task random_limits();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int ce = 0; ce < 4; ce++) begin
         for (int lun = 0; lun < 2; lun++) begin
@@ -213,7 +213,7 @@
     end
   endtask
 
-  function automatic int unsigned suspensions_seen();
+  static function int unsigned suspensions_seen();
     int unsigned total = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int ce = 0; ce < NUM_CE; ce++) begin
@@ -223,7 +223,7 @@
     return total;
   endfunction
 
-  task automatic test_random();
+  static task test_random();
     int unsigned commands = 14;
     void'($value$plusargs("COMMANDS=%d", commands));
     hold_reset();
@@ -264,7 +264,7 @@
   endtask
 
   // RESET_LUN on a CE whose other lun is programming, with reads queued behind it
-  task automatic die_reset_phase(int unsigned ch);
+  static task die_reset_phase(int unsigned ch);
     pnf_expect known;
     pnf_expect long_program;
     pnf_expect reset_entry;
@@ -292,7 +292,7 @@
   endtask
 
   // set features moves the read offset of the nand model
-  task automatic feature_phase(int unsigned ch);
+  static task feature_phase(int unsigned ch);
     pnf_expect program_entry;
     pnf_expect e;
     pnf_desc_t desc = make_desc(OPC_PROGRAM, ch, 5, 0, 610, 3, 9);
@@ -323,7 +323,7 @@
   endtask
 
   // forty commands queued, then the channel goes offline
-  task automatic offline_phase(int unsigned ch);
+  static task offline_phase(int unsigned ch);
     pnf_expect queued[$];
     pnf_expect e;
     for (int n = 0; n < 40; n++) begin
@@ -347,9 +347,9 @@
   endtask
 
   // copy and commit an unchanged bank on channel 0 while traffic runs
-  bit commit_stop;
+  static bit commit_stop;
 
-  task automatic commit_loop();
+  static task commit_loop();
     int unsigned commits = 0;
     int unsigned refusals = 0;
     while (!commit_stop) begin
@@ -380,7 +380,7 @@
   endtask
 
   // error responses on a program's data and on a read's data writes
-  task automatic host_error_phase(int unsigned ch);
+  static task host_error_phase(int unsigned ch);
     localparam longint unsigned ERROR_BASE = 64'h0000_0007_0000_0000;
     pnf_expect e;
     pnf_desc_t desc;

@@ -1,10 +1,10 @@
-  function automatic void slot_counts(output int unsigned counts[SLOTS_PER_PAGE], input int unsigned background,
+  static function void slot_counts(output int unsigned counts[SLOTS_PER_PAGE], input int unsigned background,
                                       input bit [15:0] failing, input int unsigned failing_count);
     foreach (counts[k]) counts[k] = failing[k] ? failing_count : background;
   endfunction
 
   // offsets 16 * k in every table entry k of the luns a test uses
-  function automatic void ladder(output bit [7:0] offsets[$], input int unsigned length, input bit [7:0] first = 8'h00,
+  static function void ladder(output bit [7:0] offsets[$], input int unsigned length, input bit [7:0] first = 8'h00,
                                  input bit [7:0] stride = 8'h10);
     offsets.delete();
     offsets.push_back(8'h00);
@@ -12,7 +12,7 @@
   endfunction
 
   // program a page, give it offset-dependent errors, read it and check the loop on the bus
-  task automatic recovery_read(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block, int unsigned page,
+  static task recovery_read(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block, int unsigned page,
                                int unsigned t_level, int unsigned counts[SLOTS_PER_PAGE], bit [7:0] right,
                                int unsigned floor_count, int unsigned step_count, bit scramble, string what,
                                int expected_steps = -1);
@@ -44,7 +44,7 @@
   endtask
 
   // loops that end at different steps, and one that reaches the end of its table
-  task automatic recovery_steps(int unsigned ch);
+  static task recovery_steps(int unsigned ch);
     int unsigned counts[SLOTS_PER_PAGE];
     slot_counts(counts, 20, 16'h0024, 200);
     recovery_read(ch, 0, 0, 10, 0, 9, counts, 8'h30, 3, 8, 1'b0, "two slots recover at step 3", 3);
@@ -64,7 +64,7 @@
   endtask
 
   // commit of new retry tables while a loop is in its fifth step; the loop keeps its own bank
-  task automatic recovery_swap(int unsigned ch);
+  static task recovery_swap(int unsigned ch);
     int unsigned counts[SLOTS_PER_PAGE];
     bit [7:0] offsets[$];
     pnf_expect e;
@@ -109,7 +109,7 @@
   endtask
 
   // a target-scope retry keeps the CE mate off the bus until the restore
-  task automatic recovery_holds_mate(int unsigned ch);
+  static task recovery_holds_mate(int unsigned ch);
     int unsigned counts[SLOTS_PER_PAGE];
     pnf_expect read;
     pnf_expect mate_read;
@@ -150,7 +150,7 @@
     clear_errors(desc);
   endtask
 
-  task automatic test_recovery();
+  static task test_recovery();
     bit [7:0] offsets[$];
     hold_reset();
     set_nand_times(1000, 2000, 3000);

@@ -1,5 +1,5 @@
   // forget every command in flight; their programs and erases may or may not have happened
-  function automatic void abandon_outstanding();
+  static function void abandon_outstanding();
     foreach (cid_live[cid]) begin
       pnf_expect e = ref_model.by_cid[cid];
       ref_model.resolve(e, ST_TIMEOUT);
@@ -10,7 +10,7 @@
   endfunction
 
   // accesses offered in the first clock after reset are held and accepted after the bank loads
-  task automatic first_clock_accesses();
+  static task first_clock_accesses();
     longint unsigned released;
     longint unsigned write_done;
     longint unsigned read_done;
@@ -56,7 +56,7 @@
     reg_write(REG_IRQ_TIMER, 0);
   endtask
 
-  task automatic reset_round(int unsigned round);
+  static task reset_round(int unsigned round);
     pnf_expect e;
 
     // traffic on every channel, then reset part way through
@@ -85,7 +85,7 @@
     start_poller();
   endtask
 
-  task automatic test_reset();
+  static task test_reset();
     pnf_expect e;
     hold_reset();
     set_nand_times(1500, 2500, 5000);

@@ -1,5 +1,5 @@
   // DR-1: a read posted right behind a program to the same block returns the program's data
-  task automatic review_same_block(int unsigned ch, int unsigned gaps[$]);
+  static task review_same_block(int unsigned ch, int unsigned gaps[$]);
     int unsigned page = 0;
     foreach (gaps[i]) begin
       pnf_expect program_entry;
@@ -16,7 +16,7 @@
   endtask
 
   // DR-2: reads and programs interleaved on both luns of one CE, data-out preempted
-  task automatic review_shared_ce(int unsigned ch);
+  static task review_shared_ce(int unsigned ch);
     pnf_expect e;
     pnf_expect last[$];
     for (int lun = 0; lun < 2; lun++) begin
@@ -38,7 +38,7 @@
   endtask
 
   // DR-3: a read on a CE whose other lun is programming, so ready comes from 78h polls
-  task automatic review_poll_path(int unsigned ch);
+  static task review_poll_path(int unsigned ch);
     pnf_expect first;
     pnf_expect long_program;
     pnf_expect read;
@@ -55,7 +55,7 @@
     wait_done(long_program, 200_000);
   endtask
 
-  task automatic test_review();
+  static task test_review();
     hold_reset();
     set_nand_times(1000, 1000, 3000);
     bring_up();

@@ -1,5 +1,5 @@
   // outputs while rst_n is low and in the first clock after it rises
-  function automatic void check_quiet_outputs(string when);
+  static function void check_quiet_outputs(string when);
     bit ok = 1'b1;
     ok &= !tb_top.s_axil_awready && !tb_top.s_axil_wready && !tb_top.s_axil_arready;
     ok &= !tb_top.s_axil_bvalid && !tb_top.s_axil_rvalid;
@@ -14,7 +14,7 @@
     end
   endfunction
 
-  task automatic check_bank_reset_values(int unsigned ch, bit active);
+  static task check_bank_reset_values(int unsigned ch, bit active);
     for (int cyc = 0; cyc < NUM_CYC_TYPES; cyc++) begin
       for (int ph = 0; ph < NUM_PHASES; ph++) begin
         logic [19:0] offset = phase_reg(cyc, ph);
@@ -49,7 +49,7 @@
     end
   endtask
 
-  task automatic test_smoke();
+  static task test_smoke();
     pnf_expect e;
     logic [31:0] value;
 

@@ -1,10 +1,10 @@
-  task automatic submit_wait(pnf_desc_t desc, output pnf_expect e);
+  static task submit_wait(pnf_desc_t desc, output pnf_expect e);
     submit(desc, e);
     wait_done(e, 300_000);
   endtask
 
   // program fail, erase fail and write protect, each counted or not in ERR_COUNT
-  task automatic status_fails(int unsigned ch, int unsigned ce);
+  static task status_fails(int unsigned ch, int unsigned ce);
     pnf_expect e;
     pnf_desc_t desc;
     pnf_fault fault;
@@ -32,7 +32,7 @@
     submit_wait(make_desc(OPC_ERASE, ch, ce, 0, 102, 0, 9), e);
   endtask
 
-  task automatic status_write_protect(int unsigned ch, int unsigned ce);
+  static task status_write_protect(int unsigned ch, int unsigned ce);
     pnf_expect e;
     pnf_expect waiting[$];
     program_page(ch, ce, 0, 110, 0, 9);
@@ -59,7 +59,7 @@
     submit_wait(make_desc(OPC_READ, ch, ce, 0, 111, 0, 9), e);
   endtask
 
-  task automatic test_status();
+  static task test_status();
     hold_reset();
     set_nand_times(1000, 2000, 3000);
     bring_up();

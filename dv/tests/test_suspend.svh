@@ -38,13 +38,13 @@
     bit          stop;
   endclass
 
-  int unsigned latency_rounds [string];
-  longint unsigned latency_worst [string];
-  string latency_worst_where [string];
+  static int unsigned latency_rounds [string];
+  static longint unsigned latency_worst [string];
+  static string latency_worst_where [string];
 
   // per-channel handles into the phy models
 
-  function automatic longint unsigned model_now(int unsigned ch);
+  static function longint unsigned model_now(int unsigned ch);
     case (ch)
       0: return tb_top.g_ch[0].u_phy.now;
       1: return tb_top.g_ch[1].u_phy.now;
@@ -57,7 +57,7 @@
     endcase
   endfunction
 
-  function automatic void phy_profile(int unsigned ch, int unsigned epoch, pnf_profile_t profile);
+  static function void phy_profile(int unsigned ch, int unsigned epoch, pnf_profile_t profile);
     case (ch)
       0: tb_top.g_ch[0].u_phy.set_profile(epoch, profile);
       1: tb_top.g_ch[1].u_phy.set_profile(epoch, profile);
@@ -73,7 +73,7 @@
   // configuration
 
   // suspend: 61h, row, wait, one 78h status read recorded; resume: D2h, row
-  function automatic logic [31:0] suspend_mi(int unsigned index);
+  static function logic [31:0] suspend_mi(int unsigned index);
     case (index)
       0: return pnf_seq_default_pkg::mi_cmd(SUSPEND_CMD);
       1: return pnf_seq_default_pkg::mi_addr(ADDR_ROW, 8'h00);
@@ -88,7 +88,7 @@
 
   // The programs go into the shadow bank, which is committed, and then into the other bank as
   // well, so that every later epoch of the channel has them.
-  task automatic load_suspend_programs(int unsigned ch);
+  static task load_suspend_programs(int unsigned ch);
     logic [31:0] status;
     for (int pass = 0; pass < 2; pass++) begin
       for (int i = 0; i < 8; i++) reg_write(shadow_reg(ch, BANK_SEQ + 4 * (SUSPEND_PC + i)), suspend_mi(i));
@@ -105,7 +105,7 @@
   endtask
 
   // copy the active bank, write the profile fields into the shadow bank and commit it
-  task automatic commit_profile(int unsigned ch, pnf_profile_t profile);
+  static task commit_profile(int unsigned ch, pnf_profile_t profile);
     logic [31:0] status;
     reg_write(ch_reg(ch, CH_COPY), 1);
     for (int cyc = 0; cyc < 5; cyc++) begin
@@ -128,7 +128,7 @@
     reg_expect(ch_reg(ch, CH_STATUS), 8'(status[7:0] + 1), 32'hFF, "CH_STATUS.EPOCH after a commit");
   endtask
 
-  function automatic pnf_phase_t phase_of(bit [5:0] vector, int unsigned count);
+  static function pnf_phase_t phase_of(bit [5:0] vector, int unsigned count);
     pnf_phase_t p;
     p.vec = vector;
     p.count = 8'(count);
@@ -136,7 +136,7 @@
   endfunction
 
   // longer command, address and status phases and a two-clock data cycle
-  function automatic pnf_profile_t slow_profile();
+  static function pnf_profile_t slow_profile();
     pnf_profile_t profile = pnf_seq_default_pkg::default_profile();
     profile.cyc[CYC_CMD][0] = phase_of(6'b110011, 5);
     profile.cyc[CYC_CMD][1] = phase_of(6'b111011, 4);
@@ -154,14 +154,14 @@
     return profile;
   endfunction
 
-  task automatic set_lun_limits(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned limit,
+  static task set_lun_limits(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned limit,
                                 int unsigned per_suspend, int unsigned bypass = 4);
     reg_write(lun_reg(ch, ce, lun, LUN_LIMITS), (bypass << 8) | (per_suspend << 4) | limit);
   endtask
 
   // monitors
 
-  task automatic watch_lun(lun_watch w);
+  static task watch_lun(lun_watch w);
     pnf_nand_lun die = tb_top.targets[w.ch][w.ce].lun[w.lun];
     pnf_nand_lun mate = tb_top.targets[w.ch][w.ce].lun[1 - w.lun];
     longint unsigned last_read = die.read_started_at;
@@ -195,7 +195,7 @@
     end
   endtask
 
-  task automatic start_watch(int unsigned ch, int unsigned ce, int unsigned lun, output lun_watch w);
+  static task start_watch(int unsigned ch, int unsigned ce, int unsigned lun, output lun_watch w);
     lun_watch watch = new();
     watch.ch = ch;
     watch.ce = ce;
@@ -206,7 +206,7 @@
     join_none
   endtask
 
-  task automatic watch_bus(bus_log log);
+  static task watch_bus(bus_log log);
     while (!log.stop) begin
       @(posedge tb_top.clk);
       if (tb_top.phy_phase_start[log.ch] && tb_top.phy_phase[log.ch] == 0 && tb_top.phy_cyc_type[log.ch] != CYC_IDLE) begin
@@ -225,7 +225,7 @@
     end
   endtask
 
-  task automatic wait_kind(int unsigned ch, int unsigned ce, int unsigned lun, busy_kind_e kind,
+  static task wait_kind(int unsigned ch, int unsigned ce, int unsigned lun, busy_kind_e kind,
                            int unsigned limit = 100_000);
     longint unsigned start = tb_top.cycle;
     while (tb_top.targets[ch][ce].lun[lun].kind != kind && tb_top.cycle - start < limit) clocks(1);
@@ -235,7 +235,7 @@
     end
   endtask
 
-  task automatic program_known(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block,
+  static task program_known(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block,
                                int unsigned page);
     pnf_expect e;
     submit(make_desc(OPC_PROGRAM, ch, ce, lun, block, page, 9), e);
@@ -244,7 +244,7 @@
 
   // checks
 
-  function automatic void check_reads(lun_watch w, pnf_ref_suspend_plan plan, bit one_at_a_time,
+  static function void check_reads(lun_watch w, pnf_ref_suspend_plan plan, bit one_at_a_time,
                                       int unsigned expected_reads, string what);
     check(w.reads.size() == expected_reads,
           $sformatf("%s: %0d reads reached the lun, expected %0d", what, w.reads.size(), expected_reads));
@@ -267,7 +267,7 @@
     end
   endfunction
 
-  function automatic void check_resumes(lun_watch w, int unsigned suspensions, string what);
+  static function void check_resumes(lun_watch w, int unsigned suspensions, string what);
     pnf_nand_lun die = tb_top.targets[w.ch][w.ce].lun[w.lun];
     check(w.suspensions == suspensions,
           $sformatf("%s: %0d suspensions took effect, expected %0d", what, w.suspensions, suspensions));
@@ -275,7 +275,7 @@
           $sformatf("%s: %0d resume commands, expected %0d", what, die.resume_commands, suspensions));
   endfunction
 
-  function automatic int find_cycle(bus_log log, int from, pnf_cyc_type_e kind, int unsigned ce, bit [7:0] value,
+  static function int find_cycle(bus_log log, int from, pnf_cyc_type_e kind, int unsigned ce, bit [7:0] value,
                                     longint unsigned after);
     for (int i = from; i < log.cycles.size(); i++) begin
       bus_cycle_t c = log.cycles[i];
@@ -284,12 +284,12 @@
     return -1;
   endfunction
 
-  function automatic bit is_cycle(bus_log log, int index, pnf_cyc_type_e kind, int unsigned ce);
+  static function bit is_cycle(bus_log log, int index, pnf_cyc_type_e kind, int unsigned ce);
     return index >= 0 && index < log.cycles.size() && log.cycles[index].kind == kind && log.cycles[index].ce == ce;
   endfunction
 
   // a 78h status read of lun that ends just before index
-  function automatic bit status_read_before(bus_log log, int index, int unsigned ce, int unsigned lun);
+  static function bit status_read_before(bus_log log, int index, int unsigned ce, int unsigned lun);
     if (!is_cycle(log, index - 1, CYC_STAT, ce)) return 1'b0;
     for (int a = 2; a <= 4; a++) if (!is_cycle(log, index - a, CYC_ADDR, ce)) return 1'b0;
     if (!is_cycle(log, index - 5, CYC_CMD, ce) || log.cycles[index - 5].value != 8'h78) return 1'b0;
@@ -298,7 +298,7 @@
 
   // The ready poll (when R/B# cannot tell), the confirming status read and the read's 00h, address
   // and 30h must follow each other on the bus with no cycle of another operation between them.
-  function automatic void check_hold(bus_log log, int unsigned ce, int unsigned lun, longint unsigned ready_at,
+  static function void check_hold(bus_log log, int unsigned ce, int unsigned lun, longint unsigned ready_at,
                                      bit mate_busy, string what, output bit polled);
     int start = find_cycle(log, 0, CYC_CMD, ce, 8'h00, ready_at);
     polled = 1'b0;
@@ -318,7 +318,7 @@
   // scenarios
 
   // erase suspended for one read, then for two reads queued together
-  task automatic suspend_erase_basic(int unsigned ch);
+  static task suspend_erase_basic(int unsigned ch);
     pnf_expect erase_entry;
     pnf_expect reads[$];
     pnf_expect e;
@@ -355,7 +355,7 @@
   endtask
 
   // program suspended for a read, program data checked in the array and read back
-  task automatic suspend_program(int unsigned ch);
+  static task suspend_program(int unsigned ch);
     pnf_expect program_entry;
     pnf_expect e;
     pnf_ref_page page = new();
@@ -386,7 +386,7 @@
   endtask
 
   // one read at a time mid-erase: the read after the limit waits for the erase
-  task automatic suspend_limit_corner(int unsigned ch, int unsigned limit);
+  static task suspend_limit_corner(int unsigned ch, int unsigned limit);
     pnf_expect erase_entry;
     pnf_expect e;
     pnf_expect last;
@@ -430,7 +430,7 @@
   endtask
 
   // ten reads queued mid-erase, limit 3 and two reads per suspension, erase timeout below its parked time
-  task automatic suspend_bounded(int unsigned ch);
+  static task suspend_bounded(int unsigned ch);
     pnf_expect erase_entry;
     pnf_expect reads[$];
     pnf_expect e;
@@ -471,7 +471,7 @@
   endtask
 
   // the op ends just before the suspend's 61h reaches the lun
-  task automatic end_before_suspend(int unsigned ch, int unsigned ce, busy_kind_e kind);
+  static task end_before_suspend(int unsigned ch, int unsigned ce, busy_kind_e kind);
     pnf_nand_lun die = tb_top.targets[ch][ce].lun[0];
     bit seen = 1'b0;
     while (!seen) begin
@@ -487,7 +487,7 @@
   endtask
 
   // DR-6: erase and program set to fail, ended just before the suspend lands
-  task automatic suspend_finds_done(int unsigned ch);
+  static task suspend_finds_done(int unsigned ch);
     pnf_expect op_entry;
     pnf_expect e;
     pnf_desc_t desc;
@@ -532,9 +532,9 @@
 
   // background load for the latency rounds
 
-  bit latency_stop [NUM_CH];
+  static bit latency_stop [NUM_CH];
 
-  task automatic mate_programs(int unsigned ch, int unsigned ce);
+  static task mate_programs(int unsigned ch, int unsigned ce);
     int unsigned page = 0;
     while (!latency_stop[ch]) begin
       pnf_expect e;
@@ -544,7 +544,7 @@
     end
   endtask
 
-  task automatic streamer(int unsigned ch, int unsigned ce);
+  static task streamer(int unsigned ch, int unsigned ce);
     int unsigned n = 0;
     while (!latency_stop[ch]) begin
       pnf_expect e;
@@ -555,7 +555,7 @@
   endtask
 
   // suspend-to-read latency with the ce mate programming and three other ces streaming data out
-  task automatic suspend_latency_rounds(int unsigned ch, bit slow, int unsigned rounds);
+  static task suspend_latency_rounds(int unsigned ch, bit slow, int unsigned rounds);
     string profile_name = slow ? "slow" : "reset";
     string what = $sformatf("ch %0d %s profile", ch, profile_name);
     lun_watch w;
@@ -641,21 +641,21 @@
     hit($sformatf("suspend_latency_%s", profile_name));
   endtask
 
-  function automatic void report_latency();
+  static function void report_latency();
     foreach (latency_rounds[name]) begin
       $display("SUSPEND_LATENCY %s profile: worst %0d clocks (%s) over %0d rounds, limit %0d", name,
                latency_worst[name], latency_worst_where[name], latency_rounds[name], SUSPEND_LATENCY_LIMIT);
     end
   endfunction
 
-  task automatic suspend_setup();
+  static task suspend_setup();
     hold_reset();
     set_nand_times(1500, 2500, 5000);
     bring_up();
     for (int ch = 0; ch < NUM_CH; ch++) load_suspend_programs(ch);
   endtask
 
-  task automatic test_suspend();
+  static task test_suspend();
     suspend_setup();
     fork
       suspend_erase_basic(0);
@@ -673,7 +673,7 @@
   endtask
 
   // the latency measurement alone, on every channel and more rounds
-  task automatic test_suspend_latency();
+  static task test_suspend_latency();
     int unsigned rounds = 6;
     void'($value$plusargs("ROUNDS=%d", rounds));
     suspend_setup();

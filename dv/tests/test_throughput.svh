@@ -4,10 +4,10 @@
   localparam int unsigned TP_WINDOW_LAST = 20;
   localparam int unsigned TP_IN_FLIGHT = 2;
 
-  longint unsigned page_end [NUM_CH][TP_LUNS][$];
+  static longint unsigned page_end [NUM_CH][TP_LUNS][$];
 
   // time in memory-model clocks at which each lun's data-out reaches the end of the page
-  task automatic watch_page_ends(int unsigned ch);
+  static task watch_page_ends(int unsigned ch);
     int unsigned previous [TP_LUNS];
     foreach (previous[ce]) previous[ce] = tb_top.targets[ch][ce].lun[0].column_beat;
     forever begin
@@ -20,7 +20,7 @@
     end
   endtask
 
-  task automatic test_throughput();
+  static task test_throughput();
     pnf_expect e;
     pnf_expect reads [NUM_CH][TP_LUNS][$];
     longint unsigned window_cycle [NUM_CH][2];
