@@ -107,9 +107,10 @@ in the other 30 bytes. The metadata beat is read first so that slots complete
 while the data arrives.
 
 A slot is complete when its 33 words are in the buffer. Its encoder job is then
-queued, in the order slots complete, in a FIFO of ``NUM_CH * 16`` entries. This
-depth holds every slot of one staged program per channel, which the scheduler
-never exceeds. When the 16 encoder jobs are done and no host read is
+queued, in the order slots complete, in a FIFO of ``NUM_CH * 32`` entries. This
+depth holds every slot of both buffers of every channel, so the FIFO cannot
+fill even when the scheduler stages the two programs of a multi-plane pair on
+every channel at once and the encoder pool takes no job. When the 16 encoder jobs are done and no host read is
 outstanding, the context sends ``dmover_sched_staged`` with ``host_error`` set
 if any read beat of the command had an error response. The data is staged even
 after an error. The scheduler frees a program buffer itself.
@@ -394,7 +395,9 @@ testbench          what it covers
                    passes 1 and 2 followed by a new read of the same buffer, and
                    programs staged with 12% memory ready and 400 clocks read
                    latency, each followed by another program in the same
-                   buffer.
+                   buffer. Last, all 16 buffers stage a program while the
+                   encoder takes no job, and the block must hold all 256
+                   encoder jobs at once.
 ``rrm``            3,000 reads over 16 buffers with random fail maps, retry
                    table lengths that change under traffic and random ready on
                    all three outputs. Every retry, restore and final is checked

@@ -95,7 +95,7 @@ module pnf_dmover
   localparam int unsigned RAM_DEPTH = NUM_BUFS * SG_BEATS;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned DEC_FIFO_DEPTH = 16;
-  localparam int unsigned ENC_FIFO_DEPTH = NUM_CH * SLOTS_PER_PAGE;
+  localparam int unsigned ENC_FIFO_DEPTH = NUM_BUFS * SLOTS_PER_PAGE;
   localparam int unsigned CH_INDEX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam int unsigned BUF_INDEX_W = $clog2(NUM_BUFS);
 
@@ -191,8 +191,8 @@ module pnf_dmover
   slot_ref_t dec_head;
   logic      enc_push_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the encoder fifo holds every slot of one staged program per channel, and
-  // the bound checker asserts that it never fills
+  // the encoder fifo has room for every slot of every buffer, so it never
+  // fills, which the bound checker asserts
   logic      enc_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   slot_ref_t enc_push;

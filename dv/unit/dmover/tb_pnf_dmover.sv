@@ -222,6 +222,9 @@ module tb_pnf_dmover;
   logic        capacity_mode;
   logic        release_now;
   logic        first_access_seen;
+  logic        enc_hold;
+  int unsigned enc_queued;
+  int unsigned enc_queued_max;
 
   cmd_t        cmds [$];
   cmd_t        cur [NUM_BUFS];
@@ -687,7 +690,7 @@ module tb_pnf_dmover;
         enc_jobs_seen[b]++;
         enc_job_queue.push_back(dmover_enc_job);
       end
-      enc_dmover_job_ready <= (enc_job_queue.size() < 2) && ($urandom_range(99) < 80);
+      enc_dmover_job_ready <= !enc_hold && (enc_job_queue.size() < 2) && ($urandom_range(99) < 80);
 
       for (int e = 0; e < 2; e++) begin
         if (!enc_unit[e].active && enc_job_queue.size() != 0) begin
@@ -1194,6 +1197,23 @@ module tb_pnf_dmover;
     end
   end
 
+  // encoder jobs waiting inside the block
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enc_queued = 0;
+    end else begin
+      if (dut.enc_push_valid && dut.enc_push_ready) begin
+        enc_queued++;
+      end
+      if (dmover_enc_job_valid && enc_dmover_job_ready) begin
+        enc_queued--;
+      end
+      if (enc_queued > enc_queued_max) begin
+        enc_queued_max = enc_queued;
+      end
+    end
+  end
+
   // state of every busy buffer when the watchdog fires
   logic dump_state;
   for (genvar b = 0; b < NUM_BUFS; b++) begin : g_dump
@@ -1515,6 +1535,34 @@ module tb_pnf_dmover;
     run_plan(200000, "reads stopped in a retry pass");
   endtask
 
+  // Every buffer stages a program while the encoder takes no job, so the
+  // block must hold all 16 slots of both programs of every channel.
+  task automatic run_staging_burst_case();
+    int unsigned quiet;
+    int unsigned stop;
+    ready_percent = 100;
+    mem_latency = 30;
+    enc_hold = 1'b1;
+    enc_queued_max = 0;
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      add_cmd(b, new_cmd(1'b1, b % 3 == 0, 1'b0));
+    end
+    quiet = 0;
+    stop = cycle + 100000;
+    while (quiet < 200 && cycle < stop) begin
+      @(posedge clk);
+      quiet = (assign_queue.size() == 0 && mem_reads.size() == 0) ? quiet + 1 : 0;
+    end
+    check(enc_queued_max == NUM_BUFS * 16, $sformatf("%0d encoder jobs held at once, expected %0d",
+          enc_queued_max, NUM_BUFS * 16));
+    enc_hold = 1'b0;
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      add_cmd(b, new_cmd(1'b1, 1'b0, 1'b0));
+    end
+    run_plan(200000, "both buffers of every channel staged at once");
+    ready_percent = 70;
+  endtask
+
   initial begin
     int unsigned watchdog;
     string mode;
@@ -1525,6 +1573,8 @@ module tb_pnf_dmover;
     capacity_mode = $test$plusargs("capacity");
     dump_state = 1'b0;
     release_now = 1'b0;
+    enc_hold = 1'b0;
+    enc_queued_max = 0;
     void'($urandom(seed));
     passed = 0;
     failed = 0;
@@ -1588,6 +1638,7 @@ module tb_pnf_dmover;
       run_host_error_case();
       run_abort_case();
       run_backpressure_case();
+      run_staging_burst_case();
     end else begin
       run_plan(watchdog, "plan");
     end
