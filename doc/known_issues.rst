@@ -149,11 +149,6 @@ Weaknesses
        same block is final may lose the race against the resume, which is
        dispatched when no read can be picked. The top-level tests queue reads
        to different blocks, so this order is not checked there.
-   * - FAIL during a suspension in the NAND model
-     - While a failing erase or program is suspended and the LUN is ready,
-       78h shows FAIL together with the suspended bit, because the model sets
-       FAIL when the operation starts. The sequencer ignores FAIL when the
-       suspended bit is set, so no test depends on it.
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.

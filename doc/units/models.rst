@@ -132,7 +132,8 @@ Flash Control for Solid-State Disks", section 2.1.4): bit 0 FAIL, bit 6 RDY,
 bit 7 WP (1 = not protected, the live WP# pin). The suspended flag goes to bit
 ``suspend_bit`` (2, as the reset profile's ``susp_bit``). After a reset with
 WP# high the status is C0h. FAIL is reported only while the LUN is ready, and
-a new read, program or erase clears it. Each plane has its own FAIL. A status
+a new read, program or erase clears it. A program or erase sets it when its
+busy time ends, so a suspended operation shows the suspended bit without FAIL. Each plane has its own FAIL. A status
 read after 78h shows the FAIL of the addressed plane, and one after 70h shows
 FAIL when either plane failed. A single-plane program or erase sets FAIL on both
 planes, and a plane of a pair that failed leaves its page or block unchanged

@@ -363,6 +363,9 @@ ready, before its status poll         ``EVT_DONE``, no 61h on the bus, the read 
                                       after the program
 suspend of an erase set to fail,      the read runs, the resumed erase ends with
 with a read inside                    ``ERASE_FAIL`` and leaves the block unchanged
+suspend of a program set to fail      status shows RDY and the suspended bit without
+                                      FAIL in the suspension, the resumed program
+                                      ends with ``PROGRAM_FAIL`` and FAIL set
 ====================================  ================================================
 
 It then runs multi-plane pairs on one LUN, with the expected data taken from

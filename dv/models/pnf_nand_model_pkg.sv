@@ -174,7 +174,6 @@ package pnf_nand_model_pkg;
       end
       kind = KIND_IDLE;
       if (effect_pending && !suspended) begin
-        // a read during a suspension clears fail_bit, so the outcome is taken again here
         fail_bit = effect_fail;
         apply_effect();
       end
@@ -199,7 +198,8 @@ package pnf_nand_model_pkg;
       effect_row_fail.delete();
     endfunction
 
-    // a single-plane op reports its result on both planes
+    // A single-plane op reports its result on both planes. FAIL stays clear until
+    // the op ends, so a suspension of a failing op does not show it early.
     function void set_fail(input bit plane_fail [$], input int unsigned planes [$]);
       effect_fail = 1'b0;
       effect_fail_plane = '{1'b0, 1'b0};
@@ -211,8 +211,8 @@ package pnf_nand_model_pkg;
           effect_fail_plane[planes[i]] = plane_fail[i];
         end
       end
-      fail_bit = effect_fail;
-      fail_plane = effect_fail_plane;
+      fail_bit = 1'b0;
+      fail_plane = '{1'b0, 1'b0};
     endfunction
 
     function void start(input busy_kind_e new_kind, input longint unsigned now,

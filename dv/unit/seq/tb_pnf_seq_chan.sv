@@ -809,6 +809,31 @@ module tb_pnf_seq_chan;
             $sformatf("failing erase keeps its FAIL through a suspension (%s)", evt.status.name()));
     end
 
+    // a suspended program that will fail shows no FAIL while it is suspended
+    begin
+      logic [ROW_W-1:0] prog_row;
+      bit [7:0]         status;
+      prog_row = ROW_W'((22 << 8) | 2);
+      load_program_buffer(1'b0, 1400);
+      u_phy.target[2].fail_program(0, prog_row);
+      send_op(make_op(72, EP_PROGRAM, 2, 0, 22, 2));
+      while (!u_phy.target[2].lun[0].busy(u_phy.now)) begin
+        @(posedge clk);
+      end
+      send_op(make_op(72, EP_SUSPEND, 2, 0, 22, 2));
+      wait_op_evt(72, EP_SUSPEND, evt);
+      status = u_phy.target[2].status_byte(0, u_phy.now);
+      check((evt.kind == EVT_SUSPENDED) && status[6] && status[2] && !status[0] && !evt.nand_status[0],
+            $sformatf("failing program shows no FAIL while suspended (status %02h, event %02h)", status,
+                      evt.nand_status));
+      send_op(make_op(72, EP_RESUME, 2, 0, 22, 2));
+      wait_op_evt(72, EP_PROGRAM, evt);
+      status = u_phy.target[2].status_byte(0, u_phy.now);
+      check((evt.kind == EVT_DONE) && (evt.status == ST_PROGRAM_FAIL) && evt.nand_status[0] && status[0]
+            && !status[2] && !u_phy.target[2].page_written(0, prog_row),
+            $sformatf("resumed program reports its FAIL (%s, status %02h)", evt.status.name(), status));
+    end
+
     repeat (200) @(posedge clk);
     check(busy_violations() == 0, $sformatf("nand model saw no command to a busy lun (%0d)", busy_violations()));
     begin
