@@ -102,9 +102,6 @@ Weaknesses
 
    * - item
      - reason
-   * - stream command rate
-     - ``s_cmd`` takes at most one descriptor every two clocks, because the
-       descriptor waits in one register for the front end.
    * - stream write-data rate
      - Each burst of a page costs one clock to match its read in the burst
        table, so a page of 513 beats takes at least 518 clocks on

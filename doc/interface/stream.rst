@@ -27,10 +27,11 @@ are otherwise those of the ring build, so a READ or PROGRAM is never INVALID
 because of its pointers.
 
 ``s_cmd_tready`` is low until the configuration bank has loaded its reset
-contents, and from each transfer until the front end has taken that
-descriptor, which needs a free tag. The block therefore takes at most one
-descriptor every two clocks, and while no tag is free one descriptor waits
-inside it.
+contents. After that the block holds up to two descriptors that the front end
+has not yet taken, and ``s_cmd_tready`` is low while it holds two. The front
+end takes a descriptor when it has a free tag for it, so the block accepts one
+descriptor per clock while tags are free, and while no tag is free two
+descriptors wait inside it.
 
 Tags
 ~~~~

@@ -50,10 +50,13 @@ a one-beat metadata write, each burst inside one slot.
 Commands
 --------
 
-A descriptor on ``s_cmd`` is cleared of its pointers and held in one register
-until the front end takes it. ``s_cmd_tready`` is high only while the register
-is empty and ``cfg_init_done`` is set, so a descriptor that waits for a free
-tag holds the port. The front end allocates tags from its FIFO pool and frees a
+A descriptor on ``s_cmd`` is cleared of its pointers and held in a head
+register until the front end takes it. A descriptor that arrives while the head
+waits goes to a skid register and moves to the head when the head leaves.
+``s_cmd_tready`` is high while the skid register is empty and ``cfg_init_done``
+is set. It is therefore a flop output, the port takes one descriptor per clock
+while the front end keeps up, and two descriptors that wait for free tags hold
+the port. The front end allocates tags from its FIFO pool and frees a
 tag in the clock its completion entry is taken, which gives the tag order that
 the specification states.
 
@@ -120,7 +123,7 @@ Reset
 -----
 
 Every register, FIFO count and table valid bit is reset by ``rst_n``. The
-readies of ``s_cmd`` and ``s_wdata`` come from ``cfg_init_done``, the command
+readies of ``s_cmd`` and ``s_wdata`` come from ``cfg_init_done``, the skid
 register and the credit, and the valids of ``m_rdata`` and ``m_cmpl`` come from
 FIFO counts and the front end's completion register, so all four ports are
 closed while ``rst_n`` is low.

@@ -70,8 +70,12 @@ module pnf_stream_if
 
   logic             cmd_valid_q;
   pnf_desc_t        cmd_q;
+  logic             skid_valid_q;
+  pnf_desc_t        skid_q;
   pnf_desc_t        cmd_in;
   logic             cmd_fire;
+  logic             cmd_leave;
+  logic             cmd_load;
 
   logic             wdata_cmpl_req_valid;
   logic             cmpl_wdata_req_ready;
@@ -92,18 +96,38 @@ module pnf_stream_if
     cmd_in.flags[FLAG_SG] = 1'b0;
   end
 
-  assign s_cmd_tready = cfg_init_done && !cmd_valid_q;
+  // A descriptor that arrives while the head waits for the front end goes to
+  // the skid register, so s_cmd_tready stays a flop output at one per clock.
+  assign s_cmd_tready = cfg_init_done && !skid_valid_q;
   assign cmd_fire = s_cmd_tvalid && s_cmd_tready;
+  assign cmd_leave = cmd_valid_q && fe_host_desc_ready;
+  assign cmd_load = (!cmd_valid_q || cmd_leave) && (skid_valid_q || cmd_fire);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_valid_q <= 1'b0;
       cmd_q <= '0;
-    end else if (cmd_fire) begin
-      cmd_valid_q <= 1'b1;
-      cmd_q <= cmd_in;
-    end else if (fe_host_desc_ready) begin
-      cmd_valid_q <= 1'b0;
+    end else begin
+      if (cmd_load) begin
+        cmd_q <= skid_valid_q ? skid_q : cmd_in;
+      end
+      if (cmd_load || cmd_leave) begin
+        cmd_valid_q <= cmd_load;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+      skid_q <= '0;
+    end else begin
+      if (cmd_fire && cmd_valid_q && !cmd_leave) begin
+        skid_q <= cmd_in;
+      end
+      if ((cmd_fire && cmd_valid_q && !cmd_leave) || cmd_leave) begin
+        skid_valid_q <= cmd_fire && cmd_valid_q && !cmd_leave;
+      end
     end
   end
 

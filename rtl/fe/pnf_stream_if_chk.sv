@@ -37,6 +37,8 @@ module pnf_stream_if_chk
   input pnf_hmem_wresp_t      hmem_dmover_b,
 
   // internal state
+  input logic               cmd_valid,
+  input logic               skid_valid,
   input logic               request_push,
   input logic               request_push_ready,
   input logic               page_push,
@@ -65,6 +67,10 @@ module pnf_stream_if_chk
     hmem_dmover_r_valid && !dmover_hmem_r_ready |=> hmem_dmover_r_valid && $stable(hmem_dmover_r));
   a_b_stable: assert property (@(posedge clk) disable iff (!rst_n)
     hmem_dmover_b_valid && !dmover_hmem_b_ready |=> hmem_dmover_b_valid && $stable(hmem_dmover_b));
+
+  // the skid register fills only behind a waiting head
+  a_cmd_skid: assert property (@(posedge clk) disable iff (!rst_n)
+    skid_valid |-> cmd_valid);
 
   // the host keeps its own offers
   a_host_cmd_stable: assert property (@(posedge clk) disable iff (!rst_n)
@@ -130,6 +136,8 @@ bind pnf_stream_if pnf_stream_if_chk u_stream_if_chk (
   .hmem_dmover_b_valid (hmem_dmover_b_valid),
   .dmover_hmem_b_ready (dmover_hmem_b_ready),
   .hmem_dmover_b       (hmem_dmover_b),
+  .cmd_valid           (cmd_valid_q),
+  .skid_valid          (skid_valid_q),
   .request_push        (u_wdata.ar_fire && u_wdata.ar_meta),
   .request_push_ready  (u_wdata.request_push_ready),
   .page_push           (u_wdata.request_taken),

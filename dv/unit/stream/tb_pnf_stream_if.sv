@@ -151,17 +151,12 @@ module tb_pnf_stream_if;
   pnf_desc_t cmd_queue[$];
   pnf_desc_t cmd_expect[$];
   int        cmds_taken;
-  int        cmd_last_fire;
 
   always @(posedge clk) begin
     if (s_cmd_tvalid && s_cmd_tready) begin
       cmd_queue.pop_front();
       cmds_taken++;
-      if (cmd_last_fire == 1) begin
-        error("s_cmd took two descriptors in consecutive clocks");
-      end
     end
-    cmd_last_fire <= (s_cmd_tvalid && s_cmd_tready) ? 1 : 0;
     if (s_cmd_tvalid && !s_cmd_tready) begin
       // hold the offer
     end else if (cmd_queue.size() != 0 && chance(valid_percent)) begin
@@ -694,6 +689,39 @@ module tb_pnf_stream_if;
     finish_test();
   endtask
 
+  // with the front end always ready, s_cmd takes one descriptor per clock,
+  // and with it stalled, exactly two wait inside the block
+  task automatic test_command_rate();
+    int start_taken;
+    test_name = "command_rate";
+    apply_reset(5);
+    ready_percent = 100;
+    valid_percent = 100;
+    add_commands(200);
+    while (cmds_taken < 10) begin
+      @(posedge clk);
+    end
+    start_taken = cmds_taken;
+    repeat (100) @(posedge clk);
+    if (cmds_taken - start_taken != 100) begin
+      error($sformatf("%0d descriptors in 100 clocks", cmds_taken - start_taken));
+    end
+    ready_percent = 0;
+    repeat (50) @(posedge clk);
+    start_taken = cmds_taken;
+    repeat (50) @(posedge clk);
+    if (cmds_taken != start_taken || s_cmd_tready || cmd_expect.size() != cmd_queue.size() + 2) begin
+      error($sformatf("%0d descriptors inside the block with the front end stalled, expected 2",
+                      cmd_expect.size() - cmd_queue.size()));
+    end
+    ready_percent = 100;
+    wait_idle(0, 0);
+    if (cmds_taken != 200) begin
+      error($sformatf("%0d of 200 descriptors taken", cmds_taken));
+    end
+    finish_test();
+  endtask
+
   task automatic test_programs();
     test_name = "programs";
     apply_reset(5);
@@ -855,6 +883,7 @@ module tb_pnf_stream_if;
     m_cmpl_tready = 1'b0;
 
     test_commands();
+    test_command_rate();
     test_programs();
     test_review();
     test_reads();
