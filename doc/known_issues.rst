@@ -154,9 +154,6 @@ Weaknesses
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.
-   * - encoder reset mid-write
-     - A reset while an encoder writes parity can leave part of words 32 to
-       35 of the slot written.
    * - simulation cost
      - The chip runs at a few thousand clocks per second in Verilator, most
        of it in the BCH decoder pool and the NAND models, so a top-level test

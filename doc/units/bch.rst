@@ -280,7 +280,10 @@ Reset
 Reset drops every job in flight and returns nothing for it. A job dropped while
 writing can leave some of words 32 to 35 written and the others unchanged, so
 the data mover must run the job again. Read data that returns after reset is
-ignored.
+ignored. In the chip the data mover and the scheduler share the reset, so the
+program is forgotten with its buffer, and the next program staged in that
+buffer writes words 0 to 32 of every slot before its own encoder jobs rewrite
+words 32 to 35. Partly written parity therefore never reaches the NAND.
 
 Checks and tests
 ~~~~~~~~~~~~~~~~
