@@ -69,6 +69,7 @@
     bit [7:0] offsets[$];
     pnf_expect e;
     pnf_desc_t desc = make_desc(OPC_READ, ch, 0, 0, 20, 0, 9);
+    pnf_nand_event_t found[$];
     int unsigned old_epoch;
     int unsigned old_bank;
 
@@ -89,8 +90,16 @@
     submit(desc, e);
     wait_offset_writes(ch, 0, 5);
     commit_channel(ch);
+    offset_writes(ch, 0, found);
+    check(found.size() == 5, $sformatf("swap case: commit landed after %0d feature writes, expected in step 5",
+                                       found.size()));
     note($sformatf("ch %0d: committed epoch %0d during retry step 5", ch, channel_epoch[ch]));
     hit("commit_in_retry_step_5");
+
+    // the old bank is now the shadow bank and busy until the loop ends, so its table cannot change
+    reg_expect(ch_reg(ch, CH_STATUS), 32'h1 << CH_STATUS_SHADOW_BUSY, 32'h1 << CH_STATUS_SHADOW_BUSY,
+               "CH_STATUS.SHADOW_BUSY in the loop across the commit");
+    reg_write(shadow_reg(ch, BANK_RETRY + 20'(4 * 6)), 32'h0000_00EE, RESP_SLVERR);
     wait_done(e, 600_000);
     check(e.retry_steps == 7, $sformatf("swap case: reference model predicts step %0d, expected 7", e.retry_steps));
     check_offset_writes(ch, 0, 0, old_bank, old_epoch, 7, "loop across a commit");
