@@ -648,19 +648,26 @@ package pnf_nand_model_pkg;
       plane = (row >> page_bits) & 1;
       offset = lun[l].features[8'h89][7:0];
       for (int k = 0; k < SLOTS_PER_PAGE; k++) begin
-        int unsigned count;
-        int unsigned span_bits;
-        int unsigned seed;
-        count = spec.errors_at(k, offset);
-        span_bits = spec.span_bytes * 8;
-        seed = (key_of(row) * 32'h9E37_79B1 + k * 40503) % span_bits;
-        for (int i = 0; i < count && i < span_bits; i++) begin
-          int unsigned bit_index;
+        int unsigned bits[$];
+        error_bits(row, k, spec.errors_at(k, offset), spec.span_bytes, bits);
+        foreach (bits[i]) begin
           int unsigned byte_index;
-          bit_index = (seed + i * ERROR_STRIDE) % span_bits;
-          byte_index = k * SLOT_BYTES + bit_index / 8;
-          lun[l].page_reg[plane][byte_index / 4][(byte_index % 4) * 8 + bit_index % 8] ^= 1'b1;
+          byte_index = k * SLOT_BYTES + bits[i] / 8;
+          lun[l].page_reg[plane][byte_index / 4][(byte_index % 4) * 8 + bits[i] % 8] ^= 1'b1;
         end
+      end
+    endfunction
+
+    // flipped bits of one slot as slot byte * 8 + bit, so that a test can decode the pattern
+    function void error_bits(input int unsigned row, input int unsigned slot, input int unsigned count,
+                             input int unsigned span_bytes, ref int unsigned bits[$]);
+      int unsigned span_bits;
+      int unsigned seed;
+      span_bits = span_bytes * 8;
+      seed = (key_of(row) * 32'h9E37_79B1 + slot * 40503) % span_bits;
+      bits.delete();
+      for (int i = 0; i < count && i < span_bits; i++) begin
+        bits.push_back((seed + i * ERROR_STRIDE) % span_bits);
       end
     endfunction
 

@@ -131,6 +131,13 @@ package pnf_ref_pkg;
     // slots whose decode may go either way (t+1 to t+8 errors)
     bit [15:0]   uncertain;
 
+    // slots whose outcome galois gave: a failure, or the corrected count and the page bytes that
+    // differ from the programmed data after the decoder's flips (metadata pair k at 16384 + 2k)
+    bit [15:0]   decided;
+    bit [15:0]   decided_fail;
+    int unsigned decided_corrected[SLOTS_PER_PAGE];
+    byte unsigned decided_xor[int unsigned];
+
     function int unsigned errors_at(int unsigned slot, bit [7:0] offset);
       int distance;
       longint unsigned count;
@@ -236,6 +243,10 @@ package pnf_ref_pkg;
       if (!faults.exists(page_key(expect_entry.desc))) return;
       fault = faults[page_key(expect_entry.desc)];
       if (!fault.has_errors) return;
+      if (fault.decided != 0 && !fault.retry_model && expect_entry.retry_bank < 0) begin
+        decided_outcome(expect_entry, fault);
+        return;
+      end
       if (fault.retry_model || fault.uncertain != 0 || expect_entry.retry_bank >= 0) begin
         predict_recovery(expect_entry, fault);
         return;
@@ -254,6 +265,39 @@ package pnf_ref_pkg;
           expect_entry.max_corrected = -1;
         end
       end
+    endfunction
+
+    // a read without retry tables whose slots beyond t were decoded by galois
+    function void decided_outcome(pnf_expect expect_entry, pnf_fault fault);
+      int unsigned t = T_STEP * expect_entry.desc.t_level;
+      for (int k = 0; k < SLOTS_PER_PAGE; k++) begin
+        int unsigned corrected;
+        if (fault.decided[k]) begin
+          if (fault.decided_fail[k]) begin
+            expect_entry.fail_map[k] = 1'b1;
+            continue;
+          end
+          corrected = fault.decided_corrected[k];
+        end else if (fault.bit_errors[k] > t) begin
+          expect_entry.fail_map[k] = 1'b1;
+          continue;
+        end else begin
+          corrected = fault.bit_errors[k];
+        end
+        if (corrected > expect_entry.max_corrected) expect_entry.max_corrected = corrected;
+      end
+      expect_entry.status_mask = '0;
+      expect_entry.allow((expect_entry.fail_map != 0) ? ST_UNCORRECTABLE : ST_SUCCESS);
+      if (expect_entry.fail_map != 0 && retry_len[expect_entry.desc.ch] != 0) expect_entry.retry_steps = -1;
+    endfunction
+
+    // fault of a page whose decided slots change its data, or null
+    function pnf_fault decided_fault(pnf_desc_t desc);
+      pnf_fault fault;
+      if (!faults.exists(page_key(desc))) return null;
+      fault = faults[page_key(desc)];
+      if (!fault.has_errors || fault.decided_xor.num() == 0) return null;
+      return fault;
     endfunction
 
     function void count_error(pnf_desc_t desc, int unsigned status);

@@ -328,6 +328,7 @@
     int unsigned offset = 0;
     int unsigned bad_bytes = 0;
     int first_bad = -1;
+    pnf_fault miscorrected = ref_model.decided_fault(expect_entry.desc);
     foreach (expect_entry.segments[i]) begin
       pnf_segment_t segment = expect_entry.segments[i];
       for (int unsigned w = 0; w < segment.length / HOST_WORD_BYTES; w++) begin
@@ -336,6 +337,9 @@
         bit failed_slot = cqe.fail_map[slot];
         for (int b = 0; b < HOST_WORD_BYTES; b++) begin
           byte unsigned want = failed_slot ? POISON_WORD[8*b+:8] : page.data[offset + b];
+          if (miscorrected != null && !failed_slot && miscorrected.decided_xor.exists(offset + b)) begin
+            want ^= miscorrected.decided_xor[offset + b];
+          end
           if (word[8*b+:8] != want) begin
             bad_bytes++;
             if (first_bad < 0) first_bad = offset + b;
@@ -348,7 +352,11 @@
       if (cqe.fail_map[k]) continue;
       for (int b = 0; b < 2; b++) begin
         byte unsigned got = host_mem.read_byte(expect_entry.meta_addr + 2 * k + b);
-        if (got != page.meta[2 * k + b]) begin
+        byte unsigned want = page.meta[2 * k + b];
+        if (miscorrected != null && miscorrected.decided_xor.exists(PAGE_DATA_BYTES + 2 * k + b)) begin
+          want ^= miscorrected.decided_xor[PAGE_DATA_BYTES + 2 * k + b];
+        end
+        if (got != want) begin
           bad_bytes++;
           if (first_bad < 0) first_bad = PAGE_DATA_BYTES + 2 * k + b;
         end
