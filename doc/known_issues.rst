@@ -38,8 +38,7 @@ has passed on the merged tree.
        scheduler and test changes, with a loss of 0.00% on channels 1 to 7
        for ten commits on channel 0 in ``commit_cost``. They have not yet run
        on the merged tree.
-   * - ``top`` suite: ``suspend``, ``recovery``, ``ecc_levels``,
-       ``die_reset``, ``abort``, ``status``
+   * - ``top`` suite: ``suspend``, ``die_reset``, ``abort``, ``status``
      - New and not yet run to completion. The builds that held them did not
        finish on a machine loaded far past its core count. Their checks are
        unverified and may still hold testbench errors.
@@ -162,6 +161,15 @@ Weaknesses
        which leaves 12 free words. Suspend, resume, retry and retry-restore
        programs together with pairs may not fit, and software must then give
        up pairing in that bank or shorten its programs.
+   * - miscorrection at the top level
+     - ``ecc_levels`` checks a slot that galois decodes past t against the
+       bytes its flips change, but the error bits of the NAND model have never
+       given such a slot. Every one of its 81 slots with t + 1 to t + 8 errors
+       failed in galois and in the decoder, so that branch of the check has
+       not run.
+   * - retry and suspend programs in one bank
+     - The retry programs of the top-level tests take sequence words 52 to 62
+       and the suspend programs 56 to 63, so no test loads both.
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.

@@ -70,9 +70,17 @@ of its channel's epoch at submission, and the model runs the retry loop of the
 specification over the NAND model's offset rule. Step 0 uses entry 0, step k
 re-reads the slots still failing at entry k, and the loop ends at the first step
 where none fails or at ``RETRY_LEN``. This gives ``retry_steps``, ``fail_map``
-and ``max_corrected`` (the largest count of any slot when it decoded). Slots
-given t + 1 to t + 8 errors may decode or fail, and the model leaves their
-``fail_map`` bits free, while the data comparison still follows the completion.
+and ``max_corrected`` (the largest count of any slot when it decoded).
+
+Slots given t + 1 to t + 8 errors are decided by galois. The NAND model gives
+the bits it flips in each slot, and ``dv/tests/bch_decide.py`` decodes that
+pattern alone, as if added to the zero codeword, because a decode depends only
+on the syndromes. A failure puts the slot in the expected ``fail_map``. A
+decode that succeeds is a miscorrection, and the injected bits together with
+galois's flips give the bytes in which the host data must differ from the
+programmed data. The test writes the patterns at its start and galois runs in
+the background while the first reads run, so it needs the ``galois`` package on
+the path of ``python3``.
 
 Suspension
 ----------
@@ -339,9 +347,11 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        read needs no retry. The feature writes in the NAND model's event log
        must be entries 1 to the predicted step in order, then entry 0, all in
        the read's epoch, with one array read per step. New tables are
-       committed during step five of a nine-step loop, which must finish
-       with the entries and epoch of the old bank, and a loop started after
-       the commit must use the new ones. In a target-scope loop on LUN 0, a
+       committed during step five of a nine-step loop (after its fifth
+       feature write and before its sixth). The old bank must then show as
+       busy in ``CH_STATUS.SHADOW_BUSY`` and refuse a write to its retry
+       table, the loop must finish with the entries and epoch of the old
+       bank, and a loop started after the commit must use the new ones. In a target-scope loop on LUN 0, a
        read and a program queued for LUN 1 must not reach the array between
        the loop's first feature write and its restore. At the end
        ``ERR_COUNT`` of every LUN.
@@ -353,9 +363,12 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        flight together with t chosen per command and scrambling alternating.
        The array image after each program. A read with up to t errors in
        every slot and exactly t in one (SUCCESS, ``max_corrected`` = t), then
-       a read with t + 1 to t + 8 errors in three slots, decided by the
-       decoder: a slot in ``fail_map`` keeps the poison pattern and every
-       other slot carries the programmed data.
+       a read with t + 1, t + 8 and a random count in between in three
+       slots, each decided by galois on the NAND model's error bits. The
+       status, ``fail_map`` and ``max_corrected`` must follow galois, a
+       failed slot keeps the poison pattern, and every other slot carries
+       the programmed data, or for a miscorrection the data with galois's
+       flips.
      - runtime t at every level, errors past t
    * - ``die_reset``
      - 9

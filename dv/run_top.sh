@@ -27,8 +27,8 @@ suite=(
   "commit 7 600000"
   "commit_tables 8 600000"
   "commit_cost 9 600000"
-  "recovery 7 1500000"
-  "ecc_levels 8 1500000"
+  "recovery 7 400000"
+  "ecc_levels 8 400000"
   "die_reset 9 1500000"
   "abort 10 1500000"
   "status 11 1000000"
@@ -127,7 +127,7 @@ run_one() {
   fi
   timeout "$limit" "$build/obj/tb_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+error+limit+1000 $extra > "$log" 2>&1
+    +verilator+error+limit+1000 +OUTDIR="$build" $extra > "$log" 2>&1
   if grep -q "^TEST $name PASS" "$log" && ! grep -q "%Error" "$log"; then
     echo "PASS $label (seed $seed)"
   else
