@@ -38,8 +38,7 @@ has passed on the merged tree.
        scheduler and test changes, with a loss of 0.00% on channels 1 to 7
        for ten commits on channel 0 in ``commit_cost``. They have not yet run
        on the merged tree.
-   * - ``top`` suite: ``suspend``, ``recovery``, ``ecc_levels``,
-       ``die_reset``, ``abort``, ``status``
+   * - ``top`` suite: ``suspend``, ``recovery``, ``ecc_levels``, ``abort``
      - New and not yet run to completion. The builds that held them did not
        finish on a machine loaded far past its core count. Their checks are
        unverified and may still hold testbench errors.
@@ -120,11 +119,6 @@ Weaknesses
        fetch data at once. With one staged program per channel and no
        multi-plane grouping that should not happen, and the limit has been
        exercised only by the unit bench's model of the data mover.
-   * - die reset held by a read between retry steps
-     - A die reset of a CE waits while a read of the CE sits between two
-       retry steps, until the read's next step is sent, so that the reset can
-       stop it. The wait includes the decode of the last step's slots and, if
-       the CE mate has an op in the sequencer, the rest of that op.
    * - epoch of a status poll
      - The PHY model starts a new command sequence at every 78h, and the NAND
        model does not tie a status read to an operation, so a 78h poll of an

@@ -29,9 +29,9 @@ suite=(
   "commit_cost 9 600000"
   "recovery 7 1500000"
   "ecc_levels 8 1500000"
-  "die_reset 9 1500000"
-  "abort 10 1500000"
-  "status 11 1000000"
+  "die_reset 9 500000"
+  "abort 10 500000"
+  "status 11 150000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -1,6 +1,6 @@
-  // retry program placed above the reset contents
-  localparam int unsigned RETRY_READ_PC = 40;
-  localparam int unsigned RETRY_RESTORE_PC = 48;
+  // retry program in the free words above the reset contents, which end with the pair code at 51
+  localparam int unsigned RETRY_READ_PC = 52;
+  localparam int unsigned RETRY_RESTORE_PC = 60;
   localparam int unsigned EP_RETRY_READ_NUM = 8;
   localparam int unsigned EP_RETRY_RESTORE_NUM = 14;
   localparam bit [7:0] READ_OFFSET_FEATURE = 8'h89;

@@ -45,13 +45,20 @@
     join
     check(!tb_top.targets[ch][ce].page_written(0, row_of(0, 5, 0)),
           $sformatf("ch %0d ce %0d: the program stopped by FFh was completed in the array", ch, ce));
+    check(!tb_top.targets[ch][ce].page_written(1, row_of(1, 6, 0)),
+          $sformatf("ch %0d ce %0d: the CE mate's program stopped by FFh was completed in the array", ch, ce));
 
     // the queued reads go out after the reset
     reset_event = first_event_after(ch, ce, 0, 8'hFF);
     check(reset_event >= 0, $sformatf("ch %0d ce %0d: no FFh on the bus", ch, ce));
     if (reset_event >= 0) begin
-      check(count_events(ch, ce, 8'h30) == reads.size(),
-            $sformatf("ch %0d ce %0d: %0d array reads, expected %0d", ch, ce, count_events(ch, ce, 8'h30), reads.size()));
+      // the read behind the stopped program finds its page erased, and an erased page may fail to decode
+      // at every retry step
+      int unsigned retry_length = ref_model.bank_retry_len[ch][channel_epoch[ch] % 2];
+      int unsigned array_reads = count_events(ch, ce, 8'h30);
+      check(array_reads >= reads.size() && array_reads <= reads.size() + retry_length,
+            $sformatf("ch %0d ce %0d: %0d array reads, expected %0d to %0d", ch, ce, array_reads, reads.size(),
+                      reads.size() + retry_length));
       foreach (tb_top.targets[ch][ce].events[i]) begin
         if (tb_top.targets[ch][ce].events[i].cmd == 8'h30 && i < reset_event) begin
           fail($sformatf("ch %0d ce %0d: a queued read reached the array before the reset", ch, ce));

@@ -59,11 +59,38 @@
     submit_wait(make_desc(OPC_READ, ch, ce, 0, 111, 0, 9), e);
   endtask
 
+  // an erase that never finishes times out under a shortened erase timeout, and the die is reset once
+  static task status_timeout(int unsigned ch, int unsigned ce);
+    pnf_expect e;
+    pnf_desc_t desc;
+    reg_write(ch_reg(ch, CH_COPY), 32'h1);
+    reg_write(shadow_reg(ch, BANK_TIMEOUT + 20'(4 * TO_ERASE)), 20_000);
+    commit_channel(ch);
+
+    program_page(ch, ce, 1, 120, 0, 9);
+    start_log(ch, ce);
+    tb_top.targets[ch][ce].hang_next(1, KIND_ERASE);
+    desc = make_desc(OPC_ERASE, ch, ce, 1, 121);
+    submit(desc, e);
+    only(e, ST_TIMEOUT);
+    wait_done(e, 200_000);
+    check(count_events(ch, ce, 8'hFF) == 1, $sformatf("ch %0d ce %0d: %0d FFh after the erase timeout, expected 1", ch,
+                                                      ce, count_events(ch, ce, 8'hFF)));
+
+    // the reset die takes new work, and the page programmed before it still reads back
+    submit_wait(make_desc(OPC_READ, ch, ce, 1, 120, 0, 9), e);
+    submit_wait(desc, e);
+    check(e.got_status == ST_SUCCESS, $sformatf("ch %0d: erase after the timeout gave %s", ch,
+                                                status_name(e.got_status)));
+  endtask
+
   static task test_status();
     hold_reset();
     set_nand_times(1000, 2000, 3000);
     bring_up();
+    read_epochs();
     fork
+      status_timeout(7, 4);
       status_fails(3, 2);
       status_fails(6, 7);
       status_write_protect(4, 5);
