@@ -98,10 +98,6 @@ Weaknesses
 
    * - item
      - reason
-   * - stream write-data rate
-     - Each burst of a page costs one clock to match its read in the burst
-       table, so a page of 513 beats takes at least 518 clocks on
-       ``s_wdata``.
    * - aborted programs in the stream build
      - A program that was asked for its data still needs its whole page on
        ``s_wdata`` after an abort or an offline, because its buffer is held

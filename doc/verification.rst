@@ -503,7 +503,9 @@ The ``stream`` suite tests the stream interface alone against models of the
 front end and the data mover, with random back-pressure on every port, the
 review order and a reset in mid-traffic. Its ``command_rate`` case requires
 100 descriptors in 100 clocks on ``s_cmd`` while the front end is ready, and
-exactly two descriptors held while the front end is stalled. The ``stream_top`` suite runs one
+exactly two descriptors held while the front end is stalled. Its
+``wdata_rate`` case requires each page after the first to cross ``s_wdata`` in
+514 clocks or fewer at full rate. The ``stream_top`` suite runs one
 program and read per channel through the whole stream top, the same review
 case and a sustained-read measurement, checked against the data it sent.
 

@@ -84,13 +84,15 @@ the page FIFO, and the write-data credit grows by 513 beats. ``s_wdata_tready``
 is high while the credit is not zero and the two-entry ingress FIFO has room,
 so beats are taken only for requested pages.
 
-The page at the head of the page FIFO is served one burst at a time. In a clock
-with no burst open, every table entry is compared with the head tag and the
-current word, and the single match opens a burst. The beats then go from the
-ingress FIFO to the data mover's read data channel with the burst's ID, and the
-last beat frees the table entry. At word 512 the metadata ID opens a one-beat
-burst, and its transfer ends the page. Each burst costs one clock for the
-match, so a page takes at least 518 clocks.
+The page at the head of the page FIFO is served one burst at a time. Every
+table entry is compared with the head tag and the next word, which is the
+current word while no burst is open and the word after the last beat while
+that beat is offered. The single match opens a burst in the clock the
+previous burst ends. The beats go from the ingress FIFO to the data mover's
+read data channel with the burst's ID, and the last beat frees the table
+entry. At word 512 the metadata ID opens a one-beat burst, and its transfer
+ends the page. Only the change of page costs a clock, so a page takes at least
+514 clocks on ``s_wdata``.
 
 =======================  ======  ==============================================
 structure                depth   bound
@@ -162,7 +164,11 @@ completion, descriptor and read-data beat.
 test                        what it covers
 ==========================  ==========================================================
 ``commands``                60 random descriptors, pointers cleared, nothing taken
-                            before ``cfg_init_done``, no two in consecutive clocks
+                            before ``cfg_init_done``
+``command_rate``            100 descriptors in 100 clocks with the front end ready,
+                            exactly two held while it is stalled
+``wdata_rate``              12 programs with every valid and ready high, each page
+                            after the first within 514 clocks on ``s_wdata``
 ``programs``                40 programs, eight buffers in flight, back-pressure on
                             every port
 ``review_order``            B's metadata read first, then A's data reads take the

@@ -79,6 +79,9 @@ module pnf_stream_wdata
   logic                  serve_meta_q;
   logic [HMEM_ID_W-1:0]  serve_id_q;
   logic [AXI_LEN_W-1:0]  serve_left_q;
+  logic                  serve_last;
+  logic [BEAT_POS_W-1:0] next_pos;
+  logic                  serve_free;
   logic [NUM_IDS-1:0]    match;
   logic                  match_found;
   logic [HMEM_ID_W-1:0]  match_id;
@@ -182,10 +185,16 @@ module pnf_stream_wdata
   );
 
   // next burst of the head page
+  // On the last beat of a data burst the match looks one beat ahead, so the
+  // next burst starts in the clock that beat is taken.
+  assign serve_last = serve_valid_q && !serve_meta_q && (serve_left_q == '0);
+  assign next_pos = serve_last ? pos_q + 1'b1 : pos_q;
+  assign serve_free = !serve_valid_q || (serve_last && r_fire);
+
   always_comb begin
     for (int i = 0; i < NUM_IDS; i++) begin
       match[i] = burst_open_q[i] && (burst_tag_q[i] == page_head.tag)
-                 && (burst_start_q[i] == pos_q[STREAM_WORD_W-1:0]);
+                 && (burst_start_q[i] == next_pos[STREAM_WORD_W-1:0]);
     end
     match_found = |match;
     match_id = '0;
@@ -196,8 +205,8 @@ module pnf_stream_wdata
     end
   end
 
-  assign start_data = page_valid && !serve_valid_q && !pos_q[BEAT_POS_W-1] && match_found;
-  assign start_meta = page_valid && !serve_valid_q && pos_q[BEAT_POS_W-1];
+  assign start_data = page_valid && serve_free && !next_pos[BEAT_POS_W-1] && match_found;
+  assign start_meta = page_valid && serve_free && next_pos[BEAT_POS_W-1];
 
   // read data
   assign hmem_dmover_r_valid = serve_valid_q && ingress_valid;

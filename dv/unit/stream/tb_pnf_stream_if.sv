@@ -104,6 +104,9 @@ module tb_pnf_stream_if;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  longint unsigned clock_count = 0;
+  always @(posedge clk) clock_count <= clock_count + 1;
+
   // test bookkeeping
   int passed;
   int failed;
@@ -175,11 +178,22 @@ module tb_pnf_stream_if;
   int host_beat;
   int host_next_index;
   int pages_sent;
+  longint unsigned page_first_clock;
+  int page_span_worst;
+  int page_spans;
 
   always @(posedge clk) begin
     int index;
     if (s_wdata_tvalid && s_wdata_tready) begin
+      if (host_beat == 0) begin
+        page_first_clock = clock_count;
+      end
       if (host_beat == PAGE_BEATS - 1) begin
+        // the first page of a run waits for its bursts, so it is not counted
+        if (pages_sent != 0 && int'(clock_count - page_first_clock) + 1 > page_span_worst) begin
+          page_span_worst = int'(clock_count - page_first_clock) + 1;
+        end
+        page_spans++;
         host_beat = 0;
         host_next_index++;
         pages_sent++;
@@ -722,6 +736,26 @@ module tb_pnf_stream_if;
     finish_test();
   endtask
 
+  // with every port at full rate a page of 513 beats crosses s_wdata in
+  // 514 clocks, because each burst starts in the clock the one before ends
+  // and only the change of page costs a clock
+  task automatic test_wdata_rate();
+    test_name = "wdata_rate";
+    apply_reset(5);
+    ready_percent = 100;
+    valid_percent = 100;
+    page_span_worst = 0;
+    page_spans = 0;
+    add_programs(12);
+    wait_idle(12, 0);
+    if (page_spans != 12 || page_span_worst > PAGE_BEATS + 1) begin
+      error($sformatf("a page took %0d clocks on s_wdata over %0d pages, limit %0d", page_span_worst, page_spans,
+                      PAGE_BEATS + 1));
+    end
+    $display("wdata_rate: worst page %0d clocks for %0d beats", page_span_worst, PAGE_BEATS);
+    finish_test();
+  endtask
+
   task automatic test_programs();
     test_name = "programs";
     apply_reset(5);
@@ -884,6 +918,7 @@ module tb_pnf_stream_if;
 
     test_commands();
     test_command_rate();
+    test_wdata_rate();
     test_programs();
     test_review();
     test_reads();
