@@ -443,29 +443,56 @@ ABORTED_BY_RESET, and nothing is resumed.
 Multi-plane operations
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Two erases are issued as one multi-plane operation when all of the following
-hold at the moment the first of them is dispatched:
+Two reads, two programs or two erases are issued as one multi-plane operation
+when all of the following hold at the moment the first of them is dispatched
+(for a program, when it is staged):
 
-* both descriptors set the ``MULTI_PLANE`` flag,
+* both descriptors set the ``MULTI_PLANE`` flag and have the same opcode,
 * both go to the same LUN, and their blocks are in different planes (block
   bit 0 differs),
+* for reads and programs, both have the same page and the same ``SCRAMBLE``
+  flag,
 * each is the oldest waiting command of its block and could be dispatched
   alone,
-* ``EP_MP_FIRST`` is valid in the bank of the channel's current epoch.
+* ``EP_MP_FIRST`` is valid in the bank of the channel's current epoch,
+* for reads and programs, both page buffers of the channel are free, and for
+  reads the LUN is idle with nothing suspended on it.
 
-When several erases of the other plane qualify, the one with the lowest tag is
-taken. The sequencer runs the pair with the sequence table's multi-plane
-programs and reads the status of each plane with 78h. Each command of a pair
-completes on its own, with its own status, so one half can complete
-ERASE_FAIL while the other completes SUCCESS. A pair is suspended, resumed,
-timed out and reset as one operation, and both halves then complete with the
-same outcome. A command whose partner is not there or not eligible runs alone,
-and the order of the two completions of a pair is free.
+The first command of a pair is the one that the rotation of the Scheduling
+section selects. Its partner is the waiting command with the lowest tag among
+those with the flag, the same opcode and the same LUN on the other plane. If
+that command has another page or another ``SCRAMBLE`` flag, the first command
+runs alone. A command whose partner is not there or not eligible runs alone.
+The t of each half is its own. A pair counts as one read or one non-read toward
+``BYPASS_LIMIT``.
 
-Reads and programs are not paired yet and run as single-plane operations
-whatever their ``MULTI_PLANE`` flag. The intended rule is the one above with
-equal page numbers, both buffers of the channel for a read pair, and both
-programs staged for a program pair.
+The sequencer runs the pair with the multi-plane programs of the sequence table
+and reads the status of each plane with 78h. Each command of a pair completes
+on its own, with its own status, and the order of the two completions is free.
+A program or erase pair can therefore complete PROGRAM_FAIL or ERASE_FAIL on
+one plane and SUCCESS on the other.
+
+Both programs of a pair are staged before either reaches the NAND. The stream
+build sends the two data requests in the order of the pair's first and second
+command. A program whose staging meets a host memory error completes
+HOST_ERROR, and its partner then runs alone as a single-plane program. A
+program pair holds both buffers of its channel from its staging until its
+status has been read, so reads on the channel wait for a buffer meanwhile.
+
+The two pages of a read pair are decoded separately. A half whose slots all
+decode completes with its own status. A half with a failed slot goes through
+read recovery alone, after the pair's data-out has ended, and its retry steps
+are single-plane retry reads of its own block. When both halves need recovery,
+their retry loops run one after the other and never interleave, and the order
+of the two loops is free.
+
+A pair is suspended, resumed, timed out and reset as one operation, and both
+halves then complete with the same outcome. A read pair never suspends an
+operation and is never issued while an operation is suspended on its LUN, and
+no read can suspend a program pair, because the pair holds both buffers. Only
+erase pairs are suspended. A die reset during the retry loop of one half of a
+read pair ends that half with ABORTED_BY_RESET, and the other half goes on with
+its own decode and recovery.
 
 Where requests meet
 -------------------
@@ -507,6 +534,22 @@ erase pair suspended for a read                the pair is suspended and resumed
                                                complete with their own status
 abort or offline while one command of a        an unstarted half completes ABORTED; a started pair completes
 multi-plane pair is queued                     normally with both halves
+abort or offline while a program pair is       each half completes ABORTED once its own host reads have
+staged                                         drained; neither reaches the NAND
+host memory error on the data of one half of   that half completes HOST_ERROR; the other half runs alone as a
+a program pair                                 single-plane program
+one half of a read pair fails to decode        that half runs its retry loop alone after the pair's data-out;
+                                               the other half completes with its own status; the order of the
+                                               two completions is free
+both halves of a read pair fail to decode      the two retry loops run one after the other, in either order
+one plane of a program or erase pair fails     that half completes PROGRAM_FAIL or ERASE_FAIL, the other
+                                               SUCCESS
+timeout or die reset while a pair is in the    both halves complete TIMEOUT or ABORTED_BY_RESET
+sequencer
+read on the channel while a program pair is    the read waits for a buffer until the program pair's status
+staged or running                              has been read
+flagged read or program whose lowest-tag       the command runs alone
+partner on the other plane has another page
 completion ring full                           completions wait in the block, tags stay held, intake stops when
                                                no tag is free; nothing is lost
 doorbell write in the clock the submission     the new tail is taken; descriptors are fetched up to it across
