@@ -85,6 +85,7 @@ module pnf_sched
   logic [1:0]        [NUM_TAGS-1:0]    query_pair;
   logic                                pair_set_valid;
   logic              [TAG_W-1:0]       pair_set_tag;
+  pnf_sched_phase_e                    pair_set_phase;
   logic              [NUM_TAGS-1:0]    entry_multi_plane;
   logic              [NUM_TAGS-1:0]    entry_valid;
   logic              [NUM_TAGS-1:0]    entry_head;
@@ -119,6 +120,7 @@ module pnf_sched
     .set_bank        (set_bank),
     .pair_set_valid  (pair_set_valid),
     .pair_set_tag    (pair_set_tag),
+    .pair_set_phase  (pair_set_phase),
     .mark_ch         (mark_ch),
     .query_valid     (query_valid),
     .query_lun       (query_lun),
@@ -147,6 +149,10 @@ module pnf_sched
   pnf_sched_payload_t pick_payload;
   logic               payload_re;
   logic [TAG_W-1:0]   payload_raddr;
+  pnf_sched_partner_t enq_partner;
+  pnf_sched_partner_t [1:0] partner_payload;
+  logic [1:0]         partner_re;
+  logic [1:0][TAG_W-1:0] partner_raddr;
 
   assign enq_payload = '{
     page: fe_sched_entry.page,
@@ -169,6 +175,28 @@ module pnf_sched
     .ram_rdata(pick_payload)
   );
 
+  // partner fields, one copy per plane so that both candidates are read in P2
+  assign enq_partner = '{
+    page: fe_sched_entry.page,
+    t_level: fe_sched_entry.t_level,
+    scramble: fe_sched_entry.scramble
+  };
+
+  for (genvar p = 0; p < 2; p++) begin : g_partner
+    pnf_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH($bits(pnf_sched_partner_t))
+    ) u_partner (
+      .clk      (clk),
+      .ram_we   (enq_valid),
+      .ram_waddr(fe_sched_entry.tag),
+      .ram_wdata(enq_partner),
+      .ram_re   (partner_re[p]),
+      .ram_raddr(partner_raddr[p]),
+      .ram_rdata(partner_payload[p])
+    );
+  end
+
   // event stage
   logic                 cmpl_valid_q;
   logic                 staged_entering;
@@ -184,6 +212,7 @@ module pnf_sched
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TAG_W-1:0]     ev_final_tag_q;
   logic                 ev_staged_error_q;
+  logic                 ev_staged_buf_q;
   logic                 retry_valid_q;
   logic                 release_valid_q;
 
@@ -219,6 +248,7 @@ module pnf_sched
     .ev_q                      (ev_q),
     .ev_final_tag_q            (ev_final_tag_q),
     .ev_staged_error_q         (ev_staged_error_q),
+    .ev_staged_buf_q           (ev_staged_buf_q),
     .retry_valid_q             (retry_valid_q),
     .retry_q                   (retry_q),
     .release_valid_q           (release_valid_q),
@@ -257,6 +287,8 @@ module pnf_sched
     .query_pair   (query_pair),
     .payload_re   (payload_re),
     .payload_raddr(payload_raddr),
+    .partner_re   (partner_re),
+    .partner_raddr(partner_raddr),
     .entry_class  (entry_class),
     .entry_block  (entry_block),
     .p3_valid_q   (p3_valid_q),
@@ -272,6 +304,7 @@ module pnf_sched
   // channel view
   logic              [NUM_CH-1:0] ch_busy;
   logic              [NUM_CH-1:0] buf_available;
+  logic              [NUM_CH-1:0] buf_idle;
   logic              [NUM_CH-1:0] first_free_buf;
   pnf_sched_staged_t [NUM_CH-1:0] staged_q;
   logic              [NUM_CH-1:0] staged_scope;
@@ -315,6 +348,7 @@ module pnf_sched
   logic [NUM_LUNS-1:0][BLOCK_W-1:0]   suspend_block;
   logic [NUM_LUNS-1:0][PAGE_W-1:0]    suspend_page;
   logic              [NUM_LUNS-1:0]   lun_finalize;
+  logic              [NUM_LUNS-1:0]   lun_pair_finalize;
   logic              [NUM_LUNS-1:0]   buf_free;
   logic              [NUM_LUNS-1:0]   buf_free_id;
   logic              [NUM_LUNS-1:0]   bank_release;
@@ -341,6 +375,10 @@ module pnf_sched
     staged_grant.block = staged_q[staged_set_ch].block;
     staged_grant.page = staged_q[staged_set_ch].page;
     staged_grant.scramble = staged_q[staged_set_ch].scramble;
+    staged_grant.pair_valid = staged_q[staged_set_ch].pair_valid;
+    staged_grant.pair_tag = staged_q[staged_set_ch].pair_tag;
+    staged_grant.pair_buf = !staged_q[staged_set_ch].buf_id;
+    staged_grant.pair_block = staged_q[staged_set_ch].pair_block;
   end
 
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_lun
@@ -366,6 +404,7 @@ module pnf_sched
       .mate_out        (mate[l]),
       .clear_failed    (cfg_lun_clear_failed[l]),
       .retry_hit       (retry_valid_q && (retry_lun == LUN_IDX_W'(l))),
+      .retry_tag       (retry_q.tag),
       .retry_restore   (retry_q.restore),
       .retry_step      (retry_q.retry_step),
       .retry_mask      (retry_q.slot_mask),
@@ -403,6 +442,7 @@ module pnf_sched
       .suspend_block   (suspend_block[l]),
       .suspend_page    (suspend_page[l]),
       .finalize        (lun_finalize[l]),
+      .pair_finalize   (lun_pair_finalize[l]),
       .buf_free        (buf_free[l]),
       .buf_free_id     (buf_free_id[l]),
       .bank_release    (bank_release[l]),
@@ -459,14 +499,34 @@ module pnf_sched
                          && !entry_marked[p3_tag_q] && (entry_phase[p3_tag_q] == PH_QUEUED)
                          && (entry_lun[p3_tag_q] == GLUN_W'(p3_lun_q)) && !mark_ch[commit_ch];
 
-  // erase pairs: the partner of the other plane must still be an unmarked queued head of the LUN
+  // pairs: the partner of the other plane must still be an unmarked queued head of the LUN, and a read
+  // or program partner must have the same page and scramble flag and find both buffers free
+  logic               pair_kind_ok;
+  logic               pair_entry_ok;
+  pnf_sched_partner_t pair_payload;
+
   assign pair_plane = !p3_block_q[0];
   assign pair_tag = p3_pair_tag_q[pair_plane];
-  assign pair_ok = (p3_action_q == ACT_OTHER) && (p3_class_q == CLS_ERASE) && entry_multi_plane[p3_tag_q]
-                 && p3_pair_found_q[pair_plane] && cfg_ch_entries[commit_ch][commit_epoch[0]][EP_MP_FIRST].valid
-                 && entry_valid[pair_tag] && entry_head[pair_tag] && !entry_marked[pair_tag]
-                 && (entry_phase[pair_tag] == PH_QUEUED) && (entry_class[pair_tag] == CLS_ERASE)
-                 && (entry_lun[pair_tag] == GLUN_W'(p3_lun_q)) && (entry_block[pair_tag][0] == pair_plane);
+  assign pair_payload = partner_payload[pair_plane];
+
+  always_comb begin
+    unique case (p3_class_q)
+      CLS_ERASE: pair_kind_ok = p3_action_q == ACT_OTHER;
+      CLS_READ: pair_kind_ok = (p3_action_q == ACT_READ) && lun_free[p3_lun_q] && buf_idle[commit_ch]
+                             && (pair_payload.page == pick_payload.page)
+                             && (pair_payload.scramble == pick_payload.scramble);
+      CLS_PROGRAM: pair_kind_ok = (p3_action_q == ACT_STAGE) && buf_idle[commit_ch]
+                                && (pair_payload.page == pick_payload.page)
+                                && (pair_payload.scramble == pick_payload.scramble);
+      default: pair_kind_ok = 1'b0;
+    endcase
+  end
+
+  assign pair_entry_ok = entry_valid[pair_tag] && entry_head[pair_tag] && !entry_marked[pair_tag]
+                       && (entry_phase[pair_tag] == PH_QUEUED) && (entry_class[pair_tag] == p3_class_q)
+                       && (entry_lun[pair_tag] == GLUN_W'(p3_lun_q)) && (entry_block[pair_tag][0] == pair_plane);
+  assign pair_ok = pair_kind_ok && pair_entry_ok && entry_multi_plane[p3_tag_q] && p3_pair_found_q[pair_plane]
+                 && cfg_ch_entries[commit_ch][commit_epoch[0]][EP_MP_FIRST].valid;
 
   always_comb begin
     commit_ok = 1'b0;
@@ -499,7 +559,9 @@ module pnf_sched
       page: pick_payload.page,
       scramble: pick_payload.scramble,
       pair_valid: pair_ok,
-      pair_tag: pair_tag
+      pair_tag: pair_tag,
+      pair_buf: !commit_buf,
+      pair_block: entry_block[pair_tag]
     };
     commit_op = '0;
     commit_op.tag = p3_tag_q;
@@ -515,6 +577,7 @@ module pnf_sched
     commit_op.pair_valid = pair_ok;
     commit_op.pair_tag = pair_tag;
     commit_op.pair_block = entry_block[pair_tag];
+    commit_op.pair_buf_id = !commit_buf;
   end
 
   // event decode: a read ends with rrm's final, or earlier when the sequencer stops it
@@ -525,7 +588,14 @@ module pnf_sched
   logic [TAG_W-1:0] ev_staged_tag;
   logic             ev_staged_retire;
 
-  assign ev_staged_tag = staged_q[ev_ch_q[CH_IDX_W-1:0]].tag;
+  // a notice from the other buffer of a staged pair belongs to its second half
+  /* verilator lint_off UNUSEDSIGNAL */
+  pnf_sched_staged_t ev_staged_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ev_staged_rec = staged_q[ev_ch_q[CH_IDX_W-1:0]];
+  assign ev_staged_tag = (ev_staged_rec.pair_valid && (ev_staged_buf_q != ev_staged_rec.buf_id))
+                       ? ev_staged_rec.pair_tag : ev_staged_rec.tag;
   assign ev_staged_retire = ev_staged_q && (ev_staged_error_q || entry_marked[ev_staged_tag]);
 
   always_comb begin
@@ -537,7 +607,7 @@ module pnf_sched
         && (ev_q.kind inside {EVT_DONE, EVT_TIMEOUT, EVT_RESET_ABORT})) begin
       ev_retire = 1'b1;
     end
-    if (|lun_finalize) begin
+    if ((|lun_finalize) || (|lun_pair_finalize)) begin
       ev_retire = 1'b1;
     end
     if (ev_staged_q) begin
@@ -626,8 +696,9 @@ module pnf_sched
   end
 
   // table phase port
-  assign pair_set_valid = commit_ok && pair_ok;
-  assign pair_set_tag = pair_tag;
+  assign pair_set_valid = (commit_ok && pair_ok) || (staged_set && staged_q[staged_set_ch].pair_valid);
+  assign pair_set_tag = commit_ok ? pair_tag : staged_q[staged_set_ch].pair_tag;
+  assign pair_set_phase = (commit_ok && (p3_action_q == ACT_STAGE)) ? PH_STAGED : PH_RUNNING;
 
   always_comb begin
     set_valid = 1'b0;
@@ -652,9 +723,13 @@ module pnf_sched
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   retire_counted;
   logic                                   assign_taken;
+  logic                                   assign_last_taken;
+  logic                                   assign_pair_valid_q;
+  pnf_buf_assign_t                        assign_pair_q;
 
   assign retire_counted = retire_valid && entry_counted[retire_tag];
   assign assign_taken = sched_dmover_assign_valid && dmover_sched_assign_ready;
+  assign assign_last_taken = assign_taken && !assign_pair_valid_q;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
     localparam int unsigned BASE = c * LUNS_PER_CH;
@@ -691,6 +766,7 @@ module pnf_sched
       .entry_marked        (entry_marked),
       .staged_notice       (ev_staged_q && (ev_ch_q == CH_W'(c)) && !ev_staged_retire),
       .staged_notice_retire(ev_staged_retire && (ev_ch_q == CH_W'(c))),
+      .staged_notice_buf   (ev_staged_buf_q),
       .staged_drop_go      (!ev_retire && drop_load && (staged_drop_ch == CH_IDX_W'(c))),
       .staged_set          (staged_set && (staged_set_ch == CH_IDX_W'(c))),
       .staged_q            (staged_q[c]),
@@ -699,10 +775,11 @@ module pnf_sched
       .staged_want         (staged_want[c]),
       .release_valid       (release_valid_q && (release_q.ch == CH_W'(c))),
       .release_buf         (release_q.buf_id),
-      .assign_taken        (assign_taken && (assign_q.ch == CH_W'(c))),
+      .assign_taken        (assign_last_taken && (assign_q.ch == CH_W'(c))),
       .retire_counted      (retire_counted && (entry_lun[retire_tag][GLUN_W-1-:CH_W] == CH_W'(c))),
       .retire_bank         (entry_bank[retire_tag]),
       .buf_available       (buf_available[c]),
+      .buf_idle            (buf_idle[c]),
       .first_free_buf      (first_free_buf[c]),
       .buf_busy_q          (buf_busy_q[c]),
       .bank_count_q        (bank_count_q[c]),
@@ -716,18 +793,23 @@ module pnf_sched
     );
   end
 
-  // assign register
+  // assign register, with the second half of a pair behind it
   logic assign_load;
+  logic assign_pair_load;
 
   assign assign_load = commit_ok && (p3_action_q inside {ACT_READ, ACT_SUSPEND, ACT_STAGE});
+  assign assign_pair_load = assign_load && pair_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       assign_valid_q <= 1'b0;
+      assign_pair_valid_q <= 1'b0;
     end else if (assign_load) begin
       assign_valid_q <= 1'b1;
-    end else if (dmover_sched_assign_ready) begin
-      assign_valid_q <= 1'b0;
+      assign_pair_valid_q <= assign_pair_load;
+    end else if (assign_taken) begin
+      assign_valid_q <= assign_pair_valid_q;
+      assign_pair_valid_q <= 1'b0;
     end
   end
 
@@ -739,6 +821,22 @@ module pnf_sched
         tag: p3_tag_q,
         is_program: p3_action_q == ACT_STAGE,
         t_level: pick_payload.t_level,
+        lun: commit_clun,
+        epoch: commit_epoch
+      };
+    end else if (assign_taken && assign_pair_valid_q) begin
+      assign_q <= assign_pair_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (assign_pair_load) begin
+      assign_pair_q <= '{
+        ch: CH_W'(commit_ch),
+        buf_id: !commit_buf,
+        tag: pair_tag,
+        is_program: p3_action_q == ACT_STAGE,
+        t_level: pair_payload.t_level,
         lun: commit_clun,
         epoch: commit_epoch
       };

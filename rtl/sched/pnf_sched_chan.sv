@@ -46,6 +46,7 @@ module pnf_sched_chan
   input  logic [NUM_TAGS-1:0] entry_marked,
   input  logic                staged_notice,
   input  logic                staged_notice_retire,
+  input  logic                staged_notice_buf,
   input  logic                staged_drop_go,
   input  logic                staged_set,
   output pnf_sched_staged_t   staged_q,
@@ -60,6 +61,7 @@ module pnf_sched_chan
   input  logic retire_counted,
   input  logic retire_bank,
   output logic buf_available,
+  output logic buf_idle,
   output logic first_free_buf,
   output logic [BUFS_PER_CH-1:0] buf_busy_q,
   output logic [1:0][BANK_COUNT_W-1:0] bank_count_q,
@@ -120,8 +122,8 @@ module pnf_sched_chan
   // staged program goes when its LUN is free and reads are not due first
   assign staged_scope = cfg_entries[staged_q.epoch[0]][EP_PROGRAM].target_scope;
   assign staged_drop = staged_q.valid & staged_q.ready & (entry_marked[staged_q.tag] | lun_failed[staged_q.lun]);
-  assign staged_want = staged_q.valid & staged_q.ready & ~staged_drop & ~mark & want_staged[staged_q.lun]
-                     & open & ~(|want);
+  assign staged_want = staged_q.valid & staged_q.ready & (~staged_q.pair_valid | staged_q.pair_ready)
+                     & ~staged_drop & ~mark & want_staged[staged_q.lun] & open & ~(|want);
 
   // op to load
   // only the fields of the chosen op are read
@@ -182,6 +184,10 @@ module pnf_sched_chan
     staged_op.epoch = staged_q.epoch;
     staged_op.buf_id = staged_q.buf_id;
     staged_op.scramble = staged_q.scramble;
+    staged_op.pair_valid = staged_q.pair_valid;
+    staged_op.pair_tag = staged_q.pair_tag;
+    staged_op.pair_block = staged_q.pair_block;
+    staged_op.pair_buf_id = !staged_q.buf_id;
   end
 
   // the suspend carries the running op's tag and epoch, the read follows it
@@ -238,11 +244,17 @@ module pnf_sched_chan
   assign sched_seq_op = op_q;
 
   // staged record
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      staged_q <= '0;
-    end else if (commit_here && (commit_grant.action == ACT_STAGE)) begin
-      staged_q <= '{
+  // A program pair is staged in both buffers, the second half in the other
+  // buffer. When the first half leaves early, the second takes its place.
+  pnf_sched_staged_t staged_d;
+  logic              notice_second;
+
+  assign notice_second = staged_q.pair_valid && (staged_notice_buf != staged_q.buf_id);
+
+  always_comb begin
+    staged_d = staged_q;
+    if (commit_here && (commit_grant.action == ACT_STAGE)) begin
+      staged_d = '{
         valid: 1'b1,
         ready: 1'b0,
         tag: commit_grant.tag,
@@ -251,12 +263,47 @@ module pnf_sched_chan
         epoch: commit_grant.epoch,
         block: commit_grant.block,
         page: commit_grant.page,
-        scramble: commit_grant.scramble
+        scramble: commit_grant.scramble,
+        pair_valid: commit_grant.pair_valid,
+        pair_ready: 1'b0,
+        pair_tag: commit_grant.pair_tag,
+        pair_block: commit_grant.pair_block
       };
-    end else if (staged_notice_retire || staged_drop_go || staged_set) begin
-      staged_q.valid <= 1'b0;
-    end else if (staged_notice) begin
-      staged_q.ready <= 1'b1;
+    end else if (staged_set) begin
+      staged_d.valid = 1'b0;
+    end else begin
+      if (staged_notice && notice_second) begin
+        staged_d.pair_ready = 1'b1;
+      end else if (staged_notice) begin
+        staged_d.ready = 1'b1;
+      end
+
+      // second half out
+      if (staged_notice_retire && notice_second) begin
+        staged_d.pair_valid = 1'b0;
+      end
+
+      // first half out, the second half moves up
+      if ((staged_notice_retire && !notice_second) || staged_drop_go) begin
+        if (staged_q.pair_valid) begin
+          staged_d.tag = staged_q.pair_tag;
+          staged_d.buf_id = !staged_q.buf_id;
+          staged_d.block = staged_q.pair_block;
+          staged_d.ready = staged_d.pair_ready;
+          staged_d.pair_valid = 1'b0;
+          staged_d.pair_ready = 1'b0;
+        end else begin
+          staged_d.valid = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_q <= '0;
+    end else begin
+      staged_q <= staged_d;
     end
   end
 
@@ -269,11 +316,17 @@ module pnf_sched_chan
     buf_clear = '0;
     if (commit_here && (commit_grant.action inside {ACT_READ, ACT_SUSPEND, ACT_STAGE})) begin
       buf_set[commit_grant.buf_id] = 1'b1;
+      if (commit_grant.pair_valid) begin
+        buf_set[!commit_grant.buf_id] = 1'b1;
+      end
     end
     if (release_valid) begin
       buf_clear[release_buf] = 1'b1;
     end
-    if (staged_notice_retire || staged_drop_go) begin
+    if (staged_notice_retire) begin
+      buf_clear[staged_notice_buf] = 1'b1;
+    end
+    if (staged_drop_go) begin
       buf_clear[staged_q.buf_id] = 1'b1;
     end
     for (int k = 0; k < LUNS_PER_CH; k++) begin
@@ -292,6 +345,7 @@ module pnf_sched_chan
   end
 
   assign buf_available = ~&buf_busy_q;
+  assign buf_idle = ~|buf_busy_q;
   assign first_free_buf = buf_busy_q[0];
 
   // bank counts: an op counts from dispatch, or staging, until it is final

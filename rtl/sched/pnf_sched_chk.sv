@@ -120,6 +120,22 @@ module pnf_sched_chk
       else $error("op %0d to LUN %0d that it does not hold", sched_seq_op[c].tag, glun);
   end
 
+  // a pair names the LUN's second half on the other plane, and a read or program pair both buffers
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_pair
+    logic [GLUN_W-1:0] glun;
+    assign glun = GLUN_W'(c * LUNS_PER_CH) + GLUN_W'(sched_seq_op[c].lun);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid[c] && seq_sched_ready[c] && sched_seq_op[c].pair_valid
+      && sched_seq_op[c].entry inside {EP_READ, EP_PROGRAM, EP_ERASE}
+      |-> lun_q[glun].own_pair_valid && lun_q[glun].own_pair_tag == sched_seq_op[c].pair_tag
+          && sched_seq_op[c].pair_block[0] != sched_seq_op[c].block[0]
+          && (sched_seq_op[c].entry == EP_ERASE
+              || (sched_seq_op[c].pair_buf_id != sched_seq_op[c].buf_id
+                  && lun_q[glun].own_pair_buf == sched_seq_op[c].pair_buf_id)))
+      else $error("pair op of tags %0d and %0d does not match LUN %0d", sched_seq_op[c].tag,
+                  sched_seq_op[c].pair_tag, glun);
+  end
+
   // suspend and resume act on the LUN's own parked op, unless it ended while they were queued
   for (genvar c = 0; c < NUM_CH; c++) begin : g_park
     logic [GLUN_W-1:0] glun;

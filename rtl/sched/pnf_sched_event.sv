@@ -44,6 +44,7 @@ module pnf_sched_event
   output pnf_seq_evt_t         ev_q,
   output logic [TAG_W-1:0]     ev_final_tag_q,
   output logic                 ev_staged_error_q,
+  output logic                 ev_staged_buf_q,
 
   // one-clock strobes
   output logic           retry_valid_q,
@@ -65,7 +66,7 @@ module pnf_sched_event
   logic            final_valid_q;
   logic            staged_valid_q;
 
-  // step counts, fail maps and the staged buffer belong to other units
+  // step counts and fail maps belong to other units
   /* verilator lint_off UNUSEDSIGNAL */
   pnf_read_final_t final_q;
   pnf_buf_event_t  staged_q;
@@ -194,6 +195,7 @@ module pnf_sched_event
       ev_q <= evt_q[take_ch];
       ev_final_tag_q <= final_q.tag;
       ev_staged_error_q <= staged_q.host_error;
+      ev_staged_buf_q <= staged_q.buf_id;
       if (take_final) begin
         ev_ch_q <= CH_W'(entry_lun[final_q.tag] >> CH_SHIFT);
         ev_lun_q <= LUN_IDX_W'(entry_lun[final_q.tag]);

@@ -26,6 +26,7 @@ module pnf_sched_lun
   // updates
   input  logic              clear_failed,
   input  logic              retry_hit,
+  input  logic [TAG_W-1:0]  retry_tag,
   input  logic              retry_restore,
   input  logic [RETRY_STEP_W-1:0] retry_step,
   input  logic [SLOTS_PER_PAGE-1:0] retry_mask,
@@ -68,6 +69,7 @@ module pnf_sched_lun
   output logic [BLOCK_W-1:0] suspend_block,
   output logic [PAGE_W-1:0] suspend_page,
   output logic              finalize,
+  output logic              pair_finalize,
   output logic              buf_free,
   output logic              buf_free_id,
   output logic              bank_release,
@@ -195,6 +197,10 @@ module pnf_sched_lun
   logic park_match;
   logic restore_end;
   logic final_match;
+  logic pair_match;
+  logic pair_final_match;
+  logic pair_first;
+  logic retry_pair;
 
   assign ev_terminal = ev_kind inside {EVT_DONE, EVT_TIMEOUT, EVT_RESET_ABORT};
   assign ev_stopped = ev_kind inside {EVT_TIMEOUT, EVT_RESET_ABORT};
@@ -206,13 +212,26 @@ module pnf_sched_lun
                      && (lun_q.restore_tag == ev_tag) && ev_terminal;
   assign final_match = final_hit && lun_q.own_valid && (lun_q.own_tag == final_tag);
 
+  // read pair: the first event leaves the pair in the sequencer until the second
+  assign pair_match = lun_q.own_valid && lun_q.own_pair_valid && (lun_q.own_pair_tag == ev_tag);
+  assign pair_final_match = final_hit && lun_q.own_valid && lun_q.own_pair_valid
+                          && (lun_q.own_pair_tag == final_tag);
+  assign pair_first = own_match && lun_q.pair_running && lun_q.own_pair_valid;
+  assign retry_pair = lun_q.own_pair_valid && (lun_q.own_pair_tag == retry_tag);
+
   always_comb begin
     finalize = 1'b0;
+    pair_finalize = 1'b0;
     if (ev_hit && ev_read_family && !restore_end) begin
       finalize = own_match && (ev_stopped || (ev_read_normal && lun_q.final_early));
+      pair_finalize = !own_match && pair_match && lun_q.pair_running
+                    && (ev_stopped || lun_q.pair_final_early);
     end
     if (final_match && !lun_q.seq_busy) begin
       finalize = 1'b1;
+    end
+    if (pair_final_match && !lun_q.pair_running) begin
+      pair_finalize = 1'b1;
     end
   end
 
@@ -232,7 +251,13 @@ module pnf_sched_lun
       lun_d.failed = 1'b0;
     end
 
-    if (retry_hit) begin
+    // a request for the second half of a read pair waits until that half holds the LUN
+    if (retry_hit && retry_pair) begin
+      lun_d.pair_retry_pending = 1'b1;
+      lun_d.pair_retry_restore = retry_restore;
+      lun_d.pair_retry_step = retry_step;
+      lun_d.pair_retry_mask = retry_mask;
+    end else if (retry_hit) begin
       lun_d.retry_pending = 1'b1;
       lun_d.retry_restore = retry_restore;
       lun_d.retry_step = retry_step;
@@ -250,8 +275,13 @@ module pnf_sched_lun
           lun_d.reset_tag = ev_tag;
         end
       end else if (ev_read_family) begin
-        if (own_match) begin
+        if (own_match && !pair_first) begin
           lun_d.seq_busy = 1'b0;
+          lun_d.pair_running = 1'b0;
+        end
+        if (!own_match && pair_match && lun_q.pair_running) begin
+          lun_d.seq_busy = 1'b0;
+          lun_d.pair_running = 1'b0;
         end
         if (own_match && ev_stopped && lun_q.own_retried) begin
           lun_d.restore_pending = 1'b1;
@@ -287,7 +317,10 @@ module pnf_sched_lun
         // the first half of a pair hands the op over to the second, whose event follows at once
         if (own_match && lun_q.own_pair_valid) begin
           lun_d.own_tag = lun_q.own_pair_tag;
+          lun_d.own_buf = lun_q.own_pair_buf;
+          lun_d.own_block = lun_q.own_pair_block;
           lun_d.own_pair_valid = 1'b0;
+          buf_free = lun_q.own_class == CLS_PROGRAM;
         end else if (own_match) begin
           lun_d.own_valid = 1'b0;
           lun_d.seq_busy = 1'b0;
@@ -314,8 +347,32 @@ module pnf_sched_lun
     if (final_match && lun_q.seq_busy) begin
       lun_d.final_early = 1'b1;
     end
+    if (pair_final_match && lun_q.pair_running) begin
+      lun_d.pair_final_early = 1'b1;
+    end
 
-    if (finalize) begin
+    // a final half of a read pair leaves the LUN to the other half
+    if (pair_finalize) begin
+      lun_d.own_pair_valid = 1'b0;
+      lun_d.pair_final_early = 1'b0;
+      lun_d.pair_retry_pending = 1'b0;
+    end
+
+    if (finalize && lun_q.own_pair_valid) begin
+      lun_d.own_tag = lun_q.own_pair_tag;
+      lun_d.own_buf = lun_q.own_pair_buf;
+      lun_d.own_block = lun_q.own_pair_block;
+      lun_d.own_pair_valid = 1'b0;
+      lun_d.seq_busy = lun_q.pair_running;
+      lun_d.final_early = lun_d.pair_final_early;
+      lun_d.own_retried = 1'b0;
+      lun_d.retry_pending = lun_d.pair_retry_pending;
+      lun_d.retry_restore = lun_d.pair_retry_restore;
+      lun_d.retry_step = lun_d.pair_retry_step;
+      lun_d.retry_mask = lun_d.pair_retry_mask;
+      lun_d.pair_final_early = 1'b0;
+      lun_d.pair_retry_pending = 1'b0;
+    end else if (finalize) begin
       lun_d.own_valid = 1'b0;
       lun_d.seq_busy = 1'b0;
       lun_d.final_early = 1'b0;
@@ -344,6 +401,11 @@ module pnf_sched_lun
           lun_d.own_tag = commit_grant.tag;
           lun_d.own_pair_valid = commit_grant.pair_valid;
           lun_d.own_pair_tag = commit_grant.pair_tag;
+          lun_d.own_pair_buf = commit_grant.pair_buf;
+          lun_d.own_pair_block = commit_grant.pair_block;
+          lun_d.pair_running = commit_grant.pair_valid && (commit_grant.opclass == CLS_READ);
+          lun_d.pair_final_early = 1'b0;
+          lun_d.pair_retry_pending = 1'b0;
           lun_d.own_class = commit_grant.opclass;
           lun_d.own_scope = commit_grant.scope;
           lun_d.own_epoch = commit_grant.epoch;
@@ -382,7 +444,11 @@ module pnf_sched_lun
     if (staged_hit) begin
       lun_d.own_valid = 1'b1;
       lun_d.own_tag = staged_grant.tag;
-      lun_d.own_pair_valid = 1'b0;
+      lun_d.own_pair_valid = staged_grant.pair_valid;
+      lun_d.own_pair_tag = staged_grant.pair_tag;
+      lun_d.own_pair_buf = staged_grant.pair_buf;
+      lun_d.own_pair_block = staged_grant.pair_block;
+      lun_d.pair_running = 1'b0;
       lun_d.own_class = CLS_PROGRAM;
       lun_d.own_scope = staged_grant.scope;
       lun_d.own_epoch = staged_grant.epoch;

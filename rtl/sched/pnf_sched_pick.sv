@@ -24,9 +24,11 @@ module pnf_sched_pick
   input  logic [NUM_TAGS-1:0] query_upper,
   input  logic [1:0][NUM_TAGS-1:0] query_pair,
 
-  // payload memory read
+  // payload memory read, and the partner memory read for each plane
   output logic             payload_re,
   output logic [TAG_W-1:0] payload_raddr,
+  output logic [1:0]       partner_re,
+  output logic [1:0][TAG_W-1:0] partner_raddr,
 
   // static fields of the found entry
   input  pnf_opclass_e [NUM_TAGS-1:0]       entry_class,
@@ -177,6 +179,8 @@ module pnf_sched_pick
 
   assign payload_re = p2_valid_q & match_found;
   assign payload_raddr = match_tag;
+  assign partner_re = {2{p2_valid_q & match_found}} & pair_found;
+  assign partner_raddr = pair_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -55,11 +55,26 @@ package pnf_sched_pkg;
     logic [31:0]          feat_param;
   } pnf_sched_payload_t;
 
+  // fields of a pair partner held beside the payload memory
+  typedef struct packed {
+    logic [PAGE_W-1:0]    page;
+    logic [T_LEVEL_W-1:0] t_level;
+    logic                 scramble;
+  } pnf_sched_partner_t;
+
   typedef struct packed {
     logic                      own_valid;
     logic [TAG_W-1:0]          own_tag;
     logic                      own_pair_valid;
     logic [TAG_W-1:0]          own_pair_tag;
+    logic                      own_pair_buf;
+    logic [BLOCK_W-1:0]        own_pair_block;
+    logic                      pair_running;
+    logic                      pair_final_early;
+    logic                      pair_retry_pending;
+    logic                      pair_retry_restore;
+    logic [RETRY_STEP_W-1:0]   pair_retry_step;
+    logic [SLOTS_PER_PAGE-1:0] pair_retry_mask;
     pnf_opclass_e              own_class;
     logic                      own_scope;
     logic [EPOCH_W-1:0]        own_epoch;
@@ -130,6 +145,8 @@ package pnf_sched_pkg;
     logic               scramble;
     logic               pair_valid;
     logic [TAG_W-1:0]   pair_tag;
+    logic               pair_buf;
+    logic [BLOCK_W-1:0] pair_block;
   } pnf_sched_grant_t;
 
   typedef struct packed {
@@ -142,6 +159,10 @@ package pnf_sched_pkg;
     logic [BLOCK_W-1:0]  block;
     logic [PAGE_W-1:0]   page;
     logic                scramble;
+    logic                pair_valid;
+    logic                pair_ready;
+    logic [TAG_W-1:0]    pair_tag;
+    logic [BLOCK_W-1:0]  pair_block;
   } pnf_sched_staged_t;
 
   // lowest set bit of a tag vector, as a tree of 16 groups of 16

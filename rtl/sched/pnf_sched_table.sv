@@ -27,6 +27,7 @@ module pnf_sched_table
   // second half of a multi-plane pair, taken with the first
   input  logic             pair_set_valid,
   input  logic [TAG_W-1:0] pair_set_tag,
+  input  pnf_sched_phase_e pair_set_phase,
 
   // abort and offline
   input  logic [NUM_CH-1:0] mark_ch,
@@ -173,7 +174,7 @@ module pnf_sched_table
       end else if (set_onehot[i]) begin
         entry_phase[i] <= set_phase;
       end else if (pair_set_onehot[i]) begin
-        entry_phase[i] <= PH_RUNNING;
+        entry_phase[i] <= pair_set_phase;
       end
     end
 
@@ -196,10 +197,15 @@ module pnf_sched_table
     // pick cam, registered, with the matches at or above the rotation pointer
     logic query_hit;
     logic query_above;
+    logic query_pairable;
 
     assign query_hit = query_valid & entry_valid[i] & entry_head[i] & ~entry_marked[i]
                      & (entry_phase[i] == PH_QUEUED) & (entry_lun[i] == query_lun)
                      & query_groups[group_of(entry_class[i])];
+
+    // a group holds one pairable class, so the group filter of the hit already matches the kind
+    assign query_pairable = query_hit & entry_multi_plane[i]
+                          & (entry_class[i] inside {CLS_READ, CLS_PROGRAM, CLS_ERASE});
 
     if (i == 0) begin : g_first
       assign query_above = query_pointer == '0;
@@ -218,8 +224,8 @@ module pnf_sched_table
       end else begin
         query_match[i] <= query_hit;
         query_upper[i] <= query_hit & query_above;
-        query_pair[0][i] <= query_hit & entry_multi_plane[i] & (entry_class[i] == CLS_ERASE) & ~entry_block[i][0];
-        query_pair[1][i] <= query_hit & entry_multi_plane[i] & (entry_class[i] == CLS_ERASE) & entry_block[i][0];
+        query_pair[0][i] <= query_pairable & ~entry_block[i][0];
+        query_pair[1][i] <= query_pairable & entry_block[i][0];
       end
     end
 
@@ -243,10 +249,12 @@ module pnf_sched_table
   assign set_group = group_of(entry_class[set_tag]);
   assign set_takes = set_valid & (entry_phase[set_tag] == PH_QUEUED) & (set_phase != PH_QUEUED);
 
-  // the second half is always a queued erase of the first half's LUN
-  logic pair_takes;
+  // the second half is always an entry of the first half's LUN and group
+  logic             pair_takes;
+  pnf_sched_group_e pair_group;
 
   assign pair_takes = pair_set_valid & (entry_phase[pair_set_tag] == PH_QUEUED);
+  assign pair_group = group_of(entry_class[pair_set_tag]);
 
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_count
     logic enq_here;
@@ -272,7 +280,7 @@ module pnf_sched_table
       assign add_enq = enq_here && (enq_group == pnf_sched_group_e'(g));
       assign add_release = release_here && (successor_group == pnf_sched_group_e'(g));
       assign sub_take = take_here && (set_group == pnf_sched_group_e'(g));
-      assign sub_pair = pair_here && (GRP_OTHER == pnf_sched_group_e'(g));
+      assign sub_pair = pair_here && (pair_group == pnf_sched_group_e'(g));
       assign sub_retire = retire_here && (retire_group == pnf_sched_group_e'(g));
 
       always_ff @(posedge clk or negedge rst_n) begin

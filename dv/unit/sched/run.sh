@@ -28,13 +28,15 @@ op_waits_assign final_before_dout scope_failed_mate staged_failed_lun host_error
 dr5_suspend_cap suspend_limit_third dr6_suspend_finds_done reset_while_parked
 retry_steps r1_parked_retry r1_both_luns_fail r5_reset_in_retry r6_epoch_scope
 sweep_offline_clear fair_pick reset_between_steps suspend_meets_end
-mp_erase_pair mp_pair_abort mp_pair_suspend"
+mp_erase_pair mp_pair_abort mp_pair_suspend mp_read_pair mp_program_pair mp_pair_half_fails
+mp_pair_staged_abort mp_pair_one_buffer"
 
 # name, log suffix and plusargs of every run; four runs at a time
 runs=$(for t in $tests; do echo "$t - -"; done
   for s in 1 2 3 4; do echo "random _$s +SEED=$s"; done
   for s in 1 2 3; do echo "random_suspend _$s +SEED=$s"; done
-  for s in 1 2; do echo "random_mp _$s +SEED=$s"; done)
+  for s in 1 2; do echo "random_mp _$s +SEED=$s"; done
+  for s in 1 2 3; do echo "random_mp_all _$s +SEED=$s"; done)
 
 one() {
   local suffix=$2 args=$3

@@ -28,6 +28,8 @@
     int           cmpl_cycle;
     int           epoch;
     int           buf_id;
+    int           page;
+    bit           multi_plane;
   } cmd_t;
 
   cmd_t cmds[NUM_TAGS];
@@ -48,7 +50,7 @@
   bit           hold_lun[NUM_LUNS];
   bit           timeout_lun[NUM_LUNS];
   bit           reset_timeout_lun[NUM_LUNS];
-  bit           read_held[NUM_LUNS];
+  int           read_held[NUM_LUNS];
   int           op_latency = 20;
   int           erase_latency = 20;
 
@@ -68,6 +70,7 @@
   int           erase_done_cycle = -1;
   bit           fail_tag[NUM_TAGS];
   int           pair_ops;
+  int           pair_ops_of[16];
 
   // recovery stub
   int           retry_plan[NUM_TAGS];
@@ -221,6 +224,11 @@
           if (op.entry == EP_RETRY_READ) begin
             retry_seen[op.tag] = int'(op.retry_step);
           end
+          if (op.entry == EP_RETRY_READ && cmds[op.tag].active
+              && (op.pair_valid || int'(op.block) != cmds[op.tag].block || int'(op.buf_id) != cmds[op.tag].buf_id)) begin
+            fail($sformatf("%s of tag %0d on block %0d buffer %0d, the read has block %0d buffer %0d",
+                           op.entry.name(), op.tag, op.block, op.buf_id, cmds[op.tag].block, cmds[op.tag].buf_id));
+          end
           if (op.entry inside {EP_RESET, EP_LUN_RESET}) begin
             stop_ctx(l);
             if (op_target(c, op)) begin
@@ -257,7 +265,7 @@
             if (ctx[l].busy || reset_ctx[l].busy || reset_ctx[l ^ 1].busy || resume_ctx[l].busy) begin
               fail($sformatf("op %s tag %0d to busy LUN %0d", op.entry.name(), op.tag, l));
             end
-            if (read_held[l] && op.entry inside {EP_READ, EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_FEATURE}) begin
+            if (read_held[l] > 0 && op.entry inside {EP_READ, EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_FEATURE}) begin
               fail($sformatf("op %s tag %0d to LUN %0d held by a read", op.entry.name(), op.tag, l));
             end
             if (op_target(c, op) && ctx[l ^ 1].busy) begin
@@ -268,8 +276,16 @@
                        pair: op.pair_valid ? int'(op.pair_tag) : -1};
             if (op.pair_valid) begin
               pair_ops++;
-              if (op.entry != EP_ERASE || op.pair_block[0] == op.block[0]) begin
-                fail($sformatf("pair of tags %0d and %0d is not an erase on two planes", op.tag, op.pair_tag));
+              pair_ops_of[op.entry]++;
+              if (!(op.entry inside {EP_READ, EP_PROGRAM, EP_ERASE}) || op.pair_block[0] == op.block[0]
+                  || cmds[op.pair_tag].opclass != cmds[op.tag].opclass
+                  || cmds[op.pair_tag].lun != cmds[op.tag].lun) begin
+                fail($sformatf("pair of tags %0d and %0d is not one kind on two planes of a LUN", op.tag,
+                               op.pair_tag));
+              end
+              if (op.entry != EP_ERASE && (op.pair_buf_id == op.buf_id || cmds[op.pair_tag].page != cmds[op.tag].page
+                                           || !cmds[op.pair_tag].multi_plane || !cmds[op.tag].multi_plane)) begin
+                fail($sformatf("read or program pair of tags %0d and %0d breaks the pair rule", op.tag, op.pair_tag));
               end
             end
             count_served(l);
@@ -286,11 +302,14 @@
             end
             cmds[t].dispatch_cycle = cycle;
             cmds[t].epoch = int'(op.epoch);
-            cmds[t].buf_id = int'(op.buf_id);
+            cmds[t].buf_id = (half == 0) ? int'(op.buf_id) : int'(op.pair_buf_id);
+            if (op.entry == EP_PROGRAM && buf_owner[c][cmds[t].buf_id] != t) begin
+              fail($sformatf("program tag %0d runs on buffer %0d it does not own", t, cmds[t].buf_id));
+            end
             if (op.entry == EP_READ) begin
-              read_held[l] = 1'b1;
-              if (buf_owner[c][op.buf_id] != t) begin
-                fail($sformatf("read tag %0d runs on buffer %0d it does not own", t, op.buf_id));
+              read_held[l]++;
+              if (buf_owner[c][cmds[t].buf_id] != t) begin
+                fail($sformatf("read tag %0d runs on buffer %0d it does not own", t, cmds[t].buf_id));
               end
             end
             if (op.entry != EP_RESET) begin
@@ -411,7 +430,7 @@
           end else if (ev.entry inside {EP_READ, EP_RETRY_READ, EP_RETRY_RESTORE}) begin
             if (ev.kind inside {EVT_TIMEOUT, EVT_RESET_ABORT}) begin
               mark_final(t);
-              read_held[l] = 1'b0;
+              if (read_held[l] > 0) read_held[l]--;
               release_q.push_back('{due: cycle + release_delay,
                                     evt: '{ch: CH_W'(c), buf_id: cmds[t].buf_id[0], host_error: 1'b0}});
             end else if (ev.kind == EVT_DOUT_DONE && !rrm_manual) begin
@@ -490,7 +509,7 @@
         m = final_q.pop_front();
         t = int'(m.final_rec.tag);
         mark_final(t);
-        read_held[cmds[t].lun] = 1'b0;
+        if (read_held[cmds[t].lun] > 0) read_held[cmds[t].lun]--;
         release_q.push_back('{due: cycle + release_delay,
                               evt: '{ch: m.final_rec.ch, buf_id: m.final_rec.buf_id, host_error: 1'b0}});
       end
@@ -550,7 +569,7 @@
     e.multi_plane = multi_plane;
     cmds[tag] = '{active: 1'b1, final_seen: 1'b0, opclass: opclass, lun: glun(ch, ce, lun), block: block,
                   seqno: next_seqno, dispatch_cycle: -1, final_cycle: -1, cmpl_status: -1,
-                  cmpl_cycle: -1, epoch: -1, buf_id: -1};
+                  cmpl_cycle: -1, epoch: -1, buf_id: -1, page: page, multi_plane: multi_plane};
     next_seqno++;
 
     // drive and sample on the falling edge; a ready seen there holds through the next rising edge
@@ -623,7 +642,8 @@
     end
     for (int t = 0; t < NUM_TAGS; t++) begin
       cmds[t] = '{active: 1'b0, final_seen: 1'b0, opclass: CLS_READ, lun: 0, block: 0, seqno: 0,
-                  dispatch_cycle: -1, final_cycle: -1, cmpl_status: -1, cmpl_cycle: -1, epoch: -1, buf_id: -1};
+                  dispatch_cycle: -1, final_cycle: -1, cmpl_status: -1, cmpl_cycle: -1, epoch: -1, buf_id: -1,
+                  page: 0, multi_plane: 1'b0};
     end
     rst_n = 1'b0;
     wait_cycles(5);

@@ -858,8 +858,186 @@
     check(!dut.lun_q[0].park_valid && !dut.lun_q[0].own_valid, "LUN not released after the pair");
   endtask
 
+  // read and program pairs
+  int program_status_tag[NUM_TAGS];
+
+  always @(posedge clk) begin
+    if (rst_n && seq_sched_evt_valid[0] && sched_seq_evt_ready[0] && seq_sched_evt[0].entry == EP_PROGRAM
+        && seq_sched_evt[0].kind == EVT_DONE) begin
+      program_status_tag[seq_sched_evt[0].tag] = int'(seq_sched_evt[0].status);
+    end
+  end
+
+  // hold LUN 0 with an erase, which needs no buffer, so that both commands wait before either is picked
+  task automatic queue_pair(input pnf_opclass_e opclass, input int hold_tag, input int first, input int first_block,
+                            input int second, input int second_block, input int second_page = 5);
+    hold_lun[0] = 1'b1;
+    enqueue(hold_tag, CLS_ERASE, 0, 0, 0, 40 + hold_tag);
+    wait_dispatch(hold_tag);
+    enqueue(first, opclass, 0, 0, 0, first_block, 5, 1'b1);
+    enqueue(second, opclass, 0, 0, 0, second_block, second_page, 1'b1);
+    wait_cycles(20);
+    release_lun(0);
+    wait_idle();
+
+    // a read's final record reaches the stub before the restore that ends its loop
+    for (int n = 0; n < 2000 && dut.lun_q[0].own_valid; n++) @(posedge clk);
+  endtask
+
+  task automatic test_mp_read_pair();
+    enable_mp(0);
+    queue_pair(CLS_READ, 1, 2, 2, 3, 3);
+    check(pair_ops == 1 && count_ops(EP_READ) == 1, $sformatf("%0d pairs in %0d read ops, expected one pair",
+                                                              pair_ops, count_ops(EP_READ)));
+    check(cmds[2].dispatch_cycle == cmds[3].dispatch_cycle && cmds[2].dispatch_cycle > 0, "halves not sent together");
+    check(cmds[2].buf_id != cmds[3].buf_id, "halves share a buffer");
+    check(retire_count[2] == 1 && retire_count[3] == 1, "a half retired other than once");
+
+    // another page, the same plane, pairing off in the bank
+    queue_pair(CLS_READ, 4, 5, 2, 6, 3, 6);
+    queue_pair(CLS_READ, 7, 8, 2, 9, 4);
+    enable_mp(0, 1'b0);
+    queue_pair(CLS_READ, 10, 11, 2, 12, 3);
+    enable_mp(0);
+    check(pair_ops == 1, $sformatf("%0d pairs, only the first case may pair", pair_ops));
+    check(count_ops(EP_READ) == 7, $sformatf("%0d read ops, expected 7", count_ops(EP_READ)));
+
+    // both finals arrive before the pair's two events, and a read waits behind the pair
+    hold_lun[0] = 1'b1;
+    enqueue(20, CLS_ERASE, 0, 0, 0, 41);
+    wait_dispatch(20);
+    rrm_manual = 1'b1;
+    enqueue(21, CLS_READ, 0, 0, 0, 2, 7, 1'b1);
+    enqueue(22, CLS_READ, 0, 0, 0, 3, 7, 1'b1);
+    enqueue(23, CLS_READ, 0, 0, 0, 9);
+    wait_cycles(20);
+    release_lun(0);
+    while (!cmds[20].final_seen) @(posedge clk);
+    evt_stall[0] = 1'b1;
+    wait_dispatch(21);
+    while (ctx[0].busy) @(posedge clk);
+    final_q.push_back('{due: cycle, final_rec: '{ch: 3'd0, buf_id: cmds[22].buf_id[0], tag: 8'd22,
+                                                 retry_steps: '0, fail_map: '0}});
+    final_q.push_back('{due: cycle, final_rec: '{ch: 3'd0, buf_id: cmds[21].buf_id[0], tag: 8'd21,
+                                                 retry_steps: '0, fail_map: '0}});
+    wait_cycles(30);
+    check(cmds[23].dispatch_cycle < 0, "LUN released before the pair's events");
+    evt_stall[0] = 1'b0;
+    wait_cycles(10);
+    rrm_manual = 1'b0;
+    wait_idle();
+    check(pair_ops == 2, "early-final pair not formed");
+    check(retire_count[21] == 1 && retire_count[22] == 1, "an early-final half retired other than once");
+    check(cmds[23].dispatch_cycle > 0, "LUN never released after the pair");
+    check(!dut.lun_q[0].own_valid && sched_cfg_bank_busy[0] == 2'b00, "LUN or bank still held");
+  endtask
+
+  task automatic test_mp_program_pair();
+    enable_mp(0);
+    fail_tag[3] = 1'b1;
+    queue_pair(CLS_PROGRAM, 1, 2, 2, 3, 3);
+    fail_tag[3] = 1'b0;
+    check(pair_ops == 1 && count_ops(EP_PROGRAM) == 1, $sformatf("%0d pairs in %0d program ops, expected one pair",
+                                                                 pair_ops, count_ops(EP_PROGRAM)));
+    check(cmds[2].buf_id != cmds[3].buf_id, "halves share a buffer");
+    check(program_status_tag[2] == 0 && program_status_tag[3] == 1, "halves do not carry their own status");
+    check(retire_count[2] == 1 && retire_count[3] == 1, "a half retired other than once");
+    check(buf_owner[0][0] == -1 && buf_owner[0][1] == -1, "buffers not freed after the pair");
+
+    // a staging error on the first half: it completes HOST_ERROR and the second runs alone
+    host_error_tag[5] = 1'b1;
+    queue_pair(CLS_PROGRAM, 4, 5, 2, 6, 3);
+    host_error_tag[5] = 1'b0;
+    check(cmds[5].cmpl_status == ST_HOST_ERROR_CODE && cmds[5].dispatch_cycle < 0, "failed half not refused");
+    check(cmds[6].dispatch_cycle > 0 && pair_ops == 1 && count_ops(EP_PROGRAM) == 2, "second half did not run alone");
+
+    // and on the second half
+    host_error_tag[9] = 1'b1;
+    queue_pair(CLS_PROGRAM, 7, 8, 2, 9, 3);
+    host_error_tag[9] = 1'b0;
+    check(cmds[9].cmpl_status == ST_HOST_ERROR_CODE && cmds[9].dispatch_cycle < 0, "failed half not refused");
+    check(cmds[8].dispatch_cycle > 0 && pair_ops == 1 && count_ops(EP_PROGRAM) == 3, "first half did not run alone");
+    check(sched_cfg_bank_busy[0] == 2'b00, "bank still busy");
+  endtask
+
+  // a read pair with a failing half: only that half retries, alone, after the pair; then both halves fail
+  task automatic test_mp_pair_half_fails();
+    int end_a;
+    int end_b;
+    enable_mp(0);
+    enable_retry(0, 1'b0);
+    retry_plan[3] = 2;
+    queue_pair(CLS_READ, 1, 2, 2, 3, 3);
+    check(pair_ops == 1, "reads not paired");
+    check(count_ops(EP_RETRY_READ, 3) == 2 && count_ops(EP_RETRY_RESTORE, 3) == 1, "failing half not recovered");
+    check(count_ops(EP_RETRY_READ, 2) == 0, "good half retried");
+    check(first_op(EP_RETRY_READ, 3) > cmds[3].dispatch_cycle, "retry before the pair");
+    check(retire_count[2] == 1 && retire_count[3] == 1, "a half retired other than once");
+
+    retry_plan[5] = 2;
+    retry_plan[6] = 1;
+    queue_pair(CLS_READ, 4, 5, 2, 6, 3);
+    check(pair_ops == 2, "second pair not formed");
+    check(count_ops(EP_RETRY_READ, 5) == 2 && count_ops(EP_RETRY_READ, 6) == 1, "retry steps missing");
+    end_a = first_op(EP_RETRY_RESTORE, 5);
+    end_b = first_op(EP_RETRY_RESTORE, 6);
+    if (end_a < end_b) begin
+      check(first_op(EP_RETRY_READ, 6) > end_a, "retry loops of the two halves interleaved");
+    end else begin
+      check(first_op(EP_RETRY_READ, 5) > end_b, "retry loops of the two halves interleaved");
+    end
+    check(retire_count[5] == 1 && retire_count[6] == 1, "a half retired other than once");
+    check(!dut.lun_q[0].own_valid && sched_cfg_bank_busy[0] == 2'b00, "LUN or bank still held");
+  endtask
+
+  // an abort while a program pair is staged ends both halves without a NAND op
+  task automatic test_mp_pair_staged_abort();
+    enable_mp(0);
+    stage_delay = 200;
+    seq_sched_init_done[0] = 1'b0;
+    enqueue(2, CLS_PROGRAM, 0, 0, 0, 2, 5, 1'b1);
+    enqueue(3, CLS_PROGRAM, 0, 0, 0, 3, 5, 1'b1);
+    seq_sched_init_done[0] = 1'b1;
+    while (cmds[2].buf_id < 0 || cmds[3].buf_id < 0) @(posedge clk);
+    wait_cycles(20);
+    cfg_ch_abort[0] <= 1'b1;
+    @(posedge clk);
+    cfg_ch_abort[0] <= 1'b0;
+    wait_idle();
+    check(cmds[2].cmpl_status == ST_ABORTED_CODE && cmds[3].cmpl_status == ST_ABORTED_CODE, "staged pair not aborted");
+    check(count_ops(EP_PROGRAM) == 0, "aborted pair reached the sequencer");
+    check(retire_count[2] == 1 && retire_count[3] == 1, "a half retired other than once");
+    stage_delay = 6;
+    enqueue(4, CLS_READ, 0, 1, 0, 2);
+    enqueue(5, CLS_READ, 0, 2, 0, 2);
+    wait_idle();
+    check(cmds[4].dispatch_cycle > 0 && cmds[5].dispatch_cycle > 0, "buffers not returned");
+    check(sched_cfg_bank_busy[0] == 2'b00, "bank still busy");
+  endtask
+
+  // with one buffer taken by a read of another LUN, neither reads nor programs pair
+  task automatic test_mp_pair_one_buffer();
+    enable_mp(0);
+    hold_lun[2] = 1'b1;
+    enqueue(1, CLS_READ, 0, 1, 0, 9);
+    wait_dispatch(1);
+    enqueue(2, CLS_READ, 0, 0, 0, 2, 5, 1'b1);
+    enqueue(3, CLS_READ, 0, 0, 0, 3, 5, 1'b1);
+    wait_dispatch(2);
+    wait_cycles(100);
+    check(cmds[3].dispatch_cycle > cmds[2].dispatch_cycle, "second read not after the first");
+    enqueue(4, CLS_PROGRAM, 0, 0, 0, 4, 6, 1'b1);
+    enqueue(5, CLS_PROGRAM, 0, 0, 0, 5, 6, 1'b1);
+    wait_cycles(200);
+    release_lun(2);
+    wait_idle();
+    check(pair_ops == 0, $sformatf("%0d pairs formed with one buffer free", pair_ops));
+    check(count_ops(EP_READ) == 3 && count_ops(EP_PROGRAM) == 2, "commands lost");
+  endtask
+
   // random traffic on few blocks, with aborts, on fixed seeds
-  task automatic test_random(input int seed, input bit suspend, input bit multi_plane = 1'b0);
+  task automatic test_random(input int seed, input bit suspend, input bit multi_plane = 1'b0,
+                             input bit pair_all = 1'b0);
     int unsigned rng;
     int tags_free[$];
     rng = $urandom(seed);
@@ -895,8 +1073,30 @@
       kind = $urandom_range(0, 9);
       opclass = (kind < 5) ? CLS_READ : (kind < 8) ? CLS_PROGRAM : (kind < 9) ? CLS_ERASE : CLS_READ_ID;
       op_latency = $urandom_range(5, 40);
-      enqueue(t, opclass, $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 2), 0,
-              multi_plane && opclass == CLS_ERASE);
+      if (pair_all) begin
+        // every read, program and erase flagged, on two pages of four blocks, some reads retried, and
+        // half of them followed at once by a command of the same kind and page on the other plane
+        int ch;
+        int ce;
+        int lun;
+        int block;
+        int page;
+        ch = $urandom_range(0, 1);
+        ce = $urandom_range(0, 1);
+        lun = $urandom_range(0, 1);
+        block = $urandom_range(0, 3);
+        page = $urandom_range(0, 1);
+        retry_plan[t] = ($urandom_range(0, 5) == 0) ? $urandom_range(1, 2) : 0;
+        enqueue(t, opclass, ch, ce, lun, block, page, opclass inside {CLS_READ, CLS_PROGRAM, CLS_ERASE});
+        if ($urandom_range(0, 1) == 1 && tags_free.size() > 0 && opclass inside {CLS_READ, CLS_PROGRAM, CLS_ERASE}) begin
+          t = tags_free.pop_front();
+          retry_plan[t] = ($urandom_range(0, 5) == 0) ? $urandom_range(1, 2) : 0;
+          enqueue(t, opclass, ch, ce, lun, block ^ 1, page, 1'b1);
+        end
+      end else begin
+        enqueue(t, opclass, $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 2), 0,
+                multi_plane && opclass == CLS_ERASE);
+      end
       if ($urandom_range(0, 99) == 0) begin
         int c;
         c = $urandom_range(0, 1);
@@ -948,6 +1148,19 @@
       "mp_pair_abort": test_mp_pair_abort();
       "mp_pair_suspend": test_mp_pair_suspend();
       "random_mp": test_random(seed, 1'b1, 1'b1);
+      "random_mp_all": begin
+        enable_retry(0, 1'b0);
+        enable_retry(1, 1'b0);
+        test_random(seed, 1'b1, 1'b1, 1'b1);
+        $display("pairs: %0d reads, %0d programs, %0d erases", pair_ops_of[EP_READ], pair_ops_of[EP_PROGRAM],
+                 pair_ops_of[EP_ERASE]);
+        check(pair_ops_of[EP_READ] > 0 && pair_ops_of[EP_PROGRAM] > 0, "no read or no program pair formed");
+      end
+      "mp_read_pair": test_mp_read_pair();
+      "mp_program_pair": test_mp_program_pair();
+      "mp_pair_half_fails": test_mp_pair_half_fails();
+      "mp_pair_staged_abort": test_mp_pair_staged_abort();
+      "mp_pair_one_buffer": test_mp_pair_one_buffer();
       "random": test_random(seed, 1'b0);
       "random_suspend": test_random(seed, 1'b1);
       default: fail({"unknown test ", name});
