@@ -402,8 +402,17 @@ Scheduling
 
 Commands to the same block of a LUN run and complete in arrival order.
 Commands of one LUN to different blocks carry no order, so a read may pass a
-queued program or erase to another block. After ``BYPASS_LIMIT`` reads in a row
-on a LUN, a queued non-read goes next.
+queued program or erase to another block. When a read and a non-read of one
+LUN may both go, the read goes first while a page buffer of the channel is free,
+until ``BYPASS_LIMIT`` reads have gone in a row on the LUN. A queued non-read
+then goes next.
+
+A program is staged (its page buffer reserved and its data fetched) before it
+goes to the NAND. It is staged when no other program of its channel is staged, a
+buffer of the channel is free, and its LUN is idle or runs a read. A program is
+never staged while its LUN runs an erase or program or has one suspended. A
+staged program goes to the NAND when its LUN is idle and no read of the LUN may
+go first.
 
 Among the commands of one LUN that may go next, each kind (reads, programs and
 other operations) is taken in rotation by tag. A dispatch moves the LUN's
