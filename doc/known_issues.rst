@@ -56,13 +56,11 @@ Features not built
    * - stream interface mutants
      - The stream interface files are not in ``dv/mutant_units.txt`` yet, so
        no mutant is drawn from them.
-   * - multi-plane reads and programs
-     - The scheduler pairs erases only. Reads and programs with the
-       ``MULTI_PLANE`` flag run as single-plane operations, because pairing
-       them needs two buffer reservations, two staged programs per channel and
-       a LUN that holds two reads through their retry loops. The sequencer
-       runs pairs of every kind and is tested with them at unit level only.
-       There is no top-level test of pairs.
+   * - multi-plane pairs at the top level
+     - The scheduler pairs reads, programs and erases, and the scheduler,
+       sequencer and channel suites test pairs at unit level. There is no
+       top-level test of pairs yet, so no run has yet carried a pair through
+       the data mover, the decoders and the NAND model.
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
        the case.

@@ -430,7 +430,11 @@ Multi-plane pairs have no top-level test yet. They are tested at unit level by
 the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing half of a
 program and of an erase pair, write protection, a timed-out read pair and a
 reset abort of a busy pair), and the ``chan`` suite measures program throughput
-with and without pairing.
+with and without pairing. The ``sched`` suite forms read, program and erase
+pairs and checks the pair rule, a read pair with one or both halves in
+recovery, final records that overtake the pair's events, a staging error and
+an abort of a staged program pair, and that nothing pairs with one buffer free
+(its cases are listed in the scheduler's unit document).
 
 Stream build
 ------------

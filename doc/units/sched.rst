@@ -77,7 +77,10 @@ field                    meaning
 =======================  =======================================================
 ``own_*``                op in the LUN's active context: tag, class, epoch,
                          buffer, block, page
-``own_pair_*``           second half of a multi-plane erase pair
+``own_pair_*``           second half of a multi-plane pair: tag, buffer, block
+``pair_running``         a read pair is in the sequencer, before its second event
+``pair_final_early``     rrm's final of the second half arrived before that event
+``pair_retry_*``         a retry request of the second half, waiting for the LUN
 ``own_scope``            the op is target scope and also holds the CE mate
 ``own_retried``          a retry step of the read has been dispatched
 ``seq_busy``             the sequencer has the active op in a context
@@ -121,14 +124,18 @@ For its request a LUN takes the first action that applies:
 1. refuse with ``LUN_FAILED`` when the LUN has failed,
 2. die reset when a reset descriptor waits and neither LUN of the CE is being
    reset,
-3. read when the LUN is free or serves reads in a suspension, a buffer and the
-   assign register are free, and the bypass limit is not reached,
+3. read when the LUN is free or serves reads in a suspension, a buffer is free
+   and the bypass limit is not reached,
 4. suspend for a read under the same buffer and bypass conditions, when the
    LUN runs an erase or program that may be suspended,
 5. other op (erase, read ID, status, feature) when the LUN is free,
 6. stage a program when the channel has no staged program, a buffer is free
    and the LUN is idle or busy with a read, with nothing parked and no restore
    owed.
+
+A read or suspend request is held back while the assign register is busy, and
+the LUN then requests nothing rather than a later action, so that a non-read
+never passes a read only because another channel's assign was in flight.
 
 P1 compares the LUN with every table entry in the groups of the chosen action,
 P2 encodes the first matching tag in rotation order, reads the payload memory
@@ -287,26 +294,74 @@ die reset with the parked op's tag. Staged programs are never picked for a LUN
 that is erasing, programming or parked, and a free LUN excludes a parked one,
 so no other op can reach the die while its op is parked.
 
-Multi-plane erase pairs
------------------------
+Multi-plane pairs
+-----------------
 
 Each table entry keeps the descriptor's ``multi_plane`` flag. Beside the match
-vector, P1 registers two partner vectors, the matching erases with the flag
-set whose block bit 0 is 0 and 1. P2 encodes the lowest tag of each, and P3
-takes the one of the other plane than the picked entry. The pair goes when the
-picked entry is an erase with the flag, picked with action 5, the partner is
-still an unmarked queued head of the same LUN, and ``EP_MP_FIRST`` is valid in
-the bank of the commit's epoch. Otherwise the picked entry goes alone.
+vector, P1 registers two partner vectors, the matching reads, programs or
+erases with the flag set whose block bit 0 is 0 and 1. Since each pick group
+holds one pairable class, the group filter of the CAM already gives the kind.
+P2 encodes the lowest tag of each vector and reads the page, t and scramble
+flag of both candidates from two copies of those payload fields, one per plane,
+so that neither read waits for the picked entry's plane. P3 takes the
+candidate of the other plane than the picked entry.
 
-The commit sets both entries running through the table's second phase port,
-takes both off the LUN's eligible count and adds two to the bank count. The op
-carries the partner in ``pair_valid``, ``pair_tag`` and ``pair_block``. The
-LUN keeps the partner's tag in ``own_pair_*``, and a suspension moves it into
-``park_pair_*``. The sequencer returns the two terminal events back to back,
-first ``tag`` and then ``pair_tag``. The first one retires its entry and hands
-the LUN's op over to the partner's tag, and the second ends the op as for a
-single erase. Suspend and resume events carry the first tag, which the park
-record holds until the first terminal event.
+=========  ==========  ===========================================================
+kind       action      further conditions at P3
+=========  ==========  ===========================================================
+erase      5 (other)   none
+read       3 (read)    LUN free (not a read in a suspension), both buffers free,
+                       same page and scramble flag
+program    6 (stage)   both buffers free, same page and scramble flag
+=========  ==========  ===========================================================
+
+In every case the picked entry has the flag, the partner is still an unmarked
+queued head of the same LUN and class on the other plane, and ``EP_MP_FIRST``
+is valid in the bank of the commit's epoch. Otherwise the picked entry goes
+alone. A candidate with another page makes the picked entry go alone, and no
+other candidate is searched.
+
+The commit sets the partner's phase through the table's second phase port
+(``PH_RUNNING``, or ``PH_STAGED`` for a program pair), takes it off the LUN's
+eligible count of its group and adds two to the bank count. The op carries the
+partner in ``pair_valid``, ``pair_tag``, ``pair_block`` and ``pair_buf_id``.
+A read or program pair reserves both buffers, the first half taking the lower
+one. The assign register then holds the first half's record and a second
+register the partner's, which moves up when the first is taken, and the op
+waits until both have been taken.
+
+A program pair is staged as one staged record with a second half (tag, block,
+ready flag). Each staged notice belongs to the half whose buffer it names. The
+record is dispatched when both halves are ready. When the first half leaves
+early (a host error, a drop after an abort, a failed LUN), the second half
+moves into its place and goes on as a single staged program. When the second
+half leaves early, the first goes on alone.
+
+Erase and program pairs end with two terminal events back to back, first
+``tag`` and then ``pair_tag``. The first retires its entry, frees a program's
+first buffer and hands the LUN's op over to the partner (tag, buffer and
+block), and the second ends the op as for a single op. Suspend and resume
+events of an erase pair carry the first tag, which the park record holds until
+the first terminal event.
+
+A read pair stays in the sequencer until its second ``EVT_DOUT_DONE`` (or
+both stopped events), while its two halves become final separately through
+``pnf_rrm``. The LUN holds the first half as its own op and the second in
+``own_pair_*``:
+
+* a final record of the first half that arrives while the pair is in the
+  sequencer is held in ``final_early`` and applied at the first event, which
+  then retires the first half and hands the op over to the second,
+* a final record of the second half is held in ``pair_final_early`` while the
+  pair is in the sequencer and applied at the second event, and retires the
+  second half at once otherwise,
+* a retry request of the second half is kept in ``pair_retry_*`` until the
+  first half is final, and moves into ``retry_*`` with the handover, so a
+  half's retry steps go out as single reads of its own block and buffer, and
+  the two loops never overlap.
+
+So each event and each final record retires at most one entry, and the CE's
+recovery grant ends with the half that held it.
 
 Epochs and bank counts
 ----------------------
@@ -392,7 +447,6 @@ only the first LUN's own steps.
 Not implemented
 ---------------
 
-Reads and programs are never paired, so their ``multi_plane`` flag is ignored.
 The scheduler cannot tell whether the sequencer has reached the busy wait of the
 op it suspends, so it relies on the sequencer to suspend only an op that waits
 for ready.
@@ -566,6 +620,28 @@ test                        checks
 ``random_suspend``          the same with suspension enabled and random limits
 (seeds 1 to 3)
 ``random_mp`` (seeds 1, 2)  the same with every erase flagged for pairing
+``mp_read_pair``            two flagged reads of one page on both planes go as
+                            one op on both buffers and retire once each;
+                            another page, the same plane and an invalid
+                            ``EP_MP_FIRST`` give no pair; both finals arrive
+                            before the pair's events, and the LUN is released
+                            only after them
+``mp_program_pair``         two flagged programs are staged in both buffers and
+                            go as one op, one half ``PROGRAM_FAIL``; a staging
+                            error on either half completes it ``HOST_ERROR``
+                            and the other half runs alone
+``mp_pair_half_fails``      one half of a read pair needs two retry steps: only
+                            that half retries, alone, after the pair; then both
+                            halves need retries and the loops do not overlap
+``mp_pair_staged_abort``    abort while a program pair is staged: both halves
+                            complete ``ABORTED`` at their staged notices, no
+                            program op is sent, both buffers return
+``mp_pair_one_buffer``      a read of another LUN holds one buffer: two flagged
+                            reads and two flagged programs run alone
+``random_mp_all``           mixed traffic with suspension, every read, program
+(seeds 1 to 3)              and erase flagged, half of them followed at once by
+                            a partner, some reads retried; at least one read
+                            and one program pair must form
 ==========================  ===================================================
 
 The bound checker ``pnf_sched_chk`` asserts the held payloads of the op, assign

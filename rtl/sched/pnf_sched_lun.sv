@@ -149,10 +149,13 @@ module pnf_sched_lun
       action = ACT_FAIL;
     end else if (reset_work && lun_reset_idle && mate_in.reset_idle && !lun_reset_hold) begin
       action = ACT_RESET;
-    end else if (read_wanted && ch_read_ready && lun_read_ok) begin
+    end else if (read_wanted && ch_buf_available && lun_read_ok) begin
+      // a read waits out a busy assign register rather than let a non-read pass it
       action = ACT_READ;
-    end else if (read_wanted && ch_read_ready && lun_suspend_ok) begin
+      request = ch_read_ready;
+    end else if (read_wanted && ch_buf_available && lun_suspend_ok) begin
       action = ACT_SUSPEND;
+      request = ch_read_ready;
     end else if (other_work && lun_free) begin
       action = ACT_OTHER;
     end else if (program_work && lun_stageable && ch_stage_ready) begin
