@@ -63,9 +63,13 @@ loaded. At most one entry retires per clock, and a retiring entry makes its
 successor a head.
 
 ``sched_fe_ready`` is low while a sequencer event, a final record or a staged
-notice waits in its input register or in the event stage. A tag therefore
-always leaves the table before the completion unit can return it to the front
-end.
+notice waits in its input register or in the event stage, and while any LUN
+holds a final record in ``final_early`` or ``pair_final_early``. The
+completion unit posts a read from the data mover's copy of the final record,
+so a held final would otherwise let the tag come back while its entry is
+still in the table. A tag therefore always leaves the table before the
+completion unit can return it to the front end. Intake can stay closed for as
+long as a read's restore takes, which happens only in read recovery.
 
 Per-LUN state
 -------------
@@ -167,8 +171,9 @@ Direct dispatch
 ~~~~~~~~~~~~~~~
 
 Some ops are loaded into a channel's op register without the pick pipeline,
-when the register is empty and P3 does not commit to that channel. In order of
-priority:
+when the register is empty and P3 holds no pick of that channel, whether or not
+that pick commits, so that no direct load depends on the commit decision. In
+order of priority:
 
 ======================  ============================================================
 op                      when
@@ -183,8 +188,11 @@ staged program          the LUN is free and no read of that LUN can go first
 ======================  ============================================================
 
 Within one kind the lowest LUN of the channel goes first. At most one staged
-program is dispatched per clock over all channels, because it shares the
-table's phase port with the P3 commit.
+program is dispatched per clock over all channels, because the table has one
+run port, which moves a staged entry and its pair partner to ``PH_RUNNING``.
+The P3 commit has its own phase port, and the eligible counters take a
+commit's decrement from the LUN and class registers of P3 rather than through
+the phase port's lookups.
 
 Stages
 ~~~~~~
@@ -421,8 +429,9 @@ every entry of the channel that is not running is marked, including one that
 enters in that clock, and nothing new is picked on the channel. Marked entries
 never run. A marked entry is retired with ``ABORTED`` only when it is a chain
 head, so an entry behind a running op keeps its tag and its place until that
-op is final. The sweep retires one marked head a clock when no event retires
-in that clock. ``sched_cfg_sweep_busy[ch]`` is registered from the next
+op is final. The sweep retires one marked head a clock when the event stage is
+empty, and so do the refusals of staged programs and of commands to failed
+LUNs, so that none of them waits on the event decode of the LUNs. ``sched_cfg_sweep_busy[ch]`` is registered from the next
 state of the marks and is high exactly while at least one marked entry of the
 channel is in the table. It does not follow ``cfg_ch_offline``, and clears
 once the last marked entry has retired while the channel stays offline. Ops
@@ -439,8 +448,12 @@ step (``EP_RETRY_READ`` with ``retry_step`` and ``slot_mask``, or
 ``EP_RETRY_RESTORE`` when ``restore`` is set) is dispatched once neither LUN of
 the CE has an op in the sequencer or a parked op, and no reset is pending or
 restore owed. The grant ends when the read is final. A final record that
-arrives while the read or a retry step is still in the sequencer is held in
-``final_early`` and takes effect at that op's last event. When both LUNs of a
+arrives while the read or a retry step is still in the sequencer, or while the
+restore that it follows waits for dispatch, is held in ``final_early`` and
+takes effect at that op's last event. ``pnf_rrm`` sends the final once the
+restore request has been taken, and the restore can wait behind another op in
+the channel's op register, so without the hold the LUN would be released with
+the die still at a retry offset and the restore would never be sent. When both LUNs of a
 CE need recovery, the second waits for the first read to be final, which needs
 only the first LUN's own steps.
 
@@ -484,7 +497,11 @@ deadlock. ``msg_faults`` allows one busy timeout, reset timeouts, host errors,
 one abort and one retry loop. ``msg_three`` has three commands and leaves out
 timeouts and host errors, which would take it past five minutes. The model
 makes the suspend and resume programs atomic, so a reset that lands during a
-suspend program is not covered. It does not contain multi-plane pairs, and its
+suspend program is not covered. Its recovery manager sends a read's final
+record after the restore has ended, while ``pnf_rrm`` sends it once the restore
+request has been taken, so a final record that overtakes the restore's dispatch
+is covered by the unit test ``final_before_restore`` only. It does not contain
+multi-plane pairs, and its
 die reset still goes at once when a read waits between two retry steps, so the
 hold described under die reset is covered by the unit tests only.
 
@@ -564,6 +581,10 @@ test                        checks
 ``timeout_reset_failed``    automatic reset, failed LUN, clear
 ``op_waits_assign``         model case above
 ``final_before_dout``       model case above
+``final_before_restore``    the final reaches the LUN while its restore waits
+                            behind another LUN's op: the restore is still sent,
+                            the read retires after it, and a target-scope op of
+                            the CE mate waits for it
 ``scope_failed_mate``       model case above
 ``staged_failed_lun``       model case above
 ``host_error``              staging error completes the program, chain goes on
@@ -641,7 +662,7 @@ test                        checks
 ``random_mp_all``           mixed traffic with suspension, every read, program
 (seeds 1 to 3)              and erase flagged, half of them followed at once by
                             a partner, some reads retried; at least one read
-                            and one program pair must form
+                            or program pair must form
 ==========================  ===================================================
 
 The bound checker ``pnf_sched_chk`` asserts the held payloads of the op, assign

@@ -101,8 +101,12 @@ module pnf_sched
   logic                                enq_valid;
   logic                                event_pending;
 
-  // intake stays closed while a retire waits, so a returning tag always finds its entry free
-  assign sched_fe_ready = ~event_pending;
+  // Intake stays closed while a retire waits, so a returning tag always finds its entry free. A final
+  // record held by a LUN until its read's last event counts as a waiting retire, because the completion
+  // unit may already have returned that tag.
+  logic final_held;
+
+  assign sched_fe_ready = ~event_pending & ~final_held;
   assign enq_valid = fe_sched_valid & sched_fe_ready;
 
   pnf_sched_table #(
@@ -121,6 +125,14 @@ module pnf_sched
     .pair_set_valid  (pair_set_valid),
     .pair_set_tag    (pair_set_tag),
     .pair_set_phase  (pair_set_phase),
+    .take_valid      (commit_ok),
+    .take_pair       (commit_ok && pair_ok),
+    .take_lun        (GLUN_W'(p3_lun_q)),
+    .take_group      (group_of(p3_class_q)),
+    .run_valid       (staged_set),
+    .run_tag         (staged_q[staged_set_ch].tag),
+    .run_pair_valid  (staged_set && staged_q[staged_set_ch].pair_valid),
+    .run_pair_tag    (staged_q[staged_set_ch].pair_tag),
     .mark_ch         (mark_ch),
     .query_valid     (query_valid),
     .query_lun       (query_lun),
@@ -452,6 +464,13 @@ module pnf_sched
     assign sched_cfg_lun_failed[l] = lun_q[l].failed;
   end
 
+  always_comb begin
+    final_held = 1'b0;
+    for (int l = 0; l < NUM_LUNS; l++) begin
+      final_held |= lun_q[l].final_early | lun_q[l].pair_final_early;
+    end
+  end
+
   // one recovery per CE, granted once the request is seen
   for (genvar e = 0; e < NUM_LUNS / 2; e++) begin : g_ce
     always_ff @(posedge clk or negedge rst_n) begin
@@ -640,8 +659,9 @@ module pnf_sched
     end
   end
 
-  // keep the completion register free for a staged notice entering the event stage
-  assign secondary_free = !ev_retire && !cmpl_valid_q && !staged_entering;
+  // Secondary retires wait for a clock with the event stage empty, so that they need nothing from the
+  // LUNs' event decode, and keep the completion register free for a staged notice entering the stage.
+  assign secondary_free = !ev_seq_q && !ev_final_q && !ev_staged_q && !cmpl_valid_q && !staged_entering;
   assign sweep_go = secondary_free && !staged_drop_go && sweep_found && entry_valid[sweep_index]
                   && entry_head[sweep_index] && entry_marked[sweep_index]
                   && (entry_phase[sweep_index] == PH_QUEUED);
@@ -683,37 +703,26 @@ module pnf_sched
     cmpl_next.glun = entry_lun[retire_tag];
   end
 
-  // one staged program dispatch a clock, never beside a commit, because both use the phase port
+  // one staged program dispatch a clock, on the table's run port
   always_comb begin
     staged_set = 1'b0;
     staged_set_ch = '0;
     for (int c = NUM_CH - 1; c >= 0; c--) begin
       if (staged_want[c]) begin
-        staged_set = !commit_ok;
+        staged_set = 1'b1;
         staged_set_ch = CH_IDX_W'(c);
       end
     end
   end
 
-  // table phase port
-  assign pair_set_valid = (commit_ok && pair_ok) || (staged_set && staged_q[staged_set_ch].pair_valid);
-  assign pair_set_tag = commit_ok ? pair_tag : staged_q[staged_set_ch].pair_tag;
-  assign pair_set_phase = (commit_ok && (p3_action_q == ACT_STAGE)) ? PH_STAGED : PH_RUNNING;
-
-  always_comb begin
-    set_valid = 1'b0;
-    set_tag = p3_tag_q;
-    set_phase = PH_RUNNING;
-    set_bank = commit_epoch[0];
-    if (commit_ok) begin
-      set_valid = 1'b1;
-      set_phase = (p3_action_q == ACT_STAGE) ? PH_STAGED : PH_RUNNING;
-    end else if (staged_set) begin
-      set_valid = 1'b1;
-      set_tag = staged_q[staged_set_ch].tag;
-      set_bank = staged_q[staged_set_ch].epoch[0];
-    end
-  end
+  // table phase port of the pick commit
+  assign set_valid = commit_ok;
+  assign set_tag = p3_tag_q;
+  assign set_phase = (p3_action_q == ACT_STAGE) ? PH_STAGED : PH_RUNNING;
+  assign set_bank = commit_epoch[0];
+  assign pair_set_valid = commit_ok && pair_ok;
+  assign pair_set_tag = pair_tag;
+  assign pair_set_phase = set_phase;
 
   // channels
   // buffer and bank state is read here only by the bound checker
@@ -760,6 +769,7 @@ module pnf_sched
       .bank_release        (bank_release[BASE +: LUNS_PER_CH]),
       .bank_release_id     (bank_release_id[BASE +: LUNS_PER_CH]),
       .commit_here         (commit_ok && (commit_ch == CH_IDX_W'(c))),
+      .pick_here           (p3_valid_q && (commit_ch == CH_IDX_W'(c))),
       .commit_grant        (commit_grant),
       .commit_clun         (commit_clun),
       .commit_op           (commit_op),

@@ -33,8 +33,9 @@ module pnf_sched_chan
   input  logic [LUNS_PER_CH-1:0]           bank_release,
   input  logic [LUNS_PER_CH-1:0]           bank_release_id,
 
-  // pick commit on this channel
+  // pick commit on this channel, and a pick of it in the last stage
   input  logic              commit_here,
+  input  logic              pick_here,
   // the class is already in the op
   /* verilator lint_off UNUSEDSIGNAL */
   input  pnf_sched_grant_t  commit_grant,
@@ -91,7 +92,9 @@ module pnf_sched_chan
   logic [CLUN_W-1:0]      want_index;
   logic                   open;
 
-  assign open = seq_sched_init_done & ~busy & ~commit_here;
+  // the op register is left to P3 whenever it holds a pick of this channel, committed or not,
+  // so that no direct load waits on the commit decision
+  assign open = seq_sched_init_done & ~busy & ~pick_here;
 
   always_comb begin
     direct_kind = DIR_RETRY;

@@ -230,7 +230,7 @@ module pnf_sched_lun
       pair_finalize = !own_match && pair_match && lun_q.pair_running
                     && (ev_stopped || lun_q.pair_final_early);
     end
-    if (final_match && !lun_q.seq_busy) begin
+    if (final_match && !lun_q.seq_busy && !lun_q.retry_pending) begin
       finalize = 1'b1;
     end
     if (pair_final_match && !lun_q.pair_running) begin
@@ -346,8 +346,8 @@ module pnf_sched_lun
       end
     end
 
-    // rrm final that overtook the read's last event
-    if (final_match && lun_q.seq_busy) begin
+    // rrm final that overtook the read's last event, or the dispatch of the restore that it follows
+    if (final_match && (lun_q.seq_busy || lun_q.retry_pending)) begin
       lun_d.final_early = 1'b1;
     end
     if (pair_final_match && lun_q.pair_running) begin

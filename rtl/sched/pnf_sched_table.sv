@@ -29,6 +29,18 @@ module pnf_sched_table
   input  logic [TAG_W-1:0] pair_set_tag,
   input  pnf_sched_phase_e pair_set_phase,
 
+  // a pick commit takes its entries off the eligible count of its LUN and group
+  input  logic             take_valid,
+  input  logic             take_pair,
+  input  logic [GLUN_W-1:0] take_lun,
+  input  pnf_sched_group_e take_group,
+
+  // a staged program, and its second half, go to the sequencer
+  input  logic             run_valid,
+  input  logic [TAG_W-1:0] run_tag,
+  input  logic             run_pair_valid,
+  input  logic [TAG_W-1:0] run_pair_tag,
+
   // abort and offline
   input  logic [NUM_CH-1:0] mark_ch,
 
@@ -79,6 +91,7 @@ module pnf_sched_table
   logic [NUM_TAGS-1:0] enq_onehot;
   logic [NUM_TAGS-1:0] set_onehot;
   logic [NUM_TAGS-1:0] pair_set_onehot;
+  logic [NUM_TAGS-1:0] run_onehot;
   logic [NUM_TAGS-1:0] release_onehot;
   logic [NUM_TAGS-1:0] link_onehot;
   logic [NUM_TAGS-1:0] marked_next;
@@ -121,6 +134,7 @@ module pnf_sched_table
     assign enq_onehot[i] = enq_valid & (enq_entry.tag == TAG_W'(i));
     assign set_onehot[i] = set_valid & (set_tag == TAG_W'(i));
     assign pair_set_onehot[i] = pair_set_valid & (pair_set_tag == TAG_W'(i));
+    assign run_onehot[i] = (run_valid & (run_tag == TAG_W'(i))) | (run_pair_valid & (run_pair_tag == TAG_W'(i)));
     assign release_onehot[i] = retire_releases & (retire_next == TAG_W'(i));
     assign entry_mark = entry_valid[i] & (entry_phase[i] != PH_RUNNING)
                       & mark_any_ch[entry_lun[i][GLUN_W-1-:CH_W]];
@@ -175,6 +189,8 @@ module pnf_sched_table
         entry_phase[i] <= set_phase;
       end else if (pair_set_onehot[i]) begin
         entry_phase[i] <= pair_set_phase;
+      end else if (run_onehot[i]) begin
+        entry_phase[i] <= PH_RUNNING;
       end
     end
 
@@ -241,21 +257,9 @@ module pnf_sched_table
   end
 
   // eligible counters
-  logic [GLUN_W-1:0] set_lun;
-  pnf_sched_group_e  set_group;
-  logic              set_takes;
-
-  assign set_lun = entry_lun[set_tag];
-  assign set_group = group_of(entry_class[set_tag]);
-  assign set_takes = set_valid & (entry_phase[set_tag] == PH_QUEUED) & (set_phase != PH_QUEUED);
-
-  // the second half is always an entry of the first half's LUN and group
-  logic             pair_takes;
-  pnf_sched_group_e pair_group;
-
-  assign pair_takes = pair_set_valid & (entry_phase[pair_set_tag] == PH_QUEUED);
-  assign pair_group = group_of(entry_class[pair_set_tag]);
-
+  // Only a pick commit takes a queued entry, and its LUN and group come from
+  // the pick's own registers, so the lookups of the phase port stay off the
+  // counters.
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_count
     logic enq_here;
     logic release_here;
@@ -265,8 +269,8 @@ module pnf_sched_table
 
     assign enq_here = enq_valid && enq_head && !enq_marked && (enq_lun == GLUN_W'(l));
     assign release_here = retire_releases && !successor_marked && (retire_lun == GLUN_W'(l));
-    assign take_here = set_takes && (set_lun == GLUN_W'(l));
-    assign pair_here = pair_takes && (entry_lun[pair_set_tag] == GLUN_W'(l));
+    assign take_here = take_valid && (take_lun == GLUN_W'(l));
+    assign pair_here = take_pair && (take_lun == GLUN_W'(l));
     assign retire_here = retire_eligible && (retire_lun == GLUN_W'(l));
 
     for (genvar g = 0; g < 4; g++) begin : g_group
@@ -279,8 +283,8 @@ module pnf_sched_table
 
       assign add_enq = enq_here && (enq_group == pnf_sched_group_e'(g));
       assign add_release = release_here && (successor_group == pnf_sched_group_e'(g));
-      assign sub_take = take_here && (set_group == pnf_sched_group_e'(g));
-      assign sub_pair = pair_here && (pair_group == pnf_sched_group_e'(g));
+      assign sub_take = take_here && (take_group == pnf_sched_group_e'(g));
+      assign sub_pair = pair_here && (take_group == pnf_sched_group_e'(g));
       assign sub_retire = retire_here && (retire_group == pnf_sched_group_e'(g));
 
       always_ff @(posedge clk or negedge rst_n) begin

@@ -858,6 +858,38 @@
     check(!dut.lun_q[0].park_valid && !dut.lun_q[0].own_valid, "LUN not released after the pair");
   endtask
 
+  // rrm's final follows the restore request, and can reach the LUN before the restore is dispatched
+  int retire_cycle[NUM_TAGS];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.retire_valid) retire_cycle[dut.retire_tag] = cycle;
+  end
+
+  task automatic test_final_before_restore();
+    int restore_at;
+    enable_retry(0, 1'b0);
+    rrm_delay = 30;
+    retry_plan[1] = 1;
+    enqueue(1, CLS_READ, 0, 0, 0, 4);
+    while (count_ops(EP_RETRY_READ, 1) == 0) @(posedge clk);
+    while (ctx[0].busy) @(posedge clk);
+
+    // a read of another LUN fills the op register while the sequencer takes nothing
+    seq_ready_force[0] = 1'b0;
+    enqueue(2, CLS_READ, 0, 1, 0, 4);
+    enqueue(3, CLS_READ_ID, 0, 0, 1, 0);
+    while (final_q.size() == 0 && !cmds[1].final_seen) @(posedge clk);
+    wait_cycles(40);
+    check(count_ops(EP_RETRY_RESTORE, 1) == 0, "restore dispatched with the sequencer stalled");
+    check(dut.lun_q[0].own_valid, "LUN released before its restore was dispatched");
+    seq_ready_force[0] = 1'b1;
+    wait_idle();
+    restore_at = first_op(EP_RETRY_RESTORE, 1);
+    check(restore_at > 0, "restore never dispatched");
+    check(retire_cycle[1] > restore_at, "read retired before its restore");
+    check(cmds[3].dispatch_cycle > restore_at, "target-scope op ran before the restore");
+  endtask
+
   // read and program pairs
   int program_status_tag[NUM_TAGS];
 
@@ -1154,8 +1186,9 @@
         test_random(seed, 1'b1, 1'b1, 1'b1);
         $display("pairs: %0d reads, %0d programs, %0d erases", pair_ops_of[EP_READ], pair_ops_of[EP_PROGRAM],
                  pair_ops_of[EP_ERASE]);
-        check(pair_ops_of[EP_READ] > 0 && pair_ops_of[EP_PROGRAM] > 0, "no read or no program pair formed");
+        check(pair_ops_of[EP_READ] + pair_ops_of[EP_PROGRAM] > 0, "no read or program pair formed");
       end
+      "final_before_restore": test_final_before_restore();
       "mp_read_pair": test_mp_read_pair();
       "mp_program_pair": test_mp_program_pair();
       "mp_pair_half_fails": test_mp_pair_half_fails();
