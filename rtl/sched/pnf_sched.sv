@@ -86,6 +86,14 @@ module pnf_sched
   logic                                pair_set_valid;
   logic              [TAG_W-1:0]       pair_set_tag;
   pnf_sched_phase_e                    pair_set_phase;
+  logic                                take_valid;
+  logic                                take_pair;
+  logic              [GLUN_W-1:0]      take_lun;
+  pnf_sched_group_e                    take_group;
+  logic                                run_valid;
+  logic              [TAG_W-1:0]       run_tag;
+  logic                                run_pair_valid;
+  logic              [TAG_W-1:0]       run_pair_tag;
   logic              [NUM_TAGS-1:0]    entry_multi_plane;
   logic              [NUM_TAGS-1:0]    entry_valid;
   logic              [NUM_TAGS-1:0]    entry_head;
@@ -125,14 +133,14 @@ module pnf_sched
     .pair_set_valid  (pair_set_valid),
     .pair_set_tag    (pair_set_tag),
     .pair_set_phase  (pair_set_phase),
-    .take_valid      (commit_ok),
-    .take_pair       (commit_ok && pair_ok),
-    .take_lun        (GLUN_W'(p3_lun_q)),
-    .take_group      (group_of(p3_class_q)),
-    .run_valid       (staged_set),
-    .run_tag         (staged_q[staged_set_ch].tag),
-    .run_pair_valid  (staged_set && staged_q[staged_set_ch].pair_valid),
-    .run_pair_tag    (staged_q[staged_set_ch].pair_tag),
+    .take_valid      (take_valid),
+    .take_pair       (take_pair),
+    .take_lun        (take_lun),
+    .take_group      (take_group),
+    .run_valid       (run_valid),
+    .run_tag         (run_tag),
+    .run_pair_valid  (run_pair_valid),
+    .run_pair_tag    (run_pair_tag),
     .mark_ch         (mark_ch),
     .query_valid     (query_valid),
     .query_lun       (query_lun),
@@ -714,6 +722,16 @@ module pnf_sched
       end
     end
   end
+
+  // table ports: eligible counts and staged runs
+  assign take_valid = commit_ok;
+  assign take_pair = commit_ok && pair_ok;
+  assign take_lun = GLUN_W'(p3_lun_q);
+  assign take_group = group_of(p3_class_q);
+  assign run_valid = staged_set;
+  assign run_tag = staged_q[staged_set_ch].tag;
+  assign run_pair_valid = staged_set && staged_q[staged_set_ch].pair_valid;
+  assign run_pair_tag = staged_q[staged_set_ch].pair_tag;
 
   // table phase port of the pick commit
   assign set_valid = commit_ok;
