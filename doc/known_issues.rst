@@ -99,9 +99,6 @@ Weaknesses
 
    * - item
      - reason
-   * - stream command rate
-     - ``s_cmd`` takes at most one descriptor every two clocks, because the
-       descriptor waits in one register for the front end.
    * - stream write-data rate
      - Each burst of a page costs one clock to match its read in the burst
        table, so a page of 513 beats takes at least 518 clocks on
@@ -141,11 +138,6 @@ Weaknesses
        same block is final may lose the race against the resume, which is
        dispatched when no read can be picked. The top-level tests queue reads
        to different blocks, so this order is not checked there.
-   * - FAIL during a suspension in the NAND model
-     - While a failing erase or program is suspended and the LUN is ready,
-       78h shows FAIL together with the suspended bit, because the model sets
-       FAIL when the operation starts. The sequencer ignores FAIL when the
-       suspended bit is set, so no test depends on it.
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.
@@ -166,9 +158,6 @@ Weaknesses
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.
-   * - encoder reset mid-write
-     - A reset while an encoder writes parity can leave part of words 32 to
-       35 of the slot written.
    * - simulation cost
      - The chip runs at a few thousand clocks per second in Verilator, most
        of it in the BCH decoder pool and the NAND models, so a top-level test

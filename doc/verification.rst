@@ -505,7 +505,9 @@ test                   seed  what it does
 
 The ``stream`` suite tests the stream interface alone against models of the
 front end and the data mover, with random back-pressure on every port, the
-review order and a reset in mid-traffic. The ``stream_top`` suite runs one
+review order and a reset in mid-traffic. Its ``command_rate`` case requires
+100 descriptors in 100 clocks on ``s_cmd`` while the front end is ready, and
+exactly two descriptors held while the front end is stalled. The ``stream_top`` suite runs one
 program and read per channel through the whole stream top, the same review
 case and a sustained-read measurement, checked against the data it sent.
 
@@ -516,14 +518,17 @@ Each unit has its own testbench under ``dv/unit``, listed in
 ``dv/suites.txt`` with the top-level suite, and ``make test`` runs all of them.
 The unit documents give what each suite checks.
 
-``dv/mutants.csv`` holds 30 one-line RTL faults drawn with ``shuf`` from the
-units' files (``dv/mutant_units.txt``). Half were drawn from lines that the
+``dv/mutants.csv`` holds 32 one-line RTL faults drawn with ``shuf`` from the
+units' files (``dv/mutant_units.txt``). The first 30 were drawn across the
+units, and the stream interface's two were added when its suite first passed. Half were drawn from lines that the
 drawing script classes as control logic. Each row gives the file, the line,
 the old and the new text, and the suite that must catch it. ``make mutants``
 applies each fault to a copy of the tree and runs that suite there. A failing
 test or an assertion that stops the simulation is a kill. A copy that does not
 build, or a run that reaches its wall-clock limit, is reported as such and
-fails the target. In the last run all 30 were killed and none is waived.
+fails the target. In the last run all 30 were killed and none is waived. The stream
+interface's two were killed by the ``stream`` suite in their first run
+(``python3 scripts/mutants.py run --jobs 2 stream``).
 
 Long runs
 ---------
