@@ -518,17 +518,14 @@ Each unit has its own testbench under ``dv/unit``, listed in
 ``dv/suites.txt`` with the top-level suite, and ``make test`` runs all of them.
 The unit documents give what each suite checks.
 
-``dv/mutants.csv`` holds 32 one-line RTL faults drawn with ``shuf`` from the
-units' files (``dv/mutant_units.txt``). The first 30 were drawn across the
-units, and the stream interface's two were added when its suite first passed. Half were drawn from lines that the
+``dv/mutants.csv`` holds 30 one-line RTL faults drawn with ``shuf`` from the
+units' files (``dv/mutant_units.txt``). Half were drawn from lines that the
 drawing script classes as control logic. Each row gives the file, the line,
 the old and the new text, and the suite that must catch it. ``make mutants``
 applies each fault to a copy of the tree and runs that suite there. A failing
 test or an assertion that stops the simulation is a kill. A copy that does not
 build, or a run that reaches its wall-clock limit, is reported as such and
-fails the target. In the last run all 30 were killed and none is waived. The stream
-interface's two were killed by the ``stream`` suite in their first run
-(``python3 scripts/mutants.py run --jobs 2 stream``).
+fails the target. In the last run all 30 were killed and none is waived.
 
 Long runs
 ---------
