@@ -88,6 +88,8 @@ def draw(args):
         if not entry.strip() or entry.startswith("#"):
             continue
         unit, suite, *paths = entry.split()
+        if args.only and unit not in args.only:
+            continue
         for path in paths:
             for number, text in enumerate(open(path), 1):
                 if (path, str(number)) in taken or not text.strip() or SKIP.match(text):
@@ -182,6 +184,7 @@ def main():
     draw_parser.add_argument("--units", default="dv/mutant_units.txt")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--random-source", default="rtl/bch/pnf_bch_dec_tables_pkg.sv")
+    draw_parser.add_argument("--only", nargs="+", help="draw from these units alone")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=3000)
