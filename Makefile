@@ -11,7 +11,7 @@ stream_UNITS := syn/elab_units_stream.txt
 BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 
 # suites whose units pass their own tests, so their mutants run in CI
-MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec
+MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec stream
 
 .PHONY: all lint elab test test-long plant-epoch model mutants synth clean
 

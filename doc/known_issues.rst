@@ -53,9 +53,6 @@ Features not built
 
    * - item
      - reason
-   * - stream interface mutants
-     - The stream interface files are not in ``dv/mutant_units.txt`` yet, so
-       no mutant is drawn from them.
    * - multi-plane reads and programs
      - The scheduler pairs erases only. Reads and programs with the
        ``MULTI_PLANE`` flag run as single-plane operations, because pairing

@@ -492,14 +492,20 @@ Each unit has its own testbench under ``dv/unit``, listed in
 ``dv/suites.txt`` with the top-level suite, and ``make test`` runs all of them.
 The unit documents give what each suite checks.
 
-``dv/mutants.csv`` holds 30 one-line RTL faults drawn with ``shuf`` from the
-units' files (``dv/mutant_units.txt``). Half were drawn from lines that the
+``dv/mutants.csv`` holds 34 one-line RTL faults drawn with ``shuf`` from the
+units' files (``dv/mutant_units.txt``). The first draw gave 30 rows across the
+ring build's units. The stream interface (``pnf_stream_if``,
+``pnf_stream_wdata`` and ``pnf_stream_rdata``) was added later with four rows
+of its own, drawn with ``scripts/mutants.py draw --count 4 --only stream``,
+which keeps every earlier row. Half of each draw comes from lines that the
 drawing script classes as control logic. Each row gives the file, the line,
 the old and the new text, and the suite that must catch it. ``make mutants``
 applies each fault to a copy of the tree and runs that suite there. A failing
 test or an assertion that stops the simulation is a kill. A copy that does not
 build, or a run that reaches its wall-clock limit, is reported as such and
-fails the target. In the last run all 30 were killed and none is waived.
+fails the target. In the last run of each suite every row was killed and none
+is waived. The four ``stream`` rows were killed by ``make mutants
+MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler cache.
 
 Long runs
 ---------
