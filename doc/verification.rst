@@ -497,7 +497,8 @@ units' files (``dv/mutant_units.txt``). The first draw gave 30 rows across the
 ring build's units. The stream interface (``pnf_stream_if``,
 ``pnf_stream_wdata`` and ``pnf_stream_rdata``) was added later with four rows
 of its own, drawn with ``scripts/mutants.py draw --count 4 --only stream``,
-which keeps every earlier row. Half of each draw comes from lines that the
+which keeps every earlier row. Its share by candidate lines would have been
+one row, so four were drawn to give two of each kind. Half of each draw comes from lines that the
 drawing script classes as control logic. Each row gives the file, the line,
 the old and the new text, and the suite that must catch it. ``make mutants``
 applies each fault to a copy of the tree and runs that suite there. A failing
