@@ -47,8 +47,11 @@ clean:
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_SUITES)
 
-synth:
-	bash syn/syn_top.sh $(BUILD)/synth $(ring_F)
+# ASAP7 synthesis unit by unit, then the top timed with every unit netlist
+synth: synth-ring
+
+synth-%:
+	bash syn/syn_top.sh $(BUILD)/synth/$* $($*_F) $($*_TOP)
 
 print-%:
 	@echo $($*)

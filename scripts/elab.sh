@@ -32,9 +32,12 @@ elab_one() {
 export -f elab_one
 export filelist build
 
-mapfile -t modules < <(grep -vE '^\s*(#|$)' "$units")
+# one unit a line, with its parameters as the top sets them (NAME=VALUE) where they differ from
+# the defaults
+mapfile -t lines < <(grep -vE '^\s*(#|$)' "$units")
+mapfile -t modules < <(printf '%s\n' "${lines[@]}" | awk '{print $1}')
 status=0
-printf '%s\n' "${modules[@]}" | xargs -P "$jobs" -I{} bash -c 'elab_one {}' || status=1
+printf '%s\n' "${lines[@]}" | xargs -P "$jobs" -I{} bash -c 'elab_one {}' || status=1
 elab_one "$top" "${modules[@]}" || status=1
 [ "$status" -eq 0 ] && echo "elab: $top and its units clean"
 exit "$status"

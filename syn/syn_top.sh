@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: syn/syn_top.sh BUILD [FILELIST] [MODULE]
-# MODULE is pnf_ring_top (default) or one unit with its own parts, such as pnf_sched.
+# MODULE is pnf_ring_top (default), pnf_stream_top or one unit with its own parts, such as
+# pnf_sched; the stream top's units are synthesized with the stream build's parameters.
 # SYN_JOBS sets how many modules are synthesized at once (default 1), SYN_TIMEOUT the wall-clock
 # limit of one synthesis in seconds (default 5400), SYN_REUSE=1 keeps every module that already
 # has a timed result in BUILD.
@@ -22,7 +23,30 @@ mkdir -p "$build"
 # parts synthesized on their own and read as black boxes by their parent
 declare -A parts
 parts[pnf_ring_top]="pnf_cfg pnf_sched pnf_chan pnf_fe pnf_cmpl pnf_rrm pnf_axi_master pnf_ring_if pnf_dmover pnf_bch_enc_pool pnf_bch_dec"
+parts[pnf_stream_top]="pnf_cfg pnf_sched pnf_chan pnf_fe pnf_cmpl pnf_rrm pnf_stream_if pnf_dmover pnf_bch_enc_pool pnf_bch_dec"
 parts[pnf_sched]="pnf_sched_table pnf_sched_lun pnf_sched_chan pnf_sched_pick pnf_sched_event"
+
+# parameters of each part as its parent sets them, where they differ from the defaults
+declare -A params
+if [ "$goal" = pnf_stream_top ]; then
+  package=$(dirname "$filelist")/common/pnf_pkg.sv
+  stream_value() {
+    sed -n "s/^ *localparam int unsigned STREAM_$1 = \([0-9]*\);.*/\1/p" "$package"
+  }
+  channels="NUM_CH=$(stream_value NUM_CH)"
+  ces="NUM_CE=$(stream_value NUM_CE)"
+  for module in pnf_cfg pnf_fe pnf_sched; do
+    params[$module]="$channels $ces"
+  done
+  for module in pnf_rrm pnf_cmpl pnf_bch_enc_pool pnf_sched_table pnf_sched_pick pnf_sched_event; do
+    params[$module]="$channels"
+  done
+  params[pnf_chan]="$ces"
+  params[pnf_dmover]="$channels HOST_STREAM=1"
+  # half of the scheduler's LUN slots are disabled with four CEs, so the LUN logic is synthesized
+  # inside the scheduler, where the disabled slots are optimized away
+  parts[pnf_sched]="pnf_sched_table pnf_sched_chan pnf_sched_pick pnf_sched_event"
+fi
 
 # the entry table is mapped with the fast abc script, because the default script did not finish
 # it within an hour
@@ -72,7 +96,7 @@ synth_one() {
   fi
   local fast=0
   case $fast_abc in *" $module "*) fast=1 ;; esac
-  if ! SYN_ABC_FAST=$fast SYN_BLACKBOX="$blackboxes" SYN_NETLISTS="$netlists" SYN_DIR="$build/$module" \
+  if ! SYN_PARAMS="${params[$module]:-}" SYN_ABC_FAST=$fast SYN_BLACKBOX="$blackboxes" SYN_NETLISTS="$netlists" SYN_DIR="$build/$module" \
     timeout "$limit" "$here/syn_unit.sh" "$module" "$filelist" >"$build/$module.log" 2>&1; then
     tail -n 5 "$build/$module.log"
     echo "$module: synthesis or timing failed or passed ${limit} s, see $build/$module.log"
@@ -84,7 +108,8 @@ export -f synth_one done_before netlists_of
 export build filelist here limit fast_abc
 
 status=0
-printf '%s\n' "${leaves[@]}" | xargs -P "$jobs" -I MODULE bash -c 'synth_one MODULE' || status=1
+tables=$(declare -p parts params)
+printf '%s\n' "${leaves[@]}" | xargs -P "$jobs" -I MODULE bash -c "$tables; synth_one MODULE" || status=1
 if [ "$status" -ne 0 ]; then
   echo "synth: a part failed, so ${order[*]} were not synthesized"
   exit 1
