@@ -542,7 +542,14 @@ of steps at once:
 The chip build is started first because it and the longest top-level test
 form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
 own text next to the build and skips the build when they have not changed,
-so the suite run reuses the early build. All Verilator builds share one
+so the suite run reuses the early build. ``make elab`` elaborates every unit
+of a build alone and then the top with the units as black boxes. The ring
+build's units (``syn/elab_units.txt``) are elaborated at their default
+parameters, which are the ring build's, and the stream build's units
+(``syn/elab_units_stream.txt``) at the parameters that the stream top gives
+them. The stream step used to repeat the ring build's elaboration of the same
+units at the ring parameters, and now takes 2.6 minutes instead of 4.8 with
+two jobs, most of it in the two-decoder pool. All Verilator builds share one
 ``ccache`` folder inside the build folder when ``ccache`` is installed, so a
 mutant copy recompiles only the C++ that its changed line touches.
 
