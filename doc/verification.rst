@@ -547,9 +547,9 @@ of a build alone and then the top with the units as black boxes. The ring
 build's units (``syn/elab_units.txt``) are elaborated at their default
 parameters, which are the ring build's, and the stream build's units
 (``syn/elab_units_stream.txt``) at the parameters that the stream top gives
-them. The stream step used to repeat the ring build's elaboration of the same
-units at the ring parameters, and now takes 2.6 minutes instead of 4.8 with
-two jobs, most of it in the two-decoder pool. All Verilator builds share one
+them, so no unit is elaborated twice at the same parameters. With two jobs
+the stream build takes 2.6 minutes, most of it in the two-decoder pool, and
+the ring build about five. All Verilator builds share one
 ``ccache`` folder inside the build folder when ``ccache`` is installed, so a
 mutant copy recompiles only the C++ that its changed line touches.
 
