@@ -548,8 +548,8 @@ build's units (``syn/elab_units.txt``) are elaborated at their default
 parameters, which are the ring build's, and the stream build's units
 (``syn/elab_units_stream.txt``) at the parameters that the stream top gives
 them, so no unit is elaborated twice at the same parameters. With two jobs
-the stream build takes 2.6 minutes, most of it in the two-decoder pool, and
-the ring build about five. All Verilator builds share one
+the stream build takes 3.0 minutes of CPU time, most of it in the
+two-decoder pool, and the ring build 6.1 minutes. All Verilator builds share one
 ``ccache`` folder inside the build folder when ``ccache`` is installed, so a
 mutant copy recompiles only the C++ that its changed line touches.
 
