@@ -173,15 +173,21 @@ Weaknesses
        of it in the BCH decoder pool and the NAND models, so a top-level test
        of a million clocks takes several minutes.
    * - scheduler at 320 MHz
-     - Two paths of ``pnf_sched`` fail at 3,125 ps before placement, both
-       through a linear priority encoder over the 256 entries: the sweep
-       encoder to the table's LUN counters (-3,002 ps) and the pick encoder
-       to ``p3_class_q`` and ``p3_block_q`` (-2,080 ps in
-       ``pnf_sched_pick`` alone). The figures are from
-       ``syn/syn_top.sh build/synth rtl/pnf_ring.f pnf_sched``. Both encoders
-       have since been rebuilt as 16 x 16 trees and the pick gained a rotation
-       pointer compare, and the scheduler has not been synthesized again, so
-       its slack now is not known.
+     - ``pnf_sched`` fails 3,125 ps before placement by 918 ps after two
+       attempts (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f
+       pnf_sched``). Its parts meet timing alone and the tree encoders are on
+       no failing path. Every failing path starts at the event register
+       (``u_event/ev_q``), passes the event bypass into a LUN's flags and the
+       128-to-1 selection of the committing LUN, and ends in the entry table.
+       The worst continues through ``commit_ok``, a channel's staged-dispatch
+       request, the table's phase-port tag and the table's lookups at that
+       tag to the LUN counters (-918 ps, all 4,608 counter bits). A second family
+       goes through ``commit_fail`` and the retire port to the table's sweep
+       flags (-457 ps), entry state (-392 ps to -159 ps) and the channels'
+       bank counters (-104 ps). The pipelining proposed for them registers
+       the committing LUN's flags one stage early, takes the counter update
+       from the pick registers instead of the phase-port tag, and takes the
+       staged dispatch off the commit decision.
    * - CI time
      - ``make elab`` elaborates each unit alone and the top with the units as
        black boxes, because a flat elaboration of the chip ran past 30

@@ -44,8 +44,13 @@ close $summary
 # worst paths in full and one line for each failing endpoint
 report_checks -path_delay max -fields {fanout net} -digits 1 > $build/worst_path.txt
 set failing [open $build/failing.txt w]
-foreach path_end [find_timing_paths -path_delay max -group_path_count 200 -endpoint_path_count 1 \
-                    -unique_paths_to_endpoint -slack_max 0] {
-  puts $failing [path_line $path_end]
+set listed {}
+foreach path_end [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1 \
+                    -unique_paths_to_endpoint -slack_max 0 -sort_by_slack] {
+  set end [get_full_name [get_property $path_end endpoint]]
+  if {![dict exists $listed $end]} {
+    dict set listed $end 1
+    puts $failing [path_line $path_end]
+  }
 }
 close $failing

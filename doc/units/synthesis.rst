@@ -47,17 +47,24 @@ The build folder receives the netlist (``TOP.v``), the cell statistics
 (``failing.txt``).
 
 ``syn/syn_top.sh BUILD [FILELIST] [MODULE]`` synthesizes a module from its
-parts and times them together, and ``make synth`` runs it on the ring build
-(``pnf_ring_top``). The flat design holds more than two million cells, which
-is too large for one Yosys run, so every unit is synthesized on its own, then
-the top with the units as black boxes, and the top netlist is timed together
-with every unit netlist. ``pnf_sched`` is built the same way one level down:
+parts and times them together. ``make synth`` (or ``make synth-ring``) runs
+it on the ring build (``pnf_ring_top``) in ``build/synth/ring``, and
+``make synth-stream`` on the stream build (``pnf_stream_top``) in
+``build/synth/stream``. The flat design holds more than two million cells,
+which is too large for one Yosys run, so every unit is synthesized on its
+own, then the top with the units as black boxes, and the top netlist is timed
+together with every unit netlist. For the stream build every unit is
+synthesized with the parameters that the stream top gives it (four channels,
+four CEs, two decoders, ``HOST_STREAM`` set in the data mover), read from the
+``STREAM_*`` constants of ``pnf_pkg``. ``pnf_sched`` is built the same way one level down:
 its entry table (``pnf_sched_table``), LUN state (``pnf_sched_lun``), channel
 issue (``pnf_sched_chan``), pick pipeline (``pnf_sched_pick``) and event stage
 (``pnf_sched_event``) are synthesized on their own and the scheduler with
 them as black boxes. A module that is instantiated several times, such as
 ``pnf_chan``, ``pnf_bch_dec`` and ``pnf_sched_lun``, is synthesized once and
-its netlist serves every instance. Cell counts and areas are summed over the
+its netlist serves every instance. In the stream build half of the
+scheduler's LUN slots are disabled, so ``pnf_sched_lun`` is synthesized
+inside ``pnf_sched`` there, where the disabled slots are removed. Cell counts and areas are summed over the
 instances, and the instance counts are read from the parent's netlist.
 The entry table is mapped with a shorter ABC script (``SYN_ABC_FAST=1``),
 which leaves out fraiging, sequential sweeping, retiming and choice
@@ -394,28 +401,47 @@ units has been timed.
 Failing paths
 -------------
 
-Two scheduler paths fail at 3,125 ps. Both are linear priority encoders over
-the 256 entries, mapped as ripples of about 130 ``AO21`` cells.
+The scheduler fails 3,125 ps by 918 ps. Its pick and sweep encoders are
+16 x 16 trees and the pick compares against a rotation pointer, and every
+part of it meets timing alone, so what fails is the chain of parts in one
+clock. Every failing path starts at the event register of ``pnf_sched_event``
+(``u_event/ev_q``), which reaches the LUN flags of ``pnf_sched_lun`` through
+their event bypass, then the 128-to-1 selection of the committing LUN at
+``p3_lun_q`` in ``pnf_sched``, and ends in the entry table or a channel.
 
-======================  ==========  ===============================================
-path                    slack (ps)  logic
-======================  ==========  ===============================================
-``u_table/sweep_``      -3,002      sweep encoder in ``pnf_sched``, then the entry
-``candidates[254]`` to              state at the found index, ``retire_tag``, the
-the table's LUN                     table's ``next_q`` and ``entry_class`` lookups
-counters                            and the counter update, 173 cells
-``query_match[254]``    -2,080      pick encoder in stage 2 of ``pnf_sched_pick``,
-to ``p3_class_q``,                  then ``entry_class`` and ``entry_block`` at the
-``p3_block_q``                      found tag, 141 cells (-2,776 ps to the payload
-                                    RAM address, with the port budgets)
-======================  ==========  ===============================================
+=========================  ==========  ==========  ==========================================
+endpoints                  slack (ps)  endpoints   logic after the LUN selection
+                                       failing
+=========================  ==========  ==========  ==========================================
+table LUN counters         -918        4,608       ``commit_ok``, the channel's
+(``count_q``)                                      ``commit_here`` and ``staged_want``, the
+                                                   staged-dispatch choice, ``set_tag``
+                                                   (fanout 129), the table's ``entry_lun``,
+                                                   ``entry_class`` and ``entry_phase``
+                                                   lookups at ``set_tag``, the counter adder,
+                                                   65 cells in all
+table sweep flags          -457        8           ``commit_fail``, ``retire_valid`` and
+(``sweep_busy``)                                   ``retire_tag``, the table's retire decode
+table entry state          -392 to     1,280       the same retire or phase port into the
+(``entry_head``,           -159                    entry's flops
+``entry_phase``,
+``entry_counted``,
+``entry_bank``)
+channel bank counters      -104        104         ``commit_fail`` and the retire port into
+(``u_chan.bank_count_q``)                          the bank count adder
+=========================  ==========  ==========  ==========================================
 
-The second figure is for ``pnf_sched_pick`` alone, with the port budgets of
-the constraints, and is about -1,150 ps inside the scheduler. The fix is a tree
-encoder, and a registered sweep index for the first path, and is left to the
-scheduler's RTL. The ``cfg_ch_entries`` to LUN counter paths of the scheduler
-(-778 ps) include the 938 ps input budget, while ``pnf_cfg`` drives these
-ports from flops, so they are about +160 ps in the chip.
+The same endpoints fail from ``cfg_lun_limits`` by at most 828 ps, but that
+figure includes the 938 ps input budget while ``pnf_cfg`` drives the port
+from flops. The proposed pipelining, left to the scheduler's RTL, is to
+register the flags of the LUN that stage 3 will test one stage early and hold
+a commit whose LUN receives an event in that clock, to take the counter
+update from the pick registers (``p3_lun_q``, the class, and the entry phase
+at ``p3_tag_q``) rather than from ``set_tag``, since a staged dispatch never
+changes the counters, and to decide a staged dispatch from registered
+requests rather than from ``commit_ok``. The scheduler figures come from
+``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched``, and the list of
+every failing endpoint from its ``failing.txt``.
 
 No other unit has a negative setup slack at 3,125 ps. The tightest reg-to-reg
 paths of the other units are these:
