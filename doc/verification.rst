@@ -518,14 +518,21 @@ Each unit has its own testbench under ``dv/unit``, listed in
 ``dv/suites.txt`` with the top-level suite, and ``make test`` runs all of them.
 The unit documents give what each suite checks.
 
-``dv/mutants.csv`` holds 30 one-line RTL faults drawn with ``shuf`` from the
-units' files (``dv/mutant_units.txt``). Half were drawn from lines that the
+``dv/mutants.csv`` holds 34 one-line RTL faults drawn with ``shuf`` from the
+units' files (``dv/mutant_units.txt``). The first draw gave 30 rows across the
+ring build's units. The stream interface (``pnf_stream_if``,
+``pnf_stream_wdata`` and ``pnf_stream_rdata``) was added later with four rows
+of its own, drawn with ``scripts/mutants.py draw --count 4 --only stream``,
+which keeps every earlier row. Its share by candidate lines would have been
+one row, so four were drawn to give two of each kind. Half of each draw comes from lines that the
 drawing script classes as control logic. Each row gives the file, the line,
 the old and the new text, and the suite that must catch it. ``make mutants``
 applies each fault to a copy of the tree and runs that suite there. A failing
 test or an assertion that stops the simulation is a kill. A copy that does not
 build, or a run that reaches its wall-clock limit, is reported as such and
-fails the target. In the last run all 30 were killed and none is waived.
+fails the target. In the last run of each suite every row was killed and none
+is waived. The four ``stream`` rows were killed by ``make mutants
+MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler cache.
 
 Long runs
 ---------
@@ -554,7 +561,14 @@ of steps at once:
 The chip build is started first because it and the longest top-level test
 form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
 own text next to the build and skips the build when they have not changed,
-so the suite run reuses the early build. All Verilator builds share one
+so the suite run reuses the early build. ``make elab`` elaborates every unit
+of a build alone and then the top with the units as black boxes. The ring
+build's units (``syn/elab_units.txt``) are elaborated at their default
+parameters, which are the ring build's, and the stream build's units
+(``syn/elab_units_stream.txt``) at the parameters that the stream top gives
+them, so no unit is elaborated twice at the same parameters. With two jobs
+the stream build takes 3.0 minutes of CPU time, most of it in the
+two-decoder pool, and the ring build 6.1 minutes. All Verilator builds share one
 ``ccache`` folder inside the build folder when ``ccache`` is installed, so a
 mutant copy recompiles only the C++ that its changed line touches.
 
