@@ -289,6 +289,19 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        read data.
      - erase and program suspension, corner case of the third suspension,
        DR-5, DR-6, DR-8, suspend latency target
+   * - ``fair_pick``
+     - 12
+     - Reads to eight blocks of one LUN, one in flight per block and each
+       replaced as soon as it completes, while READ_ID commands on the other
+       channels use up the low tags. The 256th command after reset is a read
+       to a ninth block of the LUN and takes tag 255, so every stream read
+       sent after it carries a lower tag. The stream goes on until that read
+       has completed and every block has had two more reads. Each 00h on the
+       LUN is matched to the read of its block then in flight. The test fails
+       when the read with tag 255 is not the 256th tag, never reaches the LUN,
+       or is passed by a stream read whose tag had passed it before or by 256
+       stream reads.
+     - dispatch rotation, read with a high tag among lower-tag reads
    * - ``commit``
      - 7
      - Programs and reads on CEs 4 to 7 of all eight channels throughout. On

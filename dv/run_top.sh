@@ -24,6 +24,7 @@ suite=(
   "throughput 5 300000"
   "invalid_pointers 7 100000"
   "suspend 7 600000"
+  "fair_pick 12 400000"
   "commit 7 600000"
   "commit_tables 8 600000"
   "commit_cost 9 600000"

@@ -65,6 +65,7 @@ package pnf_ref_pkg;
     longint unsigned meta_addr;
     bit              completed;
     int unsigned     got_status;
+    int unsigned     got_tag;
     longint unsigned completed_cycle;
 
     function new();

@@ -376,6 +376,7 @@
     cid_live.delete(cqe.cid);
     expect_entry.completed = 1'b1;
     expect_entry.got_status = cqe.status;
+    expect_entry.got_tag = cqe.tag;
     expect_entry.completed_cycle = tb_top.cycle;
     outstanding--;
     completed++;

@@ -20,6 +20,7 @@ module pnf_top_test;
 `include "test_review.svh"
 `include "test_invalid_pointers.svh"
 `include "test_suspend.svh"
+`include "test_fair_pick.svh"
 `include "test_commit.svh"
 `include "test_commit_cost.svh"
 `include "recovery_env.svh"
@@ -60,6 +61,7 @@ module pnf_top_test;
         "invalid_pointers": test_invalid_pointers();
         "suspend": test_suspend();
         "suspend_latency": test_suspend_latency();
+        "fair_pick": test_fair_pick();
         "commit": test_commit();
         "commit_tables": test_commit_tables();
         "commit_cost": test_commit_cost();
