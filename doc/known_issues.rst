@@ -19,17 +19,6 @@ has passed on the merged tree.
 
    * - test
      - state
-   * - ``top`` suite: ``random``
-     - Its last run failed only because ``CH_STATUS`` still showed
-       SWEEP_BUSY after a channel was taken offline. SWEEP_BUSY now follows
-       the marked entries alone (``sched`` unit test ``sweep_offline_clear``).
-       The page mismatch listed before (channel 1, CE 2, LUN 1, block 203,
-       page 0) was caused by the testbench. A malformed descriptor pointed into
-       the buffer of another command that was still queued, and the testbench
-       wrote a page there for it, so the program was written with data that
-       the reference model did not expect. The testbench now writes nothing
-       for a descriptor that fails intake, and the directed test
-       ``invalid_pointers`` passes.
    * - ``make test-long``: ``random@8``, ``random@9``
      - The random test at seeds 8 and 9, not yet run to completion. They run
        outside CI, because the CI suite's time is taken by the new tests.

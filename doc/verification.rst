@@ -238,8 +238,11 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        channel goes offline, and error responses on a program's data and on a
        read's data writes. At the end ``ERR_COUNT`` of every LUN. The
        suspend and resume programs are loaded on every channel and half of
-       the LUNs get random suspend limits, so random reads suspend erases and
-       programs, and the run fails if none was suspended. The reads queued
+       the LUNs get random suspend limits. Each random erase is followed, once
+       its LUN is busy with it, by a read to another block of the LUN (the
+       last page programmed there, or a page of the random initial array), so
+       random reads suspend erases and programs, and the run fails if none was
+       suspended. The reads queued
        behind the program in the RESET_LUN case have a suspend limit of 0.
        ``+COMMANDS`` sets the commands per channel of the random phase (14).
      - invariants, error handling, epoch commit, suspension, DR-4, corner

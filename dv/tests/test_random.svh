@@ -54,7 +54,9 @@
       submit(desc, e, null, sg);
       written.push_back('{desc: e.desc});
     end else if (pick < 74) begin
-      // erase, sometimes failing
+      // erase, sometimes failing, then a read to another block of the lun once the erase is busy
+      pnf_desc_t read_desc;
+      longint unsigned start;
       desc = random_target(OPC_ERASE, ch);
       if ($urandom_range(3) == 0) begin
         tb_top.targets[desc.ch][desc.ce].fail_erase(desc.lun, row_of(desc.lun, desc.block, 0));
@@ -62,6 +64,28 @@
       end
       next_page.delete(pnf_ref_model::block_key(desc));
       submit(desc, e);
+
+      read_desc = random_target(OPC_READ, ch);
+      read_desc.ce = desc.ce;
+      read_desc.lun = desc.lun;
+      read_desc.block = 300 + $urandom_range(1);
+      read_desc.page = $urandom_range(3);
+      foreach (written[i]) begin
+        if (written[i].desc.ch == ch && written[i].desc.ce == desc.ce && written[i].desc.lun == desc.lun
+            && written[i].desc.block != desc.block) begin
+          read_desc = written[i].desc;
+          read_desc.opcode = OPC_READ;
+          read_desc.cid = 0;
+          read_desc.flags[FLAG_SG] = 1'b0;
+          read_desc.sg_count = 0;
+          read_desc.data_ptr = 0;
+          read_desc.meta_ptr = 0;
+        end
+      end
+      start = tb_top.cycle;
+      while (tb_top.targets[ch][desc.ce].lun[desc.lun].kind != KIND_ERASE && tb_top.cycle - start < 20_000) clocks(16);
+      clocks($urandom_range(1000));
+      submit(read_desc, e, null, sg);
     end else if (pick < 80) begin
       // a page of the random initial array
       desc = random_target(OPC_READ, ch);
