@@ -19,17 +19,24 @@ has passed on the merged tree.
 
    * - test
      - state
-   * - ``make test-long``: ``random@8``, ``random@9``
-     - The random test at seeds 8 and 9, not yet run to completion. They run
-       outside CI, because the CI suite's time is taken by the new tests.
    * - ``top`` suite: ``commit``, ``commit_tables``, ``commit_cost``
      - Each passed once on a build of the commit tests without the last
        scheduler and test changes, with a loss of 0.00% on channels 1 to 7
        for ten commits on channel 0 in ``commit_cost``. They have not yet run
        on the merged tree.
-   * - ``top`` suite: ``suspend``, ``abort``
-     - New and not yet run to completion. The builds that held them did not
-       finish on a machine loaded far past its core count. Their checks are
+   * - ``top`` suite: ``suspend``
+     - Fails on the three latency rounds of channel 7 (slow profile). The
+       read to the erasing LUN is never suspended for: no 61h reaches the
+       LUN, and the read's 00h comes 5,000 to 10,000 clocks after the erase
+       has ended, 32,000 to 38,000 clocks after the read was sent. The cases
+       of channels 0 to 6 pass. With the reset profile on channel 6 the 61h
+       comes 5,800 to 20,900 clocks after the read was sent. The likely cause
+       is that an armed suspend takes effect only in a clock in which the
+       sequencer's arbiter grants nothing, and data-out from three other CEs
+       leaves few or no such clocks.
+   * - ``top`` suite: ``abort``
+     - New and not yet run to completion. The builds that held it did not
+       finish on a machine loaded far past its core count. Its checks are
        unverified and may still hold testbench errors.
 
 Features not built
@@ -76,10 +83,12 @@ Targets not measured
        for ten commits on channel 0, on a build of the commit tests before the
        last merge. It has not run on the merged tree, and ``commit_cost_long``
        (``make test-long``) has not run.
-   * - suspend latency at the top level
-     - Measured at channel level only (328 clocks). The top-level tests
-       ``suspend`` and ``suspend_latency`` measure it, but neither has run
-       yet, because no top-level build of them has finished.
+   * - suspend latency at the top level, slow profile
+     - With the reset profile, ``suspend`` (``top`` suite) measured a worst
+       figure of 328 clocks over three rounds on channel 6, with the CE mate
+       erasing and polled in every round and three other CEs streaming. With
+       the slow profile no suspension takes place (see ``suspend`` above), so
+       there is no figure.
 
 Weaknesses
 ----------

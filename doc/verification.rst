@@ -111,12 +111,15 @@ the limit. Reads queued together fill each suspension up to
 
 The suspend latency is the time from the end of the model's suspend busy time
 to the read's 00h, measured in clocks by the NAND model. It is measured with
-the CE mate programming back to back and reads streaming data out on three
-other CEs of the channel, under the reset profile and under a slow profile
+the CE mate erasing back to back and reads streaming data out on three other
+CEs of the channel, under the reset profile and under a slow profile
 written to the shadow bank and committed. A round fails when the figure reaches
 600 clocks, and each test prints its worst figure per profile on a
-``SUSPEND_LATENCY`` line. The slow profile differs from the reset profile in
-these fields:
+``SUSPEND_LATENCY`` line. The CE mate erases rather than programs because an
+erase holds no page buffer. A program holds one of the two buffers of the
+channel through data-in and tPROG and can keep the read waiting for a buffer
+until the erase has ended, so that nothing is suspended. The slow profile
+differs from the reset profile in these fields:
 
 ==========================  ==================================================
 slow profile field          value
@@ -294,7 +297,10 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        committed bank, below the time the erase spends parked. Channel 5: an
        erase and a program set to fail, ended by the testbench in the clock
        the suspend's 61h starts on the bus. Channels 6 and 7: three latency
-       rounds each, reset and slow profile. Every case checks the suspension
+       rounds each, reset and slow profile (``+STREAMERS`` sets the number of
+       streaming CEs, 3). Each round prints when the read was sent, when its
+       61h and its 00h started and how many reads of other CEs started in
+       between. Every case checks the suspension
        of each read against the reference model, the number of suspend and
        resume commands, that the operation ended once, its status and the
        read data.
@@ -307,7 +313,7 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        channels use up the low tags. The 256th command after reset is a read
        to a ninth block of the LUN and takes tag 255, so every stream read
        sent after it carries a lower tag. The stream goes on until that read
-       has completed and every block has had two more reads. Each 00h on the
+       has completed and eight more stream reads have been sent. Each 00h on the
        LUN is matched to the read of its block then in flight. The test fails
        when the read with tag 255 is not the 256th tag, never reaches the LUN,
        or is passed by a stream read whose tag had passed it before or by 256

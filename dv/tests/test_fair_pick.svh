@@ -29,21 +29,21 @@
     program_known(CH, 0, 0, FAIR_TARGET_BLOCK, 0);
 
     // quick commands on the other channels use up the low tags
-    while (submitted < NUM_TAGS - 1 - 2 * FAIR_STREAMS) begin
+    while (submitted < NUM_TAGS - 1 - FAIR_STREAMS) begin
       int unsigned n = submitted;
       submit(make_desc(OPC_READ_ID, 1 + n % (NUM_CH - 1), (n / 7) % NUM_CE, (n / 56) % 2), e, null, 0,
-             submitted == NUM_TAGS - 2 - 2 * FAIR_STREAMS);
+             submitted == NUM_TAGS - 2 - FAIR_STREAMS);
     end
     start_watch(CH, 0, 0, w);
 
-    // the stream runs until the read to block 20 has completed and every block has had one more
-    // read, or until 255 stream reads have reached the lun after it
+    // the stream runs until the read to block 20 has completed and eight more stream reads have
+    // been sent, or until 255 stream reads have been sent after it
     foreach (issued[s]) issued[s] = 0;
     forever begin
       bit all_done;
       bit stop;
       all_done = 1'b1;
-      stop = target_sent && (after_target >= NUM_TAGS - 1 || target.completed && after_target >= 2 * FAIR_STREAMS);
+      stop = target_sent && (after_target >= NUM_TAGS - 1 || target.completed && after_target >= FAIR_STREAMS);
       for (int s = 0; s < FAIR_STREAMS; s++) begin
         if (stream[s].size() != 0 && !stream[s][$].completed) begin
           all_done = 1'b0;

@@ -534,13 +534,15 @@
 
   static bit latency_stop [NUM_CH];
 
-  static task mate_programs(int unsigned ch, int unsigned ce);
-    int unsigned page = 0;
+  // Erases keep the ce mate busy nearly all the time and hold no page buffer. A program would hold
+  // one of the two buffers through data-in and tPROG, and the read could then wait past the erase.
+  static task mate_erases(int unsigned ch, int unsigned ce);
+    int unsigned block = 0;
     while (!latency_stop[ch]) begin
       pnf_expect e;
-      submit(make_desc(OPC_PROGRAM, ch, ce, 1, 50 + page / 256, page % 256, 9), e);
+      submit(make_desc(OPC_ERASE, ch, ce, 1, 50 + block % 64), e);
       wait_done(e, 400_000);
-      page++;
+      block++;
     end
   endtask
 
@@ -554,7 +556,7 @@
     end
   endtask
 
-  // suspend-to-read latency with the ce mate programming and three other ces streaming data out
+  // suspend-to-read latency with the ce mate erasing and three other ces streaming data out
   static task suspend_latency_rounds(int unsigned ch, bit slow, int unsigned rounds);
     string profile_name = slow ? "slow" : "reset";
     string what = $sformatf("ch %0d %s profile", ch, profile_name);
@@ -564,6 +566,7 @@
     int unsigned polled_rounds = 0;
     int unsigned streamed_rounds = 0;
     longint unsigned worst = 0;
+    int unsigned streamers = 3;
 
     if (slow) commit_profile(ch, slow_profile());
     program_known(ch, 0, 0, 10, 0);
@@ -576,12 +579,16 @@
     tb_top.phy_times[ch].t_prog = 6000;
     tb_top.phy_times[ch].t_bers = 30_000;
     latency_stop[ch] = 1'b0;
+    void'($value$plusargs("STREAMERS=%d", streamers));
     fork
-      mate_programs(ch, 0);
-      streamer(ch, 1);
-      streamer(ch, 2);
-      streamer(ch, 3);
+      mate_erases(ch, 0);
     join_none
+    for (int ce = 1; ce <= streamers; ce++) begin
+      fork
+        automatic int unsigned streamer_ce = ce;
+        streamer(ch, streamer_ce);
+      join_none
+    end
     start_watch(ch, 0, 0, w);
     log.ch = ch;
     fork
@@ -594,16 +601,32 @@
       pnf_nand_lun die = tb_top.targets[ch][0].lun[0];
       int unsigned suspensions = w.suspensions;
       longint unsigned latency;
+      longint unsigned sent_at;
+      longint unsigned suspend_at = 0;
+      int unsigned other_reads = 0;
       bit polled;
       submit(make_desc(OPC_ERASE, ch, 0, 0, 100 + r), erase_entry);
       wait_kind(ch, 0, 0, KIND_ERASE, 200_000);
       clocks(2000 + $urandom_range(3000));
       log.cycles.delete();
       submit(make_desc(OPC_READ, ch, 0, 0, 10, r % 2, 9), e);
+      sent_at = model_now(ch);
       wait_done(e, 400_000);
       wait_done(erase_entry, 400_000);
+
+      // what the read waited for before its suspend
+      foreach (log.cycles[i]) begin
+        bus_cycle_t c = log.cycles[i];
+        if (c.kind != CYC_CMD || c.at < sent_at) continue;
+        if (c.ce == 0 && c.value == SUSPEND_CMD && suspend_at == 0) suspend_at = c.at;
+        if (c.ce != 0 && c.value == 8'h00 && c.at < die.read_started_at) other_reads++;
+      end
+      note($sformatf("%s round %0d: read sent at %0d, 61h at %0d, its 00h at %0d, %0d reads of other ces started in between",
+                     what, r, sent_at, suspend_at, die.read_started_at, other_reads));
       if (w.suspensions != suspensions + 1) begin
-        fail($sformatf("%s round %0d: %0d suspensions took effect, expected 1", what, r, w.suspensions - suspensions));
+        fail($sformatf("%s round %0d: %0d suspensions took effect, expected 1 (%0d suspend commands in all, 00h at %0d, last op end at %0d)",
+                       what, r, w.suspensions - suspensions, die.suspend_commands, die.read_started_at,
+                       w.op_ends.size() != 0 ? w.op_ends[$] : 0));
         continue;
       end
       latency = die.read_started_at - die.suspend_ready_at;
