@@ -5,6 +5,7 @@
 
   static written_t written[$];
   static int unsigned next_page [longint unsigned];
+  static bit commit_stop;
 
   static function pnf_desc_t random_target(pnf_opcode_e opcode, int unsigned ch);
     int unsigned ce = $urandom_range(3);
@@ -371,8 +372,6 @@
   endtask
 
   // copy and commit an unchanged bank on channel 0 while traffic runs
-  static bit commit_stop;
-
   static task commit_loop();
     int unsigned commits = 0;
     int unsigned refusals = 0;
