@@ -111,12 +111,15 @@ the limit. Reads queued together fill each suspension up to
 
 The suspend latency is the time from the end of the model's suspend busy time
 to the read's 00h, measured in clocks by the NAND model. It is measured with
-the CE mate programming back to back and reads streaming data out on three
-other CEs of the channel, under the reset profile and under a slow profile
+the CE mate erasing back to back and reads streaming data out on three other
+CEs of the channel, under the reset profile and under a slow profile
 written to the shadow bank and committed. A round fails when the figure reaches
 600 clocks, and each test prints its worst figure per profile on a
-``SUSPEND_LATENCY`` line. The slow profile differs from the reset profile in
-these fields:
+``SUSPEND_LATENCY`` line. The CE mate erases rather than programs because an
+erase holds no page buffer. A program holds one of the two buffers of the
+channel through data-in and tPROG and can keep the read waiting for a buffer
+until the erase has ended, so that nothing is suspended. The slow profile
+differs from the reset profile in these fields:
 
 ==========================  ==================================================
 slow profile field          value
@@ -238,8 +241,11 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        channel goes offline, and error responses on a program's data and on a
        read's data writes. At the end ``ERR_COUNT`` of every LUN. The
        suspend and resume programs are loaded on every channel and half of
-       the LUNs get random suspend limits, so random reads suspend erases and
-       programs, and the run fails if none was suspended. The reads queued
+       the LUNs get random suspend limits. Each random erase is followed, once
+       its LUN is busy with it, by a read to another block of the LUN (the
+       last page programmed there, or a page of the random initial array), so
+       random reads suspend erases and programs, and the run fails if none was
+       suspended. The reads queued
        behind the program in the RESET_LUN case have a suspend limit of 0.
        ``+COMMANDS`` sets the commands per channel of the random phase (14).
      - invariants, error handling, epoch commit, suspension, DR-4, corner
@@ -291,12 +297,28 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        committed bank, below the time the erase spends parked. Channel 5: an
        erase and a program set to fail, ended by the testbench in the clock
        the suspend's 61h starts on the bus. Channels 6 and 7: three latency
-       rounds each, reset and slow profile. Every case checks the suspension
+       rounds each, reset and slow profile (``+STREAMERS`` sets the number of
+       streaming CEs, 3). Each round prints when the read was sent, when its
+       61h and its 00h started and how many reads of other CEs started in
+       between. Every case checks the suspension
        of each read against the reference model, the number of suspend and
        resume commands, that the operation ended once, its status and the
        read data.
      - erase and program suspension, corner case of the third suspension,
        DR-5, DR-6, DR-8, suspend latency target
+   * - ``fair_pick``
+     - 12
+     - Reads to eight blocks of one LUN, one in flight per block and each
+       replaced as soon as it completes, while READ_ID commands on the other
+       channels use up the low tags. The 256th command after reset is a read
+       to a ninth block of the LUN and takes tag 255, so every stream read
+       sent after it carries a lower tag. The stream goes on until that read
+       has completed and eight more stream reads have been sent. Each 00h on the
+       LUN is matched to the read of its block then in flight. The test fails
+       when the read with tag 255 is not the 256th tag, never reaches the LUN,
+       or is passed by a stream read whose tag had passed it before or by 256
+       stream reads.
+     - dispatch rotation, read with a high tag among lower-tag reads
    * - ``commit``
      - 7
      - Programs and reads on CEs 4 to 7 of all eight channels throughout. On
