@@ -71,7 +71,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - high
      - Buffers and tags are released only after every request that targets
        them has drained. Late data of an aborted command is dropped.
-     - ``dmover`` suite, ``+directed`` run: programs staged under 12% memory ready and 400-clock read latency, each followed by another program in the same buffer, no staging burst outstanding at the staged event; top-level ``abort`` (CH_ABORT during staging, then a program in the freed buffer read back)
+     - ``dmover`` suite, ``+directed`` run: programs staged under 12% memory ready and 400-clock read latency, each followed by another program in the same buffer, no staging burst outstanding at the staged event; top-level ``abort`` (CH_ABORT while staging reads are outstanding, with a queue behind it, then a program in the freed buffer read back)
    * - DR-8
      - With R/B# held low by the CE mate, the read after a suspend waits for a
        poll interval, a running chunk, the poll and another chunk, well over the

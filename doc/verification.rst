@@ -363,7 +363,9 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        queued behind them and another CE of the channel carrying programs
        and reads. Both programs complete ABORTED_BY_RESET and leave the array
        unchanged, and every queued read reaches the array after the FFh and
-       returns the reference model's data. RESET_LUN to LUN 1 while LUN 0 is
+       returns the reference model's data. The read queued behind the
+       stopped program finds its page erased and may retry at every step, so
+       the CE sees between five and five plus the retry length array reads. RESET_LUN to LUN 1 while LUN 0 is
        in data-out (ABORTED_BY_RESET), with a read queued behind it. A
        program that never finishes times out (TIMEOUT, counted), and the
        automatic reset stops the CE mate's program. A die reset submitted
@@ -374,25 +376,34 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        automatic reset
    * - ``abort``
      - 10
-     - Channel 2 goes offline with forty commands queued on four LUNs. Every
-       command completes once, at most one per LUN runs and the rest are
-       ABORTED, commands submitted while offline complete OFFLINE, no more
-       array operations start than commands ran, SWEEP_BUSY clears, no chip
-       enable is asserted for 5,000 clocks, and the channel carries programs
-       and reads once back in service. ``CH_ABORT`` on channel 5 while its
-       staged program still fetches data under 85% memory back-pressure: the
-       program completes ABORTED and never reaches the array, and the next
-       program, in the freed buffer, writes and reads back its own data.
-       Channels 0, 1 and 3 carry traffic throughout.
+     - Channel 2 goes offline with forty commands queued on four LUNs, once
+       ``SQ_HEAD`` shows that all of them have passed intake. Every command
+       completes once, at most one per LUN runs after the offline write and
+       the rest are ABORTED (at least one), an aborted command behind a
+       running one to the same block completes after it, commands submitted
+       while offline complete OFFLINE, no more array operations start than
+       commands ran, SWEEP_BUSY clears, no chip enable is asserted for 5,000
+       clocks, and the channel carries programs and reads once back in
+       service. On channel 5 a long erase holds the CE mate, three reads and
+       three erases for the CE mate and then a program for LUN 0 are given
+       under one doorbell, and ``CH_ABORT`` is written at the program's first
+       staging read, with the memory at 85% back-pressure. The staging reads
+       must not all have returned by then. The running erase completes
+       SUCCESS, the program completes ABORTED and never reaches the array, at
+       least one queued command is ABORTED, and the next program, in the
+       freed buffer, writes and reads back its own data. Channels 0, 1 and 3
+       carry traffic throughout.
      - offline with 40 queued, channel abort, DR-7
    * - ``status``
      - 11
      - PROGRAM_FAIL and ERASE_FAIL on two channels, each followed by good
        work on the same LUN. WRITE_PROTECTED for a program and an erase with
        ``CH_CTRL.WP`` set, READ_STATUS without bit 7, a read that succeeds,
-       and a program once WP is cleared. At the end ``ERR_COUNT`` of every
-       LUN.
-     - fail and write-protect statuses, per-die error counts
+       and a program once WP is cleared. An erase that never ends, under an
+       erase timeout of 20,000 clocks in a committed bank, completes TIMEOUT
+       with exactly one FFh, and the LUN then reads back a page and erases
+       the block. At the end ``ERR_COUNT`` of every LUN.
+     - fail, write-protect and erase timeout statuses, per-die error counts
 
 Cover points
 ------------
@@ -415,7 +426,7 @@ commit of a changed bank under traffic    ``random``, ``commit``, ``commit_cost`
 commit during a read's data-out           ``commit``
 commit refused while the shadow is busy   ``commit``, ``commit_tables``, ``commit_cost``
 sequence-table and retry-table commit     ``commit_tables``
-busy timeout and automatic die reset      ``random``, ``die_reset``
+busy timeout and automatic die reset      ``random``, ``die_reset``, ``status``
 retry steps 0, 1, 3, 5, 6 and 7           ``recovery``
 commit in retry step 5                    ``recovery``
 corrected and beyond-t reads at every t   ``ecc_levels``
