@@ -38,7 +38,13 @@ has passed on the merged tree.
        scheduler and test changes, with a loss of 0.00% on channels 1 to 7
        for ten commits on channel 0 in ``commit_cost``. They have not yet run
        on the merged tree.
-   * - ``top`` suite: ``suspend``, ``recovery``, ``ecc_levels``, ``abort``
+   * - ``top`` suite: ``abort``
+     - When channel 2 goes offline, the reads queued behind a running read
+       of the same block complete ABORTED before the running read's own
+       completion entry, which waits for its data writes under memory
+       back-pressure. The specification orders the completions of one block
+       by arrival. Every other check of the test passes.
+   * - ``top`` suite: ``suspend``, ``recovery``, ``ecc_levels``
      - New and not yet run to completion. The builds that held them did not
        finish on a machine loaded far past its core count. Their checks are
        unverified and may still hold testbench errors.
