@@ -35,9 +35,11 @@ has passed on the merged tree.
        sequencer's arbiter grants nothing, and data-out from three other CEs
        leaves few or no such clocks.
    * - ``top`` suite: ``abort``
-     - New and not yet run to completion. The builds that held it did not
-       finish on a machine loaded far past its core count. Its checks are
-       unverified and may still hold testbench errors.
+     - When channel 2 goes offline, the reads queued behind a running read
+       of the same block complete ABORTED before the running read's own
+       completion entry, which waits for its data writes under memory
+       back-pressure. The specification orders the completions of one block
+       by arrival. Every other check of the test passes.
 
 Features not built
 ------------------
