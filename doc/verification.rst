@@ -393,6 +393,33 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        and a program once WP is cleared. At the end ``ERR_COUNT`` of every
        LUN.
      - fail and write-protect statuses, per-die error counts
+   * - ``pairs``
+     - 12
+     - Multi-plane pairs, one channel per case, all at once, with a testbench
+       log of every bus cycle. Both commands of a pair are queued under one
+       doorbell behind an unflagged erase of their LUN, so that both wait
+       when the LUN becomes free (a program is not staged while its LUN
+       erases). On every channel an erase pair of two programmed
+       blocks: the bus carries 60h, first row, 60h, second row, D0h and a
+       78h status read per plane, both halves complete SUCCESS and both
+       blocks are erased. A program pair and a read pair of the same pages
+       on channels 0 and 7 (scrambling off and on), with the bus sequences
+       of the sequence table's pair section, the array pages and the read
+       data checked by the reference model. An erase pair and a program pair
+       with one failing plane (ERASE_FAIL or PROGRAM_FAIL on that half,
+       SUCCESS and written data on the other), a read pair with one half
+       past t (UNCORRECTABLE with its fail map, the other half SUCCESS), and
+       a host error on one half's data (HOST_ERROR, the other half runs
+       alone with 80h and 10h). ``CH_ABORT`` with a program pair staged
+       under 90% memory back-pressure (both ABORTED, neither reaches the
+       array, then the channel pairs again) and with an erase pair on the
+       NAND and a read chained behind it (both halves SUCCESS, the read
+       ABORTED). Commands that must not pair: erases of one plane, one
+       erase without the flag, reads of different pages, and a read whose
+       partner waits behind an erase of its block. At the end ``ERR_COUNT``
+       of every LUN.
+     - erase, read and program pairs, failing half, abort of a staged and
+       of a running pair, pairing refused
 
 Cover points
 ------------
@@ -427,17 +454,30 @@ reset in mid-traffic, first-clock access  ``reset``
 erase and program suspension              ``suspend``, ``random``
 suspend limit reached, reads wait         ``suspend``
 suspend latency, reset and slow profile   ``suspend``
+erase, read and program pairs             ``pairs``
+failing half of each pair kind            ``pairs``
+abort of a staged and a running pair      ``pairs``
+pairing refused (plane, flag, page,       ``pairs``
+chain head)
+program throughput with and without       ``pairs_throughput``
+pairing
 ========================================  ================================================
 
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
 sixteen reads per LUN, so that each channel's window runs from its fourth to
 its sixtieth completion instead of its twentieth.
 
-Multi-plane pairs have no top-level test yet. They are tested at unit level by
-the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing half of a
-program and of an erase pair, write protection, a timed-out read pair and a
-reset abort of a busy pair), and the ``chan`` suite measures program throughput
-with and without pairing.
+Multi-plane pairs are tested at the top level by ``pairs`` and at unit level
+by the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing
+half of a program and of an erase pair, write protection, a timed-out read
+pair and a reset abort of a busy pair). The ``chan`` suite and the top-level
+``pairs_throughput`` measure program throughput with and without pairing.
+``pairs_throughput`` queues sixteen programs to two blocks of one LUN of
+channel 0 under one doorbell behind an unflagged erase, first without and
+then with the ``MULTI_PLANE`` flag, with tPROG = 8,000 clocks, and prints the
+clocks from the erase's completion to the last program completion of each
+run. It fails unless the flagged
+run sent eight multi-plane programs (11h) and the other none.
 
 Stream build
 ------------

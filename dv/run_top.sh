@@ -32,6 +32,8 @@ suite=(
   "die_reset 9 1500000"
   "abort 10 1500000"
   "status 11 1000000"
+  "pairs 12 1500000"
+  "pairs_throughput 13 1500000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

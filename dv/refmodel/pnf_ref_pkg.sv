@@ -281,6 +281,15 @@ package pnf_ref_pkg;
       return (lun_index(desc) << 40) | (longint'(desc.block) << 16) | longint'(desc.page);
     endfunction
 
+    // descriptor part of the multi-plane rule; eligibility, buffers and EP_MP_FIRST are the test's to arrange
+    static function bit pairs_with(pnf_desc_t a, pnf_desc_t b);
+      if (!a.flags[FLAG_MULTI_PLANE] || !b.flags[FLAG_MULTI_PLANE] || a.opcode != b.opcode) return 1'b0;
+      if (!(a.opcode inside {OPC_READ, OPC_PROGRAM, OPC_ERASE})) return 1'b0;
+      if (lun_index(a) != lun_index(b) || a.block[0] == b.block[0]) return 1'b0;
+      if (a.opcode != OPC_ERASE && (a.page != b.page || a.flags[FLAG_SCRAMBLE] != b.flags[FLAG_SCRAMBLE])) return 1'b0;
+      return 1'b1;
+    endfunction
+
     function pnf_fault fault_at(longint unsigned key);
       if (!faults.exists(key)) faults[key] = new();
       return faults[key];

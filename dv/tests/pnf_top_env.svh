@@ -51,6 +51,7 @@
   // per-test allowances
   static bit reset_chaos;
   static bit submit_busy;
+  static int unsigned doorbell_holds;
 
   static function void fail(string what);
     failures++;
@@ -87,6 +88,7 @@
     cq_phase = 1'b1;
     outstanding = 0;
     submit_busy = 1'b0;
+    doorbell_holds = 0;
     cid_live.delete();
   endtask
 
@@ -311,7 +313,7 @@
     cid_live[desc.cid] = 1'b1;
     outstanding++;
     submitted++;
-    if (ring_doorbell) reg_write(REG_SQ_TAIL, sq_tail);
+    if (ring_doorbell && doorbell_holds == 0) reg_write(REG_SQ_TAIL, sq_tail);
     submit_busy = 1'b0;
   endtask
 

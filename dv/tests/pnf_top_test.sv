@@ -28,6 +28,7 @@ module pnf_top_test;
 `include "test_die_reset.svh"
 `include "test_abort.svh"
 `include "test_status.svh"
+`include "test_pairs.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -69,6 +70,8 @@ module pnf_top_test;
         "die_reset": test_die_reset();
         "abort": test_abort();
         "status": test_status();
+        "pairs": test_pairs();
+        "pairs_throughput": test_pairs_throughput();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
