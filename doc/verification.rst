@@ -410,7 +410,11 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        SUCCESS and written data on the other), a read pair with one half
        past t (UNCORRECTABLE with its fail map, the other half SUCCESS), and
        a host error on one half's data (HOST_ERROR, the other half runs
-       alone with 80h and 10h). ``CH_ABORT`` with a program pair staged
+       alone with 80h and 10h). On channel 2, once a retry program above the
+       pair code and a seven-step table are committed, a read pair whose
+       halves recover at steps 2 and 4: the read-offset writes must be the
+       two loops one after the other in either order (10h, 20h, 00h and
+       10h to 40h, 00h), with one 32h and seven 30h array reads. ``CH_ABORT`` with a program pair staged
        under 90% memory back-pressure (both ABORTED, neither reaches the
        array, then the channel pairs again) and with an erase pair on the
        NAND and a read chained behind it (both halves SUCCESS, the read
@@ -418,8 +422,9 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        erase without the flag, reads of different pages, and a read whose
        partner waits behind an erase of its block. At the end ``ERR_COUNT``
        of every LUN.
-     - erase, read and program pairs, failing half, abort of a staged and
-       of a running pair, pairing refused
+     - erase, read and program pairs, failing half, retries on both halves
+       of a read pair, abort of a staged and of a running pair, pairing
+       refused
 
 Cover points
 ------------
@@ -456,6 +461,8 @@ suspend limit reached, reads wait         ``suspend``
 suspend latency, reset and slow profile   ``suspend``
 erase, read and program pairs             ``pairs``
 failing half of each pair kind            ``pairs``
+retry loops of both halves of a read      ``pairs``
+pair
 abort of a staged and a running pair      ``pairs``
 pairing refused (plane, flag, page,       ``pairs``
 chain head)
@@ -472,12 +479,20 @@ by the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing
 half of a program and of an erase pair, write protection, a timed-out read
 pair and a reset abort of a busy pair). The ``chan`` suite and the top-level
 ``pairs_throughput`` measure program throughput with and without pairing.
-``pairs_throughput`` queues sixteen programs to two blocks of one LUN of
-channel 0 under one doorbell behind an unflagged erase, first without and
-then with the ``MULTI_PLANE`` flag, with tPROG = 8,000 clocks, and prints the
-clocks from the erase's completion to the last program completion of each
-run. It fails unless the flagged
-run sent eight multi-plane programs (11h) and the other none.
+``pairs_throughput`` runs in ``make test-long`` for its length. It queues
+sixteen programs to two blocks of one LUN of channel 0 under one doorbell
+behind an unflagged erase, first without and then with the ``MULTI_PLANE``
+flag, with tPROG = 8,000 clocks, and prints the clocks from the erase's
+completion to the last program completion of each run. It fails unless the
+flagged run sent eight multi-plane programs (11h) and the other none. Its
+last run (seed 13) gave these figures:
+
+==============  ===============  ==========================
+run             clocks           MB/s at 320 MHz
+==============  ===============  ==========================
+single-plane    230,752          363.5
+paired          166,407          504.1 (1.39 times)
+==============  ===============  ==========================
 
 Stream build
 ------------

@@ -33,7 +33,6 @@ suite=(
   "abort 10 1500000"
   "status 11 1000000"
   "pairs 12 1500000"
-  "pairs_throughput 13 1500000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -44,6 +43,7 @@ long=(
   "random 12 3000000 +COMMANDS=60"
   "suspend_latency 21 4000000 +ROUNDS=8"
   "commit_cost_long 9 1500000"
+  "pairs_throughput 13 1500000"
 )
 
 [ "$mode" = long ] && suite=("${long[@]}")

@@ -1,5 +1,7 @@
   localparam longint unsigned PAIRS_ERROR_BASE = 64'h0000_0007_4000_0000;
   localparam int unsigned PAIRS_BLOCKER_BLOCK = 300;
+  localparam int unsigned PAIRS_BLOCKER_CLOCKS = 20_000;
+  localparam int unsigned PAIRS_RETRY_PC = 52;
 
   static bus_log pairs_logs [NUM_CH];
 
@@ -107,9 +109,15 @@
     bit [23:0] row_b = row_of(b.desc.lun, b.desc.block, b.desc.page);
     pairs_tokens(a.desc.ch, a.desc.ce, from, seen);
     pairs_expected(pnf_opcode_e'(a.desc.opcode), row_a, row_b, want);
-    if (pairs_find(seen, want) >= 0) return 1'b1;
+    if (pairs_find(seen, want) >= 0) begin
+      note($sformatf("%s: pair on the bus, first plane row %06h (cid %0d)", what, row_a, a.desc.cid));
+      return 1'b1;
+    end
     pairs_expected(pnf_opcode_e'(a.desc.opcode), row_b, row_a, want);
-    if (pairs_find(seen, want) >= 0) return 1'b1;
+    if (pairs_find(seen, want) >= 0) begin
+      note($sformatf("%s: pair on the bus, first plane row %06h (cid %0d)", what, row_b, b.desc.cid));
+      return 1'b1;
+    end
     fail($sformatf("%s: no multi-plane sequence for rows %06h and %06h on ch %0d ce %0d, bus shows: %s", what, row_a,
                    row_b, a.desc.ch, a.desc.ce, pairs_text(seen)));
     return 1'b0;
@@ -154,8 +162,28 @@
 
   // an unpaired erase that keeps the lun busy until the commands behind it are queued
   static task pairs_blocker(int unsigned ch, int unsigned ce, int unsigned lun, output pnf_expect e);
+    longint unsigned t_bers = tb_top.phy_times[ch].t_bers;
+    tb_top.phy_times[ch].t_bers = PAIRS_BLOCKER_CLOCKS;
     submit(make_desc(OPC_ERASE, ch, ce, lun, PAIRS_BLOCKER_BLOCK), e);
     wait_lun_kind(ch, ce, lun, KIND_ERASE);
+    tb_top.phy_times[ch].t_bers = t_bers;
+  endtask
+
+  // Memory back-pressure of another case can hold a descriptor fetch for thousands of clocks, so
+  // the stimulus is only valid once the front end has taken every descriptor rung so far.
+  static task pairs_queued_behind(int unsigned ch, int unsigned ce, int unsigned lun, string what);
+    int unsigned mark = sq_tail;
+    logic [31:0] head;
+    longint unsigned start = tb_top.cycle;
+    forever begin
+      reg_read(REG_SQ_HEAD, head);
+      if ((int'(head[14:0]) + sq_entries - mark) % sq_entries <= (sq_tail + sq_entries - mark) % sq_entries) break;
+      if (tb_top.cycle - start > 100_000) break;
+      clocks(32);
+    end
+    clocks(64);
+    check(tb_top.targets[ch][ce].lun[lun].busy(model_now(ch)),
+          $sformatf("%s: the blocking erase ended before the commands behind it were taken", what));
   endtask
 
   // pair expected by the reference model, run on a blocked lun and checked on the bus
@@ -165,6 +193,7 @@
     int from = pairs_logs[a.ch].cycles.size();
     if (block) pairs_blocker(a.ch, a.ce, a.lun, blocker);
     pairs_submit_two(a, b, ea, eb, page_a, page_b);
+    if (block) pairs_queued_behind(a.ch, a.ce, a.lun, what);
     wait_done(ea, 400_000);
     wait_done(eb, 400_000);
     if (block) wait_done(blocker);
@@ -266,6 +295,78 @@
     hit("pair_read_fail_half");
   endtask
 
+  // The retry program sits in the free addresses above the pair code, which the recovery tests'
+  // placement at 40 would overwrite.
+  static task pairs_load_retry(int unsigned ch, int unsigned ce, int unsigned lun);
+    logic [31:0] program_words [11];
+    bit [7:0] offsets[$];
+    program_words = '{mi(7, {10'd0, 2'd1, READ_OFFSET_FEATURE, 8'hEF}), mi(5, 28'd4), mi(1, 28'h00), mi(2, 28'h000),
+                      mi(1, 28'h30), mi(5, 28'd0), mi(4, 28'h100), mi(0, 0),
+                      mi(7, {10'd0, 2'd2, READ_OFFSET_FEATURE, 8'hEF}), mi(5, 28'd4), mi(0, 0)};
+    foreach (program_words[i]) reg_write(shadow_reg(ch, BANK_SEQ + 20'(4 * (PAIRS_RETRY_PC + i))), program_words[i]);
+    reg_write(shadow_reg(ch, BANK_ENTRY + 20'(4 * EP_RETRY_READ_NUM)), 32'h8000_0100 | PAIRS_RETRY_PC);
+    reg_write(shadow_reg(ch, BANK_ENTRY + 20'(4 * EP_RETRY_RESTORE_NUM)), 32'h8000_0100 | (PAIRS_RETRY_PC + 8));
+    offsets.push_back(8'h00);
+    for (int k = 1; k <= 7; k++) offsets.push_back(8'(16 * k));
+    load_retry_table(ch, ce, lun, offsets);
+    set_retry_length(ch, 7);
+    commit_channel(ch);
+  endtask
+
+  static function bit pairs_same(bit [7:0] a[$], bit [7:0] b[$]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // both halves of a read pair need retries: two single-plane loops, one after the other
+  static task pairs_read_retry(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block);
+    pnf_expect ea;
+    pnf_expect eb;
+    int unsigned counts [SLOTS_PER_PAGE];
+    pnf_nand_event_t found[$];
+    bit [7:0] first_a [$];
+    bit [7:0] first_b [$];
+    bit [7:0] loop_a [$];
+    bit [7:0] loop_b [$];
+    bit [7:0] seen [$];
+    pnf_desc_t desc_a = pairs_desc(OPC_READ, ch, ce, lun, block, 5);
+    pnf_desc_t desc_b = pairs_desc(OPC_READ, ch, ce, lun, block + 1, 5);
+    string what = $sformatf("ch %0d read pair with retries on both halves", ch);
+    pairs_load_retry(ch, ce, lun);
+    program_page(ch, ce, lun, block, 5, 9);
+    program_page(ch, ce, lun, block + 1, 5, 9);
+    foreach (counts[k]) counts[k] = (k == 2 || k == 5) ? 200 : 20;
+    inject_retry_errors(desc_a, counts, 8'h20, 3, 8);
+    foreach (counts[k]) counts[k] = (k == 0 || k == 15) ? 200 : 12;
+    inject_retry_errors(desc_b, counts, 8'h40, 3, 8);
+    start_log(ch, ce);
+    pairs_run(desc_a, desc_b, ea, eb, what);
+    check(ea.retry_steps == 2 && eb.retry_steps == 4,
+          $sformatf("%s: reference model predicts steps %0d and %0d, the case was built for 2 and 4", what,
+                    ea.retry_steps, eb.retry_steps));
+
+    // offsets 10h, 20h, then 00h for one loop, 10h to 40h, then 00h for the other, in either order
+    for (int k = 1; k <= 2; k++) loop_a.push_back(8'(16 * k));
+    loop_a.push_back(8'h00);
+    for (int k = 1; k <= 4; k++) loop_b.push_back(8'(16 * k));
+    loop_b.push_back(8'h00);
+    first_a = {loop_a, loop_b};
+    first_b = {loop_b, loop_a};
+    offset_writes(ch, ce, found);
+    foreach (found[i]) seen.push_back(found[i].value[7:0]);
+    check(pairs_same(seen, first_a) || pairs_same(seen, first_b),
+          $sformatf("%s: read-offset writes %p, expected the two loops %p and %p one after the other", what, seen,
+                    loop_a, loop_b));
+    check(count_events(ch, ce, 8'h30, lun) == 1 + 2 + 4 && count_events(ch, ce, 8'h32, lun) == 1,
+          $sformatf("%s: %0d 30h and %0d 32h array reads, expected 7 and 1", what, count_events(ch, ce, 8'h30, lun),
+                    count_events(ch, ce, 8'h32, lun)));
+    tb_top.targets[ch][ce].log_events = 1'b0;
+    clear_errors(desc_a);
+    clear_errors(desc_b);
+    hit("pair_read_retry_both");
+  endtask
+
   // host error on the data of one half: that half HOST_ERROR, the other runs alone
   static task pairs_host_error(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block);
     pnf_expect ea;
@@ -282,6 +383,7 @@
     broken.data_ptr = PAIRS_ERROR_BASE;
     pairs_blocker(ch, ce, lun, blocker);
     pairs_submit_two(broken, good, ea, eb, null, page);
+    pairs_queued_behind(ch, ce, lun, what);
     only(ea, ST_HOST_ERROR);
     wait_done(blocker);
     wait_done(ea, 400_000);
@@ -314,9 +416,9 @@
     host_mem.backpressure(90, 200, 600);
     pairs_submit_two(pairs_desc(OPC_PROGRAM, ch, ce, lun, block, 0), pairs_desc(OPC_PROGRAM, ch, ce, lun, block + 1, 0),
                      ea, eb);
-    wait_done(blocker);
     base_a = buffer_of(ea.desc.cid);
     base_b = buffer_of(eb.desc.cid);
+    // the data reads of both buffers start together when the erase ends, before its completion is seen
     while (!(seen_a && seen_b) && waited < 200_000) begin
       clocks(1);
       waited++;
@@ -327,11 +429,13 @@
         seen_b = 1'b1;
       end
     end
+    note($sformatf("%s: data reads of both halves seen %0d clocks after the doorbell", what, waited));
     check(seen_a && seen_b, $sformatf("%s: both programs were staged (seen %0d and %0d)", what, seen_a, seen_b));
     only(ea, ST_ABORTED);
     only(eb, ST_ABORTED);
     reg_write(ch_reg(ch, CH_ABORT), 32'h1);
     wait_sweep_done(ch, 200_000);
+    wait_done(blocker);
     wait_done(ea, 200_000);
     wait_done(eb, 200_000);
     host_mem.quiet();
@@ -357,12 +461,15 @@
     pairs_blocker(ch, ce, lun, blocker);
     tb_top.phy_times[ch].t_bers = 30_000;
     pairs_submit_two(pairs_desc(OPC_ERASE, ch, ce, lun, block), pairs_desc(OPC_ERASE, ch, ce, lun, block + 1), ea, eb);
+    pairs_queued_behind(ch, ce, lun, what);
     wait_done(blocker);
     wait_lun_kind(ch, ce, lun, KIND_ERASE);
     submit(make_desc(OPC_READ, ch, ce, lun, block, 0, 9), e);
     e.allow(ST_ABORTED);
-    clocks(2000);
+    pairs_queued_behind(ch, ce, lun, what);
+    note($sformatf("%s: read cid %0d of block %0d taken", what, e.desc.cid, block));
     reg_write(ch_reg(ch, CH_ABORT), 32'h1);
+    note($sformatf("%s: CH_ABORT written", what));
     wait_sweep_done(ch, 200_000);
     wait_done(ea, 200_000);
     wait_done(eb, 200_000);
@@ -379,7 +486,6 @@
   static task pairs_refused(int unsigned ch, int unsigned ce, int unsigned lun);
     pnf_expect ea;
     pnf_expect eb;
-    pnf_expect e;
     pnf_expect head;
     pnf_desc_t a;
     pnf_desc_t b;
@@ -415,6 +521,7 @@
     submit(b, eb, null, 0, 1'b0);
     doorbell_holds--;
     doorbell();
+    pairs_queued_behind(ch, ce, lun, $sformatf("ch %0d read whose partner is not a chain head", ch));
     wait_done(blocker);
     wait_done(head, 400_000);
     wait_done(ea, 400_000);
@@ -437,7 +544,10 @@
         pairs_erase_fail(ch, ce, lun, 30);
         pairs_program_fail(ch, ce, lun, 32);
       end
-      2: pairs_read_fail(ch, ce, lun, 30);
+      2: begin
+        pairs_read_fail(ch, ce, lun, 30);
+        pairs_read_retry(ch, ce, lun, 36);
+      end
       3: pairs_abort_staged(ch, ce, lun, 30);
       4: pairs_abort_running(ch, ce, lun, 30);
       5: pairs_refused(ch, ce, lun);
@@ -462,13 +572,17 @@
   endtask
 
   static task test_pairs();
+    int only_channel;
     hold_reset();
     set_nand_times(2000, 6000, 8000);
     bring_up();
+    read_epochs();
     pairs_start_logs();
+    if (!$value$plusargs("PAIRS_CH=%d", only_channel)) only_channel = -1;
     fork
       begin
         for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (only_channel >= 0 && ch != only_channel) continue;
           fork
             automatic int unsigned channel = ch;
             pairs_channel(channel);
@@ -500,6 +614,7 @@
     end
     doorbell_holds--;
     doorbell();
+    pairs_queued_behind(ch, 0, 0, "program throughput");
     wait_done(blocker);
     start = blocker.completed_cycle;
     foreach (programs[i]) begin
