@@ -439,6 +439,38 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        with exactly one FFh, and the LUN then reads back a page and erases
        the block. At the end ``ERR_COUNT`` of every LUN.
      - fail, write-protect and erase timeout statuses, per-die error counts
+   * - ``pairs``
+     - 12
+     - Multi-plane pairs, one channel per case, all at once, with a testbench
+       log of every bus cycle. Both commands of a pair are queued under one
+       doorbell behind an unflagged erase of their LUN, so that both wait
+       when the LUN becomes free (a program is not staged while its LUN
+       erases). On every channel an erase pair of two programmed
+       blocks: the bus carries 60h, first row, 60h, second row, D0h and a
+       78h status read per plane, both halves complete SUCCESS and both
+       blocks are erased. A program pair and a read pair of the same pages
+       on channels 0 and 7 (scrambling off and on), with the bus sequences
+       of the sequence table's pair section, the array pages and the read
+       data checked by the reference model. An erase pair and a program pair
+       with one failing plane (ERASE_FAIL or PROGRAM_FAIL on that half,
+       SUCCESS and written data on the other), a read pair with one half
+       past t (UNCORRECTABLE with its fail map, the other half SUCCESS), and
+       a host error on one half's data (HOST_ERROR, the other half runs
+       alone with 80h and 10h). On channel 2, once a retry program above the
+       pair code and a seven-step table are committed, a read pair whose
+       halves recover at steps 2 and 4: the read-offset writes must be the
+       two loops one after the other in either order (10h, 20h, 00h and
+       10h to 40h, 00h), with one 32h and seven 30h array reads. ``CH_ABORT`` with a program pair staged
+       under 90% memory back-pressure (both ABORTED, neither reaches the
+       array, then the channel pairs again) and with an erase pair on the
+       NAND and a read chained behind it (both halves SUCCESS, the read
+       ABORTED). Commands that must not pair: erases of one plane, one
+       erase without the flag, reads of different pages, and a read whose
+       partner waits behind an erase of its block. At the end ``ERR_COUNT``
+       of every LUN.
+     - erase, read and program pairs, failing half, retries on both halves
+       of a read pair, abort of a staged and of a running pair, pairing
+       refused
 
 Cover points
 ------------
@@ -473,21 +505,40 @@ reset in mid-traffic, first-clock access  ``reset``
 erase and program suspension              ``suspend``, ``random``
 suspend limit reached, reads wait         ``suspend``
 suspend latency, reset and slow profile   ``suspend``
+erase, read and program pairs             ``pairs``
+failing half of each pair kind            ``pairs``
+retry loops of both halves of a read      ``pairs``
+pair
+abort of a staged and a running pair      ``pairs``
+pairing refused (plane, flag, page,       ``pairs``
+chain head)
+program throughput with and without       ``pairs_throughput``
+pairing
 ========================================  ================================================
 
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
 sixteen reads per LUN, so that each channel's window runs from its fourth to
 its sixtieth completion instead of its twentieth.
 
-Multi-plane pairs have no top-level test yet. They are tested at unit level by
-the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing half of a
-program and of an erase pair, write protection, a timed-out read pair and a
-reset abort of a busy pair), and the ``chan`` suite measures program throughput
-with and without pairing. The ``sched`` suite forms read, program and erase
-pairs and checks the pair rule, a read pair with one or both halves in
-recovery, final records that overtake the pair's events, a staging error and
-an abort of a staged program pair, and that nothing pairs with one buffer free
-(its cases are listed in the scheduler's unit document).
+Multi-plane pairs are tested at the top level by ``pairs`` and at unit level
+by the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing
+half of a program and of an erase pair, write protection, a timed-out read
+pair and a reset abort of a busy pair). The ``chan`` suite and the top-level
+``pairs_throughput`` measure program throughput with and without pairing.
+``pairs_throughput`` runs in ``make test-long`` for its length. It queues
+sixteen programs to two blocks of one LUN of channel 0 under one doorbell
+behind an unflagged erase, first without and then with the ``MULTI_PLANE``
+flag, with tPROG = 8,000 clocks, and prints the clocks from the erase's
+completion to the last program completion of each run. It fails unless the
+flagged run sent eight multi-plane programs (11h) and the other none. Its
+last run (seed 13) gave these figures:
+
+==============  ===============  ==========================
+run             clocks           MB/s at 320 MHz
+==============  ===============  ==========================
+single-plane    230,752          363.5
+paired          166,407          504.1 (1.39 times)
+==============  ===============  ==========================
 
 Stream build
 ------------

@@ -33,6 +33,7 @@ suite=(
   "die_reset 9 500000"
   "abort 10 500000"
   "status 11 150000"
+  "pairs 12 600000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -43,6 +44,7 @@ long=(
   "random 12 3000000 +COMMANDS=60"
   "suspend_latency 21 4000000 +ROUNDS=8"
   "commit_cost_long 9 1500000"
+  "pairs_throughput 13 1500000"
 )
 
 [ "$mode" = long ] && suite=("${long[@]}")
