@@ -111,12 +111,15 @@ the limit. Reads queued together fill each suspension up to
 
 The suspend latency is the time from the end of the model's suspend busy time
 to the read's 00h, measured in clocks by the NAND model. It is measured with
-the CE mate programming back to back and reads streaming data out on three
-other CEs of the channel, under the reset profile and under a slow profile
+the CE mate erasing back to back and reads streaming data out on three other
+CEs of the channel, under the reset profile and under a slow profile
 written to the shadow bank and committed. A round fails when the figure reaches
 600 clocks, and each test prints its worst figure per profile on a
-``SUSPEND_LATENCY`` line. The slow profile differs from the reset profile in
-these fields:
+``SUSPEND_LATENCY`` line. The CE mate erases rather than programs because an
+erase holds no page buffer. A program holds one of the two buffers of the
+channel through data-in and tPROG and can keep the read waiting for a buffer
+until the erase has ended, so that nothing is suspended. The slow profile
+differs from the reset profile in these fields:
 
 ==========================  ==================================================
 slow profile field          value
@@ -238,8 +241,11 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        channel goes offline, and error responses on a program's data and on a
        read's data writes. At the end ``ERR_COUNT`` of every LUN. The
        suspend and resume programs are loaded on every channel and half of
-       the LUNs get random suspend limits, so random reads suspend erases and
-       programs, and the run fails if none was suspended. The reads queued
+       the LUNs get random suspend limits. Each random erase is followed, once
+       its LUN is busy with it, by a read to another block of the LUN (the
+       last page programmed there, or a page of the random initial array), so
+       random reads suspend erases and programs, and the run fails if none was
+       suspended. The reads queued
        behind the program in the RESET_LUN case have a suspend limit of 0.
        ``+COMMANDS`` sets the commands per channel of the random phase (14).
      - invariants, error handling, epoch commit, suspension, DR-4, corner
@@ -291,12 +297,28 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        committed bank, below the time the erase spends parked. Channel 5: an
        erase and a program set to fail, ended by the testbench in the clock
        the suspend's 61h starts on the bus. Channels 6 and 7: three latency
-       rounds each, reset and slow profile. Every case checks the suspension
+       rounds each, reset and slow profile (``+STREAMERS`` sets the number of
+       streaming CEs, 3). Each round prints when the read was sent, when its
+       61h and its 00h started and how many reads of other CEs started in
+       between. Every case checks the suspension
        of each read against the reference model, the number of suspend and
        resume commands, that the operation ended once, its status and the
        read data.
      - erase and program suspension, corner case of the third suspension,
        DR-5, DR-6, DR-8, suspend latency target
+   * - ``fair_pick``
+     - 12
+     - Reads to eight blocks of one LUN, one in flight per block and each
+       replaced as soon as it completes, while READ_ID commands on the other
+       channels use up the low tags. The 256th command after reset is a read
+       to a ninth block of the LUN and takes tag 255, so every stream read
+       sent after it carries a lower tag. The stream goes on until that read
+       has completed and eight more stream reads have been sent. Each 00h on the
+       LUN is matched to the read of its block then in flight. The test fails
+       when the read with tag 255 is not the 256th tag, never reaches the LUN,
+       or is passed by a stream read whose tag had passed it before or by 256
+       stream reads.
+     - dispatch rotation, read with a high tag among lower-tag reads
    * - ``commit``
      - 7
      - Programs and reads on CEs 4 to 7 of all eight channels throughout. On
@@ -376,7 +398,9 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        queued behind them and another CE of the channel carrying programs
        and reads. Both programs complete ABORTED_BY_RESET and leave the array
        unchanged, and every queued read reaches the array after the FFh and
-       returns the reference model's data. RESET_LUN to LUN 1 while LUN 0 is
+       returns the reference model's data. The read queued behind the
+       stopped program finds its page erased and may retry at every step, so
+       the CE sees between five and five plus the retry length array reads. RESET_LUN to LUN 1 while LUN 0 is
        in data-out (ABORTED_BY_RESET), with a read queued behind it. A
        program that never finishes times out (TIMEOUT, counted), and the
        automatic reset stops the CE mate's program. A die reset submitted
@@ -387,25 +411,66 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        automatic reset
    * - ``abort``
      - 10
-     - Channel 2 goes offline with forty commands queued on four LUNs. Every
-       command completes once, at most one per LUN runs and the rest are
-       ABORTED, commands submitted while offline complete OFFLINE, no more
-       array operations start than commands ran, SWEEP_BUSY clears, no chip
-       enable is asserted for 5,000 clocks, and the channel carries programs
-       and reads once back in service. ``CH_ABORT`` on channel 5 while its
-       staged program still fetches data under 85% memory back-pressure: the
-       program completes ABORTED and never reaches the array, and the next
-       program, in the freed buffer, writes and reads back its own data.
-       Channels 0, 1 and 3 carry traffic throughout.
+     - Channel 2 goes offline with forty commands queued on four LUNs, once
+       ``SQ_HEAD`` shows that all of them have passed intake. Every command
+       completes once, at most one per LUN runs after the offline write and
+       the rest are ABORTED (at least one), an aborted command behind a
+       running one to the same block completes after it, commands submitted
+       while offline complete OFFLINE, no more array operations start than
+       commands ran, SWEEP_BUSY clears, no chip enable is asserted for 5,000
+       clocks, and the channel carries programs and reads once back in
+       service. On channel 5 a long erase holds the CE mate, three reads and
+       three erases for the CE mate and then a program for LUN 0 are given
+       under one doorbell, and ``CH_ABORT`` is written at the program's first
+       staging read, with the memory at 85% back-pressure. The staging reads
+       must not all have returned by then. The running erase completes
+       SUCCESS, the program completes ABORTED and never reaches the array, at
+       least one queued command is ABORTED, and the next program, in the
+       freed buffer, writes and reads back its own data. Channels 0, 1 and 3
+       carry traffic throughout.
      - offline with 40 queued, channel abort, DR-7
    * - ``status``
      - 11
      - PROGRAM_FAIL and ERASE_FAIL on two channels, each followed by good
        work on the same LUN. WRITE_PROTECTED for a program and an erase with
        ``CH_CTRL.WP`` set, READ_STATUS without bit 7, a read that succeeds,
-       and a program once WP is cleared. At the end ``ERR_COUNT`` of every
-       LUN.
-     - fail and write-protect statuses, per-die error counts
+       and a program once WP is cleared. An erase that never ends, under an
+       erase timeout of 20,000 clocks in a committed bank, completes TIMEOUT
+       with exactly one FFh, and the LUN then reads back a page and erases
+       the block. At the end ``ERR_COUNT`` of every LUN.
+     - fail, write-protect and erase timeout statuses, per-die error counts
+   * - ``pairs``
+     - 12
+     - Multi-plane pairs, one channel per case, all at once, with a testbench
+       log of every bus cycle. Both commands of a pair are queued under one
+       doorbell behind an unflagged erase of their LUN, so that both wait
+       when the LUN becomes free (a program is not staged while its LUN
+       erases). On every channel an erase pair of two programmed
+       blocks: the bus carries 60h, first row, 60h, second row, D0h and a
+       78h status read per plane, both halves complete SUCCESS and both
+       blocks are erased. A program pair and a read pair of the same pages
+       on channels 0 and 7 (scrambling off and on), with the bus sequences
+       of the sequence table's pair section, the array pages and the read
+       data checked by the reference model. An erase pair and a program pair
+       with one failing plane (ERASE_FAIL or PROGRAM_FAIL on that half,
+       SUCCESS and written data on the other), a read pair with one half
+       past t (UNCORRECTABLE with its fail map, the other half SUCCESS), and
+       a host error on one half's data (HOST_ERROR, the other half runs
+       alone with 80h and 10h). On channel 2, once a retry program above the
+       pair code and a seven-step table are committed, a read pair whose
+       halves recover at steps 2 and 4: the read-offset writes must be the
+       two loops one after the other in either order (10h, 20h, 00h and
+       10h to 40h, 00h), with one 32h and seven 30h array reads. ``CH_ABORT`` with a program pair staged
+       under 90% memory back-pressure (both ABORTED, neither reaches the
+       array, then the channel pairs again) and with an erase pair on the
+       NAND and a read chained behind it (both halves SUCCESS, the read
+       ABORTED). Commands that must not pair: erases of one plane, one
+       erase without the flag, reads of different pages, and a read whose
+       partner waits behind an erase of its block. At the end ``ERR_COUNT``
+       of every LUN.
+     - erase, read and program pairs, failing half, retries on both halves
+       of a read pair, abort of a staged and of a running pair, pairing
+       refused
 
 Cover points
 ------------
@@ -428,7 +493,7 @@ commit of a changed bank under traffic    ``random``, ``commit``, ``commit_cost`
 commit during a read's data-out           ``commit``
 commit refused while the shadow is busy   ``commit``, ``commit_tables``, ``commit_cost``
 sequence-table and retry-table commit     ``commit_tables``
-busy timeout and automatic die reset      ``random``, ``die_reset``
+busy timeout and automatic die reset      ``random``, ``die_reset``, ``status``
 retry steps 0, 1, 3, 5, 6 and 7           ``recovery``
 commit in retry step 5                    ``recovery``
 corrected and beyond-t reads at every t   ``ecc_levels``
@@ -440,17 +505,40 @@ reset in mid-traffic, first-clock access  ``reset``
 erase and program suspension              ``suspend``, ``random``
 suspend limit reached, reads wait         ``suspend``
 suspend latency, reset and slow profile   ``suspend``
+erase, read and program pairs             ``pairs``
+failing half of each pair kind            ``pairs``
+retry loops of both halves of a read      ``pairs``
+pair
+abort of a staged and a running pair      ``pairs``
+pairing refused (plane, flag, page,       ``pairs``
+chain head)
+program throughput with and without       ``pairs_throughput``
+pairing
 ========================================  ================================================
 
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
 sixteen reads per LUN, so that each channel's window runs from its fourth to
 its sixtieth completion instead of its twentieth.
 
-Multi-plane pairs have no top-level test yet. They are tested at unit level by
-the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing half of a
-program and of an erase pair, write protection, a timed-out read pair and a
-reset abort of a busy pair), and the ``chan`` suite measures program throughput
-with and without pairing.
+Multi-plane pairs are tested at the top level by ``pairs`` and at unit level
+by the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing
+half of a program and of an erase pair, write protection, a timed-out read
+pair and a reset abort of a busy pair). The ``chan`` suite and the top-level
+``pairs_throughput`` measure program throughput with and without pairing.
+``pairs_throughput`` runs in ``make test-long`` for its length. It queues
+sixteen programs to two blocks of one LUN of channel 0 under one doorbell
+behind an unflagged erase, first without and then with the ``MULTI_PLANE``
+flag, with tPROG = 8,000 clocks, and prints the clocks from the erase's
+completion to the last program completion of each run. It fails unless the
+flagged run sent eight multi-plane programs (11h) and the other none. Its
+last run (seed 13) gave these figures:
+
+==============  ===============  ==========================
+run             clocks           MB/s at 320 MHz
+==============  ===============  ==========================
+single-plane    230,752          363.5
+paired          166,407          504.1 (1.39 times)
+==============  ===============  ==========================
 
 Stream build
 ------------
@@ -516,17 +604,21 @@ Each unit has its own testbench under ``dv/unit``, listed in
 ``dv/suites.txt`` with the top-level suite, and ``make test`` runs all of them.
 The unit documents give what each suite checks.
 
-``dv/mutants.csv`` holds 32 one-line RTL faults drawn with ``shuf`` from the
-units' files (``dv/mutant_units.txt``). The first 30 were drawn across the
-units, and the stream interface's two were added when its suite first passed. Half were drawn from lines that the
+``dv/mutants.csv`` holds 34 one-line RTL faults drawn with ``shuf`` from the
+units' files (``dv/mutant_units.txt``). The first draw gave 30 rows across the
+ring build's units. The stream interface (``pnf_stream_if``,
+``pnf_stream_wdata`` and ``pnf_stream_rdata``) was added later with four rows
+of its own, drawn with ``scripts/mutants.py draw --count 4 --only stream``,
+which keeps every earlier row. Its share by candidate lines would have been
+one row, so four were drawn to give two of each kind. Half of each draw comes from lines that the
 drawing script classes as control logic. Each row gives the file, the line,
 the old and the new text, and the suite that must catch it. ``make mutants``
 applies each fault to a copy of the tree and runs that suite there. A failing
 test or an assertion that stops the simulation is a kill. A copy that does not
 build, or a run that reaches its wall-clock limit, is reported as such and
-fails the target. In the last run all 30 were killed and none is waived. The stream
-interface's two were killed by the ``stream`` suite in their first run
-(``python3 scripts/mutants.py run --jobs 2 stream``).
+fails the target. In the last run of each suite every row was killed and none
+is waived. The four ``stream`` rows were killed by ``make mutants
+MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler cache.
 
 Long runs
 ---------
@@ -555,7 +647,14 @@ of steps at once:
 The chip build is started first because it and the longest top-level test
 form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
 own text next to the build and skips the build when they have not changed,
-so the suite run reuses the early build. All Verilator builds share one
+so the suite run reuses the early build. ``make elab`` elaborates every unit
+of a build alone and then the top with the units as black boxes. The ring
+build's units (``syn/elab_units.txt``) are elaborated at their default
+parameters, which are the ring build's, and the stream build's units
+(``syn/elab_units_stream.txt``) at the parameters that the stream top gives
+them, so no unit is elaborated twice at the same parameters. With two jobs
+the stream build takes 3.0 minutes of CPU time, most of it in the
+two-decoder pool, and the ring build 6.1 minutes. All Verilator builds share one
 ``ccache`` folder inside the build folder when ``ccache`` is installed, so a
 mutant copy recompiles only the C++ that its changed line touches.
 
