@@ -30,10 +30,13 @@ has passed on the merged tree.
        LUN, and the read's 00h comes 5,000 to 10,000 clocks after the erase
        has ended, 32,000 to 38,000 clocks after the read was sent. The cases
        of channels 0 to 6 pass. With the reset profile on channel 6 the 61h
-       comes 5,800 to 20,900 clocks after the read was sent. The likely cause
-       is that an armed suspend takes effect only in a clock in which the
-       sequencer's arbiter grants nothing, and data-out from three other CEs
-       leaves few or no such clocks.
+       comes 5,800 to 20,900 clocks after the read was sent. The cause is
+       not yet found. The sequencer arms a suspend in any clock in which its
+       arbiter grants nothing, and it grants only while the executor is
+       idle, so the clocks of a data-out chunk count and streaming alone
+       should not hold the suspend off. Whether the scheduler sends the
+       suspend op to the sequencer at all in these rounds has not been
+       checked.
    * - ``top`` suite: ``abort``
      - When channel 2 goes offline, the reads queued behind a running read
        of the same block complete ABORTED before the running read's own
