@@ -62,13 +62,10 @@ Features not built
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
        the case.
-   * - layout (``make pnr``) and full-chip timing
-     - Not run. Units are synthesized and timed one by one before placement
-       (``doc/units/synthesis.rst``).
-   * - ``make synth`` end to end
-     - The scheduler has been synthesized from its parts and timed, but the
-       whole ring build has not been run through ``make synth`` with it, so no
-       path between the scheduler and the other units is timed.
+   * - layout (``make pnr``)
+     - Not run. The ring and stream builds are synthesized unit by unit and
+       timed before placement only (``make synth``, ``make synth-stream``,
+       ``doc/units/synthesis.rst``).
 
 Targets not measured
 --------------------

@@ -118,16 +118,16 @@ Results
 -------
 
 The table gives every unit of the ring build at the default parameters of
-the ring build (eight channels of eight CEs, four decoders, two encoders).
-Cells and area count standard cells only. The reg-to-reg column is the worst
-slack between two flip-flops or macros of the unit, and the worst-slack column
-covers the path groups reg2reg, in2reg, reg2out and in2out, so the port
-budget enters it. ``pnf_seq``,
-``pnf_phy_if`` and ``pnf_pbuf`` are parts of ``pnf_chan``, the four
-``pnf_bch_dec_*`` stages are parts of ``pnf_bch_dec``, and the five
-``pnf_sched_*`` rows are parts of ``pnf_sched``, whose row sums them over their
-instances (one table, 128 LUNs, eight channels, one pick pipeline and one
-event stage) with its own 16,329 cells.
+the ring build (eight channels of eight CEs, four decoders, two encoders), as
+synthesized by ``make synth``. Cells and area count standard cells only. The
+reg-to-reg column is the worst slack between two flip-flops or macros of the
+unit, and the worst-slack column covers the path groups reg2reg, in2reg,
+reg2out and in2out, so the port budget enters it. The five ``pnf_sched_*``
+rows are parts of ``pnf_sched``, whose row sums them over their instances
+(one table, 128 LUNs, eight channels, one pick pipeline and one event stage)
+with its own 30,053 cells. ``pnf_chan`` contains the sequencer, the PHY
+interface and the page buffers, and ``pnf_bch_dec`` the four stages of one
+decoder.
 
 .. list-table::
    :header-rows: 1
@@ -154,47 +154,47 @@ event stage) with its own 16,329 cells.
      - 726
      - in2reg: ``cfg_ring[80]`` to ``sq_fetch_q[4]``
    * - ``pnf_cfg``
-     - 262,104
+     - 262,644
      - 47,564
-     - 36,942
-     - 2,143
-     - 1,403
-     - in2reg: ``seq_cfg_mi_bank[7]`` to ``g_chan[7].u_chan.g_bank[0].u_seq_ram.ram_rdata[9]``
+     - 36,982
+     - 2,171
+     - 1,425
+     - in2reg: ``seq_cfg_mi_bank[4]`` to ``g_chan[4].u_chan.g_bank[0].u_seq_ram.ram_rdata[8]``
    * - ``pnf_sched``
-     - 361,278
-     - 44,340
-     - 46,165
-     - -3,002
-     - -3,002
-     - reg2reg: ``u_table/sweep_candidates[254]`` to ``u_table/g_count[108].g_group[0].count_q[4]``
+     - 419,629
+     - 50,757
+     - 53,218
+     - -918
+     - -918
+     - reg2reg: ``u_event/ev_q[46]`` to ``u_table/g_count[121].g_group[1].count_q[8]``
    * - ``pnf_sched_table``
-     - 121,459
-     - 16,136
-     - 16,690
-     - 1,706
-     - 710
-     - in2reg: ``retire_tag[1]`` to ``g_count[108].g_group[0].count_q[4]``
+     - 133,124
+     - 17,159
+     - 18,094
+     - 1,713
+     - 709
+     - in2reg: ``retire_tag[0]`` to ``g_count[118].g_group[0].count_q[6]``
    * - ``pnf_sched_lun``
-     - 1,122
-     - 190
-     - 152
-     - 2,544
-     - 836
-     - in2out: ``ev_tag[4]`` to ``mate_out[8]``
+     - 1,245
+     - 208
+     - 168
+     - 2,583
+     - 841
+     - in2out: ``ev_tag[5]`` to ``mate_out[10]``
    * - ``pnf_sched_chan``
-     - 7,864
+     - 7,827
      - 369
-     - 826
-     - 2,499
-     - 452
+     - 815
+     - 2,405
+     - 399
      - in2out: ``want_reset[15]`` to ``direct_clun[0]``
    * - ``pnf_sched_pick``
-     - 11,444
-     - 95
-     - 1,136
-     - 1,686
-     - -2,776
-     - in2out: ``query_match[254]`` to ``payload_raddr[0]``
+     - 28,819
+     - 3,185
+     - 3,559
+     - 1,818
+     - 365
+     - in2out: ``query_upper[213]`` to ``payload_raddr[3]``
    * - ``pnf_sched_event``
      - 5,657
      - 659
@@ -203,40 +203,19 @@ event stage) with its own 16,329 cells.
      - 849
      - in2out: ``cmpl_busy`` to ``staged_entering``
    * - ``pnf_chan``
-     - 71,979
-     - 11,780
-     - 10,346
-     - 1,350
-     - 665
-     - in2out: ``cfg_entries[102]`` to ``seq_sched_ready``
-   * - ``pnf_seq``
-     - 63,711
-     - 10,780
-     - 9,278
-     - 1,347
-     - 560
-     - in2out: ``cfg_entries[254]`` to ``seq_sched_ready``
-   * - ``pnf_phy_if``
-     - 2,521
-     - 472
-     - 365
-     - 2,563
-     - 1,696
-     - in2reg: ``seq_phy_cyc[61]`` to ``queue_q[56]``
-   * - ``pnf_pbuf``
-     - 5,692
-     - 529
-     - 707
-     - 2,561
-     - 996
-     - in2out: ``dmover_pbuf_req[266]`` to ``pbuf_dmover_ready``
+     - 82,070
+     - 13,339
+     - 11,737
+     - 1,357
+     - 549
+     - in2out: ``cfg_entries[142]`` to ``seq_sched_ready``
    * - ``pnf_dmover``
-     - 186,998
+     - 187,534
      - 35,434
-     - 27,623
-     - 1,256
-     - 944
-     - in2reg: ``hmem_dmover_aw_ready`` to ``u_wr.g_stream[6].head[16]``
+     - 27,665
+     - 1,225
+     - 972
+     - in2reg: ``hmem_dmover_aw_ready`` to ``u_wr.g_stream[0].head[17]``
    * - ``pnf_axi_master``
      - 17,531
      - 3,571
@@ -252,40 +231,12 @@ event stage) with its own 16,329 cells.
      - 1,446
      - reg2out: ``g_encoder[0].u_core.wr_word_q[1]`` to ``enc_pbuf_req[1201]``
    * - ``pnf_bch_dec``
-     - 312,469
+     - 312,343
      - 10,030
-     - 45,428
-     - 1,570
-     - 1,570
-     - reg2reg: ``chien_ram_wdata[257]`` to ``u_chien.info_q[33]``
-   * - ``pnf_bch_dec_syn``
-     - 24,055
-     - 2,127
-     - 3,639
-     - 1,893
-     - 1,781
-     - in2reg: ``bm_syn_ready`` to ``acc_chunk[7]``
-   * - ``pnf_bch_dec_bm``
-     - 119,523
-     - 5,100
-     - 15,634
-     - 2,047
-     - 1,054
-     - in2out: ``chien_bm_ready`` to ``bm_syn_ready``
-   * - ``pnf_bch_dec_chien``
-     - 160,352
-     - 1,421
-     - 24,988
-     - 1,619
-     - 976
-     - in2reg: ``bm_chien_locator[929]`` to ``chien_ram_wdata[216]``
-   * - ``pnf_bch_dec_fix``
-     - 8,289
-     - 1,390
-     - 1,176
-     - 2,525
-     - 968
-     - in2out: ``pbuf_fix_ready`` to ``fix_ram_re``
+     - 45,423
+     - 1,542
+     - 1,542
+     - reg2reg: ``chien_ram_wdata[257]`` to ``u_chien.info_q[10]``
    * - ``pnf_rrm``
      - 5,213
      - 1,028
@@ -300,9 +251,6 @@ event stage) with its own 16,329 cells.
      - 1,859
      - 1,214
      - reg2out: ``rr_next_q[2]`` to ``cmpl_seq_evt_ready[5]``
-
-Each row was measured with ``syn/syn_unit.sh UNIT rtl/pnf_ring.f``, and the
-``pnf_sched`` rows with ``syn/syn_top.sh build/synth rtl/pnf_ring.f pnf_sched``.
 
 The arrays that became macros are listed below. Every other array is built
 from flip-flops. In ``pnf_cfg`` the 16 retry tables are macros, while the 16
@@ -362,41 +310,45 @@ multiplexers for the limits, error counts and failed flags.
 Ring build
 ~~~~~~~~~~
 
-The ring build was measured with the steps of ``syn/syn_top.sh``, run on the
-unit netlists of the table above. The top
-level holds the logic outside the listed units. Nearly all of it is the
-decoder pool's own logic (49,867 cells), which is synthesized with the four
+``make synth`` synthesizes the ring build from the unit netlists of the table
+above. The top level holds the logic outside the listed units. Nearly all of
+it is the decoder pool's own logic, which is synthesized with the four
 decoders as black boxes.
 
 ======================  =========  ==========  ===========  ==============
 part                    instances  cells each  flip-flops   area (um^2)
                                                each         each
 ======================  =========  ==========  ===========  ==============
-``pnf_bch_dec``                 4     312,469       10,030          45,428
+``pnf_bch_dec``                 4     312,343       10,030          45,423
 ``pnf_bch_enc_pool``            1     125,013        9,775          18,820
-``pnf_sched``                   1     361,278       44,340          46,165
-``pnf_dmover``                  1     186,998       35,434          27,623
-``pnf_chan``                    8      71,979       11,780          10,346
-``pnf_cfg``                     1     262,104       47,564          36,942
+``pnf_sched``                   1     419,629       50,757          53,218
+``pnf_dmover``                  1     187,534       35,434          27,665
+``pnf_chan``                    8      82,070       13,339          11,737
+``pnf_cfg``                     1     262,644       47,564          36,982
 ``pnf_fe``                      1      35,039        6,902           5,083
 ``pnf_cmpl``                    1      24,840        4,953           3,663
 ``pnf_rrm``                     1       5,213        1,028             803
 ``pnf_axi_master``              1      17,531        3,571           2,535
 ``pnf_ring_if``                 1      13,136        2,782           1,933
-top level                       1      50,108          116           5,067
-total                               2,906,968      290,825         413,115
+top level                       1      50,087          116           5,067
+total                               3,046,598      309,714         431,359
 ======================  =========  ==========  ===========  ==============
 
-The top netlist was timed together with the unit netlists. The worst setup
-slack is 1,035 ps, on a path between units. It starts at the completion unit's
-round-robin pointer (``u_core.u_cmpl`` ``rr_next_q``), leaves the unit as
-``cmpl_dmover_ready`` after 940 ps and ends at the done-merge arbiter of the
-data mover (``u_core.u_dmover`` ``u_done_merge.grant_index``), 45 cells in
-all. The worst hold slack is 35 ps. These timing figures come from the run
-before the scheduler was synthesized, when its instance was an untimed black
-box. The total includes the scheduler's cells, but ``make synth`` has not yet
-been run end to end with it, so no path between the scheduler and the other
-units has been timed.
+The top netlist was timed together with every unit netlist, the
+scheduler's included. The worst setup slack is -918 ps, on the scheduler's
+own path described below, and every endpoint with less than 900 ps of slack
+is inside the scheduler. The worst path from another unit into the scheduler
+starts at the active-bank flop of a channel in ``pnf_cfg``
+(``u_core.u_cfg`` ``g_chan[4].u_chan.active_bank``), selects that bank's LUN
+limits, leaves ``pnf_cfg`` after 450 ps and joins the scheduler's commit path
+to the table's LUN counters, with a slack of -147 ps. The worst path out of
+the scheduler has 1,980 ps. Outside the scheduler the worst setup slack is
+1,081 ps, between units. It starts at the completion unit's round-robin
+pointer (``u_core.u_cmpl`` ``rr_next_q``) and ends at the done-merge arbiter
+of the data mover (``u_core.u_dmover`` ``u_done_merge.grant_index``), 45 cells
+in all. The worst hold slack is 35 ps. The paths into, out of and outside
+the scheduler were reported by a timing run on the netlists of ``make synth``
+with ``report_checks -through`` the scheduler's pins.
 
 Failing paths
 -------------
@@ -449,17 +401,21 @@ paths of the other units are these:
 ==================  ==========  ====================================================
 unit                slack (ps)  path
 ==================  ==========  ====================================================
-``pnf_dmover``      1,256       buffer state (``g_buf[8].u_buf.state_q``) to the
+``pnf_dmover``      1,225       buffer state (``g_buf[15].u_buf.state_q``) to the
                                 buffer's current address (``cur_addr_q``), 36 cells
-``pnf_seq``         1,347       context timeout counter (``g_ctx[26].u_ctx.timeout_q``)
-                                to another context's wait flag (``g_ctx[21].u_ctx.wait_q``),
-                                38 cells
-``pnf_chan``        1,350       context timeout counter to the scrambler state
-                                handed to the executor (``u_seq.dp_exec_scram``), 36 cells
+``pnf_chan``        1,357       context timeout counter
+                                (``u_seq.g_ctx[1].u_ctx.timeout_q``) to the scrambler
+                                state handed to the executor (``u_seq.dp_exec_scram``),
+                                35 cells
+``pnf_ring_if``     1,520       submission fetch state (``sq_fetch_q``), 32 cells
+``pnf_bch_dec``     1,542       Chien search RAM write data to its information
+                                register (``u_chien.info_q``), 31 cells
 ==================  ==========  ====================================================
 
-The hold slack at the slow corner is at least 15 ps in every unit (``pnf_sched``). The fast
-corner has not been timed.
+The hold slack at the slow corner is at least 15 ps in every unit timed alone
+(``pnf_fe`` and ``pnf_sched``), and 35 ps in the ring build, from
+``phy_rb_n`` with its 50 ps minimum input delay to the sequencer's ready
+flop. The fast corner has not been timed.
 
 Not run
 -------
@@ -470,11 +426,8 @@ The following was not run:
   these figures;
 * the fast corner, and hold after clock tree synthesis;
 * recovery and removal checks of ``rst_n``;
-* ``make synth`` end to end, and so the timing of the scheduler against the
-  other units, because every synthesis ran on a machine loaded far past its
-  core count;
 * ``pnf_bch_dec_pool`` as one flat module, which had not finished its coarse
   optimization after 31 minutes and was replaced by the decoder and its four
   stages on their own and by the top-level run;
-* the stream build;
+* the default ABC script on ``pnf_sched_table``;
 * a gate-level simulation of any netlist.
