@@ -24,6 +24,7 @@ suite=(
   "throughput 5 300000"
   "invalid_pointers 7 100000"
   "suspend 7 600000"
+  "fair_pick 12 400000"
   "commit 7 600000"
   "commit_tables 8 600000"
   "commit_cost 9 600000"
@@ -32,6 +33,7 @@ suite=(
   "die_reset 9 500000"
   "abort 10 500000"
   "status 11 150000"
+  "pairs 12 600000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -42,6 +44,7 @@ long=(
   "random 12 3000000 +COMMANDS=60"
   "suspend_latency 21 4000000 +ROUNDS=8"
   "commit_cost_long 9 1500000"
+  "pairs_throughput 13 1500000"
 )
 
 [ "$mode" = long ] && suite=("${long[@]}")
