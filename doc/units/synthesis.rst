@@ -350,6 +350,41 @@ in all. The worst hold slack is 35 ps. The paths into, out of and outside
 the scheduler were reported by a timing run on the netlists of ``make synth``
 with ``report_checks -through`` the scheduler's pins.
 
+Stream build
+~~~~~~~~~~~~
+
+``make synth-stream`` synthesizes the stream build (four channels of four
+CEs, two decoders) in the same way, with every unit at the stream top's
+parameters. ``pnf_bch_dec`` and ``pnf_sched_chan`` have no parameters and
+were taken from the ring build's run (``SYN_REUSE=1``). The figures come from
+the RTL before the scheduler's commit-path change described under failing
+paths.
+
+======================  =========  ==========  ===========  ==============
+part                    instances  cells each  flip-flops   area (um^2)
+                                               each         each
+======================  =========  ==========  ===========  ==============
+``pnf_bch_dec``                 2     312,343       10,030          45,423
+``pnf_bch_enc_pool``            1     118,523        9,759          18,222
+``pnf_sched``                   1     270,090       31,750          33,936
+``pnf_dmover``                  1      95,714       18,166          14,062
+``pnf_chan``                    4      52,770        8,519           7,494
+``pnf_cfg``                     1     131,878       23,936          18,633
+``pnf_fe``                      1      35,025        6,902           5,079
+``pnf_cmpl``                    1      18,266        3,728           2,703
+``pnf_rrm``                     1       2,610          553             406
+``pnf_stream_if``               1      14,025        2,768           2,033
+top level                       1       9,835           55           1,022
+total                               1,531,732      151,753         216,918
+======================  =========  ==========  ===========  ==============
+
+The top netlist was timed together with every unit netlist. The worst setup
+slack is 13 ps, on the scheduler's path from the event register through the
+LUN flags, the commit and the table's phase port to a LUN counter (66 cells),
+which is shorter here because the scheduler holds half as many LUNs. The
+scheduler alone fails by 573 ps, because the input budget of 938 ps applies to
+its ports from ``pnf_cfg``. The worst hold slack is 35 ps.
+
 Failing paths
 -------------
 
