@@ -157,9 +157,14 @@ Weaknesses
        of it in the BCH decoder pool and the NAND models, so a top-level test
        of a million clocks takes several minutes.
    * - scheduler at 320 MHz
-     - ``pnf_sched`` fails 3,125 ps before placement by 918 ps after two
-       attempts (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f
-       pnf_sched``). Its parts meet timing alone and the tree encoders are on
+     - ``pnf_sched`` fails 3,125 ps before placement after two attempts.
+       The best figure is from the second, after the counter update was
+       taken from the pick registers and the staged dispatch was given its
+       own table port: -831 ps between flops, from the event register
+       through the LUN flags and ``commit_ok`` to the table's LUN counters,
+       and -1,123 ps from ``cfg_ch_epoch`` with the 938 ps input budget
+       (``syn/syn_top.sh build/synth_sched2 rtl/pnf_ring.f pnf_sched``).
+       The first attempt gave -918 ps (``make synth``). Its parts meet timing alone and the tree encoders are on
        no failing path. Every failing path starts at the event register
        (``u_event/ev_q``), passes the event bypass into a LUN's flags and the
        128-to-1 selection of the committing LUN, and ends in the entry table.
@@ -171,7 +176,12 @@ Weaknesses
        bank counters (-104 ps). The pipelining proposed for them registers
        the committing LUN's flags one stage early, takes the counter update
        from the pick registers instead of the phase-port tag, and takes the
-       staged dispatch off the commit decision.
+       staged dispatch off the commit decision. The last two were built
+       before the second attempt. The first, which removes the event bypass
+       and the 128-to-1 LUN selection from the head of every failing path,
+       was not. The ring build's ``make synth`` figures include the first
+       attempt's scheduler, while the stream build meets 3,125 ps by 13 ps
+       with it (``make synth-stream``).
    * - CI time
      - ``make elab`` elaborates each unit alone and the top with the units as
        black boxes, because a flat elaboration of the chip ran past 30

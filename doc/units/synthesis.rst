@@ -388,7 +388,19 @@ its ports from ``pnf_cfg``. The worst hold slack is 35 ps.
 Failing paths
 -------------
 
-The scheduler fails 3,125 ps by 918 ps. Its pick and sweep encoders are
+The scheduler was synthesized twice from its parts. In the second run, after
+its counter update was taken from the pick registers and the staged dispatch
+was given its own table port, it still fails 3,125 ps by 831 ps between
+flops (53 cells, from ``u_event/ev_q`` through the LUN flags and
+``commit_ok`` to the table's LUN counters) and by 1,123 ps from
+``cfg_ch_epoch`` with the 938 ps input budget, with 6,480 failing endpoints,
+477,438 cells and 60,204 um^2 (``syn/syn_top.sh build/synth_sched2
+rtl/pnf_ring.f pnf_sched``). The registered LUN flags proposed below were not
+built, so the head of the path is unchanged. The rest of this section and the
+tables above give the first run, which ``make synth`` and
+``make synth-stream`` used.
+
+In the first run the scheduler fails 3,125 ps by 918 ps. Its pick and sweep encoders are
 16 x 16 trees and the pick compares against a rotation pointer, and every
 part of it meets timing alone, so what fails is the chain of parts in one
 clock. Every failing path starts at the event register of ``pnf_sched_event``
