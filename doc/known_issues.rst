@@ -164,11 +164,12 @@ Weaknesses
        through the LUN flags and ``commit_ok`` to the table's LUN counters,
        and -1,123 ps from ``cfg_ch_epoch`` with the 938 ps input budget
        (``syn/syn_top.sh build/synth_sched2 rtl/pnf_ring.f pnf_sched``).
-       The first attempt gave -918 ps (``make synth``). Its parts meet timing alone and the tree encoders are on
-       no failing path. Every failing path starts at the event register
+       The first attempt gave -918 ps (``make synth``). In both, the parts
+       meet timing alone and the tree encoders are on no failing path. In
+       the first, every failing path starts at the event register
        (``u_event/ev_q``), passes the event bypass into a LUN's flags and the
        128-to-1 selection of the committing LUN, and ends in the entry table.
-       The worst continues through ``commit_ok``, a channel's staged-dispatch
+       The worst continued through ``commit_ok``, a channel's staged-dispatch
        request, the table's phase-port tag and the table's lookups at that
        tag to the LUN counters (-918 ps, all 4,608 counter bits). A second family
        goes through ``commit_fail`` and the retire port to the table's sweep
