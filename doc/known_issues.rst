@@ -61,13 +61,10 @@ Features not built
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
        the case.
-   * - layout (``make pnr``) and full-chip timing
-     - Not run. Units are synthesized and timed one by one before placement
-       (``doc/units/synthesis.rst``).
-   * - ``make synth`` end to end
-     - The scheduler has been synthesized from its parts and timed, but the
-       whole ring build has not been run through ``make synth`` with it, so no
-       path between the scheduler and the other units is timed.
+   * - layout (``make pnr``)
+     - Not run. The ring and stream builds are synthesized unit by unit and
+       timed before placement only (``make synth``, ``make synth-stream``,
+       ``doc/units/synthesis.rst``).
 
 Targets not measured
 --------------------
@@ -159,13 +156,19 @@ Weaknesses
        of it in the BCH decoder pool and the NAND models, so a top-level test
        of a million clocks takes several minutes.
    * - scheduler at 320 MHz
-     - ``pnf_sched`` fails 3,125 ps before placement by 918 ps after two
-       attempts (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f
-       pnf_sched``). Its parts meet timing alone and the tree encoders are on
-       no failing path. Every failing path starts at the event register
+     - ``pnf_sched`` fails 3,125 ps before placement after two attempts.
+       The best figure is from the second, after the counter update was
+       taken from the pick registers and the staged dispatch was given its
+       own table port: -831 ps between flops, from the event register
+       through the LUN flags and ``commit_ok`` to the table's LUN counters,
+       and -1,123 ps from ``cfg_ch_epoch`` with the 938 ps input budget
+       (``syn/syn_top.sh build/synth_sched2 rtl/pnf_ring.f pnf_sched``).
+       The first attempt gave -918 ps (``make synth``). In both, the parts
+       meet timing alone and the tree encoders are on no failing path. In
+       the first, every failing path starts at the event register
        (``u_event/ev_q``), passes the event bypass into a LUN's flags and the
        128-to-1 selection of the committing LUN, and ends in the entry table.
-       The worst continues through ``commit_ok``, a channel's staged-dispatch
+       The worst continued through ``commit_ok``, a channel's staged-dispatch
        request, the table's phase-port tag and the table's lookups at that
        tag to the LUN counters (-918 ps, all 4,608 counter bits). A second family
        goes through ``commit_fail`` and the retire port to the table's sweep
@@ -173,7 +176,12 @@ Weaknesses
        bank counters (-104 ps). The pipelining proposed for them registers
        the committing LUN's flags one stage early, takes the counter update
        from the pick registers instead of the phase-port tag, and takes the
-       staged dispatch off the commit decision.
+       staged dispatch off the commit decision. The last two were built
+       before the second attempt. The first, which removes the event bypass
+       and the 128-to-1 LUN selection from the head of every failing path,
+       was not. The ring build's ``make synth`` figures include the first
+       attempt's scheduler, while the stream build meets 3,125 ps by 13 ps
+       with it (``make synth-stream``).
    * - CI time
      - ``make elab`` elaborates each unit alone and the top with the units as
        black boxes, because a flat elaboration of the chip ran past 30
