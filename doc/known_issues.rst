@@ -33,11 +33,6 @@ has passed on the merged tree.
    * - ``make test-long``: ``random@8``, ``random@9``
      - The random test at seeds 8 and 9, not yet run to completion. They run
        outside CI, because the CI suite's time is taken by the new tests.
-   * - ``top`` suite: ``commit``, ``commit_tables``, ``commit_cost``
-     - Each passed once on a build of the commit tests without the last
-       scheduler and test changes, with a loss of 0.00% on channels 1 to 7
-       for ten commits on channel 0 in ``commit_cost``. They have not yet run
-       on the merged tree.
    * - ``top`` suite: ``suspend``, ``abort``
      - New and not yet run to completion. The builds that held them did not
        finish on a machine loaded far past its core count. Their checks are
@@ -82,11 +77,10 @@ Targets not measured
 
    * - target
      - state
-   * - commit cost under 1% on other channels
-     - ``commit_cost`` (``top`` suite) gave a loss of 0.00% on channels 1 to 7
-       for ten commits on channel 0, on a build of the commit tests before the
-       last merge. It has not run on the merged tree, and ``commit_cost_long``
-       (``make test-long``) has not run.
+   * - commit cost under 1% on other channels, long window
+     - ``commit_cost`` (``top`` suite) measures it over each channel's 4th to
+       8th read. ``commit_cost_long`` (``make test-long``), which measures
+       over the 4th to 60th read, has not run to completion.
    * - suspend latency at the top level
      - Measured at channel level only (328 clocks). The top-level tests
        ``suspend`` and ``suspend_latency`` measure it, but neither has run
@@ -123,8 +117,14 @@ Weaknesses
      - The PHY model starts a new command sequence at every 78h, and the NAND
        model does not tie a status read to an operation, so a 78h poll of an
        operation's busy wait that carried another epoch would not be caught.
-       Idle cycles (the profile's gaps) are not checked for their epoch
-       either.
+       The pins alone cannot tie a 78h to an operation, because READ_STATUS
+       sends the same 78h without waiting for ready and a status read may
+       reach a busy LUN, so its epoch can differ from that of the operation
+       on the LUN. Idle cycles (the profile's gaps)
+       are not checked for their epoch either.
+   * - commit cost on programs
+     - ``commit_cost`` measures the loss on sustained reads only. The other
+       channels' program throughput under commits is not measured.
    * - retry length in the reference model
      - The reference model keeps one retry length per channel, not per epoch.
        ``commit_tables`` therefore sets the expected status and retry steps of

@@ -174,6 +174,22 @@ inside the running operation. Every test reaches these
 checks, because the end of a test, a command that never completes and the
 watchdog all end in the same model checks.
 
+Two more plusargs show that the commit tests fail when what they check
+breaks. They are run by hand on the binary that ``dv/run_top.sh`` builds.
+
+==============================================  ==================================================
+run                                             result
+==============================================  ==================================================
+``commit`` with ``+PLANT_PROFILE``, which       fails on channel 3's PHY model at the first cycle
+gives channel 3's PHY model the reset profile   of epoch 1 (a command phase of 6 clocks against
+for epoch 1, as if the commit had left the      4 in the profile), then on the data-out beats of
+timing unchanged                                epoch 1
+``commit_cost`` with                            fails with a loss of 19.0% to 20.1% on channels 1
+``+PLANT_COMMIT_STALL=2000``, which holds the   to 7 for 5 commits
+host memory's ``wready`` low for 2,000 clocks
+after every commit and so stalls every channel
+==============================================  ==================================================
+
 Tests
 -----
 
@@ -328,12 +344,17 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
      - sequence-table and retry-table commit
    * - ``commit_cost``
      - 9
-     - Two runs of the ``throughput`` traffic from reset, six reads per LUN,
-       the second with a changed profile phase and retry entry committed on
-       channel 0 whenever its shadow bank is free (tried every 3,000 clocks,
-       a refused shadow write otherwise). Prints every channel's data-bus
-       busy in both runs and fails if any of channels 1 to 7 loses 1% or
-       more.
+     - One page programmed on each of four LUNs per channel, then two runs
+       of the ``throughput`` traffic reading them, three reads per LUN, the
+       second with a bank change committed on channel 0 whenever its shadow
+       bank is free (tried every 1,500 clocks, a refused shadow write
+       otherwise). A change is a copy of the active bank, the whole profile
+       with a changed command phase, the read, program and erase programs of
+       the sequence table and steps 1 to 15 of one retry table, then the
+       commit. Busy is measured from each channel's 4th to its 8th completed
+       read. Prints every channel's data-bus busy in both runs and fails if
+       any of channels 1 to 7 loses 1% or more, or fewer than three commits
+       land.
      - commit cost target
    * - ``recovery``
      - 7
@@ -444,7 +465,7 @@ suspend latency, reset and slow profile   ``suspend``
 
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
 sixteen reads per LUN, so that each channel's window runs from its fourth to
-its sixtieth completion instead of its twentieth.
+its sixtieth completion instead of its eighth.
 
 Multi-plane pairs have no top-level test yet. They are tested at unit level by
 the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing half of a

@@ -1,5 +1,5 @@
   localparam int unsigned CM_CH = 3;
-  localparam int unsigned CM_WINDOW = 6;
+  localparam int unsigned CM_WINDOW = 2;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   static bit commit_traffic_stop;
@@ -143,19 +143,22 @@
     longint unsigned reads_before;
 
     hold_reset();
-    set_nand_times(4000, 4000, 10_000);
+    set_nand_times(2000, 2000, 10_000);
     bring_up();
 
     desc = make_desc(OPC_PROGRAM, CM_CH, 0, 0, 20, 0, 9, 1'b1);
     run_one(desc, e);
     commit_start_traffic();
-    clocks(20_000);
+    clocks(5_000);
 
     // stage the slower profile in the shadow bank
     reg_expect(ch_reg(CM_CH, CH_STATUS), 0, 32'h2FF, "CH_STATUS before the first commit");
     reg_write(ch_reg(CM_CH, CH_COPY), 1);
     write_shadow_phases(CM_CH, slow);
-    phy_set_profile(CM_CH, 1, slow);
+
+    // +PLANT_PROFILE gives the PHY model the old profile for epoch 1, so that its phase-count check
+    // must fail the test
+    phy_set_profile(CM_CH, 1, $test$plusargs("PLANT_PROFILE") ? pnf_seq_default_pkg::default_profile() : slow);
 
     // commit in the middle of a read's data-out
     desc.opcode = OPC_READ;
@@ -168,6 +171,7 @@
     check(beats_at_commit >= 1024 && beats_at_commit < PAGE_BEATS - 1024,
           $sformatf("commit lands mid data-out (%0d of %0d beats moved)", beats_at_commit, PAGE_BEATS));
     hit("commit_during_dout");
+    note($sformatf("ch %0d: epoch 1 committed at data-out beat %0d of the read of epoch 0", CM_CH, beats_at_commit));
     reg_read(ch_reg(CM_CH, CH_STATUS), status);
     check(status[7:0] == 1, $sformatf("CH_STATUS.EPOCH is %0d after the commit, expected 1", status[7:0]));
     check(status[CH_STATUS_SHADOW_BUSY], "SHADOW_BUSY is set while the read of epoch 0 is on the channel");
@@ -206,6 +210,8 @@
     phy_dout(CM_CH, 0, 1, beats, dout_clocks);
     check(beats == 0, $sformatf("%0d data-out beats of CE 0 carried epoch 1 before the next read", beats));
 
+    note("read of epoch 0 completed");
+
     // the next read of the LUN runs under epoch 1 with two clocks per beat
     checked_before = phy_checked(CM_CH, 1);
     submit(desc, second_read);
@@ -230,6 +236,7 @@
     // accepted again once the old bank has drained
     wait_shadow_free(CM_CH, status);
     check(status[7:0] == 1, $sformatf("CH_STATUS.EPOCH is %0d after the drain, expected 1", status[7:0]));
+    note("bank 0 drained");
     reg_write(shadow_reg(CM_CH, BANK_T_RR), 9);
     reg_expect(shadow_reg(CM_CH, BANK_T_RR), 9, 32'hFFFF, "shadow T_RR written after the drain");
     reg_write(ch_reg(CM_CH, CH_COPY), 1);
@@ -301,13 +308,13 @@
     pnf_fault fault;
 
     hold_reset();
-    set_nand_times(4000, 4000, 10_000);
+    set_nand_times(2000, 2000, 10_000);
     bring_up();
 
     desc = make_desc(OPC_PROGRAM, CM_CH, 2, 0, 40, 0, 9);
     run_one(desc, e);
     commit_start_traffic();
-    clocks(10_000);
+    clocks(5_000);
 
     // read ID program changed to address 20h, which answers with the ONFI signature
     submit(make_desc(OPC_READ_ID, CM_CH, 1, 0), e);
@@ -324,6 +331,7 @@
     wait_done(e);
     wait_done(other);
     hit("commit_sequence_table");
+    note("READ_ID of the committed sequence table completed");
 
     // retry table: steps 1 to 3, only the offset of step 2 reads the page cleanly
     wait_shadow_free(CM_CH, status);
@@ -350,6 +358,7 @@
     reg_write(shadow_reg(CM_CH, BANK_RETRY + 20'h40 * 4 + 4), 32'h77, RESP_SLVERR);
     reg_write(shadow_reg(CM_CH, BANK_RETRY_LEN), 5, RESP_SLVERR);
     wait_done(old_read);
+    note("read of epoch 1 completed");
     check(old_read.got_status == ST_UNCORRECTABLE,
           $sformatf("read of epoch 1 completed %s, expected UNCORRECTABLE without retries", status_name(old_read.got_status)));
 

@@ -2,15 +2,21 @@
   localparam int unsigned CC_LUNS = 4;
   localparam int unsigned CC_IN_FLIGHT = 2;
   localparam int unsigned CC_WINDOW_FIRST = 4;
-  localparam int unsigned CC_COMMIT_GAP = 3000;
+  localparam int unsigned CC_COMMIT_GAP = 1500;
+  localparam int unsigned CC_BLOCK = 30;
   localparam real CC_LOSS_LIMIT = 0.01;
+  localparam int unsigned CC_SEQ_WORDS = 19;
+  localparam int unsigned CC_RETRY_STEPS = 16;
 
   static int unsigned cc_windows_open;
   static int unsigned cc_commits;
   static int unsigned cc_refusals;
 
-  // a changed profile and retry entry committed on one channel whenever its shadow bank is free
+  // a copy of the active bank with the whole profile, the read, program and erase programs and the
+  // offsets of one retry table rewritten, committed on one channel whenever its shadow bank is free
   static task cost_commit_loop();
+    int unsigned plant_stall = 0;
+    void'($value$plusargs("PLANT_COMMIT_STALL=%d", plant_stall));
     while (cc_windows_open != 0) begin
       logic [31:0] status;
       clocks(CC_COMMIT_GAP);
@@ -25,32 +31,32 @@
       end else begin
         pnf_profile_t profile = pnf_seq_default_pkg::default_profile();
         profile.cyc[CYC_CMD][0].count = (cc_commits % 2 == 0) ? 5 : 4;
-        reg_write(shadow_reg(CC_CH, phase_reg(CYC_CMD, 0)), phase_value(profile, CYC_CMD, 0));
-        reg_write(shadow_reg(CC_CH, BANK_RETRY + 4), cc_commits);
+        reg_write(ch_reg(CC_CH, CH_COPY), 1);
+        write_shadow_phases(CC_CH, profile);
+        for (int pc = 0; pc < CC_SEQ_WORDS; pc++) reg_write(shadow_reg(CC_CH, BANK_SEQ + 4 * pc), reset_mi(pc));
+        for (int step = 1; step < CC_RETRY_STEPS; step++) begin
+          reg_write(shadow_reg(CC_CH, BANK_RETRY + 4 * step), 32'(8'(cc_commits + step)));
+        end
         phy_set_profile(CC_CH, 8'(status[7:0] + 1), profile);
         reg_write(ch_reg(CC_CH, CH_COMMIT), 1);
         cc_commits++;
+
+        // a stall of every channel's host writes after each commit, to show that the loss check sees it
+        if (plant_stall != 0) begin
+          fork
+            begin
+              host_mem.w_stall_pct = 100;
+              clocks(plant_stall);
+              host_mem.w_stall_pct = 0;
+            end
+          join_none
+        end
       end
     end
   endtask
 
-  // sustained reads on four LUNs of every channel; busy is data beats per clock between completions
-  // CC_WINDOW_FIRST and the last four of each channel
-  static task cost_run(int unsigned reads_per_lun, bit with_commits, output real busy [NUM_CH]);
-    pnf_expect reads [NUM_CH][CC_LUNS][$];
-    longint unsigned window_cycle [NUM_CH][2];
-    longint unsigned window_beats [NUM_CH][2];
-    int unsigned window_last = CC_LUNS * (reads_per_lun - 1);
-
-    stop_poller();
-    hold_reset();
-    set_nand_times(4000, 2000, 5000);
-    host_mem.quiet();
-    bring_up();
-    cc_commits = 0;
-    cc_refusals = 0;
-
-    // one page per lun, a fresh block in each run
+  // one page per LUN, read by both runs
+  static task cost_program();
     fork
       begin
         for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -60,7 +66,7 @@
               automatic int unsigned chip = ce;
               begin
                 pnf_expect program_entry;
-                submit(make_desc(OPC_PROGRAM, channel, chip, 0, 30 + with_commits, 0, 9), program_entry);
+                submit(make_desc(OPC_PROGRAM, channel, chip, 0, CC_BLOCK, 0, 9), program_entry);
                 wait_done(program_entry);
               end
             join_none
@@ -69,6 +75,15 @@
         wait fork;
       end
     join
+  endtask
+
+  // sustained reads on four LUNs of every channel; busy is data beats per clock between completions
+  // CC_WINDOW_FIRST and the last four of each channel
+  static task cost_run(int unsigned reads_per_lun, bit with_commits, output real busy [NUM_CH]);
+    pnf_expect reads [NUM_CH][CC_LUNS][$];
+    longint unsigned window_cycle [NUM_CH][2];
+    longint unsigned window_beats [NUM_CH][2];
+    int unsigned window_last = CC_LUNS * (reads_per_lun - 1);
 
     cc_windows_open = NUM_CH;
     fork
@@ -81,7 +96,7 @@
               for (int n = 0; n < reads_per_lun; n++) begin
                 pnf_expect read;
                 while (n >= CC_IN_FLIGHT && !reads[channel][chip][n - CC_IN_FLIGHT].completed) clocks(8);
-                submit(make_desc(OPC_READ, channel, chip, 0, 30 + with_commits, 0, 9), read);
+                submit(make_desc(OPC_READ, channel, chip, 0, CC_BLOCK, 0, 9), read);
                 reads[channel][chip].push_back(read);
               end
             join_none
@@ -128,12 +143,22 @@
   endtask
 
   // data-bus busy of the other seven channels with and without commits on one channel
-  static task test_commit_cost(int unsigned reads_per_lun = 6);
+  static task test_commit_cost(int unsigned reads_per_lun = 3);
     real quiet_busy [NUM_CH];
     real commit_busy [NUM_CH];
     real loss_sum = 0.0;
     real worst_loss = -1.0;
     longint unsigned start = tb_top.cycle;
+
+    // one reset and one set of pages for both runs, which start from idle channels
+    stop_poller();
+    hold_reset();
+    set_nand_times(4000, 2000, 5000);
+    host_mem.quiet();
+    bring_up();
+    cc_commits = 0;
+    cc_refusals = 0;
+    cost_program();
 
     cost_run(reads_per_lun, 1'b0, quiet_busy);
     cost_run(reads_per_lun, 1'b1, commit_busy);
