@@ -27,6 +27,19 @@ module pnf_sched_table
   // second half of a multi-plane pair, taken with the first
   input  logic             pair_set_valid,
   input  logic [TAG_W-1:0] pair_set_tag,
+  input  pnf_sched_phase_e pair_set_phase,
+
+  // a pick commit takes its entries off the eligible count of its LUN and group
+  input  logic             take_valid,
+  input  logic             take_pair,
+  input  logic [GLUN_W-1:0] take_lun,
+  input  pnf_sched_group_e take_group,
+
+  // a staged program, and its second half, go to the sequencer
+  input  logic             run_valid,
+  input  logic [TAG_W-1:0] run_tag,
+  input  logic             run_pair_valid,
+  input  logic [TAG_W-1:0] run_pair_tag,
 
   // abort and offline
   input  logic [NUM_CH-1:0] mark_ch,
@@ -78,6 +91,7 @@ module pnf_sched_table
   logic [NUM_TAGS-1:0] enq_onehot;
   logic [NUM_TAGS-1:0] set_onehot;
   logic [NUM_TAGS-1:0] pair_set_onehot;
+  logic [NUM_TAGS-1:0] run_onehot;
   logic [NUM_TAGS-1:0] release_onehot;
   logic [NUM_TAGS-1:0] link_onehot;
   logic [NUM_TAGS-1:0] marked_next;
@@ -120,6 +134,7 @@ module pnf_sched_table
     assign enq_onehot[i] = enq_valid & (enq_entry.tag == TAG_W'(i));
     assign set_onehot[i] = set_valid & (set_tag == TAG_W'(i));
     assign pair_set_onehot[i] = pair_set_valid & (pair_set_tag == TAG_W'(i));
+    assign run_onehot[i] = (run_valid & (run_tag == TAG_W'(i))) | (run_pair_valid & (run_pair_tag == TAG_W'(i)));
     assign release_onehot[i] = retire_releases & (retire_next == TAG_W'(i));
     assign entry_mark = entry_valid[i] & (entry_phase[i] != PH_RUNNING)
                       & mark_any_ch[entry_lun[i][GLUN_W-1-:CH_W]];
@@ -173,6 +188,8 @@ module pnf_sched_table
       end else if (set_onehot[i]) begin
         entry_phase[i] <= set_phase;
       end else if (pair_set_onehot[i]) begin
+        entry_phase[i] <= pair_set_phase;
+      end else if (run_onehot[i]) begin
         entry_phase[i] <= PH_RUNNING;
       end
     end
@@ -196,10 +213,15 @@ module pnf_sched_table
     // pick cam, registered, with the matches at or above the rotation pointer
     logic query_hit;
     logic query_above;
+    logic query_pairable;
 
     assign query_hit = query_valid & entry_valid[i] & entry_head[i] & ~entry_marked[i]
                      & (entry_phase[i] == PH_QUEUED) & (entry_lun[i] == query_lun)
                      & query_groups[group_of(entry_class[i])];
+
+    // a group holds one pairable class, so the group filter of the hit already matches the kind
+    assign query_pairable = query_hit & entry_multi_plane[i]
+                          & (entry_class[i] inside {CLS_READ, CLS_PROGRAM, CLS_ERASE});
 
     if (i == 0) begin : g_first
       assign query_above = query_pointer == '0;
@@ -218,8 +240,8 @@ module pnf_sched_table
       end else begin
         query_match[i] <= query_hit;
         query_upper[i] <= query_hit & query_above;
-        query_pair[0][i] <= query_hit & entry_multi_plane[i] & (entry_class[i] == CLS_ERASE) & ~entry_block[i][0];
-        query_pair[1][i] <= query_hit & entry_multi_plane[i] & (entry_class[i] == CLS_ERASE) & entry_block[i][0];
+        query_pair[0][i] <= query_pairable & ~entry_block[i][0];
+        query_pair[1][i] <= query_pairable & entry_block[i][0];
       end
     end
 
@@ -235,19 +257,9 @@ module pnf_sched_table
   end
 
   // eligible counters
-  logic [GLUN_W-1:0] set_lun;
-  pnf_sched_group_e  set_group;
-  logic              set_takes;
-
-  assign set_lun = entry_lun[set_tag];
-  assign set_group = group_of(entry_class[set_tag]);
-  assign set_takes = set_valid & (entry_phase[set_tag] == PH_QUEUED) & (set_phase != PH_QUEUED);
-
-  // the second half is always a queued erase of the first half's LUN
-  logic pair_takes;
-
-  assign pair_takes = pair_set_valid & (entry_phase[pair_set_tag] == PH_QUEUED);
-
+  // Only a pick commit takes a queued entry, and its LUN and group come from
+  // the pick's own registers, so the lookups of the phase port stay off the
+  // counters.
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_count
     logic enq_here;
     logic release_here;
@@ -257,8 +269,8 @@ module pnf_sched_table
 
     assign enq_here = enq_valid && enq_head && !enq_marked && (enq_lun == GLUN_W'(l));
     assign release_here = retire_releases && !successor_marked && (retire_lun == GLUN_W'(l));
-    assign take_here = set_takes && (set_lun == GLUN_W'(l));
-    assign pair_here = pair_takes && (entry_lun[pair_set_tag] == GLUN_W'(l));
+    assign take_here = take_valid && (take_lun == GLUN_W'(l));
+    assign pair_here = take_pair && (take_lun == GLUN_W'(l));
     assign retire_here = retire_eligible && (retire_lun == GLUN_W'(l));
 
     for (genvar g = 0; g < 4; g++) begin : g_group
@@ -271,8 +283,8 @@ module pnf_sched_table
 
       assign add_enq = enq_here && (enq_group == pnf_sched_group_e'(g));
       assign add_release = release_here && (successor_group == pnf_sched_group_e'(g));
-      assign sub_take = take_here && (set_group == pnf_sched_group_e'(g));
-      assign sub_pair = pair_here && (GRP_OTHER == pnf_sched_group_e'(g));
+      assign sub_take = take_here && (take_group == pnf_sched_group_e'(g));
+      assign sub_pair = pair_here && (take_group == pnf_sched_group_e'(g));
       assign sub_retire = retire_here && (retire_group == pnf_sched_group_e'(g));
 
       always_ff @(posedge clk or negedge rst_n) begin
