@@ -177,22 +177,6 @@ inside the running operation. Every test reaches these
 checks, because the end of a test, a command that never completes and the
 watchdog all end in the same model checks.
 
-Two more plusargs show that the commit tests fail when what they check
-breaks. They are run by hand on the binary that ``dv/run_top.sh`` builds.
-
-==============================================  ==================================================
-run                                             result
-==============================================  ==================================================
-``commit`` with ``+PLANT_PROFILE``, which       fails on channel 3's PHY model at the first cycle
-gives channel 3's PHY model the reset profile   of epoch 1 (a command phase of 6 clocks against
-for epoch 1, as if the commit had left the      4 in the profile), then on the data-out beats of
-timing unchanged                                epoch 1
-``commit_cost`` with                            fails with a loss of 19.0% to 20.1% on channels 1
-``+PLANT_COMMIT_STALL=2000``, which holds the   to 7 for 5 commits
-host memory's ``wready`` low for 2,000 clocks
-after every commit and so stalls every channel
-==============================================  ==================================================
-
 Tests
 -----
 

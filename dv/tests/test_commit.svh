@@ -155,10 +155,7 @@
     reg_expect(ch_reg(CM_CH, CH_STATUS), 0, 32'h2FF, "CH_STATUS before the first commit");
     reg_write(ch_reg(CM_CH, CH_COPY), 1);
     write_shadow_phases(CM_CH, slow);
-
-    // +PLANT_PROFILE gives the PHY model the old profile for epoch 1, so that its phase-count check
-    // must fail the test
-    phy_set_profile(CM_CH, 1, $test$plusargs("PLANT_PROFILE") ? pnf_seq_default_pkg::default_profile() : slow);
+    phy_set_profile(CM_CH, 1, slow);
 
     // commit in the middle of a read's data-out
     desc.opcode = OPC_READ;

@@ -15,8 +15,6 @@
   // a copy of the active bank with the whole profile, the read, program and erase programs and the
   // offsets of one retry table rewritten, committed on one channel whenever its shadow bank is free
   static task cost_commit_loop();
-    int unsigned plant_stall = 0;
-    void'($value$plusargs("PLANT_COMMIT_STALL=%d", plant_stall));
     while (cc_windows_open != 0) begin
       logic [31:0] status;
       clocks(CC_COMMIT_GAP);
@@ -40,17 +38,6 @@
         phy_set_profile(CC_CH, 8'(status[7:0] + 1), profile);
         reg_write(ch_reg(CC_CH, CH_COMMIT), 1);
         cc_commits++;
-
-        // a stall of every channel's host writes after each commit, to show that the loss check sees it
-        if (plant_stall != 0) begin
-          fork
-            begin
-              host_mem.w_stall_pct = 100;
-              clocks(plant_stall);
-              host_mem.w_stall_pct = 0;
-            end
-          join_none
-        end
       end
     end
   endtask
