@@ -350,12 +350,17 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
      - sequence-table and retry-table commit
    * - ``commit_cost``
      - 9
-     - Two runs of the ``throughput`` traffic from reset, six reads per LUN,
-       the second with a changed profile phase and retry entry committed on
-       channel 0 whenever its shadow bank is free (tried every 3,000 clocks,
-       a refused shadow write otherwise). Prints every channel's data-bus
-       busy in both runs and fails if any of channels 1 to 7 loses 1% or
-       more.
+     - One page programmed on each of four LUNs per channel, then two runs
+       of the ``throughput`` traffic reading them, three reads per LUN, the
+       second with a bank change committed on channel 0 whenever its shadow
+       bank is free (tried every 1,500 clocks, a refused shadow write
+       otherwise). A change is a copy of the active bank, the whole profile
+       with a changed command phase, the read, program and erase programs of
+       the sequence table and steps 1 to 15 of one retry table, then the
+       commit. Busy is measured from each channel's 4th to its 8th completed
+       read. Prints every channel's data-bus busy in both runs and fails if
+       any of channels 1 to 7 loses 1% or more, or fewer than three commits
+       land.
      - commit cost target
    * - ``recovery``
      - 7
@@ -518,7 +523,7 @@ pairing
 
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
 sixteen reads per LUN, so that each channel's window runs from its fourth to
-its sixtieth completion instead of its twentieth.
+its sixtieth completion instead of its eighth.
 
 Multi-plane pairs are tested at the top level by ``pairs`` and at unit level
 by the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing
