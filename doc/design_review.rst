@@ -99,7 +99,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - Each CE is granted to one recovery at a time, and new dispatches to it
        wait. A parked operation is resumed and finished before the retry loop
        starts.
-     - ``sched`` suite: ``r1_parked_retry``, ``r1_both_luns_fail``
+     - ``sched`` suite: ``r1_parked_retry``, ``r1_both_luns_fail``; top-level ``recovery`` (reads on both LUNs of a CE needing retries, and a retry of a read that suspended an erase)
    * - R-2
      - An abort retires a program chained behind a running erase. Its table
        entry is reused by a later read to another block, which the erase then

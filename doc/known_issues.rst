@@ -167,9 +167,6 @@ Weaknesses
        given such a slot. Every one of its 81 slots with t + 1 to t + 8 errors
        failed in galois and in the decoder, so that branch of the check has
        not run.
-   * - retry and suspend programs in one bank
-     - The retry programs of the top-level tests take sequence words 52 to 62
-       and the suspend programs 56 to 63, so no test loads both.
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.

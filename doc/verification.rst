@@ -174,6 +174,13 @@ inside the running operation. Every test reaches these
 checks, because the end of a test, a command that never completes and the
 watchdog all end in the same model checks.
 
+Two plusargs do the same for the recovery and error-correction checks, run by
+hand. ``+PLANT_OFFSET`` makes ``recovery`` expect a different retry entry 1 on
+channel 0 than the one it loaded, and ``+PLANT_DECISION`` makes
+``ecc_levels`` turn galois's first decision around. Each test must then fail,
+the first on its feature-write checks and the second on the status and
+``fail_map`` of the read concerned.
+
 Tests
 -----
 
@@ -351,12 +358,19 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        feature write and before its sixth). The old bank must then show as
        busy in ``CH_STATUS.SHADOW_BUSY`` and refuse a write to its retry
        table, the loop must finish with the entries and epoch of the old
-       bank, and a loop started after the commit must use the new ones. In a target-scope loop on LUN 0, a
-       read and a program queued for LUN 1 must not reach the array between
-       the loop's first feature write and its restore. At the end
-       ``ERR_COUNT`` of every LUN.
+       bank, and a loop started after the commit must use the new ones. In
+       a target-scope loop on LUN 0, a read and a program queued for LUN 1
+       must not reach the array between the loop's first feature write and
+       its restore. When reads on both LUNs of one CE need retries, one loop
+       must run whole, restore included, before the other starts, and
+       neither LUN reads the array inside the other's loop. A read that
+       suspends an erase and then needs retries must see the erase resumed
+       and finished before the first feature write. For these two cases
+       channel 3 holds the suspend programs and puts the retry programs in
+       the words of the pair code (41 to 51), with pairing turned off. At the
+       end ``ERR_COUNT`` of every LUN.
      - read recovery, retry-table swap during step five, target-scope retry,
-       per-die error counts
+       R-1, per-die error counts
    * - ``ecc_levels``
      - 8
      - On three channels, one page at every t from 8 to 72, the nine in
@@ -429,8 +443,10 @@ commit during a read's data-out           ``commit``
 commit refused while the shadow is busy   ``commit``, ``commit_tables``, ``commit_cost``
 sequence-table and retry-table commit     ``commit_tables``
 busy timeout and automatic die reset      ``random``, ``die_reset``
-retry steps 0, 1, 3, 5, 6 and 7           ``recovery``
+retry steps 0, 1, 2, 3, 5, 6 and 7        ``recovery``
 commit in retry step 5                    ``recovery``
+retries on both LUNs of a CE              ``recovery``
+retry of a read that suspended an erase   ``recovery``
 corrected and beyond-t reads at every t   ``ecc_levels``
 FFh with both LUNs of the CE programming  ``die_reset``
 die reset in data-out and in a retry      ``die_reset``

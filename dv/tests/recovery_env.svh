@@ -12,14 +12,15 @@
   endfunction
 
   // retry read and restore with a target-scope EFh of feature 89h
-  static task load_retry_program(int unsigned ch);
+  static task load_retry_program(int unsigned ch, int unsigned first_pc = RETRY_READ_PC);
     logic [31:0] program_words [11];
     program_words = '{mi(7, {10'd0, 2'd1, READ_OFFSET_FEATURE, 8'hEF}), mi(5, 28'd4), mi(1, 28'h00), mi(2, 28'h000),
                       mi(1, 28'h30), mi(5, 28'd0), mi(4, 28'h100), mi(0, 0),
                       mi(7, {10'd0, 2'd2, READ_OFFSET_FEATURE, 8'hEF}), mi(5, 28'd4), mi(0, 0)};
-    foreach (program_words[i]) reg_write(shadow_reg(ch, BANK_SEQ + 20'(4 * (RETRY_READ_PC + i))), program_words[i]);
-    reg_write(shadow_reg(ch, BANK_ENTRY + 20'(4 * EP_RETRY_READ_NUM)), 32'h8000_0100 | RETRY_READ_PC);
-    reg_write(shadow_reg(ch, BANK_ENTRY + 20'(4 * EP_RETRY_RESTORE_NUM)), 32'h8000_0100 | RETRY_RESTORE_PC);
+    foreach (program_words[i]) reg_write(shadow_reg(ch, BANK_SEQ + 20'(4 * (first_pc + i))), program_words[i]);
+    reg_write(shadow_reg(ch, BANK_ENTRY + 20'(4 * EP_RETRY_READ_NUM)), 32'h8000_0100 | first_pc);
+    reg_write(shadow_reg(ch, BANK_ENTRY + 20'(4 * EP_RETRY_RESTORE_NUM)),
+              32'h8000_0100 | (first_pc + RETRY_RESTORE_PC - RETRY_READ_PC));
   endtask
 
   // retry offsets (P1) of one lun in the shadow bank, entry 0 first

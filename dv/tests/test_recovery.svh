@@ -159,6 +159,151 @@
     clear_errors(desc);
   endtask
 
+  // contiguous feature writes of one loop, entries 1 to steps then entry 0, from index first
+  static function bit recovery_loop_at(const ref pnf_nand_event_t found[$], input int unsigned first,
+                                       input int unsigned ch, input int unsigned bank, input int unsigned index,
+                                       input int unsigned steps);
+    if (first + steps + 1 > found.size()) return 1'b0;
+    for (int k = 0; k <= steps; k++) begin
+      if (found[first + k].value[7:0] != ref_model.retry_offset[ch][bank][index][(k == steps) ? 0 : k + 1]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // no array read of one lun between the first and the last feature write of the other lun's loop
+  static function void recovery_no_reads_inside(int unsigned ch, int unsigned ce, int unsigned lun,
+                                                longint unsigned from, longint unsigned to, string what);
+    foreach (tb_top.targets[ch][ce].events[i]) begin
+      pnf_nand_event_t event_record = tb_top.targets[ch][ce].events[i];
+      if (event_record.lun == lun && event_record.cmd inside {8'h30, 8'h10, 8'hD0} && event_record.at > from &&
+          event_record.at < to) begin
+        fail($sformatf("%s: lun %0d took command %02h at %0d inside the other lun's loop (%0d to %0d)", what, lun,
+                       event_record.cmd, event_record.at, from, to));
+      end
+    end
+  endfunction
+
+  // reads on both luns of one CE fail together: one loop runs whole, then the other
+  static task recovery_both_luns(int unsigned ch);
+    int unsigned counts[SLOTS_PER_PAGE];
+    pnf_desc_t descs[2];
+    pnf_expect reads[2];
+    pnf_nand_event_t found[$];
+    int unsigned epoch = channel_epoch[ch];
+    int unsigned bank = channel_epoch[ch] % 2;
+    string what = $sformatf("ch %0d ce 0: both luns retry", ch);
+    int unsigned steps[2];
+    int first_lun;
+
+    for (int lun = 0; lun < 2; lun++) begin
+      descs[lun] = make_desc(OPC_READ, ch, 0, lun, 72 + lun, 0, 9);
+      program_page(ch, 0, lun, 72 + lun, 0, 9);
+    end
+    slot_counts(counts, 4, 16'h0006, 200);
+    inject_retry_errors(descs[0], counts, 8'h20, 0, 8);
+    slot_counts(counts, 4, 16'h6000, 200);
+    inject_retry_errors(descs[1], counts, 8'h38, 0, 8);
+    start_log(ch, 0);
+    for (int lun = 0; lun < 2; lun++) submit(descs[lun], reads[lun]);
+    for (int lun = 0; lun < 2; lun++) wait_done(reads[lun], 600_000);
+    for (int lun = 0; lun < 2; lun++) begin
+      steps[lun] = reads[lun].retry_steps;
+      check(reads[lun].retry_steps == 2 + lun, $sformatf("%s: reference model predicts step %0d for lun %0d, expected %0d",
+                                                         what, reads[lun].retry_steps, lun, 2 + lun));
+      check(count_events(ch, 0, 8'h30, lun) == steps[lun] + 1,
+            $sformatf("%s: %0d array reads of lun %0d, expected %0d", what, count_events(ch, 0, 8'h30, lun), lun,
+                      steps[lun] + 1));
+    end
+
+    // either loop may go first, and the other starts after its restore
+    offset_writes(ch, 0, found);
+    first_lun = -1;
+    if (found.size() == steps[0] + steps[1] + 2) begin
+      for (int lun = 0; lun < 2; lun++) begin
+        if (recovery_loop_at(found, 0, ch, bank, lun, steps[lun]) &&
+            recovery_loop_at(found, steps[lun] + 1, ch, bank, 1 - lun, steps[1 - lun])) begin
+          first_lun = lun;
+        end
+      end
+    end
+    check(first_lun >= 0, $sformatf("%s: %0d feature writes do not form one loop after the other", what, found.size()));
+    foreach (found[i]) begin
+      check(found[i].epoch == epoch, $sformatf("%s: feature write %0d in epoch %0d, expected %0d", what, i,
+                                               found[i].epoch, epoch));
+    end
+    if (first_lun >= 0) begin
+      int unsigned split = steps[first_lun] + 1;
+      recovery_no_reads_inside(ch, 0, 1 - first_lun, found[0].at, found[split - 1].at, what);
+      recovery_no_reads_inside(ch, 0, first_lun, found[split].at, found[found.size() - 1].at, what);
+      hit("retry_both_luns_of_ce");
+      for (int lun = 0; lun < 2; lun++) hit($sformatf("retry_steps_%0d", steps[lun]));
+    end
+    tb_top.targets[ch][0].log_events = 1'b0;
+    foreach (descs[lun]) clear_errors(descs[lun]);
+  endtask
+
+  // a read suspends an erase and then needs retries: the erase is resumed and finished first
+  static task recovery_parked_erase(int unsigned ch);
+    int unsigned counts[SLOTS_PER_PAGE];
+    pnf_desc_t desc = make_desc(OPC_READ, ch, 1, 0, 71, 0, 9);
+    pnf_expect erase;
+    pnf_expect read;
+    pnf_nand_event_t found[$];
+    int unsigned epoch = channel_epoch[ch];
+    int unsigned suspends = tb_top.targets[ch][1].lun[0].suspend_commands;
+    int unsigned resumes = tb_top.targets[ch][1].lun[0].resume_commands;
+    string what = $sformatf("ch %0d ce 1: retry with a parked erase", ch);
+
+    program_page(ch, 1, 0, 71, 0, 9);
+    slot_counts(counts, 4, 16'h0180, 200);
+    inject_retry_errors(desc, counts, 8'h20, 0, 8);
+    start_log(ch, 1);
+    tb_top.phy_times[ch].t_bers = 40_000;
+    submit(make_desc(OPC_ERASE, ch, 1, 0, 70), erase);
+    wait_lun_kind(ch, 1, 0, KIND_ERASE);
+    submit(desc, read);
+    wait_offset_writes(ch, 1, 1, 400_000);
+    check(tb_top.targets[ch][1].lun[0].suspend_commands == suspends + 1 &&
+          tb_top.targets[ch][1].lun[0].resume_commands == resumes + 1 && !tb_top.targets[ch][1].lun[0].suspended,
+          $sformatf("%s: %0d suspends and %0d resumes before the first feature write, erase %s, expected one each and the erase resumed",
+                    what, tb_top.targets[ch][1].lun[0].suspend_commands - suspends,
+                    tb_top.targets[ch][1].lun[0].resume_commands - resumes,
+                    tb_top.targets[ch][1].lun[0].suspended ? "parked" : "not parked"));
+    wait_done(erase, 200_000);
+    wait_done(read, 400_000);
+    check(erase.got_status == ST_SUCCESS && read.retry_steps == 2,
+          $sformatf("%s: erase %s, reference model predicts step %0d, expected SUCCESS and 2", what,
+                    status_name(erase.got_status), read.retry_steps));
+    check(erase.completed_cycle < read.completed_cycle,
+          $sformatf("%s: the read completed before the erase it had suspended", what));
+    check_offset_writes(ch, 1, 0, read.retry_bank, epoch, read.retry_steps, what);
+    hit("retry_with_parked_erase");
+    hit($sformatf("retry_steps_%0d", read.retry_steps));
+    tb_top.phy_times[ch].t_bers = 3000;
+    tb_top.targets[ch][1].log_events = 1'b0;
+    clear_errors(desc);
+  endtask
+
+  // suspend and resume programs (56 to 63) and the retry programs in the pair code's words, with
+  // pairing turned off in both banks
+  static task recovery_setup_suspend(int unsigned ch);
+    bit [7:0] offsets[$];
+    load_suspend_programs(ch);
+    read_epochs();
+    for (int pass = 0; pass < 2; pass++) begin
+      load_retry_program(ch, 41);
+      reg_write(shadow_reg(ch, BANK_ENTRY + 20'(4 * 9)), 32'h0);
+      for (int ce = 0; ce < 2; ce++) begin
+        for (int lun = 0; lun < 2; lun++) begin
+          ladder(offsets, 9, (ce == 0 && lun == 1) ? 8'h08 : 8'h00);
+          load_retry_table(ch, ce, lun, offsets);
+        end
+      end
+      set_retry_length(ch, 9);
+      if (pass == 0) commit_channel(ch);
+    end
+  endtask
+
   static task test_recovery();
     bit [7:0] offsets[$];
     hold_reset();
@@ -181,13 +326,27 @@
       // the next commit of channel 1 needs the retry program in the other bank too
       if (ch == 1) load_retry_program(ch);
     end
+    recovery_setup_suspend(3);
+
+    // +PLANT_OFFSET makes the expected entry 1 of channel 0 differ from the one loaded, so that
+    // the feature-write checks must fail the test
+    if ($test$plusargs("PLANT_OFFSET")) ref_model.retry_offset[0][channel_epoch[0] % 2][0][1] ^= 8'h01;
 
     fork
       recovery_steps(0);
       recovery_swap(1);
       recovery_holds_mate(2);
+      begin
+        recovery_both_luns(3);
+        recovery_parked_erase(3);
+      end
     join
     wait_quiet(200_000);
     check_error_counts();
+
+    // the failed mark's clear leaves the count, and LUN_STATUS takes no write
+    reg_write(lun_reg(0, 1, 1, LUN_CLEAR), 32'h1);
+    reg_write(lun_reg(0, 1, 1, LUN_STATUS), 32'h0, RESP_SLVERR);
+    reg_expect(lun_reg(0, 1, 1, LUN_STATUS), 32'h1, 32'h0001_FFFF, "LUN_STATUS of ch 0 ce 1 lun 1 after LUN_CLEAR");
     check_ring_idle();
   endtask
