@@ -353,7 +353,8 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        of its seven-step table (UNCORRECTABLE, good slots written), and one
        read needs no retry. The feature writes in the NAND model's event log
        must be entries 1 to the predicted step in order, then entry 0, all in
-       the read's epoch, with one array read per step. New tables are
+       the read's epoch, with one array read per step, and the data-out of
+       each step must move only the slots still failing. New tables are
        committed during step five of a nine-step loop (after its fifth
        feature write and before its sixth). The old bank must then show as
        busy in ``CH_STATUS.SHADOW_BUSY`` and refuse a write to its retry

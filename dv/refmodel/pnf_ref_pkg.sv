@@ -61,6 +61,7 @@ package pnf_ref_pkg;
     int              fail_map;
     bit [15:0]       fail_map_free;
     int              retry_bank;
+    int unsigned     reread_slots;
     pnf_segment_t    segments[$];
     longint unsigned meta_addr;
     bit              completed;
@@ -76,6 +77,7 @@ package pnf_ref_pkg;
       fail_map = 0;
       fail_map_free = '0;
       retry_bank = -1;
+      reread_slots = 0;
       completed = 1'b0;
     endfunction
 
@@ -209,8 +211,10 @@ package pnf_ref_pkg;
         if (count > t || fault.uncertain[k]) failing[k] = 1'b1;
         else if (count > expect_entry.max_corrected) expect_entry.max_corrected = count;
       end
+      expect_entry.reread_slots = 0;
       while (failing != 0 && step < length) begin
         step++;
+        expect_entry.reread_slots += $countones(failing);
         for (int k = 0; k < SLOTS_PER_PAGE; k++) begin
           int unsigned count;
           if (!failing[k]) continue;

@@ -19,12 +19,16 @@
     pnf_expect e;
     pnf_desc_t desc = make_desc(OPC_READ, ch, ce, lun, block, page, t_level, scramble);
     int unsigned epoch;
+    longint unsigned beats;
+    longint unsigned want_beats;
     program_page(ch, ce, lun, block, page, t_level, scramble);
     inject_retry_errors(desc, counts, right, floor_count, step_count);
     start_log(ch, ce);
     epoch = channel_epoch[ch];
+    beats = tb_top.data_beats[ch];
     submit(desc, e);
     wait_done(e, 600_000);
+    beats = tb_top.data_beats[ch] - beats;
     what = $sformatf("%s (ch %0d ce %0d lun %0d t %0d)", what, ch, ce, lun, T_STEP * t_level);
     if (expected_steps >= 0) begin
       check(e.retry_steps == expected_steps, $sformatf("%s: reference model predicts step %0d, the case was built for %0d",
@@ -36,6 +40,12 @@
             $sformatf("%s: %0d array reads on the bus, expected %0d", what, count_events(ch, ce, 8'h30, lun),
                       e.retry_steps + 1));
       hit($sformatf("retry_steps_%0d", e.retry_steps));
+
+      // a retry step moves only the slots that still fail, and each feature write one parameter beat
+      want_beats = PAGE_BEATS + PAGE_BEATS / SLOTS_PER_PAGE * e.reread_slots + e.retry_steps + (e.retry_steps != 0);
+      check(beats == want_beats, $sformatf("%s: %0d data beats, expected a page, %0d re-read slots and %0d feature writes (%0d)",
+                                           what, beats, e.reread_slots, e.retry_steps + (e.retry_steps != 0),
+                                           want_beats));
     end
     note($sformatf("%s: status %s, %0d retry steps, fail map %04h", what, status_name(e.got_status), e.retry_steps,
                    e.fail_map));
