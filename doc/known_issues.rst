@@ -19,29 +19,27 @@ has passed on the merged tree.
 
    * - test
      - state
-   * - ``top`` suite: ``random``
-     - Its last run failed only because ``CH_STATUS`` still showed
-       SWEEP_BUSY after a channel was taken offline. SWEEP_BUSY now follows
-       the marked entries alone (``sched`` unit test ``sweep_offline_clear``).
-       The page mismatch listed before (channel 1, CE 2, LUN 1, block 203,
-       page 0) was caused by the testbench. A malformed descriptor pointed into
-       the buffer of another command that was still queued, and the testbench
-       wrote a page there for it, so the program was written with data that
-       the reference model did not expect. The testbench now writes nothing
-       for a descriptor that fails intake, and the directed test
-       ``invalid_pointers`` passes.
-   * - ``make test-long``: ``random@8``, ``random@9``
-     - The random test at seeds 8 and 9, not yet run to completion. They run
-       outside CI, because the CI suite's time is taken by the new tests.
    * - ``top`` suite: ``commit``, ``commit_tables``, ``commit_cost``
      - Each passed once on a build of the commit tests without the last
        scheduler and test changes, with a loss of 0.00% on channels 1 to 7
        for ten commits on channel 0 in ``commit_cost``. They have not yet run
        on the merged tree.
-   * - ``top`` suite: ``suspend``, ``abort``
-     - New and not yet run to completion. The builds that held them did not
-       finish on a machine loaded far past its core count. Their checks are
-       unverified and may still hold testbench errors.
+   * - ``top`` suite: ``suspend``
+     - Fails on the three latency rounds of channel 7 (slow profile). The
+       read to the erasing LUN is never suspended for: no 61h reaches the
+       LUN, and the read's 00h comes 5,000 to 10,000 clocks after the erase
+       has ended, 32,000 to 38,000 clocks after the read was sent. The cases
+       of channels 0 to 6 pass. With the reset profile on channel 6 the 61h
+       comes 5,800 to 20,900 clocks after the read was sent. The likely cause
+       is that an armed suspend takes effect only in a clock in which the
+       sequencer's arbiter grants nothing, and data-out from three other CEs
+       leaves few or no such clocks.
+   * - ``top`` suite: ``abort``
+     - When channel 2 goes offline, the reads queued behind a running read
+       of the same block complete ABORTED before the running read's own
+       completion entry, which waits for its data writes under memory
+       back-pressure. The specification orders the completions of one block
+       by arrival. Every other check of the test passes.
 
 Features not built
 ------------------
@@ -52,16 +50,11 @@ Features not built
 
    * - item
      - reason
-   * - stream interface mutants
-     - The stream interface files are not in ``dv/mutant_units.txt`` yet, so
-       no mutant is drawn from them.
-   * - multi-plane reads and programs
-     - The scheduler pairs erases only. Reads and programs with the
-       ``MULTI_PLANE`` flag run as single-plane operations, because pairing
-       them needs two buffer reservations, two staged programs per channel and
-       a LUN that holds two reads through their retry loops. The sequencer
-       runs pairs of every kind and is tested with them at unit level only.
-       There is no top-level test of pairs.
+   * - multi-plane pairs at the top level
+     - The scheduler pairs reads, programs and erases, and the scheduler,
+       sequencer and channel suites test pairs at unit level. There is no
+       top-level test of pairs yet, so no run has yet carried a pair through
+       the data mover, the decoders and the NAND model.
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
        the case.
@@ -87,10 +80,12 @@ Targets not measured
        for ten commits on channel 0, on a build of the commit tests before the
        last merge. It has not run on the merged tree, and ``commit_cost_long``
        (``make test-long``) has not run.
-   * - suspend latency at the top level
-     - Measured at channel level only (328 clocks). The top-level tests
-       ``suspend`` and ``suspend_latency`` measure it, but neither has run
-       yet, because no top-level build of them has finished.
+   * - suspend latency at the top level, slow profile
+     - With the reset profile, ``suspend`` (``top`` suite) measured a worst
+       figure of 328 clocks over three rounds on channel 6, with the CE mate
+       erasing and polled in every round and three other CEs streaming. With
+       the slow profile no suspension takes place (see ``suspend`` above), so
+       there is no figure.
 
 Weaknesses
 ----------
@@ -101,9 +96,6 @@ Weaknesses
 
    * - item
      - reason
-   * - stream command rate
-     - ``s_cmd`` takes at most one descriptor every two clocks, because the
-       descriptor waits in one register for the front end.
    * - stream write-data rate
      - Each burst of a page costs one clock to match its read in the burst
        table, so a page of 513 beats takes at least 518 clocks on
@@ -143,11 +135,6 @@ Weaknesses
        same block is final may lose the race against the resume, which is
        dispatched when no read can be picked. The top-level tests queue reads
        to different blocks, so this order is not checked there.
-   * - FAIL during a suspension in the NAND model
-     - While a failing erase or program is suspended and the LUN is ready,
-       78h shows FAIL together with the suspended bit, because the model sets
-       FAIL when the operation starts. The sequencer ignores FAIL when the
-       suspended bit is set, so no test depends on it.
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.
@@ -165,23 +152,26 @@ Weaknesses
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.
-   * - encoder reset mid-write
-     - A reset while an encoder writes parity can leave part of words 32 to
-       35 of the slot written.
    * - simulation cost
      - The chip runs at a few thousand clocks per second in Verilator, most
        of it in the BCH decoder pool and the NAND models, so a top-level test
        of a million clocks takes several minutes.
    * - scheduler at 320 MHz
-     - Two paths of ``pnf_sched`` fail at 3,125 ps before placement, both
-       through a linear priority encoder over the 256 entries: the sweep
-       encoder to the table's LUN counters (-3,002 ps) and the pick encoder
-       to ``p3_class_q`` and ``p3_block_q`` (-2,080 ps in
-       ``pnf_sched_pick`` alone). The figures are from
-       ``syn/syn_top.sh build/synth rtl/pnf_ring.f pnf_sched``. Both encoders
-       have since been rebuilt as 16 x 16 trees and the pick gained a rotation
-       pointer compare, and the scheduler has not been synthesized again, so
-       its slack now is not known.
+     - ``pnf_sched`` fails 3,125 ps before placement by 918 ps after two
+       attempts (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f
+       pnf_sched``). Its parts meet timing alone and the tree encoders are on
+       no failing path. Every failing path starts at the event register
+       (``u_event/ev_q``), passes the event bypass into a LUN's flags and the
+       128-to-1 selection of the committing LUN, and ends in the entry table.
+       The worst continues through ``commit_ok``, a channel's staged-dispatch
+       request, the table's phase-port tag and the table's lookups at that
+       tag to the LUN counters (-918 ps, all 4,608 counter bits). A second family
+       goes through ``commit_fail`` and the retire port to the table's sweep
+       flags (-457 ps), entry state (-392 ps to -159 ps) and the channels'
+       bank counters (-104 ps). The pipelining proposed for them registers
+       the committing LUN's flags one stage early, takes the counter update
+       from the pick registers instead of the phase-port tag, and takes the
+       staged dispatch off the commit decision.
    * - CI time
      - ``make elab`` elaborates each unit alone and the top with the units as
        black boxes, because a flat elaboration of the chip ran past 30
