@@ -13,7 +13,7 @@ BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 # suites whose units pass their own tests, so their mutants run in CI
 MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec stream
 
-.PHONY: all lint elab test test-long plant-epoch model mutants synth clean
+.PHONY: all lint elab test test-long planted model mutants synth clean
 
 all: lint test elab
 
@@ -34,9 +34,9 @@ test:
 test-long:
 	python3 scripts/run_suites.py --list dv/suites_long.txt --build $(BUILD)/test-long --jobs $(JOBS)
 
-# the epoch-mix check must fail a test with a planted epoch change, outside CI
-plant-epoch:
-	bash dv/plant_epoch.sh $(BUILD)/top
+# deliberate test bugs, each applied to a copy, must fail their test, outside CI
+planted:
+	python3 scripts/planted.py --build $(BUILD)/planted
 
 model:
 	bash model/run.sh $(BUILD)/model

@@ -168,21 +168,35 @@ These checks run in every test:
   ends the test at once. Either way the log lists the missing commands and
   the host memory and NAND activity seen so far.
 
-The epoch-mix check is itself tested by ``make plant-epoch`` (outside CI).
-It runs ``commit`` with ``+PLANT_EPOCH=40000``, which makes ``tb_top`` invert
-bit 0 of the epoch that channel 6's PHY model sees from the start of the first
-data-out cycle after clock 40,000, and it passes only when the test fails with
-channel 6's PHY model and NAND model both reporting cycles of another epoch
-inside the running operation. Every test reaches these
-checks, because the end of a test, a command that never completes and the
-watchdog all end in the same model checks.
+Every test reaches these checks, because the end of a test, a command that
+never completes and the watchdog all end in the same model checks.
 
-Two plusargs do the same for the recovery and error-correction checks, run by
-hand. ``+PLANT_OFFSET`` makes ``recovery`` expect a different retry entry 1 on
-channel 0 than the one it loaded, and ``+PLANT_DECISION`` makes
-``ecc_levels`` turn galois's first decision around. Each test must then fail,
-the first on its feature-write checks and the second on the status and
-``fail_map`` of the read concerned.
+Planted test bugs
+-----------------
+
+``make planted`` (outside CI) shows that the checks of the top-level tests
+fail when what they check breaks. ``dv/planted.csv`` lists deliberate test
+bugs, one edit of one line each, and ``scripts/planted.py`` applies each row to
+a copy of the tree, never to the product, builds the chip there and runs the
+row's test. A row is caught only when the test fails and its log holds the
+check that the row names.
+
+====================  ===============  ===========================================
+row                   test             bug, and the check that must fail
+====================  ===============  ===========================================
+``retry_entry``       ``recovery``     the reference model's retry entry 1 differs
+                                       from the one loaded; the feature-write
+                                       check
+``galois_decision``   ``ecc_levels``   galois's first decision past t is turned
+                                       around; the ``fail_map`` check
+``epoch_flip``        ``commit``       channel 6's PHY model sees bit 0 of the
+                                       epoch inverted in data-out cycles after
+                                       clock 40,000; the NAND model's epoch check
+``commit_profile``    ``commit``       the PHY model is given the old profile for
+                                       epoch 1; its phase-count check
+``commit_stall``      ``commit_cost``  host writes stall for 2,000 clocks after
+                                       each commit; the 1% loss check
+====================  ===============  ===========================================
 
 Tests
 -----

@@ -87,24 +87,6 @@ module tb_top;
   logic          [NUM_CH-1:0][1:0]         phy_phase;
   logic          [NUM_CH-1:0]              phy_phase_start;
 
-  // +PLANT_EPOCH=<clock> inverts bit 0 of the epoch that channel 6's PHY model sees, from the first
-  // data-out cycle after that clock, to show that the epoch-mix check fails a test
-  localparam int unsigned PLANT_CH = 6;
-  longint unsigned plant_epoch_at;
-  logic            plant_epoch_flip;
-
-  initial begin
-    plant_epoch_flip = 1'b0;
-    if (!$value$plusargs("PLANT_EPOCH=%d", plant_epoch_at)) plant_epoch_at = 0;
-  end
-
-  always @(posedge clk) begin
-    if (plant_epoch_at != 0 && cycle > plant_epoch_at && phy_cyc_type[PLANT_CH] == CYC_DOUT
-        && phy_phase_start[PLANT_CH]) begin
-      plant_epoch_flip <= 1'b1;
-    end
-  end
-
   // clock, cycle count and watchdog
   initial begin
     clk = 1'b0;
@@ -293,7 +275,7 @@ module tb_top;
       .phy_dq_in        (phy_dq_in[ch]),
       .phy_dq_in_valid  (phy_dq_in_valid[ch]),
       .phy_rb_n         (phy_rb_n[ch]),
-      .phy_epoch        (phy_epoch[ch] ^ EPOCH_W'(plant_epoch_flip && ch == PLANT_CH)),
+      .phy_epoch        (phy_epoch[ch]),
       .phy_cyc_type     (phy_cyc_type[ch]),
       .phy_phase        (phy_phase[ch]),
       .phy_phase_start  (phy_phase_start[ch])

@@ -111,10 +111,6 @@
       desc = ecc_pages[key];
       if (!ecc_decisions.exists(key)) ecc_decisions[key] = new();
       fault = ecc_decisions[key];
-      // +PLANT_DECISION turns galois's first decision around, so that the test must fail
-      if (loaded == 0 && $test$plusargs("PLANT_DECISION")) begin
-        failed = !failed;
-      end
       fault.decided[slot] = 1'b1;
       fault.decided_fail[slot] = failed != 0;
       fault.decided_corrected[slot] = corrected;

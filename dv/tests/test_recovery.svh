@@ -338,10 +338,6 @@
     end
     recovery_setup_suspend(3);
 
-    // +PLANT_OFFSET makes the expected entry 1 of channel 0 differ from the one loaded, so that
-    // the feature-write checks must fail the test
-    if ($test$plusargs("PLANT_OFFSET")) ref_model.retry_offset[0][channel_epoch[0] % 2][0][1] ^= 8'h01;
-
     fork
       recovery_steps(0);
       recovery_swap(1);
