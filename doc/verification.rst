@@ -168,14 +168,35 @@ These checks run in every test:
   ends the test at once. Either way the log lists the missing commands and
   the host memory and NAND activity seen so far.
 
-The epoch-mix check is itself tested by ``make plant-epoch`` (outside CI).
-It runs ``commit`` with ``+PLANT_EPOCH=40000``, which makes ``tb_top`` invert
-bit 0 of the epoch that channel 6's PHY model sees from the start of the first
-data-out cycle after clock 40,000, and it passes only when the test fails with
-channel 6's PHY model and NAND model both reporting cycles of another epoch
-inside the running operation. Every test reaches these
-checks, because the end of a test, a command that never completes and the
-watchdog all end in the same model checks.
+Every test reaches these checks, because the end of a test, a command that
+never completes and the watchdog all end in the same model checks.
+
+Planted test bugs
+-----------------
+
+``make planted`` (outside CI) shows that the checks of the top-level tests
+fail when what they check breaks. ``dv/planted.csv`` lists deliberate test
+bugs, one edit of one line each, and ``scripts/planted.py`` applies each row to
+a copy of the tree, never to the product, builds the chip there and runs the
+row's test. A row is caught only when the test fails and its log holds the
+check that the row names.
+
+====================  ===============  ===========================================
+row                   test             bug, and the check that must fail
+====================  ===============  ===========================================
+``retry_entry``       ``recovery``     the reference model's retry entry 1 differs
+                                       from the one loaded; the feature-write
+                                       check
+``galois_decision``   ``ecc_levels``   galois's first decision past t is turned
+                                       around; the ``fail_map`` check
+``epoch_flip``        ``commit``       channel 6's PHY model sees bit 0 of the
+                                       epoch inverted in data-out cycles after
+                                       clock 40,000; the NAND model's epoch check
+``commit_profile``    ``commit``       the PHY model is given the old profile for
+                                       epoch 1; its phase-count check
+``commit_stall``      ``commit_cost``  host writes stall for 2,000 clocks after
+                                       each commit; the 1% loss check
+====================  ===============  ===========================================
 
 Tests
 -----
@@ -373,17 +394,25 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        of its seven-step table (UNCORRECTABLE, good slots written), and one
        read needs no retry. The feature writes in the NAND model's event log
        must be entries 1 to the predicted step in order, then entry 0, all in
-       the read's epoch, with one array read per step. New tables are
+       the read's epoch, with one array read per step, and the data-out of
+       each step must move only the slots still failing. New tables are
        committed during step five of a nine-step loop (after its fifth
        feature write and before its sixth). The old bank must then show as
        busy in ``CH_STATUS.SHADOW_BUSY`` and refuse a write to its retry
        table, the loop must finish with the entries and epoch of the old
-       bank, and a loop started after the commit must use the new ones. In a target-scope loop on LUN 0, a
-       read and a program queued for LUN 1 must not reach the array between
-       the loop's first feature write and its restore. At the end
-       ``ERR_COUNT`` of every LUN.
+       bank, and a loop started after the commit must use the new ones. In
+       a target-scope loop on LUN 0, a read and a program queued for LUN 1
+       must not reach the array between the loop's first feature write and
+       its restore. When reads on both LUNs of one CE need retries, one loop
+       must run whole, restore included, before the other starts, and
+       neither LUN reads the array inside the other's loop. A read that
+       suspends an erase and then needs retries must see the erase resumed
+       and finished before the first feature write. For these two cases
+       channel 3 holds the suspend programs and puts the retry programs in
+       the words of the pair code (41 to 51), with pairing turned off. At the
+       end ``ERR_COUNT`` of every LUN.
      - read recovery, retry-table swap during step five, target-scope retry,
-       per-die error counts
+       R-1, per-die error counts
    * - ``ecc_levels``
      - 8
      - On three channels, one page at every t from 8 to 72, the nine in
@@ -499,8 +528,10 @@ commit during a read's data-out           ``commit``
 commit refused while the shadow is busy   ``commit``, ``commit_tables``, ``commit_cost``
 sequence-table and retry-table commit     ``commit_tables``
 busy timeout and automatic die reset      ``random``, ``die_reset``, ``status``
-retry steps 0, 1, 3, 5, 6 and 7           ``recovery``
+retry steps 0, 1, 2, 3, 5, 6 and 7        ``recovery``
 commit in retry step 5                    ``recovery``
+retries on both LUNs of a CE              ``recovery``
+retry of a read that suspended an erase   ``recovery``
 corrected and beyond-t reads at every t   ``ecc_levels``
 FFh with both LUNs of the CE programming  ``die_reset``
 die reset in data-out and in a retry      ``die_reset``
