@@ -365,13 +365,17 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        unchanged, and every queued read reaches the array after the FFh and
        returns the reference model's data. The read queued behind the
        stopped program finds its page erased and may retry at every step, so
-       the CE sees between five and five plus the retry length array reads. RESET_LUN to LUN 1 while LUN 0 is
-       in data-out (ABORTED_BY_RESET), with a read queued behind it. A
+       the CE sees between five and five plus the retry length array reads.
+       RESET_LUN to LUN 1 while LUN 0 is in data-out (ABORTED_BY_RESET, its
+       data-out ends short of the page), with a read queued behind it. A
        program that never finishes times out (TIMEOUT, counted), and the
        automatic reset stops the CE mate's program. A die reset submitted
        once the second retry step's data-out has ended: the read completes
        ABORTED_BY_RESET, and entry 0 of its epoch is written before the next
-       array read on the CE.
+       array read on the CE. A die reset while the restore of a loop that
+       decoded at step 1 waits out a feature busy time of 6,000 clocks: the
+       read completes SUCCESS with one retry step, and entry 0 is written
+       again after the FFh and before the next array read on the CE.
      - FFh mid-program with reads queued, DR-4, R-5, busy timeout and
        automatic reset
    * - ``abort``
@@ -431,8 +435,8 @@ retry steps 0, 1, 3, 5, 6 and 7           ``recovery``
 commit in retry step 5                    ``recovery``
 corrected and beyond-t reads at every t   ``ecc_levels``
 FFh with both LUNs of the CE programming  ``die_reset``
-die reset in data-out and in a retry      ``die_reset``
-loop
+die reset in data-out, in a retry loop    ``die_reset``
+and in its restore
 offline with 40 queued, staged abort      ``abort``
 reset in mid-traffic, first-clock access  ``reset``
 erase and program suspension              ``suspend``, ``random``

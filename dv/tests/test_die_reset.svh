@@ -86,6 +86,11 @@
     wait_done(reset, 200_000);
     wait_done(read, 200_000);
     wait_done(queued, 200_000);
+
+    // the stopped data-out moves part of its page, the queued read a whole one
+    check(tb_top.data_beats[ch] - beats >= PAGE_BEATS + 1000 && tb_top.data_beats[ch] - beats < 2 * PAGE_BEATS,
+          $sformatf("ch %0d: %0d data beats for the stopped read and the queued one, expected %0d to %0d", ch,
+                    tb_top.data_beats[ch] - beats, PAGE_BEATS + 1000, 2 * PAGE_BEATS - 1));
   endtask
 
   // a program that never finishes times out; the automatic reset also stops the CE mate
@@ -166,6 +171,57 @@
     end
   endtask
 
+  // a die reset while the restore of entry 0 waits for the die, after the loop has decoded at step 1
+  static task reset_in_restore(int unsigned ch, int unsigned ce);
+    longint unsigned feature_busy = 6000;
+    int unsigned counts[SLOTS_PER_PAGE];
+    pnf_desc_t desc = make_desc(OPC_READ, ch, ce, 0, 14, 0, 9);
+    pnf_expect read;
+    pnf_expect reset;
+    pnf_expect after;
+    pnf_nand_event_t found[$];
+    int reset_event;
+    int unsigned epoch = channel_epoch[ch];
+
+    program_page(ch, ce, 0, 14, 0, 9);
+    program_page(ch, ce, 0, 14, 1, 9);
+    foreach (counts[k]) counts[k] = 300;
+    inject_retry_errors(desc, counts, 8'h10, 0, 8);
+    tb_top.phy_times[ch].t_feat = feature_busy;
+    start_log(ch, ce);
+    submit(desc, read);
+
+    // the second feature write is the restore
+    wait_offset_writes(ch, ce, 2);
+    submit(make_desc(OPC_RESET_LUN, ch, ce, 0), reset);
+    submit(make_desc(OPC_READ, ch, ce, 0, 14, 1, 9), after);
+    wait_done(reset, 200_000);
+    wait_done(read, 400_000);
+    wait_done(after, 400_000);
+    tb_top.phy_times[ch].t_feat = 200;
+    clear_errors(desc);
+
+    offset_writes(ch, ce, found);
+    reset_event = first_event_after(ch, ce, 0, 8'hFF);
+    check(reset_event >= 0 && found.size() >= 2, $sformatf("ch %0d ce %0d: no FFh or no restore on the bus", ch, ce));
+    if (reset_event >= 0 && found.size() >= 2) begin
+      longint unsigned reset_at = tb_top.targets[ch][ce].events[reset_event].at;
+      int restore = -1;
+      int next_read = first_event_after(ch, ce, reset_at, 8'h30);
+      check(reset_at > found[1].at && reset_at < found[1].at + feature_busy,
+            $sformatf("ch %0d ce %0d: FFh at %0d, not while the restore written at %0d was busy", ch, ce, reset_at,
+                      found[1].at));
+      hit("reset_in_restore");
+      foreach (found[i]) if (found[i].at > reset_at && restore < 0) restore = i;
+      check(restore >= 0 && found[restore].value[7:0] == ref_model.retry_offset[ch][epoch % 2][2 * ce][0] &&
+            found[restore].epoch == epoch,
+            $sformatf("ch %0d ce %0d: no write of retry entry 0 in epoch %0d after the reset", ch, ce, epoch));
+      check(restore >= 0 && next_read >= 0 && found[restore].at < tb_top.targets[ch][ce].events[next_read].at,
+            $sformatf("ch %0d ce %0d: the read after the reset reached the array before retry entry 0 was restored", ch,
+                      ce));
+    end
+  endtask
+
   static task test_die_reset();
     bit [7:0] offsets[$];
     hold_reset();
@@ -188,7 +244,10 @@
 
     fork
       reset_mid_program(4, 1);
-      reset_in_data_out(5, 0);
+      begin
+        reset_in_data_out(5, 0);
+        reset_in_restore(5, 3);
+      end
       reset_after_timeout(6, 3);
       reset_between_steps(7, 2);
     join
