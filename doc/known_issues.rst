@@ -34,12 +34,15 @@ has passed on the merged tree.
        is that an armed suspend takes effect only in a clock in which the
        sequencer's arbiter grants nothing, and data-out from three other CEs
        leaves few or no such clocks.
-   * - ``top`` suite: ``abort``
-     - When channel 2 goes offline, the reads queued behind a running read
-       of the same block complete ABORTED before the running read's own
-       completion entry, which waits for its data writes under memory
-       back-pressure. The specification orders the completions of one block
-       by arrival. Every other check of the test passes.
+   * - ``top`` suite: ``die_reset``
+     - In the case of a die reset during the restore of a decoded retry
+       loop, the FFh reaches the bus 6,035 clocks after the restore's EFh,
+       after its 6,000-clock feature busy time, so the reset never meets a
+       running restore and the case's checks fail. Before the last merge of
+       the scheduler the FFh landed inside the busy time and the case passed.
+       The specification gives the outcome of a reset that finds only the
+       restore left, but not whether the reset may wait for a restore that
+       is already on the bus. Every other case of the test passes.
 
 Features not built
 ------------------

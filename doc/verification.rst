@@ -419,11 +419,12 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        ``SQ_HEAD`` shows that all of them have passed intake. Every command
        completes once, at most one per LUN runs after the offline write and
        the rest are ABORTED (at least one), an aborted command behind a
-       running one to the same block completes after it, commands submitted
-       while offline complete OFFLINE, no more array operations start than
-       commands ran, SWEEP_BUSY clears, no chip enable is asserted for 5,000
-       clocks, and the channel carries programs and reads once back in
-       service. On channel 5 a long erase holds the CE mate, three reads and
+       running one to the same block completes no earlier than that one can
+       be final (its array command, its busy time and, for a read, a whole
+       data-out), commands submitted while offline complete OFFLINE, no more
+       array operations start than commands ran, SWEEP_BUSY clears, no chip
+       enable is asserted for 5,000 clocks, and the channel carries programs
+       and reads once back in service. On channel 5 a long erase holds the CE mate, three reads and
        three erases for the CE mate and then a program for LUN 0 are given
        under one doorbell, and ``CH_ABORT`` is written at the program's first
        staging read, with the memory at 85% back-pressure. The staging reads

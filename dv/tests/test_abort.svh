@@ -109,19 +109,31 @@
                    ch, ran_before, ran, aborted, confirms));
     check(aborted != 0, $sformatf("ch %0d: no queued command was left to abort at the offline write", ch));
 
-    // an aborted command behind a running one to the same block completes after it
+    // an aborted command behind a running one to the same block completes only once that one is final,
+    // which is no earlier than its array command and busy time, and for a read its whole data-out
     foreach (queued[i]) begin
       if (queued[i].got_status != ST_ABORTED) continue;
       foreach (queued[j]) begin
+        longint unsigned final_at = 0;
+        bit [7:0] confirm;
         if (queued[j].got_status == ST_ABORTED || queued[j].seq > queued[i].seq ||
-            queued[j].desc.ce != queued[i].desc.ce || queued[j].desc.lun != queued[i].desc.lun ||
-            queued[j].desc.block != queued[i].desc.block) continue;
-        check(queued[i].completed_cycle >= queued[j].completed_cycle,
-              $sformatf("ch %0d ce %0d lun %0d block %0d: aborted cid %0d completed at %0d, before cid %0d, which ran ahead of it and completed at %0d (offline at %0d)",
+            queued[j].completed_cycle <= offline_at || queued[j].desc.ce != queued[i].desc.ce ||
+            queued[j].desc.lun != queued[i].desc.lun || queued[j].desc.block != queued[i].desc.block) continue;
+        confirm = (queued[j].desc.opcode == OPC_READ) ? 8'h30 : (queued[j].desc.opcode == OPC_PROGRAM) ? 8'h10 : 8'hD0;
+        foreach (tb_top.targets[ch][queued[j].desc.ce].events[k]) begin
+          pnf_nand_event_t event_record = tb_top.targets[ch][queued[j].desc.ce].events[k];
+          if (event_record.cmd == confirm && event_record.lun == queued[j].desc.lun) final_at = event_record.at;
+        end
+        final_at += (confirm == 8'h30) ? tb_top.phy_times[ch].t_r + PAGE_BEATS :
+                    (confirm == 8'h10) ? tb_top.phy_times[ch].t_prog : tb_top.phy_times[ch].t_bers;
+        hit("aborted_behind_running");
+        check(queued[i].completed_cycle >= final_at,
+              $sformatf("ch %0d ce %0d lun %0d block %0d: aborted cid %0d completed at %0d, before cid %0d running ahead of it could be final (%0d, offline at %0d)",
                         ch, queued[i].desc.ce, queued[i].desc.lun, queued[i].desc.block, queued[i].desc.cid,
-                        queued[i].completed_cycle, queued[j].desc.cid, queued[j].completed_cycle, offline_at));
+                        queued[i].completed_cycle, queued[j].desc.cid, final_at, offline_at));
       end
     end
+
     check(ran <= 4, $sformatf("ch %0d: %0d queued commands ran after the offline write, at most one per lun (4) can",
                               ch, ran));
     check(confirms <= ran, $sformatf("ch %0d: %0d array operations started after the offline write for %0d commands that ran",
