@@ -434,13 +434,17 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        unchanged, and every queued read reaches the array after the FFh and
        returns the reference model's data. The read queued behind the
        stopped program finds its page erased and may retry at every step, so
-       the CE sees between five and five plus the retry length array reads. RESET_LUN to LUN 1 while LUN 0 is
-       in data-out (ABORTED_BY_RESET), with a read queued behind it. A
+       the CE sees between five and five plus the retry length array reads.
+       RESET_LUN to LUN 1 while LUN 0 is in data-out (ABORTED_BY_RESET, its
+       data-out ends short of the page), with a read queued behind it. A
        program that never finishes times out (TIMEOUT, counted), and the
        automatic reset stops the CE mate's program. A die reset submitted
        once the second retry step's data-out has ended: the read completes
        ABORTED_BY_RESET, and entry 0 of its epoch is written before the next
-       array read on the CE.
+       array read on the CE. A die reset while the restore of a loop that
+       decoded at step 1 waits out a feature busy time of 6,000 clocks: the
+       read completes SUCCESS with one retry step, and entry 0 is written
+       again after the FFh and before the next array read on the CE.
      - FFh mid-program with reads queued, DR-4, R-5, busy timeout and
        automatic reset
    * - ``abort``
@@ -449,11 +453,12 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        ``SQ_HEAD`` shows that all of them have passed intake. Every command
        completes once, at most one per LUN runs after the offline write and
        the rest are ABORTED (at least one), an aborted command behind a
-       running one to the same block completes after it, commands submitted
-       while offline complete OFFLINE, no more array operations start than
-       commands ran, SWEEP_BUSY clears, no chip enable is asserted for 5,000
-       clocks, and the channel carries programs and reads once back in
-       service. On channel 5 a long erase holds the CE mate, three reads and
+       running one to the same block completes no earlier than that one can
+       be final (its array command, its busy time and, for a read, a whole
+       data-out), commands submitted while offline complete OFFLINE, no more
+       array operations start than commands ran, SWEEP_BUSY clears, no chip
+       enable is asserted for 5,000 clocks, and the channel carries programs
+       and reads once back in service. On channel 5 a long erase holds the CE mate, three reads and
        three erases for the CE mate and then a program for LUN 0 are given
        under one doorbell, and ``CH_ABORT`` is written at the program's first
        staging read, with the memory at 85% back-pressure. The staging reads
@@ -534,8 +539,8 @@ retries on both LUNs of a CE              ``recovery``
 retry of a read that suspended an erase   ``recovery``
 corrected and beyond-t reads at every t   ``ecc_levels``
 FFh with both LUNs of the CE programming  ``die_reset``
-die reset in data-out and in a retry      ``die_reset``
-loop
+die reset in data-out, in a retry loop    ``die_reset``
+and in its restore
 offline with 40 queued, staged abort      ``abort``
 reset in mid-traffic, first-clock access  ``reset``
 erase and program suspension              ``suspend``, ``random``
