@@ -418,9 +418,12 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        under 90% memory back-pressure (both ABORTED, neither reaches the
        array, then the channel pairs again) and with an erase pair on the
        NAND and a read chained behind it (both halves SUCCESS, the read
-       ABORTED). Commands that must not pair: erases of one plane, one
-       erase without the flag, reads of different pages, and a read whose
-       partner waits behind an erase of its block. At the end ``ERR_COUNT``
+       ABORTED). On channel 7 a read of another CE, submitted once both
+       programs of a pair are staged, must send its 00h only after the
+       pair's second status read. Commands that must not pair: erases of one
+       plane, one erase without the flag, reads of different pages, a read
+       whose partner waits behind an erase of its block, and two erases on
+       channel 6 after a commit that clears ``EP_MP_FIRST``. At the end ``ERR_COUNT``
        of every LUN.
      - erase, read and program pairs, failing half, retries on both halves
        of a read pair, abort of a staged and of a running pair, pairing
@@ -464,8 +467,10 @@ failing half of each pair kind            ``pairs``
 retry loops of both halves of a read      ``pairs``
 pair
 abort of a staged and a running pair      ``pairs``
+read waiting while a program pair holds   ``pairs``
+both buffers
 pairing refused (plane, flag, page,       ``pairs``
-chain head)
+chain head, ``EP_MP_FIRST`` invalid)
 program throughput with and without       ``pairs_throughput``
 pairing
 ========================================  ================================================

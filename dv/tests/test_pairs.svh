@@ -188,7 +188,8 @@
 
   // pair expected by the reference model, run on a blocked lun and checked on the bus
   static task pairs_run(pnf_desc_t a, pnf_desc_t b, output pnf_expect ea, output pnf_expect eb, input string what,
-                        input pnf_ref_page page_a = null, input pnf_ref_page page_b = null, input bit block = 1'b1);
+                        input pnf_ref_page page_a = null, input pnf_ref_page page_b = null, input bit block = 1'b1,
+                        input int expect_pair = -1);
     pnf_expect blocker;
     int from = pairs_logs[a.ch].cycles.size();
     if (block) pairs_blocker(a.ch, a.ce, a.lun, blocker);
@@ -197,7 +198,7 @@
     wait_done(ea, 400_000);
     wait_done(eb, 400_000);
     if (block) wait_done(blocker);
-    if (pnf_ref_model::pairs_with(a, b)) void'(pairs_ran_as_pair(ea, eb, from, what));
+    if (expect_pair < 0 ? pnf_ref_model::pairs_with(a, b) : expect_pair != 0) void'(pairs_ran_as_pair(ea, eb, from, what));
     else pairs_check_single(ea, eb, from, what);
   endtask
 
@@ -449,6 +450,75 @@
     pairs_program_read(ch, ce, lun, block, 1, 1'b0);
   endtask
 
+  // a read of another CE submitted while a program pair is staged waits until the pair's status is read
+  static task pairs_read_waits(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block);
+    pnf_expect ea;
+    pnf_expect eb;
+    pnf_expect read_entry;
+    pnf_expect blocker;
+    int unsigned other_ce = (ce + 1) % NUM_CE;
+    longint unsigned base_a;
+    longint unsigned base_b;
+    bit seen_a = 1'b0;
+    bit seen_b = 1'b0;
+    int unsigned waited = 0;
+    int from;
+    int pair_end = -1;
+    int read_start = -1;
+    int statuses = 0;
+    bit confirmed = 1'b0;
+    string what = $sformatf("ch %0d read behind a staged program pair", ch);
+    program_page(ch, other_ce, lun, 50, 0, 9);
+    from = pairs_logs[ch].cycles.size();
+    pairs_blocker(ch, ce, lun, blocker);
+    pairs_submit_two(pairs_desc(OPC_PROGRAM, ch, ce, lun, block, 0), pairs_desc(OPC_PROGRAM, ch, ce, lun, block + 1, 0),
+                     ea, eb);
+    pairs_queued_behind(ch, ce, lun, what);
+    base_a = buffer_of(ea.desc.cid);
+    base_b = buffer_of(eb.desc.cid);
+    while (!(seen_a && seen_b) && waited < 200_000) begin
+      clocks(1);
+      waited++;
+      if (tb_top.m_axi_arvalid && tb_top.m_axi_araddr >= base_a && tb_top.m_axi_araddr < base_a + PAGE_DATA_BYTES) begin
+        seen_a = 1'b1;
+      end
+      if (tb_top.m_axi_arvalid && tb_top.m_axi_araddr >= base_b && tb_top.m_axi_araddr < base_b + PAGE_DATA_BYTES) begin
+        seen_b = 1'b1;
+      end
+    end
+    check(seen_a && seen_b, $sformatf("%s: both programs were staged (seen %0d and %0d)", what, seen_a, seen_b));
+    submit(make_desc(OPC_READ, ch, other_ce, lun, 50, 0, 9), read_entry);
+    wait_done(blocker);
+    wait_done(ea, 400_000);
+    wait_done(eb, 400_000);
+    wait_done(read_entry, 400_000);
+    void'(pairs_ran_as_pair(ea, eb, from, what));
+
+    for (int i = from; i < pairs_logs[ch].cycles.size(); i++) begin
+      bus_cycle_t c = pairs_logs[ch].cycles[i];
+      if (c.ce == ce && c.kind == CYC_CMD && c.value == 8'h10) confirmed = 1'b1;
+      if (c.ce == ce && c.kind == CYC_STAT && confirmed) begin
+        statuses++;
+        if (statuses == 2) pair_end = i;
+      end
+      if (c.ce == other_ce && c.kind == CYC_CMD && c.value == 8'h00 && read_start < 0) read_start = i;
+    end
+    check(pair_end >= 0 && read_start > pair_end,
+          $sformatf("%s: the read's 00h is bus cycle %0d, the pair's last status read %0d", what, read_start, pair_end));
+    hit("pair_program_holds_buffers");
+  endtask
+
+  // EP_MP_FIRST cleared in a committed bank turns pairing off
+  static task pairs_disabled(int unsigned ch, int unsigned ce, int unsigned lun);
+    pnf_expect ea;
+    pnf_expect eb;
+    reg_write(shadow_reg(ch, BANK_ENTRY + 20'(4 * 9)), 32'h0);
+    commit_channel(ch);
+    pairs_run(pairs_desc(OPC_ERASE, ch, ce, lun, 40), pairs_desc(OPC_ERASE, ch, ce, lun, 41), ea, eb,
+              $sformatf("ch %0d erases with EP_MP_FIRST invalid", ch), null, null, 1'b1, 0);
+    hit("no_pair_mp_first_invalid");
+  endtask
+
   // abort with an erase pair on the nand and a read chained behind one half
   static task pairs_abort_running(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block);
     pnf_expect ea;
@@ -551,8 +621,14 @@
       3: pairs_abort_staged(ch, ce, lun, 30);
       4: pairs_abort_running(ch, ce, lun, 30);
       5: pairs_refused(ch, ce, lun);
-      6: pairs_host_error(ch, ce, lun, 30);
-      default: pairs_program_read(ch, ce, lun, 34, 7, 1'b1);
+      6: begin
+        pairs_host_error(ch, ce, lun, 30);
+        pairs_disabled(ch, ce, lun);
+      end
+      default: begin
+        pairs_program_read(ch, ce, lun, 34, 7, 1'b1);
+        pairs_read_waits(ch, ce, lun, 38);
+      end
     endcase
   endtask
 
