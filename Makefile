@@ -11,7 +11,7 @@ stream_UNITS := syn/elab_units_stream.txt
 BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 
 # suites whose units pass their own tests, so their mutants run in CI
-MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec
+MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec stream
 
 .PHONY: all lint elab test test-long plant-epoch model mutants synth clean
 
@@ -47,8 +47,11 @@ clean:
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_SUITES)
 
-synth:
-	bash syn/syn_top.sh $(BUILD)/synth $(ring_F)
+# ASAP7 synthesis unit by unit, then the top timed with every unit netlist
+synth: synth-ring
+
+synth-%:
+	bash syn/syn_top.sh $(BUILD)/synth/$* $($*_F) $($*_TOP)
 
 print-%:
 	@echo $($*)

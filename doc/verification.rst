@@ -70,9 +70,17 @@ of its channel's epoch at submission, and the model runs the retry loop of the
 specification over the NAND model's offset rule. Step 0 uses entry 0, step k
 re-reads the slots still failing at entry k, and the loop ends at the first step
 where none fails or at ``RETRY_LEN``. This gives ``retry_steps``, ``fail_map``
-and ``max_corrected`` (the largest count of any slot when it decoded). Slots
-given t + 1 to t + 8 errors may decode or fail, and the model leaves their
-``fail_map`` bits free, while the data comparison still follows the completion.
+and ``max_corrected`` (the largest count of any slot when it decoded).
+
+Slots given t + 1 to t + 8 errors are decided by galois. The NAND model gives
+the bits it flips in each slot, and ``dv/tests/bch_decide.py`` decodes that
+pattern alone, as if added to the zero codeword, because a decode depends only
+on the syndromes. A failure puts the slot in the expected ``fail_map``. A
+decode that succeeds is a miscorrection, and the injected bits together with
+galois's flips give the bytes in which the host data must differ from the
+programmed data. The test writes the patterns at its start and galois runs in
+the background while the first reads run, so it needs the ``galois`` package on
+the path of ``python3``.
 
 Suspension
 ----------
@@ -103,12 +111,15 @@ the limit. Reads queued together fill each suspension up to
 
 The suspend latency is the time from the end of the model's suspend busy time
 to the read's 00h, measured in clocks by the NAND model. It is measured with
-the CE mate programming back to back and reads streaming data out on three
-other CEs of the channel, under the reset profile and under a slow profile
+the CE mate erasing back to back and reads streaming data out on three other
+CEs of the channel, under the reset profile and under a slow profile
 written to the shadow bank and committed. A round fails when the figure reaches
 600 clocks, and each test prints its worst figure per profile on a
-``SUSPEND_LATENCY`` line. The slow profile differs from the reset profile in
-these fields:
+``SUSPEND_LATENCY`` line. The CE mate erases rather than programs because an
+erase holds no page buffer. A program holds one of the two buffers of the
+channel through data-in and tPROG and can keep the read waiting for a buffer
+until the erase has ended, so that nothing is suspended. The slow profile
+differs from the reset profile in these fields:
 
 ==========================  ==================================================
 slow profile field          value
@@ -230,8 +241,11 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        channel goes offline, and error responses on a program's data and on a
        read's data writes. At the end ``ERR_COUNT`` of every LUN. The
        suspend and resume programs are loaded on every channel and half of
-       the LUNs get random suspend limits, so random reads suspend erases and
-       programs, and the run fails if none was suspended. The reads queued
+       the LUNs get random suspend limits. Each random erase is followed, once
+       its LUN is busy with it, by a read to another block of the LUN (the
+       last page programmed there, or a page of the random initial array), so
+       random reads suspend erases and programs, and the run fails if none was
+       suspended. The reads queued
        behind the program in the RESET_LUN case have a suspend limit of 0.
        ``+COMMANDS`` sets the commands per channel of the random phase (14).
      - invariants, error handling, epoch commit, suspension, DR-4, corner
@@ -283,12 +297,28 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        committed bank, below the time the erase spends parked. Channel 5: an
        erase and a program set to fail, ended by the testbench in the clock
        the suspend's 61h starts on the bus. Channels 6 and 7: three latency
-       rounds each, reset and slow profile. Every case checks the suspension
+       rounds each, reset and slow profile (``+STREAMERS`` sets the number of
+       streaming CEs, 3). Each round prints when the read was sent, when its
+       61h and its 00h started and how many reads of other CEs started in
+       between. Every case checks the suspension
        of each read against the reference model, the number of suspend and
        resume commands, that the operation ended once, its status and the
        read data.
      - erase and program suspension, corner case of the third suspension,
        DR-5, DR-6, DR-8, suspend latency target
+   * - ``fair_pick``
+     - 12
+     - Reads to eight blocks of one LUN, one in flight per block and each
+       replaced as soon as it completes, while READ_ID commands on the other
+       channels use up the low tags. The 256th command after reset is a read
+       to a ninth block of the LUN and takes tag 255, so every stream read
+       sent after it carries a lower tag. The stream goes on until that read
+       has completed and eight more stream reads have been sent. Each 00h on the
+       LUN is matched to the read of its block then in flight. The test fails
+       when the read with tag 255 is not the 256th tag, never reaches the LUN,
+       or is passed by a stream read whose tag had passed it before or by 256
+       stream reads.
+     - dispatch rotation, read with a high tag among lower-tag reads
    * - ``commit``
      - 7
      - Programs and reads on CEs 4 to 7 of all eight channels throughout. On
@@ -339,9 +369,11 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        read needs no retry. The feature writes in the NAND model's event log
        must be entries 1 to the predicted step in order, then entry 0, all in
        the read's epoch, with one array read per step. New tables are
-       committed during step five of a nine-step loop, which must finish
-       with the entries and epoch of the old bank, and a loop started after
-       the commit must use the new ones. In a target-scope loop on LUN 0, a
+       committed during step five of a nine-step loop (after its fifth
+       feature write and before its sixth). The old bank must then show as
+       busy in ``CH_STATUS.SHADOW_BUSY`` and refuse a write to its retry
+       table, the loop must finish with the entries and epoch of the old
+       bank, and a loop started after the commit must use the new ones. In a target-scope loop on LUN 0, a
        read and a program queued for LUN 1 must not reach the array between
        the loop's first feature write and its restore. At the end
        ``ERR_COUNT`` of every LUN.
@@ -353,9 +385,12 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        flight together with t chosen per command and scrambling alternating.
        The array image after each program. A read with up to t errors in
        every slot and exactly t in one (SUCCESS, ``max_corrected`` = t), then
-       a read with t + 1 to t + 8 errors in three slots, decided by the
-       decoder: a slot in ``fail_map`` keeps the poison pattern and every
-       other slot carries the programmed data.
+       a read with t + 1, t + 8 and a random count in between in three
+       slots, each decided by galois on the NAND model's error bits. The
+       status, ``fail_map`` and ``max_corrected`` must follow galois, a
+       failed slot keeps the poison pattern, and every other slot carries
+       the programmed data, or for a miscorrection the data with galois's
+       flips.
      - runtime t at every level, errors past t
    * - ``die_reset``
      - 9
@@ -363,7 +398,9 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        queued behind them and another CE of the channel carrying programs
        and reads. Both programs complete ABORTED_BY_RESET and leave the array
        unchanged, and every queued read reaches the array after the FFh and
-       returns the reference model's data. RESET_LUN to LUN 1 while LUN 0 is
+       returns the reference model's data. The read queued behind the
+       stopped program finds its page erased and may retry at every step, so
+       the CE sees between five and five plus the retry length array reads. RESET_LUN to LUN 1 while LUN 0 is
        in data-out (ABORTED_BY_RESET), with a read queued behind it. A
        program that never finishes times out (TIMEOUT, counted), and the
        automatic reset stops the CE mate's program. A die reset submitted
@@ -374,25 +411,34 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        automatic reset
    * - ``abort``
      - 10
-     - Channel 2 goes offline with forty commands queued on four LUNs. Every
-       command completes once, at most one per LUN runs and the rest are
-       ABORTED, commands submitted while offline complete OFFLINE, no more
-       array operations start than commands ran, SWEEP_BUSY clears, no chip
-       enable is asserted for 5,000 clocks, and the channel carries programs
-       and reads once back in service. ``CH_ABORT`` on channel 5 while its
-       staged program still fetches data under 85% memory back-pressure: the
-       program completes ABORTED and never reaches the array, and the next
-       program, in the freed buffer, writes and reads back its own data.
-       Channels 0, 1 and 3 carry traffic throughout.
+     - Channel 2 goes offline with forty commands queued on four LUNs, once
+       ``SQ_HEAD`` shows that all of them have passed intake. Every command
+       completes once, at most one per LUN runs after the offline write and
+       the rest are ABORTED (at least one), an aborted command behind a
+       running one to the same block completes after it, commands submitted
+       while offline complete OFFLINE, no more array operations start than
+       commands ran, SWEEP_BUSY clears, no chip enable is asserted for 5,000
+       clocks, and the channel carries programs and reads once back in
+       service. On channel 5 a long erase holds the CE mate, three reads and
+       three erases for the CE mate and then a program for LUN 0 are given
+       under one doorbell, and ``CH_ABORT`` is written at the program's first
+       staging read, with the memory at 85% back-pressure. The staging reads
+       must not all have returned by then. The running erase completes
+       SUCCESS, the program completes ABORTED and never reaches the array, at
+       least one queued command is ABORTED, and the next program, in the
+       freed buffer, writes and reads back its own data. Channels 0, 1 and 3
+       carry traffic throughout.
      - offline with 40 queued, channel abort, DR-7
    * - ``status``
      - 11
      - PROGRAM_FAIL and ERASE_FAIL on two channels, each followed by good
        work on the same LUN. WRITE_PROTECTED for a program and an erase with
        ``CH_CTRL.WP`` set, READ_STATUS without bit 7, a read that succeeds,
-       and a program once WP is cleared. At the end ``ERR_COUNT`` of every
-       LUN.
-     - fail and write-protect statuses, per-die error counts
+       and a program once WP is cleared. An erase that never ends, under an
+       erase timeout of 20,000 clocks in a committed bank, completes TIMEOUT
+       with exactly one FFh, and the LUN then reads back a page and erases
+       the block. At the end ``ERR_COUNT`` of every LUN.
+     - fail, write-protect and erase timeout statuses, per-die error counts
    * - ``pairs``
      - 12
      - Multi-plane pairs, one channel per case, all at once, with a testbench
@@ -450,7 +496,7 @@ commit of a changed bank under traffic    ``random``, ``commit``, ``commit_cost`
 commit during a read's data-out           ``commit``
 commit refused while the shadow is busy   ``commit``, ``commit_tables``, ``commit_cost``
 sequence-table and retry-table commit     ``commit_tables``
-busy timeout and automatic die reset      ``random``, ``die_reset``
+busy timeout and automatic die reset      ``random``, ``die_reset``, ``status``
 retry steps 0, 1, 3, 5, 6 and 7           ``recovery``
 commit in retry step 5                    ``recovery``
 corrected and beyond-t reads at every t   ``ecc_levels``
@@ -548,7 +594,9 @@ test                   seed  what it does
 
 The ``stream`` suite tests the stream interface alone against models of the
 front end and the data mover, with random back-pressure on every port, the
-review order and a reset in mid-traffic. The ``stream_top`` suite runs one
+review order and a reset in mid-traffic. Its ``command_rate`` case requires
+100 descriptors in 100 clocks on ``s_cmd`` while the front end is ready, and
+exactly two descriptors held while the front end is stalled. The ``stream_top`` suite runs one
 program and read per channel through the whole stream top, the same review
 case and a sustained-read measurement, checked against the data it sent.
 
@@ -559,14 +607,21 @@ Each unit has its own testbench under ``dv/unit``, listed in
 ``dv/suites.txt`` with the top-level suite, and ``make test`` runs all of them.
 The unit documents give what each suite checks.
 
-``dv/mutants.csv`` holds 30 one-line RTL faults drawn with ``shuf`` from the
-units' files (``dv/mutant_units.txt``). Half were drawn from lines that the
+``dv/mutants.csv`` holds 34 one-line RTL faults drawn with ``shuf`` from the
+units' files (``dv/mutant_units.txt``). The first draw gave 30 rows across the
+ring build's units. The stream interface (``pnf_stream_if``,
+``pnf_stream_wdata`` and ``pnf_stream_rdata``) was added later with four rows
+of its own, drawn with ``scripts/mutants.py draw --count 4 --only stream``,
+which keeps every earlier row. Its share by candidate lines would have been
+one row, so four were drawn to give two of each kind. Half of each draw comes from lines that the
 drawing script classes as control logic. Each row gives the file, the line,
 the old and the new text, and the suite that must catch it. ``make mutants``
 applies each fault to a copy of the tree and runs that suite there. A failing
 test or an assertion that stops the simulation is a kill. A copy that does not
 build, or a run that reaches its wall-clock limit, is reported as such and
-fails the target. In the last run all 30 were killed and none is waived.
+fails the target. In the last run of each suite every row was killed and none
+is waived. The four ``stream`` rows were killed by ``make mutants
+MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler cache.
 
 Long runs
 ---------
@@ -595,7 +650,14 @@ of steps at once:
 The chip build is started first because it and the longest top-level test
 form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
 own text next to the build and skips the build when they have not changed,
-so the suite run reuses the early build. All Verilator builds share one
+so the suite run reuses the early build. ``make elab`` elaborates every unit
+of a build alone and then the top with the units as black boxes. The ring
+build's units (``syn/elab_units.txt``) are elaborated at their default
+parameters, which are the ring build's, and the stream build's units
+(``syn/elab_units_stream.txt``) at the parameters that the stream top gives
+them, so no unit is elaborated twice at the same parameters. With two jobs
+the stream build takes 3.0 minutes of CPU time, most of it in the
+two-decoder pool, and the ring build 6.1 minutes. All Verilator builds share one
 ``ccache`` folder inside the build folder when ``ccache`` is installed, so a
 mutant copy recompiles only the C++ that its changed line touches.
 

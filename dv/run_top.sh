@@ -24,15 +24,16 @@ suite=(
   "throughput 5 300000"
   "invalid_pointers 7 100000"
   "suspend 7 600000"
+  "fair_pick 12 400000"
   "commit 7 600000"
   "commit_tables 8 600000"
   "commit_cost 9 600000"
-  "recovery 7 1500000"
-  "ecc_levels 8 1500000"
-  "die_reset 9 1500000"
-  "abort 10 1500000"
-  "status 11 1000000"
-  "pairs 12 1500000"
+  "recovery 7 400000"
+  "ecc_levels 8 400000"
+  "die_reset 9 500000"
+  "abort 10 500000"
+  "status 11 150000"
+  "pairs 12 600000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -129,7 +130,7 @@ run_one() {
   fi
   timeout "$limit" "$build/obj/tb_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+error+limit+1000 $extra > "$log" 2>&1
+    +verilator+error+limit+1000 +OUTDIR="$build" $extra > "$log" 2>&1
   if grep -q "^TEST $name PASS" "$log" && ! grep -q "%Error" "$log"; then
     echo "PASS $label (seed $seed)"
   else

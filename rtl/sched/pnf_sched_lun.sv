@@ -149,10 +149,13 @@ module pnf_sched_lun
       action = ACT_FAIL;
     end else if (reset_work && lun_reset_idle && mate_in.reset_idle && !lun_reset_hold) begin
       action = ACT_RESET;
-    end else if (read_wanted && ch_read_ready && lun_read_ok) begin
+    end else if (read_wanted && ch_buf_available && lun_read_ok) begin
+      // a read waits out a busy assign register rather than let a non-read pass it
       action = ACT_READ;
-    end else if (read_wanted && ch_read_ready && lun_suspend_ok) begin
+      request = ch_read_ready;
+    end else if (read_wanted && ch_buf_available && lun_suspend_ok) begin
       action = ACT_SUSPEND;
+      request = ch_read_ready;
     end else if (other_work && lun_free) begin
       action = ACT_OTHER;
     end else if (program_work && lun_stageable && ch_stage_ready) begin
@@ -227,7 +230,7 @@ module pnf_sched_lun
       pair_finalize = !own_match && pair_match && lun_q.pair_running
                     && (ev_stopped || lun_q.pair_final_early);
     end
-    if (final_match && !lun_q.seq_busy) begin
+    if (final_match && !lun_q.seq_busy && !lun_q.retry_pending) begin
       finalize = 1'b1;
     end
     if (pair_final_match && !lun_q.pair_running) begin
@@ -343,8 +346,8 @@ module pnf_sched_lun
       end
     end
 
-    // rrm final that overtook the read's last event
-    if (final_match && lun_q.seq_busy) begin
+    // rrm final that overtook the read's last event, or the dispatch of the restore that it follows
+    if (final_match && (lun_q.seq_busy || lun_q.retry_pending)) begin
       lun_d.final_early = 1'b1;
     end
     if (pair_final_match && lun_q.pair_running) begin
