@@ -400,7 +400,13 @@ other channels and stalls no operation.
 Scheduling
 ----------
 
-Commands to the same block of a LUN run and complete in arrival order.
+Commands to the same block of a LUN run in arrival order. A command starts
+only after the one before it is final, and a read is final when its retry loop
+has ended and every slot has decoded or failed, which can be before its
+completion entry is written. Every other command is final when its status has
+been read. The completion entry of a command can therefore come after that of
+the next command of its block when the first is a read or the second was
+aborted. Otherwise the completions of one block come in arrival order.
 Commands of one LUN to different blocks carry no order, so a read may pass a
 queued program or erase to another block. When a read and a non-read of one
 LUN may both go, the read goes first while a page buffer of the channel is free,
@@ -509,7 +515,8 @@ Where requests meet
 =============================================  ================================================================
 case                                           outcome
 =============================================  ================================================================
-two commands to the same block of a LUN        run and complete in arrival order
+two commands to the same block of a LUN        run in arrival order and complete in arrival order, except after a
+                                               read or before an aborted command (see Scheduling)
 read to a block, program queued to another     the read may run first; order of the two completions is free
 block of the same LUN
 read queued behind a program to the same       the read runs after the program and returns its data
@@ -524,7 +531,8 @@ abort or offline while a program is staged     the program completes ABORTED onc
 (buffer reserved, no bus cycle yet)            have drained; it never reaches the NAND, and its buffer takes new
                                                work only after the drain
 abort of a command that waits behind a         the command completes ABORTED only after the running command
-running command to the same block              is final; its tag is held until then
+running command to the same block              is final; its tag is held until then; its ABORTED completion can
+                                               come before the running command's own completion
 die reset (RESET_LUN or after a timeout)       the transfer stops at the next bus-cycle boundary; every
 during data-out                                operation on both LUNs of the CE completes ABORTED_BY_RESET;
                                                queued commands then run
