@@ -20,6 +20,7 @@ module pnf_top_test;
 `include "test_review.svh"
 `include "test_invalid_pointers.svh"
 `include "test_suspend.svh"
+`include "test_fair_pick.svh"
 `include "test_commit.svh"
 `include "test_commit_cost.svh"
 `include "recovery_env.svh"
@@ -28,6 +29,7 @@ module pnf_top_test;
 `include "test_die_reset.svh"
 `include "test_abort.svh"
 `include "test_status.svh"
+`include "test_pairs.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -60,6 +62,7 @@ module pnf_top_test;
         "invalid_pointers": test_invalid_pointers();
         "suspend": test_suspend();
         "suspend_latency": test_suspend_latency();
+        "fair_pick": test_fair_pick();
         "commit": test_commit();
         "commit_tables": test_commit_tables();
         "commit_cost": test_commit_cost();
@@ -69,6 +72,8 @@ module pnf_top_test;
         "die_reset": test_die_reset();
         "abort": test_abort();
         "status": test_status();
+        "pairs": test_pairs();
+        "pairs_throughput": test_pairs_throughput();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
