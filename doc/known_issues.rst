@@ -50,11 +50,6 @@ Features not built
 
    * - item
      - reason
-   * - multi-plane pairs at the top level
-     - The scheduler pairs reads, programs and erases, and the scheduler,
-       sequencer and channel suites test pairs at unit level. There is no
-       top-level test of pairs yet, so no run has yet carried a pair through
-       the data mover, the decoders and the NAND model.
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
        the case.
@@ -108,9 +103,9 @@ Weaknesses
    * - stream read-ID bound
      - The limit of four open reads per buffer keeps the head page from
        waiting for a read ID. It matters only when more than six programs
-       fetch data at once. With one staged program per channel and no
-       multi-plane grouping that should not happen, and the limit has been
-       exercised only by the unit bench's model of the data mover.
+       fetch data at once, which program pairs make possible (two staged
+       programs on each of the four channels). The limit has been exercised
+       only by the unit bench's model of the data mover.
    * - epoch of a status poll
      - The PHY model starts a new command sequence at every 78h, and the NAND
        model does not tie a status read to an operation, so a 78h poll of an

@@ -523,7 +523,12 @@ its sixtieth completion instead of its twentieth.
 Multi-plane pairs are tested at the top level by ``pairs`` and at unit level
 by the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing
 half of a program and of an erase pair, write protection, a timed-out read
-pair and a reset abort of a busy pair). The ``chan`` suite and the top-level
+pair and a reset abort of a busy pair). The ``sched`` suite forms read,
+program and erase pairs and checks the pair rule, a read pair with one or both
+halves in recovery, final records that overtake the pair's events, a staging
+error and an abort of a staged program pair, and that nothing pairs with one
+buffer free (its cases are listed in the scheduler's unit document). The
+``chan`` suite and the top-level
 ``pairs_throughput`` measure program throughput with and without pairing.
 ``pairs_throughput`` runs in ``make test-long`` for its length. It queues
 sixteen programs to two blocks of one LUN of channel 0 under one doorbell
