@@ -584,7 +584,9 @@ test                        checks
 ``final_before_restore``    the final reaches the LUN while its restore waits
                             behind another LUN's op: the restore is still sent,
                             the read retires after it, and a target-scope op of
-                            the CE mate waits for it
+                            the CE mate waits for it; then the restore request
+                            and the final overtake the last step's own event,
+                            and the restore is still sent
 ``scope_failed_mate``       model case above
 ``staged_failed_lun``       model case above
 ``host_error``              staging error completes the program, chain goes on

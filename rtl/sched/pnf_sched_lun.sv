@@ -226,7 +226,7 @@ module pnf_sched_lun
     finalize = 1'b0;
     pair_finalize = 1'b0;
     if (ev_hit && ev_read_family && !restore_end) begin
-      finalize = own_match && (ev_stopped || (ev_read_normal && lun_q.final_early));
+      finalize = own_match && (ev_stopped || (ev_read_normal && lun_q.final_early && !lun_q.retry_pending));
       pair_finalize = !own_match && pair_match && lun_q.pair_running
                     && (ev_stopped || lun_q.pair_final_early);
     end

@@ -884,10 +884,35 @@
     check(dut.lun_q[0].own_valid, "LUN released before its restore was dispatched");
     seq_ready_force[0] = 1'b1;
     wait_idle();
+    for (int n = 0; n < 2000 && dut.lun_q[0].own_valid; n++) @(posedge clk);
     restore_at = first_op(EP_RETRY_RESTORE, 1);
     check(restore_at > 0, "restore never dispatched");
     check(retire_cycle[1] > restore_at, "read retired before its restore");
     check(cmds[3].dispatch_cycle > restore_at, "target-scope op ran before the restore");
+
+    // the restore request and the final overtake the last retry step's own event
+    begin
+      pnf_retry_req_t req;
+      retry_plan[5] = 1;
+      enqueue(5, CLS_READ, 0, 0, 0, 6);
+      while (count_ops(EP_RETRY_READ, 5) == 0) @(posedge clk);
+      evt_stall[0] = 1'b1;
+      rrm_manual = 1'b1;
+      while (ctx[0].busy) @(posedge clk);
+      req = '0;
+      req.tag = TAG_W'(5);
+      req.restore = 1'b1;
+      retry_fifo.push_back('{due: cycle, req: req});
+      wait_cycles(40);
+      evt_stall[0] = 1'b0;
+      wait_cycles(10);
+      rrm_manual = 1'b0;
+      wait_idle();
+      for (int n = 0; n < 2000 && dut.lun_q[0].own_valid; n++) @(posedge clk);
+      restore_at = first_op(EP_RETRY_RESTORE, 5);
+      check(restore_at > 0, "restore lost when its final overtook the step's event");
+      check(retire_cycle[5] > restore_at, "read retired before its restore");
+    end
   endtask
 
   // read and program pairs
