@@ -541,7 +541,10 @@ retry step or between two steps                the read's epoch is written to th
                                                between two steps the reset waits until the read's next step has
                                                been sent to the sequencer, which it then stops
 die reset when the read's last retry step has  the read completes with its decoded status; entry 0 is written
-decoded and only its restore is left           again before the LUN takes new work
+decoded and only its restore is left           again before the LUN takes new work; once ``pnf_rrm`` has sent
+                                               the read's final record, intake takes no descriptor until the
+                                               restore has ended, so a RESET_LUN descriptor submitted then
+                                               finds the restore done and the read final, and rewrites nothing
 a read with a high tag while lower-tag reads   the read is dispatched after at most one read of every other tag
 keep arriving for other blocks of its LUN      of the LUN (see Scheduling)
 abort or offline of a channel                  ``SWEEP_BUSY`` is set while any aborted command of the channel is

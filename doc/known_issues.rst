@@ -91,6 +91,17 @@ Weaknesses
 
    * - item
      - reason
+   * - intake closed during a read's restore
+     - The completion unit posts a read from the data mover's copy of
+       ``pnf_rrm``'s final record, which ``pnf_rrm`` sends once the restore
+       request has been taken. The scheduler holds that final until the
+       restore has ended, and closes intake meanwhile so that a returned tag
+       never lands on a live entry. Intake for the whole block therefore
+       stops for the restore's busy time whenever a read ends a retry loop.
+       Retiring the entry at the final and tracking the restore as an owed
+       restore with its own bank count would remove the stall. Seen in the
+       top-level ``die_reset`` case of a reset during a restore, whose
+       descriptor waited at intake; the stall has not been measured.
    * - stream write-data rate
      - Each burst of a page costs one clock to match its read in the burst
        table, so a page of 513 beats takes at least 518 clocks on
