@@ -51,11 +51,6 @@ Features not built
 
    * - item
      - reason
-   * - multi-plane pairs at the top level
-     - The scheduler pairs reads, programs and erases, and the scheduler,
-       sequencer and channel suites test pairs at unit level. There is no
-       top-level test of pairs yet, so no run has yet carried a pair through
-       the data mover, the decoders and the NAND model.
    * - coverage and formal targets
      - They join CI once every unit runs at the top level, which is not yet
        the case.
@@ -89,6 +84,17 @@ Weaknesses
 
    * - item
      - reason
+   * - intake closed during a read's restore
+     - The completion unit posts a read from the data mover's copy of
+       ``pnf_rrm``'s final record, which ``pnf_rrm`` sends once the restore
+       request has been taken. The scheduler holds that final until the
+       restore has ended, and closes intake meanwhile so that a returned tag
+       never lands on a live entry. Intake for the whole block therefore
+       stops for the restore's busy time whenever a read ends a retry loop.
+       Retiring the entry at the final and tracking the restore as an owed
+       restore with its own bank count would remove the stall. Seen in the
+       top-level ``die_reset`` case of a reset during a restore, whose
+       descriptor waited at intake; the stall has not been measured.
    * - aborted programs in the stream build
      - A program that was asked for its data still needs its whole page on
        ``s_wdata`` after an abort or an offline, because its buffer is held
@@ -97,9 +103,9 @@ Weaknesses
    * - stream read-ID bound
      - The limit of four open reads per buffer keeps the head page from
        waiting for a read ID. It matters only when more than six programs
-       fetch data at once. With one staged program per channel and no
-       multi-plane grouping that should not happen, and the limit has been
-       exercised only by the unit bench's model of the data mover.
+       fetch data at once, which program pairs make possible (two staged
+       programs on each of the four channels). The limit has been exercised
+       only by the unit bench's model of the data mover.
    * - epoch of a status poll
      - The PHY model starts a new command sequence at every 78h, and the NAND
        model does not tie a status read to an operation, so a 78h poll of an
