@@ -441,10 +441,11 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        automatic reset stops the CE mate's program. A die reset submitted
        once the second retry step's data-out has ended: the read completes
        ABORTED_BY_RESET, and entry 0 of its epoch is written before the next
-       array read on the CE. A die reset while the restore of a loop that
-       decoded at step 1 waits out a feature busy time of 6,000 clocks: the
-       read completes SUCCESS with one retry step, and entry 0 is written
-       again after the FFh and before the next array read on the CE.
+       array read on the CE. A die reset submitted while the restore of a
+       loop that decoded at step 1 waits out a feature busy time of 6,000
+       clocks: the read completes SUCCESS with one retry step, the FFh comes
+       only after the restore's busy time, no entry 0 is written after it,
+       and the restore comes before the next array read on the CE.
      - FFh mid-program with reads queued, DR-4, R-5, busy timeout and
        automatic reset
    * - ``abort``

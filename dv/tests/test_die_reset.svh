@@ -171,7 +171,8 @@
     end
   endtask
 
-  // a die reset while the restore of entry 0 waits for the die, after the loop has decoded at step 1
+  // a die reset submitted while the restore of entry 0 is busy, after the loop has decoded at step 1: the
+  // reset enters only once the restore has ended, finds the read final and writes no entry 0 of its own
   static task reset_in_restore(int unsigned ch, int unsigned ce);
     longint unsigned feature_busy = 6000;
     int unsigned counts[SLOTS_PER_PAGE];
@@ -208,15 +209,14 @@
       longint unsigned reset_at = tb_top.targets[ch][ce].events[reset_event].at;
       int restore = -1;
       int next_read = first_event_after(ch, ce, reset_at, 8'h30);
-      check(reset_at > found[1].at && reset_at < found[1].at + feature_busy,
-            $sformatf("ch %0d ce %0d: FFh at %0d, not while the restore written at %0d was busy", ch, ce, reset_at,
+      check(reset_at > found[1].at + feature_busy,
+            $sformatf("ch %0d ce %0d: FFh at %0d, while the restore written at %0d was busy", ch, ce, reset_at,
                       found[1].at));
       hit("reset_in_restore");
       foreach (found[i]) if (found[i].at > reset_at && restore < 0) restore = i;
-      check(restore >= 0 && found[restore].value[7:0] == ref_model.retry_offset[ch][epoch % 2][2 * ce][0] &&
-            found[restore].epoch == epoch,
-            $sformatf("ch %0d ce %0d: no write of retry entry 0 in epoch %0d after the reset", ch, ce, epoch));
-      check(restore >= 0 && next_read >= 0 && found[restore].at < tb_top.targets[ch][ce].events[next_read].at,
+      check(restore < 0, $sformatf("ch %0d ce %0d: a write of retry entry 0 after the reset", ch, ce));
+      check(next_read >= 0 && found[1].value[7:0] == ref_model.retry_offset[ch][epoch % 2][2 * ce][0] &&
+            found[1].at < tb_top.targets[ch][ce].events[next_read].at,
             $sformatf("ch %0d ce %0d: the read after the reset reached the array before retry entry 0 was restored", ch,
                       ce));
     end

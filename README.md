@@ -59,6 +59,8 @@ ports.
 | `make test-long` | runs the long suites of `dv/suites_long.txt` (further top-level seeds, long measurements, the decoder's long mode), outside CI |
 | `make model` | runs the Murphi models (Debian package `rumur`), outside CI |
 | `make synth` | synthesizes the ring build on ASAP7 unit by unit (the scheduler from its parts) and times the top with every unit netlist |
+| `make synth-stream` | the same for the stream build, every unit at the stream top's parameters |
+| `make planted` | applies each deliberate test bug of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
 
 `.ci/run` installs galois and runs the test command of this table through
@@ -83,7 +85,8 @@ Built and tested at unit level:
   automatic reset after a timeout (also between two retry steps), abort and
   offline sweeps with SWEEP_BUSY cleared by the last marked entry, erase and
   program suspension with its limits, retry dispatch with one recovery per CE,
-  multi-plane erase pairs (`sched` suite, Murphi models)
+  multi-plane pairs of reads, programs and erases with each half completing on
+  its own (`sched` suite, Murphi models)
 - channel sequencer with two contexts per LUN, 256-clock data chunks, 06h and
   85h reselection, 78h polling, busy timeouts, die reset, suspend with one bus
   hold, multi-plane read, program and erase pairs with per-plane status,
@@ -105,7 +108,22 @@ status on all eight channels with SG lists and direct buffers, scrambling on
 and off (`main_path`); reset under traffic and first-clock accesses
 (`reset`); design-review cases DR-1 to DR-3 (`review`); sustained reads
 (`throughput`); malformed descriptors that point into queued commands'
-buffers (`invalid_pointers`).
+buffers (`invalid_pointers`); random reads, programs, erases, suspensions,
+commits, errors and back-pressure on every channel (`random`); the rotating
+pick (`fair_pick`); erase and program suspension with the suspend limit on a
+third erase suspension and the suspend latency (`suspend`); profile, sequence
+table and retry table commits on one live channel, a profile commit during a
+read's data-out and the commit cost (`commit`, `commit_tables`,
+`commit_cost`); read recovery with a retry-table commit in step five, target
+scope and per-die error counts (`recovery`); every t from 8 to 72 with errors
+past t decided by galois (`ecc_levels`); die reset mid-program with reads
+queued, after a busy timeout, during data-out and between retry steps
+(`die_reset`); a channel taken offline with 40 commands queued and an abort
+with a staged program (`abort`); fail, write-protect and timeout statuses
+(`status`); multi-plane read, program and erase pairs with a failing half and
+aborts (`pairs`). Every test checks that each accepted tag completes once,
+the read data against the reference model, and that no command's bus cycles
+mix two epochs.
 
 End to end on the stream build (`pnf_stream_top`, file list
 `rtl/pnf_stream.f`, four channels of four CEs, two decoders) with the same
@@ -114,11 +132,9 @@ channels at every t, the staging-order review case, random traffic with
 back-pressure on every stream, reset in mid-traffic with an offer on every
 port in the first clock after it, and sustained reads.
 
-Top-level tests of suspension and the suspend latency, the epoch commit and
-its cost, read recovery, every t, die reset, abort and offline, and the error
-statuses are in the `top` suite beside the random test. They are listed in the
-known issues until they have passed on the merged tree; the commit tests have
-passed once before the last merge.
+Two top-level tests are listed as known issues: the slow-profile latency
+rounds of `suspend`, where the read to an erasing LUN is never suspended for,
+and the case of `die_reset` listed there until it has run on the merged tree.
 
 ## Measured results
 
