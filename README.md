@@ -143,22 +143,28 @@ and the case of `die_reset` listed there until it has run on the merged tree.
 | data bus busy, ring build, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `top` suite (`throughput`) |
 | buffer release tail at the top level, every page of the window | 1,000 clocks | 511 to 550 clocks | `top` suite (`throughput`) |
 | data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `stream_tests` suite (`stream_throughput`) |
-| commit cost, data bus busy lost by channels 1 to 7 while channel 0 commits a profile and a retry entry ten times under sustained reads | under 1% | 0.00% (96.03% with and without), on a build of the commit tests before the last merge | `top` suite (`commit_cost`) |
+| commit cost, data bus busy lost by channels 1 to 7 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% to 0.01% (96.03% without, 96.03% with 4 commits) | `top` suite (`commit_cost`) |
+| commit cost, long run, 30 commits | under 1% | 0.03% at most | `make test-long` (`commit_cost_long`) |
+| suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset profile | 600 clocks | 328 clocks over 3 rounds; not met with the slow profile (see the known issues) | `top` suite (`suspend`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 328 clocks (reset profile), 192 (two-clock data cycle) | `chan` suite (`tb_pnf_chan_perf`) |
 | program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz, sequencer alone | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
+| program throughput at the top level, 16 programs on one LUN, tPROG 8,000 clocks, at 320 MHz | none set | 363.5 MB/s single-plane, 504.1 MB/s in plane pairs | `make test-long` (`pairs_throughput`) |
 | buffer release tail at 90% load on eight channels | 1,000 clocks | 803 clocks | `dmover` suite (`+throughput`) |
 | host write capacity of the data mover | 0.95 beats per clock | 0.998 | `dmover` suite (`+capacity`) |
 | decoder against galois, 0 to t+8 errors | same correction or failure | every case of t = 8, 40, 72 (all t with `long`) | `bch_dec` suite |
 | encoder against galois | same parity | every t | `bch_enc` suite |
 | scheduler pick order | no tag passes a waiting entry twice | 1,745,532 states, no error | `make model` (`pipe` model) |
-| one-line RTL mutants caught by their unit suites | 30, at most two waived | 30 of 30 killed, none waived | `make mutants` |
-| setup slack at 320 MHz, ASAP7 slow corner, before placement | 0 ps or more | -3,002 ps in `pnf_sched` (two paths through linear priority encoders, since rebuilt as trees and not synthesized again); +452 ps worst over every other unit and the scheduler's table, LUN, channel and event parts | `syn/syn_top.sh build/synth rtl/pnf_ring.f pnf_sched`, `syn/syn_unit.sh` per unit |
-| hold slack, same conditions | 0 ps or more | +15 ps worst (`pnf_sched`) | same |
-| standard cells of the ring build | none set | 2.91 million cells, 413,115 um² (sum of unit runs; `make synth` not yet run end to end) | `syn/syn_unit.sh` per unit, `syn/syn_top.sh ... pnf_sched` |
+| one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed (30 and four of the stream interface), none waived | `make mutants` |
+| setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build | 0 ps or more | -918 ps inside `pnf_sched` (event register, LUN flags, commit, table LUN counters); +1,081 ps worst outside the scheduler | `make synth` |
+| setup slack, scheduler after its second attempt | 0 ps or more | -831 ps between flops | `syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched` |
+| hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
+| standard cells of the ring build | none set | 3.05 million cells, 309,714 flip-flops, 431,359 um² | `make synth` |
+| setup and hold slack, stream build, same conditions | 0 ps or more | +13 ps setup, +35 ps hold (scheduler before its second attempt) | `make synth-stream` |
+| standard cells of the stream build | none set | 1.53 million cells, 151,753 flip-flops, 216,918 um² | `make synth-stream` |
 
-The scheduler alone is 361,278 cells with 44,340 flip-flops. The configuration
-bank went from 286,133 to 262,104 cells. Synthesis results per unit are in
+Both chip runs used the scheduler before its second timing attempt, which
+alone is 477,438 cells and 60,204 um². Synthesis results per unit are in
 `doc/units/synthesis.rst`.
 
 ## Known issues
