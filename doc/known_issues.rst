@@ -52,8 +52,12 @@ Features not built
    * - item
      - reason
    * - coverage and formal targets
-     - They join CI once every unit runs at the top level, which is not yet
-       the case.
+     - Every unit now runs in the top-level tests, so coverage (90% of lines
+       and branches with the test plan's cover points) and formal proofs are
+       due in CI. Neither is built. No coverage is measured, and no
+       SymbiYosys proof of the scheduler's per-block ordering or of the epoch
+       commit exists. The cover points of the top-level tests are printed by
+       each test but not collected.
    * - layout (``make pnr``)
      - Not run. The ring and stream builds are synthesized unit by unit and
        timed before placement only (``make synth``, ``make synth-stream``,
