@@ -87,8 +87,13 @@ Targets not measured
      - With the reset profile, ``suspend`` (``top`` suite) measured a worst
        figure of 328 clocks over three rounds on channel 6, with the CE mate
        erasing and polled in every round and three other CEs streaming. With
-       the slow profile no suspension takes place (see ``suspend`` above), so
-       there is no figure.
+       the slow profile and three streaming CEs no suspension takes place (see
+       ``suspend`` above), so there is no figure. With one streaming CE,
+       ``suspend_latency`` with ``+ROUNDS=2 +STREAMERS=1`` (seed 21) measured
+       328 clocks on channels 0 to 3 (reset profile) and 222 clocks on
+       channels 4 to 7 (slow profile), two rounds each. ``suspend_latency``
+       in ``make test-long`` (eight rounds, three streaming CEs) has not run
+       to its end.
 
 Weaknesses
 ----------

@@ -700,13 +700,19 @@
     int unsigned rounds = 6;
     void'($value$plusargs("ROUNDS=%d", rounds));
     suspend_setup();
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      fork
-        automatic int unsigned channel = ch;
-        suspend_latency_rounds(channel, channel >= NUM_CH / 2, rounds);
-      join_none
-    end
-    wait fork;
+
+    // the completion poller is a child of this process too, so wait fork runs in a block of its own
+    fork
+      begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          fork
+            automatic int unsigned channel = ch;
+            suspend_latency_rounds(channel, channel >= NUM_CH / 2, rounds);
+          join_none
+        end
+        wait fork;
+      end
+    join
     wait_quiet(400_000);
     report_latency();
     check_ring_idle();
