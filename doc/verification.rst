@@ -462,6 +462,8 @@ reset in mid-traffic, first-clock access  ``reset``
 erase and program suspension              ``suspend``, ``random``
 suspend limit reached, reads wait         ``suspend``
 suspend latency, reset and slow profile   ``suspend``
+read with tag 255 passed over by lower    ``fair_pick``
+tags
 ========================================  ================================================
 
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
