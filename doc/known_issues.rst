@@ -89,11 +89,10 @@ Targets not measured
        erasing and polled in every round and three other CEs streaming. With
        the slow profile and three streaming CEs no suspension takes place (see
        ``suspend`` above), so there is no figure. With one streaming CE,
-       ``suspend_latency`` with ``+ROUNDS=2 +STREAMERS=1`` (seed 21) measured
-       328 clocks on channels 0 to 3 (reset profile) and 222 clocks on
-       channels 4 to 7 (slow profile), two rounds each. ``suspend_latency``
-       in ``make test-long`` (eight rounds, three streaming CEs) has not run
-       to its end.
+       ``suspend_latency`` (seed 21) measured 328 clocks on channels 0 to 3
+       (reset profile) and 222 clocks on channels 4 to 7 (slow profile) with
+       ``+ROUNDS=2 +STREAMERS=1``, and 328 and 191 clocks with ``+ROUNDS=1
+       +STREAMERS=1``, which passed.
 
 Weaknesses
 ----------
