@@ -561,6 +561,8 @@ pairing refused (plane, flag, page,       ``pairs``
 chain head, ``EP_MP_FIRST`` invalid)
 program throughput with and without       ``pairs_throughput``
 pairing
+read with tag 255 passed over by lower    ``fair_pick``
+tags
 ========================================  ================================================
 
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
