@@ -32,15 +32,6 @@ has passed on the merged tree.
        should not hold the suspend off. Whether the scheduler sends the
        suspend op to the sequencer at all in these rounds has not been
        checked.
-   * - ``top`` suite: ``die_reset``
-     - In the case of a die reset during the restore of a decoded retry
-       loop, the FFh reaches the bus 6,035 clocks after the restore's EFh,
-       after its 6,000-clock feature busy time, so the reset never meets a
-       running restore and the case's checks fail. Before the last merge of
-       the scheduler the FFh landed inside the busy time and the case passed.
-       The specification gives the outcome of a reset that finds only the
-       restore left, but not whether the reset may wait for a restore that
-       is already on the bus. Every other case of the test passes.
 
 Features not built
 ------------------
@@ -147,6 +138,11 @@ Weaknesses
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.
+   * - suspend between the two events of a pair
+     - Between the two terminal events of a program or erase pair a suspend
+       could be committed for a waiting read. It would take the path of a
+       suspend that finds its operation finished. This follows from reading
+       the design and has not been run.
    * - sequence table space with pairs
      - The multi-plane code of the reset contents takes addresses 41 to 51,
        which leaves 12 free words. Suspend, resume, retry and retry-restore

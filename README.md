@@ -132,9 +132,9 @@ channels at every t, the staging-order review case, random traffic with
 back-pressure on every stream, reset in mid-traffic with an offer on every
 port in the first clock after it, and sustained reads.
 
-Two top-level tests are listed as known issues: the slow-profile latency
-rounds of `suspend`, where the read to an erasing LUN is never suspended for,
-and the case of `die_reset` listed there until it has run on the merged tree.
+One top-level test is listed as a known issue: the slow-profile latency
+rounds of `suspend`, where the read to an erasing LUN is never suspended for
+while three other CEs of the channel stream data out.
 
 ## Measured results
 
