@@ -72,7 +72,12 @@ Targets not measured
        ``suspend_latency`` (seed 21) measured 328 clocks on channels 0 to 3
        (reset profile) and 222 clocks on channels 4 to 7 (slow profile) with
        ``+ROUNDS=2 +STREAMERS=1``, and 328 and 191 clocks with ``+ROUNDS=1
-       +STREAMERS=1``, which passed.
+       +STREAMERS=1``, which passed. In ``make test-long``
+       (``suspend_latency``, eight rounds on all eight channels, three
+       streaming CEs) the erase was suspended in 22 of the 32 reset-profile
+       rounds, worst 328 clocks, and in none of the 32 slow-profile rounds.
+       A read then waited up to 123,181 clocks from its submission to its
+       00h, well after the erase had ended.
 
 Weaknesses
 ----------
