@@ -20,18 +20,22 @@ has passed on the merged tree.
    * - test
      - state
    * - ``top`` suite: ``suspend``
-     - Fails on the three latency rounds of channel 7 (slow profile). The
-       read to the erasing LUN is never suspended for: no 61h reaches the
-       LUN, and the read's 00h comes 5,000 to 10,000 clocks after the erase
-       has ended, 32,000 to 38,000 clocks after the read was sent. The cases
-       of channels 0 to 6 pass. With the reset profile on channel 6 the 61h
-       comes 5,800 to 20,900 clocks after the read was sent. The cause is
-       not yet found. The sequencer arms a suspend in any clock in which its
-       arbiter grants nothing, and it grants only while the executor is
-       idle, so the clocks of a data-out chunk count and streaming alone
-       should not hold the suspend off. Whether the scheduler sends the
-       suspend op to the sequencer at all in these rounds has not been
-       checked.
+     - Fails on the three latency rounds of channel 7 (slow profile): the
+       read to the erasing LUN is never suspended for, and its 00h comes
+       after the erase has ended. With the reset profile on channel 6 the 61h
+       comes 5,800 to 20,900 clocks after the read was sent. The cases of
+       channels 0 to 6 pass. The scheduler never sends the suspend, because
+       the read waits for a page buffer. In round 0 both buffers of the
+       channel were taken by reads of CEs 1 and 2 within 22 clocks after the
+       erase was dispatched and held for about 33,400 and 35,400 clocks,
+       longer than the whole erase. In round 1 the only buffer released
+       during the erase went to a waiting read of CE 2, which the rotation
+       reached first. Keeping one buffer of a channel for a suspend while an
+       erase or program there can still be suspended made the test pass
+       (61h 84 to 323 clocks after the read, worst latency 191 clocks on the
+       slow profile), but it makes every other read of such a channel wait
+       for both buffers, and its cost in read throughput was not measured, so
+       it is not in the design.
 
 Features not built
 ------------------
@@ -129,6 +133,14 @@ Weaknesses
    * - suspend latency bound
      - The 600-clock figure is measured on random channel-level and
        top-level cases, not proved.
+   * - page buffers held through an erase
+     - In the slow-profile rounds of ``suspend``, reads of other CEs held
+       their buffers for 33,000 to 41,000 clocks while both LUNs of CE 0
+       erased, against a 4,000-clock array read and about 8,200 clocks of data
+       out. The cause has not been established. The two erasing LUNs share
+       R/B#, so each polls with 78h every ``POLL_INTERVAL`` (200 clocks), and
+       the polls may take a large share of the bus, but the bus share was not
+       measured.
    * - suspend that finds its operation finished, at the top level
      - The ``suspend`` test ends the operation in the clock its 61h starts on
        the bus, so the suspend program runs against a ready LUN. The narrower
