@@ -717,5 +717,13 @@ Every step keeps its log, exit status, wall-clock time and CPU time in
 time, the sum of the steps' CPU time and the line ``N passed, N failed``,
 which counts the tests of every suite, the mutants and one check each for
 lint and elab. A step that cannot run, such as a suite whose build failed,
-counts as failed. ``CI_JOBS`` (default 4) sets the job count of the suite and
-mutant runners and of the chip build.
+counts as failed. ``CI_JOBS`` (default 4) sets the job count of the suite
+runners and of the chip build, and ``CI_MUTANT_JOBS`` (default, the number of
+cores) that of the mutant runner, which starts once the unit suites and, in
+practice, the chip builds have finished.
+
+The last run of ``.ci/run`` on a clean clone on an eight-core machine, with
+another top-level build and test run on the machine for most of it, took
+2,910 s of wall-clock time and 14,453 s of CPU time, with the unit suites
+(1,490 s) and then the mutants (1,396 s at four jobs) as the longest path. The
+chip builds and their suites ended after 1,666 s.
