@@ -722,8 +722,7 @@ runners and of the chip build, and ``CI_MUTANT_JOBS`` (default, the number of
 cores) that of the mutant runner, which starts once the unit suites and, in
 practice, the chip builds have finished.
 
-The last run of ``.ci/run`` on a clean clone on an eight-core machine, with
-another top-level build and test run on the machine for most of it, took
-2,910 s of wall-clock time and 14,453 s of CPU time, with the unit suites
-(1,490 s) and then the mutants (1,396 s at four jobs) as the longest path. The
-chip builds and their suites ended after 1,666 s.
+The last run of ``.ci/run`` on a clean clone on an otherwise idle eight-core
+machine took 1,904 s of wall-clock time and 14,371 s of CPU time. The unit
+suites (953 s) and then the mutants (929 s) were the longest path, and the
+chip builds and their suites ended after 1,195 s.
