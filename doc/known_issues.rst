@@ -175,9 +175,11 @@ Weaknesses
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.
    * - simulation cost
-     - The chip runs at a few thousand clocks per second in Verilator, most
-       of it in the BCH decoder pool and the NAND models, so a top-level test
-       of a million clocks takes several minutes.
+     - The chip runs at about 1,400 to 2,000 clocks per CPU second in
+       Verilator with traffic on every channel, and a profile shows no single
+       part of the design or testbench that dominates. A top-level test of
+       200,000 to 300,000 clocks takes two to four CPU minutes, so long runs
+       are kept in ``make test-long``.
    * - scheduler at 320 MHz
      - ``pnf_sched`` fails 3,125 ps before placement after two attempts.
        The best figure is from the second, after the counter update was
