@@ -299,11 +299,12 @@ module pnf_axi_master
 
   // read data and write responses by id
   // The ready follows the buffer of the client named by the id, so a client
-  // that stalls its responses never blocks the other one.
+  // that stalls its responses never blocks the other one. The id is undefined
+  // while its valid is low, so the ready is held high then to keep it known.
   assign r_client = m_axi_rid[AXI_ID_W-1 -: CLIENT_W];
   assign b_client = m_axi_bid[AXI_ID_W-1 -: CLIENT_W];
-  assign m_axi_rready = open_q && rbuf_push_ready[r_client];
-  assign m_axi_bready = open_q && bbuf_push_ready[b_client];
+  assign m_axi_rready = open_q && (!m_axi_rvalid || rbuf_push_ready[r_client]);
+  assign m_axi_bready = open_q && (!m_axi_bvalid || bbuf_push_ready[b_client]);
 
   assign r_beat = '{
     data: m_axi_rdata,
