@@ -388,6 +388,9 @@ module tb_pnf_ring_if;
     // normal traffic, both rings wrapping many times
     wait_for("all_descriptors", 200000, taken, NUM_CMDS);
     wait_for("all_completions", 200000, consumed, NUM_CMDS);
+
+    // an entry can be seen in memory before its write response moves CQ_TAIL
+    repeat (50) @(posedge clk);
     check("descriptors_in_order", desc_errors == 0, $sformatf("%0d errors", desc_errors));
     check("completions_in_order", cqe_errors == 0, $sformatf("%0d errors", cqe_errors));
     check("bursts_in_page", burst_errors == 0 && ar_count > 50, $sformatf("%0d bursts", ar_count));
