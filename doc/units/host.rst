@@ -167,9 +167,11 @@ bench                  what it covers
 ``tb_pnf_cfg``         reset values of every register, read-only and unmapped
                        addresses, ring size, doorbell and lock rules, pulses, LUN
                        registers, bank writes against shadow, active and busy banks,
-                       commit and copy with and without a busy shadow, 256 commits
-                       for the epoch wrap, the sequencer ports at full load while the
-                       slave reads the same tables, reset under traffic
+                       commit and copy with and without a busy shadow, writes of 0
+                       to the command registers, 256 commits for the epoch wrap, a
+                       read and a write waiting together (served alternately), the
+                       sequencer ports at full load while the slave reads the same
+                       tables, reset under traffic and during a copy
 ``tb_pnf_fe``          every intake rule in order, disabled CEs and offline channels,
                        pool exhaustion and return, random traffic with
                        back-pressure, descriptor reads, the coalescing rule clock by
@@ -181,7 +183,8 @@ bench                  what it covers
                        full completion ring, read and write errors, reset
 ``tb_pnf_cmpl``        random records from all eleven sources, event filtering,
                        per-source order, a stalled host with every tag held, counter
-                       saturation
+                       saturation, reset with every source offering, after which the
+                       counters read 0 and the held offers are taken
 =====================  ============================================================
 
 Both scripts print the total of the check lines of their benches. The last run
@@ -190,13 +193,14 @@ gave these results.
 ========================  =======  ======  ================================================
 bench                     checks   failed  main figures
 ========================  =======  ======  ================================================
-``tb_pnf_cfg``            262      0       reset load 258 clocks, copy 631 clocks with the
+``tb_pnf_cfg``            274      0       reset load 258 clocks, copy 631 clocks with the
                                            sequencer reading 60% of clocks, 10,000 or more
                                            sequencer reads checked
 ``tb_pnf_fe`` (ring)      19       0       about 10,000 descriptors
 ``tb_pnf_fe`` (stream)    19       0       about 11,000 descriptors
 ``tb_pnf_ring_if``        22       0       400 commands, both rings wrapped
-``tb_pnf_cmpl``           7        0       about 28,000 records, then 66,000 on one LUN
+``tb_pnf_cmpl``           13       0       about 28,000 records, then 66,000 on one LUN,
+                                           then about 6,000 around the reset
 ========================  =======  ======  ================================================
 
 Limitations

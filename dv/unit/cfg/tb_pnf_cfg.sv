@@ -790,6 +790,40 @@ module tb_pnf_cfg;
     end
     check("epoch_wrap", cfg_ch_epoch[5] == 0);
 
+    // a write of 0 to CH_COPY copies nothing
+    sched_cfg_bank_busy[3] = 2'b00;
+    expect_write("ch3_shadow_edit", a_bank(3, 0, 'h200 + 9), 32'h0BAD_C0DE, OKAY);
+    bank_model[3][model_bank(3, 0)]['h200 + 9] = 32'h0BAD_C0DE;
+    expect_write("copy_w0", a_ch(3, 16), 0, OKAY);
+    expect_read("copy_w0_shadow_kept", a_bank(3, 0, 'h200 + 9), 32'h0BAD_C0DE);
+
+    // a read and a write that wait together are served alternately
+    begin
+      string order;
+      logic [31:0] last_written;
+      int read_errors;
+      order = "";
+      last_written = 32'h0000_1234;
+      read_errors = 0;
+      expect_write("alternate_init", A_IRQ_TIMER, last_written, OKAY);
+      fork
+        for (int k = 0; k < 12; k++) begin
+          axi_write(A_IRQ_TIMER, 32'(k + 1), resp);
+          order = {order, "W"};
+          last_written = 32'(k + 1);
+        end
+        for (int k = 0; k < 12; k++) begin
+          logic [31:0] data;
+          axi_read(A_IRQ_TIMER, data, resp);
+          order = {order, "R"};
+          if (data != last_written || resp != OKAY) read_errors++;
+        end
+      join
+      check("alternate_order", order == "WRWRWRWRWRWRWRWRWRWRWRWR" ||
+            order == "RWRWRWRWRWRWRWRWRWRWRWRW", order);
+      check("alternate_read_data", read_errors == 0, $sformatf("%0d reads", read_errors));
+    end
+
     // reset in mid-traffic, then an access in the first clock after reset
     fork
       begin
@@ -813,6 +847,34 @@ module tb_pnf_cfg;
     expect_read("after_reset_seq", a_bank(3, 1, 'h80), pnf_seq_default_pkg::default_mi(6'd0));
     expect_read("after_reset_sq_size", A_SQ_SIZE, 0);
     expect_write("after_reset_unlocked", A_SQ_BASE_LO, 32'h40, OKAY);
+
+    // reset during a copy, then both banks hold the reset contents again
+    expect_write("copy_reset_edit", a_bank(2, 0, 'h200 + 17), 32'h5A5A_A5A5, OKAY);
+    expect_write("copy_reset_commit", a_ch(2, 12), 1, OKAY);
+    seq_active_only = 1'b1;
+    seq_req_percent = 60;
+    seq_drive = 1'b1;
+    fork
+      begin
+        axi_write(a_ch(2, 16), 1, resp);
+      end
+      begin
+        repeat (60) @(posedge clk);
+        rst_n <= 1'b0;
+      end
+    join_any
+    disable fork;
+    seq_drive = 1'b0;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid <= 1'b0;
+    s_axil_bready <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    model_reset();
+    expect_read("copy_reset_epoch", a_ch(2, 8), 32'h0000_1000);
+    read_bank_window("copy_reset_shadow", 2, 0, 1'b1);
+    read_bank_window("copy_reset_active", 2, 1, 1'b1);
+    check_bank_outputs("copy_reset_outputs", 2);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS pnf_cfg");

@@ -305,6 +305,45 @@ module tb_pnf_cmpl;
     check("counter_saturates", cmpl_cfg_err_count[37] == 16'hFFFF && model_err[37] > 65535 &&
           counters_match());
 
+    // reset in mid-traffic with every source offering, so each offer meets the first clock after it
+    fixed_glun = -1;
+    fixed_status = -1;
+    limit = 0;
+    sink_percent = 50;
+    valid_percent = 30;
+    src_enable = 1;
+    repeat (3000) @(posedge clk);
+    valid_percent = 100;
+    @(posedge clk);
+    check("before_reset_busy", sent > received, $sformatf("%0d outstanding", sent - received));
+    rst_n <= 1'b0;
+    @(posedge clk);
+    #1;
+    check("reset_ports_closed", !cmpl_fe_ready && !cmpl_sched_ready && !cmpl_dmover_ready &&
+          cmpl_seq_evt_ready == '0 && !cmpl_fe_rec_valid);
+    check("reset_counters_clear", cmpl_cfg_err_count == '0);
+
+    // records taken before the reset are lost with their tags
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (tag_busy[t]) begin
+        tag_busy[t] = 1'b0;
+        free_tags.push_back(t);
+      end
+    end
+    for (int s = 0; s < NUM_SRC; s++) src_order[s].delete();
+    for (int l = 0; l < NUM_LUNS; l++) model_err[l] = 0;
+    received = sent;
+    repeat (3) @(posedge clk);
+    check("reset_offers_held", fe_cmpl_valid && sched_cmpl_valid && dmover_cmpl_valid &&
+          seq_cmpl_evt_valid == '1 && !cmpl_fe_rec_valid);
+    rst_n <= 1'b1;
+    valid_percent = 30;
+    repeat (5000) @(posedge clk);
+    drain();
+    check("after_reset_records", rec_errors == 0 && received == sent && order_errors == 0,
+          $sformatf("%0d errors, %0d of %0d", rec_errors, received, sent));
+    check("after_reset_counters", counters_match());
+
     $display("sources: fe %0d sched %0d dmover %0d", src_sent[0], src_sent[1], src_sent[2]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS pnf_cmpl");
