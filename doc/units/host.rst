@@ -200,7 +200,7 @@ bench                     checks   failed  main figures
 ``tb_pnf_fe`` (stream)    19       0       about 11,000 descriptors
 ``tb_pnf_ring_if``        22       0       400 commands, both rings wrapped
 ``tb_pnf_cmpl``           13       0       about 28,000 records, then 66,000 on one LUN,
-                                           then about 6,000 around the reset
+                                           then random records around a reset
 ========================  =======  ======  ================================================
 
 Limitations
