@@ -464,6 +464,61 @@ The hold slack at the slow corner is at least 15 ps in every unit timed alone
 ``phy_rb_n`` with its 50 ps minimum input delay to the sequencer's ready
 flop. The fast corner has not been timed.
 
+RAM macros for layout
+---------------------
+
+The layout flow (OpenROAD-flow-scripts) refuses a memory of more than 4,096
+bits. When ``PNF_RAM_MACROS`` is defined, each instance of ``pnf_ram_1p`` or
+``pnf_ram_1r1w`` above that size is built from the platform's macros instead
+of its array, with the same ports and the same one-clock read latency.
+Simulation, lint, ``make elab`` and ``make synth`` leave the macro undefined
+and keep the array. A define of its own is used because Yosys's
+``read_slang`` defines ``SYNTHESIS`` in every flow, which would send
+``make synth`` and the gate-level checks to the macros as well.
+
+================  ========================  =====================================================
+wrapper           macro                     tiling
+================  ========================  =====================================================
+``pnf_ram_1r1w``  ``fakeregfile_128x64``    rows of 128 words by columns of 64 bits
+                                            (``pnf_ram_1r1w_macro``), write mask all ones
+``pnf_ram_1p``    ``fakeram7_256x256``      rows of 256 words by columns of 256 bits
+                                            (``pnf_ram_1p_macro``)
+================  ========================  =====================================================
+
+A 1r1w RAM is not built from the one-port macros because the wrappers read
+and write in the same clock. In both tilings a write enables only the row of
+its address, a read enables only the row of its address, and the row of the
+last read selects the output, so the word read holds until the next read as
+it does in the array. A read of the word written in the same clock returns
+the old word.
+
+The platform's Verilog views of these macros do not match their liberty
+views, so ``syn/macros`` holds simulation models written from the liberty pin
+lists: writes on the rising edge of ``wclk`` (``clk``), reads on the rising
+edge of ``rclk`` (``clk``) with ``ren_in`` (``ce_in`` without ``we_in``), and
+read data held between reads. The flow reads these models only to learn the
+ports and takes the liberty view. ``syn/macros/pnf_ram_macros.f`` lists the
+two tilings and the two models, which the layout flow adds to a build's file
+list. The shapes above 4,096 bits and their macros are these:
+
+=========================  ================  ==============  ===========
+array                      shape             macros each     instances
+=========================  ================  ==============  ===========
+``pnf_fe`` command RAM     1r1w 256 x 512    16              1
+``pnf_cfg`` retry tables   1r1w 256 x 32     2               16
+``pnf_bch_dec`` flip list  1r1w 72 x 262     5               one per decoder
+``pnf_cmpl`` records       1r1w 256 x 68     4               1
+``pnf_sched`` payloads     1r1w 256 x 61     2               1
+``pnf_pbuf`` page buffers  1p 576 x 256      3               two per channel
+``pnf_dmover`` SG RAM      1p 256 x 256      1               1
+``pnf_dmover`` SG RAM      1p 128 x 256      1               1 (stream build)
+=========================  ================  ==============  ===========
+
+The ``ram`` suite (``dv/unit/ram/run.sh``) runs each tiling beside the array
+at every shape of the table for 40,000 clocks of random reads and writes, one
+read in eight at the address written in the same clock, and requires the
+same read data in every clock after a read of a written word.
+
 Not run
 -------
 

@@ -1,4 +1,4 @@
-// one-port synchronous ram; the behavioral array stands in for a macro
+// one-port synchronous ram; the behavioral array stands in for a macro in simulation
 module pnf_ram_1p #(
   parameter int unsigned DEPTH = 576,
   parameter int unsigned WIDTH = 256,
@@ -12,17 +12,39 @@ module pnf_ram_1p #(
   output logic [WIDTH-1:0]  ram_rdata
 );
 
-  logic [WIDTH-1:0] mem [DEPTH];
+  // The layout flow refuses arrays above 4,096 bits, so it defines PNF_RAM_MACROS
+  // and gets platform macros. Simulation, lint and the other Yosys flows keep the array.
+`ifdef PNF_RAM_MACROS
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (ram_en && ram_we) begin
-      mem[ram_addr] <= ram_wdata;
+  if (USE_MACRO) begin : g_macro
+    pnf_ram_1p_macro #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+    ) u_macro (
+      .clk      (clk),
+      .ram_en   (ram_en),
+      .ram_we   (ram_we),
+      .ram_addr (ram_addr),
+      .ram_wdata(ram_wdata),
+      .ram_rdata(ram_rdata)
+    );
+  end else begin : g_array
+    logic [WIDTH-1:0] mem [DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (ram_en && ram_we) begin
+        mem[ram_addr] <= ram_wdata;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (ram_en && !ram_we) begin
-      ram_rdata <= mem[ram_addr];
+    always_ff @(posedge clk) begin
+      if (ram_en && !ram_we) begin
+        ram_rdata <= mem[ram_addr];
+      end
     end
   end
 

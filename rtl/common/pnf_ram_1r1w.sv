@@ -13,17 +13,40 @@ module pnf_ram_1r1w #(
   output logic [WIDTH-1:0]  ram_rdata
 );
 
-  logic [WIDTH-1:0] mem [DEPTH];
+  // The layout flow refuses arrays above 4,096 bits, so it defines PNF_RAM_MACROS
+  // and gets platform macros. Simulation, lint and the other Yosys flows keep the array.
+`ifdef PNF_RAM_MACROS
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (ram_we) begin
-      mem[ram_waddr] <= ram_wdata;
+  if (USE_MACRO) begin : g_macro
+    pnf_ram_1r1w_macro #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+    ) u_macro (
+      .clk      (clk),
+      .ram_we   (ram_we),
+      .ram_waddr(ram_waddr),
+      .ram_wdata(ram_wdata),
+      .ram_re   (ram_re),
+      .ram_raddr(ram_raddr),
+      .ram_rdata(ram_rdata)
+    );
+  end else begin : g_array
+    logic [WIDTH-1:0] mem [DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (ram_we) begin
+        mem[ram_waddr] <= ram_wdata;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (ram_re) begin
-      ram_rdata <= mem[ram_raddr];
+    always_ff @(posedge clk) begin
+      if (ram_re) begin
+        ram_rdata <= mem[ram_raddr];
+      end
     end
   end
 
