@@ -680,7 +680,7 @@ Long runs
 ``make test-long`` runs the suites of ``dv/suites_long.txt``, which CI never
 runs: further seeds of the top-level tests with longer watchdogs
 (``dv/run_top.sh --long``, the ``long`` list in that script) and the decoder
-suite's long mode, which checks every t. In a suite list, ``{build}`` marks
+suite's long mode, which checks every t with more cases. In a suite list, ``{build}`` marks
 where the runner puts the suite's build folder, and it is added last
 otherwise. A top-level test gets one second of wall-clock time for every 200
 clocks of its watchdog, and 20 minutes at least.

@@ -11,17 +11,19 @@ if [ "$mode" = long ]; then
   sets="9:48 1:16 2:16 3:16 4:16 5:16 6:16 7:16 8:16"
   seed=7
 else
-  sets="9:12 1:9 5:9"
+  sets="9:12 1:9 5:9 2,4,7:6 3,6,8:6"
   seed=1
 fi
 
-# galois takes about a second per codeword, so each t gets its own process beside the builds
+# galois takes about a second per codeword, so each set of levels gets its own process beside
+# the builds; six cases of a level give 0, 1, t - 1, t, t + 1 and t + 8 errors
 pids=""
 for set in $sets; do
-  level=${set%%:*}
+  levels=${set%%:*}
   cases=${set##*:}
-  python3 "$here/gen_vectors.py" --seed $((seed + level)) --levels "$level" --cases "$cases" \
-    --out "$build/vectors_$level.txt" > "$build/gen_$level.log" 2>&1 &
+  first=${levels%%,*}
+  python3 "$here/gen_vectors.py" --seed $((seed + first)) --levels "$levels" --cases "$cases" \
+    --out "$build/vectors_$first.txt" > "$build/gen_$first.log" 2>&1 &
   pids="$pids $!"
 done
 

@@ -181,6 +181,17 @@ module tb_pnf_fe #(
   int               verdict_seen [3];
   int               tag_errors = 0;
 
+  // tag sequence: 0 to 255 after reset, then each tag in the order its completion entry leaves
+  int               tag_seq [$];
+  int               tag_seq_index = 0;
+  int               seq_errors = 0;
+
+  function automatic void tag_seq_reset();
+    tag_seq.delete();
+    tag_seq_index = 0;
+    for (int t = 0; t < NUM_TAGS; t++) tag_seq.push_back(t);
+  endfunction
+
   // sources and sinks
   bit    send_enable = 1'b0;
   bit    cmpl_enable = 1'b0;
@@ -248,6 +259,11 @@ module tb_pnf_fe #(
       tag_errors++;
       $display("  tag %0d handed out twice", tag);
     end
+    if (tag_seq_index >= tag_seq.size() || int'(tag) != tag_seq[tag_seq_index]) begin
+      seq_errors++;
+      if (seq_errors < 4) $display("  intake %0d got tag %0d out of sequence", tag_seq_index, tag);
+    end
+    tag_seq_index++;
     tag_busy[tag] = 1'b1;
     tag_done_sent[tag] = 1'b0;
     tag_desc[tag] = expected.desc;
@@ -300,6 +316,7 @@ module tb_pnf_fe #(
       end
       tag_busy[t] = 1'b0;
       busy_count--;
+      tag_seq.push_back(t);
     end
   end
 
@@ -400,6 +417,7 @@ module tb_pnf_fe #(
     int accepted_before;
 
     void'($urandom(SEED));
+    tag_seq_reset();
     rst_n = 1'b0;
     cfg_init_done = 1'b0;
     cfg_ch_offline = '0;
@@ -537,6 +555,8 @@ module tb_pnf_fe #(
     send_enable = 1'b0;
     wait_idle();
     check("random_intake", intake_errors == 0 && tag_errors == 0, $sformatf("%0d errors", intake_errors));
+    check("tag_sequence", seq_errors == 0 && tag_seq_index > 1000,
+          $sformatf("%0d of %0d intakes out of sequence", seq_errors, tag_seq_index));
     check("random_cqe", cqe_errors == 0 && cqe_count == intake_count,
           $sformatf("%0d errors, %0d entries for %0d commands", cqe_errors, cqe_count, intake_count));
     check("desc_reads", desc_read_errors == 0 && desc_reads > 1000,
@@ -595,6 +615,8 @@ module tb_pnf_fe #(
       tag_done_sent[t] = 1'b0;
     end
     busy_count = 0;
+    tag_seq_reset();
+    seq_errors = 0;
     model_pending = 0;
     model_status = 1'b0;
     rst_n <= 1'b1;
@@ -608,6 +630,8 @@ module tb_pnf_fe #(
     wait_idle();
     check("after_reset_traffic", intake_count - accepted_before == 20 && intake_errors == 0 &&
           tag_errors == 0 && cqe_errors == 0 && fe_cfg_tags_free == 256);
+    check("tag_sequence_after_reset", seq_errors == 0 && tag_seq_index == 20,
+          $sformatf("%0d of %0d intakes out of sequence", seq_errors, tag_seq_index));
 
     clear_irq();
     repeat (2) @(posedge clk);
