@@ -517,8 +517,8 @@ requests address the buffer, and that read data returns exactly
 
 ``dv/unit/bch_dec/run.sh`` generates vectors with galois, builds the ring and
 stream geometries and runs both. It runs every level, with 12 cases at t = 72,
-9 at t = 8 and t = 40 and 6 at each other level, the six being 0, 1, t - 1,
-t, t + 1 and t + 8 errors (66 cases). ``run.sh <folder> long`` runs every level
+9 at t = 8 and t = 40 and 6 at each other level, among them t + 1 and t + 8
+errors (66 cases). ``run.sh <folder> long`` runs every level
 with more cases. Per level the cases have 0 to t errors and t + 1 to t + 8
 errors on random positions, errors packed into one word, in the parity only,
 on the first and last codeword bits, on the metadata bytes, and flips in the

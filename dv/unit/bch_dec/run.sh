@@ -16,7 +16,7 @@ else
 fi
 
 # galois takes about a second per codeword, so each set of levels gets its own process beside
-# the builds; six cases of a level give 0, 1, t - 1, t, t + 1 and t + 8 errors
+# the builds. Six cases of a level reach the t + 1 and t + 8 error cases of the generator.
 pids=""
 for set in $sets; do
   levels=${set%%:*}
