@@ -174,9 +174,11 @@ bench                  what it covers
                        tables, reset under traffic and during a copy
 ``tb_pnf_fe``          every intake rule in order, disabled CEs and offline channels,
                        pool exhaustion and return, random traffic with
-                       back-pressure, descriptor reads, the coalescing rule clock by
-                       clock, reset under traffic; run in the ring and the stream
-                       geometry
+                       back-pressure, descriptor reads, the tag of every intake
+                       against the tag sequence of the stream section, the
+                       coalescing rule clock by clock, an entry pending longer than
+                       the longest timer, reset under traffic; run in the ring and
+                       the stream geometry
 ``tb_pnf_ring_if``     a host memory model with random latency and back-pressure,
                        400 commands through a 13-entry submission ring and a 5-entry
                        completion ring, a doorbell in the clock the head wraps, a
@@ -196,8 +198,8 @@ bench                     checks   failed  main figures
 ``tb_pnf_cfg``            274      0       reset load 258 clocks, copy 631 clocks with the
                                            sequencer reading 60% of clocks, 10,000 or more
                                            sequencer reads checked
-``tb_pnf_fe`` (ring)      19       0       about 10,000 descriptors
-``tb_pnf_fe`` (stream)    19       0       about 11,000 descriptors
+``tb_pnf_fe`` (ring)      26       0       about 10,000 descriptors
+``tb_pnf_fe`` (stream)    26       0       about 11,000 descriptors
 ``tb_pnf_ring_if``        22       0       400 commands, both rings wrapped
 ``tb_pnf_cmpl``           13       0       about 28,000 records, then 66,000 on one LUN,
                                            then random records around a reset

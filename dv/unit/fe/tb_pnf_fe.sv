@@ -594,6 +594,18 @@ module tb_pnf_fe #(
       send_list.push_back(d);
       wait_idle();
       check("irq_threshold_zero", fe_cfg_irq_status && irq);
+
+      // an entry pending longer than the longest timer, then the timer turned on
+      clear_irq();
+      cfg_irq = '{enable: 1'b1, count_threshold: 8'd200, timer: 16'd0};
+      send_list.push_back(d);
+      wait_idle();
+      repeat (70000) @(posedge clk);
+      check("irq_long_pending", !fe_cfg_irq_status && !irq);
+      cfg_irq = '{enable: 1'b1, count_threshold: 8'd200, timer: 16'hFFFF};
+      repeat (3) @(posedge clk);
+      check("irq_timer_after_long_pending", fe_cfg_irq_status && irq);
+      clear_irq();
     end
     check("irq_model", irq_errors == 0 && irq_sets > 50, $sformatf("%0d errors, %0d sets", irq_errors, irq_sets));
 
