@@ -374,7 +374,9 @@ testbench          what it covers
                    reorders read data and write responses between IDs, injects
                    SLVERR and applies random back-pressure. Read data, final
                    memory contents, response codes, attributes, W order and the
-                   32-burst limit are checked. One client stalls its write
+                   32-burst limit are checked, and the limit must be reached.
+                   A reset in mid-traffic is followed by requests offered in
+                   the first clock after it. One client stalls its write
                    responses for 3,000 clocks while the other must keep
                    completing writes.
 ``dmover``         Eight ``pnf_pbuf`` channels with a sequencer model, decoder

@@ -603,7 +603,8 @@ module tb_pnf_axi_master;
       check(memory.exists(addr) && memory[addr] == golden[addr],
             $sformatf("memory word %h", addr));
     end
-    check(outstanding_max <= HMEM_MAX_OUTSTANDING,
+    // the limit must be reached, not only kept
+    check(outstanding_max == HMEM_MAX_OUTSTANDING,
           $sformatf("outstanding bursts peak %0d", outstanding_max));
     check(ring_writes_in_stall > 0, "ring client writes complete while the other client stalls its responses");
     check(saw_read_error && saw_write_error, "error responses seen");
