@@ -165,7 +165,8 @@ from the specification and runs with the checkers bound.
 bench                  what it covers
 =====================  ============================================================
 ``tb_pnf_cfg``         reset values of every register, read-only and unmapped
-                       addresses, ring size, doorbell and lock rules, pulses, LUN
+                       addresses, partial and empty write strobes, address bits
+                       1:0, ring size, doorbell and lock rules, pulses, LUN
                        registers, bank writes against shadow, active and busy banks,
                        commit and copy with and without a busy shadow, writes of 0
                        to the command registers, 256 commits for the epoch wrap, a
@@ -195,7 +196,7 @@ gave these results.
 ========================  =======  ======  ================================================
 bench                     checks   failed  main figures
 ========================  =======  ======  ================================================
-``tb_pnf_cfg``            274      0       reset load 258 clocks, copy 631 clocks with the
+``tb_pnf_cfg``            280      0       reset load 258 clocks, copy 631 clocks with the
                                            sequencer reading 60% of clocks, 10,000 or more
                                            sequencer reads checked
 ``tb_pnf_fe`` (ring)      26       0       about 10,000 descriptors

@@ -266,6 +266,8 @@ module tb_pnf_cfg;
   endfunction
 
   // axi4-lite master
+  logic [3:0] write_strobe = 4'hF;
+
   task automatic axi_write(input logic [19:0] addr, input logic [31:0] data, output logic [1:0] resp);
     int aw_delay;
     int w_delay;
@@ -283,7 +285,7 @@ module tb_pnf_cfg;
         repeat (w_delay) @(posedge clk);
         s_axil_wvalid <= 1'b1;
         s_axil_wdata <= data;
-        s_axil_wstrb <= 4'hF;
+        s_axil_wstrb <= write_strobe;
         do @(posedge clk); while (!s_axil_wready);
         s_axil_wvalid <= 1'b0;
       end
@@ -789,6 +791,19 @@ module tb_pnf_cfg;
       if (resp != OKAY) break;
     end
     check("epoch_wrap", cfg_ch_epoch[5] == 0);
+
+    // partial strobes write the whole word, and address bits 1:0 are ignored
+    write_strobe = 4'b0001;
+    expect_write("strobe_partial", A_IRQ_TIMER, 32'h0000_ABCD, OKAY);
+    write_strobe = 4'hF;
+    expect_read("strobe_full_word", A_IRQ_TIMER, 32'h0000_ABCD);
+    expect_write("addr_low_bits_write", A_IRQ_TIMER + 20'h3, 32'h0000_5678, OKAY);
+    expect_read("addr_low_bits_read", A_IRQ_TIMER + 20'h1, 32'h0000_5678);
+    write_strobe = 4'b0000;
+    expect_write("strobe_none_bank", a_bank(3, 0, 'h200 + 10), 32'h1357_9BDF, OKAY);
+    write_strobe = 4'hF;
+    bank_model[3][model_bank(3, 0)]['h200 + 10] = 32'h1357_9BDF;
+    expect_read("strobe_none_bank_rb", a_bank(3, 0, 'h200 + 10), 32'h1357_9BDF);
 
     // a write of 0 to CH_COPY copies nothing
     sched_cfg_bank_busy[3] = 2'b00;
