@@ -182,8 +182,10 @@ bench                  what it covers
                        the stream geometry
 ``tb_pnf_ring_if``     a host memory model with random latency and back-pressure,
                        400 commands through a 13-entry submission ring and a 5-entry
-                       completion ring, a doorbell in the clock the head wraps, a
-                       full completion ring, read and write errors, reset
+                       completion ring, a doorbell in the clock the head wraps, the
+                       fetch rules (one burst in flight, up to four descriptors from
+                       the head, never past the tail or the ring end), a full
+                       completion ring, read and write errors, reset
 ``tb_pnf_cmpl``        random records from all eleven sources, event filtering,
                        per-source order, a stalled host with every tag held, counter
                        saturation, reset with every source offering, after which the
@@ -201,7 +203,7 @@ bench                     checks   failed  main figures
                                            sequencer reads checked
 ``tb_pnf_fe`` (ring)      26       0       about 10,000 descriptors
 ``tb_pnf_fe`` (stream)    26       0       about 11,000 descriptors
-``tb_pnf_ring_if``        22       0       400 commands, both rings wrapped
+``tb_pnf_ring_if``        24       0       400 commands, both rings wrapped
 ``tb_pnf_cmpl``           13       0       about 28,000 records, then 66,000 on one LUN,
                                            then random records around a reset
 ========================  =======  ======  ================================================

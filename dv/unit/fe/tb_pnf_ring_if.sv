@@ -114,19 +114,51 @@ module tb_pnf_ring_if;
 
   burst_t read_bursts [$];
 
+  // fetch rules: one burst in flight, up to four whole descriptors from the fetch
+  // pointer, never past the tail last rung or the end of the ring
+  int open_bursts = 0;
+  int fetch_next = 0;
+  int doorbell_tail = 0;
+  int fetch_errors = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      doorbell_tail = 0;
+    end else if (cfg_sq_doorbell_valid) begin
+      doorbell_tail = int'(cfg_sq_doorbell_tail);
+    end
+  end
+
   always @(posedge clk) begin
     hmem_ring_ar_ready <= ($urandom_range(0, 2) != 0);
     if (!rst_n) begin
       read_bursts.delete();
       hmem_ring_r_valid <= 1'b0;
+      open_bursts = 0;
+      fetch_next = 0;
     end else if (ring_hmem_ar_valid && hmem_ring_ar_ready) begin
+      int index;
+      int count;
       read_bursts.push_back('{addr: ring_hmem_ar.addr, beats: ring_hmem_ar.len + 1,
                               delay: $urandom_range(2, 20)});
       ar_count++;
       if ((ring_hmem_ar.addr[11:0] + 32 * (ring_hmem_ar.len + 1)) > 4096) burst_errors++;
+      index = int'((ring_hmem_ar.addr - SQ_BASE) >> 6);
+      count = (int'(ring_hmem_ar.len) + 1) / 2;
+      if (open_bursts != 0 || ring_hmem_ar.len[0] != 1'b1 || count > 4 || index != fetch_next ||
+          index + count > SQ_SIZE || (doorbell_tail - index + SQ_SIZE) % SQ_SIZE < count) begin
+        fetch_errors++;
+        if (fetch_errors < 4) begin
+          $display("  fetch of %0d at %0d: next %0d, tail %0d, %0d open", count, index, fetch_next,
+                   doorbell_tail, open_bursts);
+        end
+      end
+      fetch_next = (index + count) % SQ_SIZE;
+      open_bursts++;
     end
     if (hmem_ring_r_valid && ring_hmem_r_ready) begin
       hmem_ring_r_valid <= 1'b0;
+      if (hmem_ring_r.last) open_bursts--;
     end
     if (rst_n && !(hmem_ring_r_valid && !ring_hmem_r_ready) && read_bursts.size() > 0) begin
       if (read_bursts[0].delay > 0) begin
@@ -394,6 +426,7 @@ module tb_pnf_ring_if;
     check("descriptors_in_order", desc_errors == 0, $sformatf("%0d errors", desc_errors));
     check("completions_in_order", cqe_errors == 0, $sformatf("%0d errors", cqe_errors));
     check("bursts_in_page", burst_errors == 0 && ar_count > 50, $sformatf("%0d bursts", ar_count));
+    check("fetch_rules", fetch_errors == 0, $sformatf("%0d bad bursts", fetch_errors));
     check("cqe_strobes", strobe_errors == 0);
     check("sq_head_final", sq_head() == NUM_CMDS % SQ_SIZE && !ring_cfg_sq_head[15]);
     check("cq_tail_final", int'(ring_cfg_cq_tail[14:0]) == NUM_CMDS % CQ_SIZE && !ring_cfg_cq_tail[15]);
@@ -487,6 +520,7 @@ module tb_pnf_ring_if;
     wait_for("after_reset_descriptors", 5000, taken, 3);
     wait_for("after_reset_completions", 5000, consumed, 3);
     check("after_reset_data", desc_errors == 0 && cqe_errors == 0);
+    check("fetch_rules_end", fetch_errors == 0, $sformatf("%0d bad bursts", fetch_errors));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS pnf_ring_if");
