@@ -509,6 +509,7 @@ array                      shape             macros each     instances
 ``pnf_bch_dec`` flip list  1r1w 72 x 262     5               one per decoder
 ``pnf_cmpl`` records       1r1w 256 x 68     4               1
 ``pnf_sched`` payloads     1r1w 256 x 61     2               1
+``pnf_sched`` partners     1r1w 256 x 21     2               2
 ``pnf_pbuf`` page buffers  1p 576 x 256      3               two per channel
 ``pnf_dmover`` SG RAM      1p 256 x 256      1               1
 ``pnf_dmover`` SG RAM      1p 128 x 256      1               1 (stream build)

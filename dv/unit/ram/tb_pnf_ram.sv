@@ -3,9 +3,9 @@
 module tb_pnf_ram;
 
   // shapes of the rams in both builds that hold more than 4,096 bits
-  localparam int NUM_1R1W = 5;
-  localparam int DEPTHS_1R1W [NUM_1R1W] = '{256, 256, 72, 256, 256};
-  localparam int WIDTHS_1R1W [NUM_1R1W] = '{512, 32, 262, 68, 61};
+  localparam int NUM_1R1W = 6;
+  localparam int DEPTHS_1R1W [NUM_1R1W] = '{256, 256, 72, 256, 256, 256};
+  localparam int WIDTHS_1R1W [NUM_1R1W] = '{512, 32, 262, 68, 61, 21};
   localparam int NUM_1P = 3;
   localparam int DEPTHS_1P [NUM_1P] = '{576, 256, 128};
   localparam int WIDTHS_1P [NUM_1P] = '{256, 256, 256};
