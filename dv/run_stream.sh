@@ -42,6 +42,7 @@ log="$build/build.log"
 
 # the build is skipped when its sources and options match the last good build
 stamp=$( (
+  echo "${PNF_COVERAGE:-}"
   cat "$0" "$root/rtl/pnf_stream.f" "$root/rtl/pnf_stream_chk.f"
   find "$root/rtl" "$root/dv/tb" "$root/dv/tests" "$root/dv/models" "$root/dv/refmodel" \
     -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat
@@ -50,7 +51,7 @@ if [ -x "$build/obj/tb_stream_top" ] && [ "$(cat "$build/obj/stamp" 2> /dev/null
   echo "build of tb_stream_top is up to date"
 else
   rm -f "$build/obj/stamp"
-  verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-6}" --output-groups 32 \
+  verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-6}" ${PNF_COVERAGE:-} --output-groups 32 \
     --output-split 20000 --output-split-cfuncs 2000 \
     --timescale 1ns/1ps --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
@@ -83,7 +84,7 @@ run_one() {
   local name=$1 seed=$2 watchdog=$3
   timeout 1800 "$build/obj/tb_stream_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+error+limit+1000 > "$build/$name.log" 2>&1
+    +verilator+error+limit+1000 +verilator+coverage+file+"$build/$name.dat" > "$build/$name.log" 2>&1
   if grep -q "^TEST $name PASS" "$build/$name.log" && ! grep -q "%Error" "$build/$name.log"; then
     echo "PASS $name (seed $seed)"
   else

@@ -5,7 +5,9 @@ Each suite command gets its own build folder, in place of {build} or else as
 its last argument, and must end its output with a line 'N passed, N failed'. A suite that exits non-zero with no
 failing test, prints no such line or runs past its time limit counts as one
 failure. Tests named in dv/known_issues.txt may fail without failing the run;
-they are still run and reported.
+they are still run and reported. With --coverage every suite builds with
+Verilator's line and user coverage and each run leaves a .dat file in the
+suite's build folder, after the files of any earlier run have been removed.
 """
 import argparse
 import concurrent.futures
@@ -17,6 +19,7 @@ import time
 
 RESULT = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 FAILED_TEST = re.compile(r"^FAIL[: ]\s*(\S+)")
+COVERAGE_FLAGS = "--coverage-line --coverage-user"
 
 
 def read_list(path):
@@ -29,9 +32,17 @@ def read_list(path):
     return entries
 
 
-def run_suite(name, command, build, timeout):
+def run_suite(name, command, build, timeout, coverage):
     folder = os.path.join(build, name)
     os.makedirs(folder, exist_ok=True)
+    env = dict(os.environ)
+    env.pop("PNF_COVERAGE", None)
+    if coverage:
+        env["PNF_COVERAGE"] = COVERAGE_FLAGS
+        for parent, _, files in os.walk(folder):
+            for file in files:
+                if file.endswith(".dat") and not file.endswith("__verFiles.dat"):
+                    os.remove(os.path.join(parent, file))
     log_path = os.path.join(build, name + ".log")
     start = time.time()
     with open(log_path, "w") as log:
@@ -42,7 +53,7 @@ def run_suite(name, command, build, timeout):
             else:
                 words.append(folder)
             proc = subprocess.run(words, stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=timeout)
+                                  stderr=subprocess.STDOUT, timeout=timeout, env=env)
             code = proc.returncode
         except subprocess.TimeoutExpired:
             code = "timeout"
@@ -80,6 +91,7 @@ def main():
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--skip", nargs="*", default=[])
     parser.add_argument("--passed", help="file that receives the names of the suites with no failure")
+    parser.add_argument("--coverage", action="store_true", help="build and run with coverage")
     args = parser.parse_args()
 
     suites = []
@@ -99,7 +111,8 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        jobs = [pool.submit(run_suite, name, command, args.build, args.timeout)
+        jobs = [pool.submit(run_suite, name, command, args.build, args.timeout,
+                            args.coverage)
                 for name, command in suites]
         for job in concurrent.futures.as_completed(jobs):
             results.append(job.result())

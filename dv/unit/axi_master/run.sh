@@ -5,7 +5,7 @@ build=${1:?build folder}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 mkdir -p "$build"
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_pnf_axi_master -Mdir "$build/obj" -o tb \
   "$root/rtl/common/pnf_pkg.sv" \
   "$root/rtl/dmover/pnf_dmover_fifo.sv" \
@@ -16,7 +16,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 passed=0
 failed=0
 for seed in 1 2 3; do
-  "$build/obj/tb" +seed=$seed > "$build/seed$seed.log" 2>&1 || true
+  "$build/obj/tb" +seed=$seed +verilator+coverage+file+"$build/seed$seed.dat" > "$build/seed$seed.log" 2>&1 || true
   grep -E "^(PASS|FAIL)" "$build/seed$seed.log" || true
   p=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\1/p' "$build/seed$seed.log")
   f=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\2/p' "$build/seed$seed.log")

@@ -29,7 +29,7 @@ done
 compile() {
   name=$1
   shift
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 -j 4 \
+  verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 -j 4 \
     -Mdir "$build/$name" --top-module tb_pnf_bch_dec_pool "$@" \
     "$here/tb.vlt" \
     "$root/rtl/common/pnf_pkg.sv" \
@@ -67,7 +67,7 @@ passed=0
 failed=0
 for name in ring stream; do
   echo "bch_dec: $name build"
-  "$build/$name/Vtb_pnf_bch_dec_pool" +vectors="$build/vectors.txt" +seed=$seed > "$build/sim_$name.log" 2>&1 || true
+  "$build/$name/Vtb_pnf_bch_dec_pool" +vectors="$build/vectors.txt" +seed=$seed +verilator+coverage+file+"$build/sim_$name.dat" > "$build/sim_$name.log" 2>&1 || true
   grep -v '^- ' "$build/sim_$name.log" | grep -v ' passed, .* failed$' || true
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/sim_$name.log" | tail -n 1)
   if [ -z "$line" ]; then

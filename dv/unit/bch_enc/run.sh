@@ -10,7 +10,7 @@ python3 "$here/gen_vectors.py" --seed 1 --per-level 5 --out "$build/vectors.hex"
 vectors_pid=$!
 
 # the generated model is large and runs briefly, so it is compiled without optimization
-verilator --binary --timing --assert -Wno-fatal -j 0 \
+verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -j 0 \
   --x-assign unique --x-initial unique \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module tb_bch_enc -Mdir "$build/obj" \
@@ -33,7 +33,7 @@ if [ "$build_status" -ne 0 ] || [ "$vectors_status" -ne 0 ]; then
   exit 2
 fi
 
-"$build/obj/Vtb_bch_enc" +vectors="$build/vectors.hex" +verilator+rand+reset+2 +verilator+seed+11 \
+"$build/obj/Vtb_bch_enc" +vectors="$build/vectors.hex" +verilator+rand+reset+2 +verilator+seed+11 +verilator+coverage+file+"$build/sim.dat" \
   >"$build/sim.log" 2>&1
 sim_status=$?
 grep -E '^(PASS|FAIL)' "$build/sim.log"

@@ -2,7 +2,7 @@
 build=${1:?build folder}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$build"
-verilator --binary --timing --assert --build-jobs 4 -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --timing --assert ${PNF_COVERAGE:-} --build-jobs 4 -Wno-fatal -Wno-lint -Wno-style \
   -Mdir "$build/obj" --top-module tb_pnf_cfg \
   "$root/rtl/common/pnf_pkg.sv" \
   "$root/rtl/common/pnf_seq_default_pkg.sv" \
@@ -16,5 +16,5 @@ verilator --binary --timing --assert --build-jobs 4 -Wno-fatal -Wno-lint -Wno-st
   echo "build failed"
   exit 2
 }
-"$build/obj/Vtb_pnf_cfg" | tee "$build/sim.log"
+"$build/obj/Vtb_pnf_cfg" +verilator+coverage+file+"$build/sim.dat" | tee "$build/sim.log"
 grep -q '^PASS pnf_cfg' "$build/sim.log"

@@ -24,7 +24,7 @@ tests="tb_pnf_chan tb_pnf_chan_perf"
 mkdir -p "$build"
 
 for tb in $tests; do
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
     -Mdir "$build/$tb" --top-module "$tb" $src "$root/dv/unit/chan/$tb.sv" \
     > "$build/$tb.build.log" 2>&1 &
 done
@@ -42,7 +42,7 @@ done
 passed=0
 failed=0
 for tb in $tests; do
-  "$build/$tb/V$tb" +verilator+error+limit+1000 > "$build/$tb.log" 2>&1
+  "$build/$tb/V$tb" +verilator+error+limit+1000 +verilator+coverage+file+"$build/$tb.dat" > "$build/$tb.log" 2>&1
   grep -vE '^[0-9]+ passed, [0-9]+ failed|^- ' "$build/$tb.log"
   counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/$tb.log" | tail -1)
   if [ -z "$counts" ]; then

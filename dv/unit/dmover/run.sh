@@ -5,7 +5,7 @@ build=${1:?build folder}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 mkdir -p "$build"
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_pnf_dmover -Mdir "$build/obj" -o tb \
   "$root/rtl/common/pnf_pkg.sv" \
   "$root/rtl/common/pnf_ram_1p.sv" \
@@ -27,7 +27,7 @@ failed=0
 for run in "+seed=1" "+seed=2" "+seed=3" "+seed=4 +throughput" "+seed=5 +capacity" "+seed=6 +reset" \
     "+seed=7 +directed"; do
   name=$(echo "$run" | tr -c 'a-z0-9\n' '_')
-  "$build/obj/tb" $run > "$build/$name.log" 2>&1 || true
+  "$build/obj/tb" $run +verilator+coverage+file+"$build/$name.dat" > "$build/$name.log" 2>&1 || true
   grep -E "^(PASS|FAIL)|write beats" "$build/$name.log" || true
   p=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\1/p' "$build/$name.log")
   f=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\2/p' "$build/$name.log")

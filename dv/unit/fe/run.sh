@@ -10,13 +10,13 @@ run_bench() {
   name=$1
   top=$2
   shift 2
-  verilator --binary --timing --assert --build-jobs 4 -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --timing --assert ${PNF_COVERAGE:-} --build-jobs 4 -Wno-fatal -Wno-lint -Wno-style \
     -Mdir "$build/$name" --top-module "$top" "$@" > "$build/$name.build.log" 2>&1 || {
     cat "$build/$name.build.log"
     echo "build failed: $name"
     exit 2
   }
-  "$build/$name/V$top" > "$build/$name.log" 2>&1
+  "$build/$name/V$top" +verilator+coverage+file+"$build/$name.dat" > "$build/$name.log" 2>&1
   cat "$build/$name.log"
   result=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/$name.log" | tail -n 1)
   if [ -z "$result" ]; then

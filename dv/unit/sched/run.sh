@@ -5,7 +5,7 @@ root=$(cd "$here/../../.." && pwd)
 out=${1:-build/sched}
 mkdir -p "$out"
 
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
+verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style -O1 \
   --top-module tb_sched -Mdir "$out/obj" -o tb_sched \
   -I"$here" \
   "$root/rtl/common/pnf_pkg.sv" \
@@ -43,7 +43,7 @@ one() {
   [ "$suffix" = "-" ] && suffix=""
   [ "$args" = "-" ] && args=""
   local log="$out/$1$suffix.log"
-  "$out/obj/tb_sched" +TEST="$1" $args > "$log" 2>&1
+  "$out/obj/tb_sched" +TEST="$1" $args +verilator+coverage+file+"$out/$1$suffix.dat" > "$log" 2>&1
   if grep -q "^PASS" "$log" && ! grep -q -E "^(ERROR|FAIL|%Error)|Assertion failed" "$log"; then
     echo "PASS $1$suffix"
   else

@@ -22,7 +22,7 @@ mkdir -p "$build"
 
 # the unit alone, then the channel with the nand and phy models
 build_one() {
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
     -Mdir "$build/$1" --top-module "$1" $2 > "$build/$1.build.log" 2>&1
 }
 build_one tb_pnf_seq "$rtl $root/dv/unit/seq/tb_pnf_seq.sv" &
@@ -41,7 +41,7 @@ done
 passed=0
 failed=0
 for tb in tb_pnf_seq tb_pnf_seq_chan; do
-  "$build/$tb/V$tb" > "$build/$tb.log" 2>&1
+  "$build/$tb/V$tb" +verilator+coverage+file+"$build/$tb.dat" > "$build/$tb.log" 2>&1
   grep -E '^(PASS|FAIL)' "$build/$tb.log"
   counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/$tb.log" | tail -1)
   if [ -z "$counts" ]; then

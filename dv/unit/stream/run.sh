@@ -5,7 +5,7 @@ build=${1:?build folder}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 mkdir -p "$build"
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
+verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
   --top-module tb_pnf_stream_if -Mdir "$build/obj" -o tb \
   "$root/rtl/common/pnf_pkg.sv" \
   "$root/rtl/dmover/pnf_dmover_pkg.sv" \
@@ -18,7 +18,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-job
 passed=0
 failed=0
 for seed in ${SEEDS:-1 2 3 4}; do
-  "$build/obj/tb" "+seed=$seed" > "$build/seed_$seed.log" 2>&1 || true
+  "$build/obj/tb" "+seed=$seed" +verilator+coverage+file+"$build/seed_$seed.dat" > "$build/seed_$seed.log" 2>&1 || true
   grep -E "^(PASS|FAIL)" "$build/seed_$seed.log" | sed "s/^/seed $seed: /" || true
   p=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\1/p' "$build/seed_$seed.log")
   f=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\2/p' "$build/seed_$seed.log")

@@ -11,7 +11,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 mkdir -p "$build"
 cd "$root"
-verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-2}" --output-groups 64 \
+verilator --binary --timing --assert ${PNF_COVERAGE:-} -j "${PNF_BUILD_JOBS:-2}" --output-groups 64 \
   --output-split 20000 --output-split-cfuncs 2000 \
   --timescale 1ns/1ps --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
@@ -26,7 +26,7 @@ verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-2}" --output-groups 6
   exit 1
 }
 [ "$build_only" -eq 1 ] && exit 0
-"$build/obj/tb" +verilator+seed+1 +verilator+rand+reset+2 > "$build/run.log" 2>&1
+"$build/obj/tb" +verilator+seed+1 +verilator+rand+reset+2 +verilator+coverage+file+"$build/run.dat" > "$build/run.log" 2>&1
 grep -E "^(PASS|FAIL|THROUGHPUT)" "$build/run.log"
 result=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/run.log" | tail -n 1)
 if [ -z "$result" ] || grep -q "%Error" "$build/run.log"; then
