@@ -75,7 +75,7 @@ rtl_f=${PNF_RTL_F:-$root/rtl/pnf_ring.f}
 # the build is skipped when its sources and options match the last good build, so that CI can
 # build the chip early, beside the other checks, and the suite run reuses it
 stamp=$( (
-  echo "$rtl_f"
+  echo "$rtl_f ${PNF_COVERAGE:-}"
   cat "$0" "$rtl_f" "$root/rtl/pnf_ring_chk.f"
   find "$root/rtl" "$root/dv/tb" "$root/dv/tests" "$root/dv/models" "$root/dv/refmodel" \
     -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat
@@ -86,7 +86,7 @@ else
   rm -f "$build/obj/stamp"
   # Verilator joins its C++ into as many files as build jobs unless told otherwise, which gave
   # two files of 36 MB each at -j 2, each compiled alone for most of the build in 2.5 GB
-  verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-6}" \
+  verilator --binary --timing --assert -j "${PNF_BUILD_JOBS:-6}" ${PNF_COVERAGE:-} \
     --output-split 20000 --output-split-cfuncs 2000 --output-groups 64 \
     --timescale 1ns/1ps --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
@@ -102,6 +102,10 @@ else
     "$root/dv/models/pnf_axi_mem_model.sv" \
     "$root/dv/models/pnf_axil_master.sv" \
     "$root/dv/models/pnf_phy_model.sv" \
+    "$root/dv/tb/pnf_core_cover.sv" \
+    "$root/dv/tb/pnf_cfg_chan_cover.sv" \
+    "$root/dv/tb/pnf_sched_lun_cover.sv" \
+    "$root/dv/tb/pnf_ring_if_cover.sv" \
     "$root/dv/tests/pnf_top_test.sv" \
     "$root/dv/tb/tb_top.sv" > "$log" 2>&1
   if [ $? -ne 0 ]; then
@@ -123,14 +127,15 @@ fi
 run_one() {
   local label=$1 seed=$2 watchdog=$3 extra=${4:-}
   local name=${label%%@*}
-  local log="$build/$label.log" limit=900
+  local log="$build/$label.log" limit=900 coverage="$build/$label.dat"
   if [ "$mode" = long ]; then
     log="$build/$label.$seed.log"
+    coverage="$build/$label.$seed.dat"
     limit=$((watchdog / 200))
   fi
   timeout "$limit" "$build/obj/tb_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+error+limit+1000 +OUTDIR="$build" $extra > "$log" 2>&1
+    +verilator+error+limit+1000 +verilator+coverage+file+"$coverage" +OUTDIR="$build" $extra > "$log" 2>&1
   if grep -q "^TEST $name PASS" "$log" && ! grep -q "%Error" "$log"; then
     echo "PASS $label (seed $seed)"
   else
