@@ -13,7 +13,7 @@ BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 # suites whose units pass their own tests, so their mutants run in CI
 MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec stream
 
-.PHONY: all lint elab test test-long planted model mutants synth clean
+.PHONY: all lint elab test test-long coverage coverage-report planted model mutants synth clean
 
 all: lint test elab
 
@@ -28,7 +28,17 @@ elab-%:
 	bash scripts/elab.sh $($*_F) $($*_TOP) $(BUILD)/elab/$* $($*_UNITS)
 
 test:
-	python3 scripts/run_suites.py --build $(BUILD)/test --jobs $(JOBS)
+	python3 scripts/run_suites.py --build $(BUILD)/test --jobs $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage)
+
+# the suites of make test (or SUITES) built and run with coverage, then the report even when a
+# test failed
+coverage:
+	python3 scripts/run_suites.py --build $(BUILD)/test --jobs $(JOBS) --coverage $(if $(SUITES),--only $(SUITES)); \
+	status=$$?; python3 scripts/coverage.py $(BUILD)/test $(if $(SUITES),--only $(SUITES)) && exit $$status
+
+# the report alone, on the coverage files of the last make coverage or make test COVERAGE=1
+coverage-report:
+	python3 scripts/coverage.py $(BUILD)/test $(if $(SUITES),--only $(SUITES))
 
 # long seeds and long measurements, outside CI
 test-long:
