@@ -399,7 +399,12 @@ testbench          what it covers
                    latency, each followed by another program in the same
                    buffer. Last, all 16 buffers stage a program while the
                    encoder takes no job, and the block must hold all 256
-                   encoder jobs at once.
+                   encoder jobs at once. The decoder stall run is a random
+                   run in which the decoders take no job for 3,000 of every
+                   5,000 clocks, so the 16-entry decoder queue fills and holds
+                   off the sequencer events. The sequencer model starts a
+                   read's data-out only after the assignment has been taken,
+                   because an event for a tag that no context runs is dropped.
 ``rrm``            3,000 reads over 16 buffers with random fail maps, retry
                    table lengths that change under traffic and random ready on
                    all three outputs. Every retry, restore and final is checked

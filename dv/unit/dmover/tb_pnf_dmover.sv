@@ -218,6 +218,8 @@ module tb_pnf_dmover;
   int unsigned dec_latency_min;
   int unsigned dec_latency_max;
   int unsigned dec_read_percent;
+  logic        dec_stall;
+  int unsigned dec_queue_full;
   logic        throughput_mode;
   logic        capacity_mode;
   logic        release_now;
@@ -363,10 +365,24 @@ module tb_pnf_dmover;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && !dut.dec_push_ready) dec_queue_full++;
   end
+
+  // one pass of a read landing its slots
+  typedef struct {
+    int          buf_index;
+    logic [15:0] slots;
+    int unsigned pass;
+    int          abort_after;
+  } land_job_t;
 
   // scheduler: assignments
   int assign_queue [$];
+
+  // the sequencer starts a read only after the data mover has taken its
+  // assignment, as the scheduler reserves the buffer before dispatch
+  land_job_t   first_land [NUM_BUFS];
+  logic        first_land_valid [NUM_BUFS];
 
   function automatic pnf_buf_assign_t assign_of(input int b);
     return '{
@@ -390,7 +406,13 @@ module tb_pnf_dmover;
       end
     end else begin
       if (sched_dmover_assign_valid && dmover_sched_assign_ready) begin
+        int b;
+        b = {sched_dmover_assign.ch, sched_dmover_assign.buf_id};
         sched_dmover_assign_valid <= 1'b0;
+        if (first_land_valid[b]) begin
+          land_queue[b >> 1].push_back(first_land[b]);
+          first_land_valid[b] = 1'b0;
+        end
       end
       if ((!sched_dmover_assign_valid || dmover_sched_assign_ready) && assign_queue.size() != 0) begin
         sched_dmover_assign_valid <= 1'b1;
@@ -432,13 +454,6 @@ module tb_pnf_dmover;
   end
 
   // sequencer: slot landing per channel
-  typedef struct {
-    int          buf_index;
-    logic [15:0] slots;
-    int unsigned pass;
-    int          abort_after;
-  } land_job_t;
-
   land_job_t   land_queue [NUM_CH][$];
   logic        land_active [NUM_CH];
   land_job_t   land_job [NUM_CH];
@@ -570,7 +585,8 @@ module tb_pnf_dmover;
         dec_busy.push_back(work);
       end
       // four decoders of three stages each hold up to twelve slots
-      dec_dmover_job_ready <= (dec_busy.size() + (dmover_dec_job_valid && dec_dmover_job_ready ? 1 : 0)) < 12;
+      dec_dmover_job_ready <= !dec_stall &&
+          (dec_busy.size() + (dmover_dec_job_valid && dec_dmover_job_ready ? 1 : 0)) < 12;
 
       // finished decodes correct the slot in place
       for (int i = 0; i < dec_busy.size(); i++) begin
@@ -1046,7 +1062,8 @@ module tb_pnf_dmover;
       job.slots = '1;
       job.pass = 0;
       job.abort_after = (cur[b].abort_pass == 0) ? cur[b].abort_after : -1;
-      land_queue[b >> 1].push_back(job);
+      first_land[b] = job;
+      first_land_valid[b] = 1'b1;
     end
   endfunction
 
@@ -1331,6 +1348,7 @@ module tb_pnf_dmover;
   // reset
   function automatic void clear_models();
     assign_queue.delete();
+    for (int b = 0; b < NUM_BUFS; b++) first_land_valid[b] = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       land_queue[ch].delete();
       land_active[ch] = 1'b0;
@@ -1575,6 +1593,8 @@ module tb_pnf_dmover;
     release_now = 1'b0;
     enc_hold = 1'b0;
     enc_queued_max = 0;
+    dec_stall = 1'b0;
+    dec_queue_full = 0;
     void'($urandom(seed));
     passed = 0;
     failed = 0;
@@ -1639,6 +1659,21 @@ module tb_pnf_dmover;
       run_abort_case();
       run_backpressure_case();
       run_staging_burst_case();
+    end else if ($test$plusargs("decoder_stall")) begin
+      // the decoders take no job for 3,000 of every 5,000 clocks, so landed slots
+      // back up through the decoder queue into the sequencer events
+      fork
+        forever begin
+          repeat (2000) @(posedge clk);
+          dec_stall = 1'b1;
+          repeat (3000) @(posedge clk);
+          dec_stall = 1'b0;
+        end
+      join_none
+      run_plan(watchdog, "plan");
+      disable fork;
+      check(dec_queue_full > 0, "decoder queue never full");
+      $display("decoder queue full in %0d clocks", dec_queue_full);
     end else begin
       run_plan(watchdog, "plan");
     end
@@ -1657,7 +1692,7 @@ module tb_pnf_dmover;
       end
     end
     mode = capacity_mode ? " capacity" : throughput_mode ? " throughput" : $test$plusargs("reset") ? " reset"
-         : $test$plusargs("directed") ? " directed" : "";
+         : $test$plusargs("directed") ? " directed" : $test$plusargs("decoder_stall") ? " decoder_stall" : "";
     if (failed == 0) begin
       $display("PASS tb_pnf_dmover seed %0d%s", seed, mode);
     end else begin
