@@ -171,6 +171,17 @@ Weaknesses
        given such a slot. Every one of its 81 slots with t + 1 to t + 8 errors
        failed in galois and in the decoder, so that branch of the check has
        not run.
+   * - data mover events before the assignment
+     - The data mover accepts and drops a sequencer event whose tag no
+       context runs. A read's first event must therefore come after the data
+       mover has taken the read's assignment. The scheduler may offer the
+       assignment in the clock it dispatches the read, and the assignment can
+       wait a few clocks for an earlier descriptor fetch, while the read's
+       command and address cycles take tens of clocks, so the order holds in
+       practice. No assertion checks it. The ``dmover`` unit bench hung when
+       its sequencer model aborted a read 32 clocks after its start and 13
+       clocks before the assignment was taken, so the model now starts a read
+       only after the assignment.
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.
