@@ -656,7 +656,9 @@ Unit suites and mutants
 
 Each unit has its own testbench under ``dv/unit``, listed in
 ``dv/suites.txt`` with the top-level suite, and ``make test`` runs all of them.
-The unit documents give what each suite checks.
+The unit documents give what each suite checks. The ``ram`` suite compares the
+macro tilings that the layout flow uses for large RAMs with the wrappers'
+arrays, as the synthesis document describes.
 
 ``dv/mutants.csv`` holds 34 one-line RTL faults drawn with ``shuf`` from the
 units' files (``dv/mutant_units.txt``). The first draw gave 30 rows across the
