@@ -144,11 +144,18 @@ def main():
     check(info_lines == set(lines), "lcov lines differ from the coverage points (%d against %d)"
           % (len(info_lines), len(lines)))
 
+    # rtl files of the shipped builds that no merged run instrumented
+    listed = set()
+    for file_list in glob.glob("rtl/pnf_*.f"):
+        listed.update(line for line in read_list(file_list) if rtl_file(line))
+    silent = sorted(listed - {point["f"] for point in rtl_points})
+    print("\nrtl files with no coverage point: %s" % (" ".join(silent) or "none"))
+
     # exclusions, each removing the points that start on a matching line
-    print("\nexclusion                                          lines  branches  reason")
+    print("\nexclusion                          lines  branches  reason")
     text_cache = {}
     for entry in read_list(args.exclusions):
-        parts = [part.strip() for part in entry.split("|")]
+        parts = [part.strip() for part in entry.split(" | ")]
         if len(parts) != 3 or not parts[2]:
             check(False, "exclusion without a file, pattern or reason: %s" % entry)
             continue
@@ -157,12 +164,12 @@ def main():
             text_cache[path] = open(path).read().split("\n") if os.path.exists(path) else []
         source_lines = text_cache[path]
         regex = re.compile(pattern)
-        kept = [point for point in rtl_points
-                if point["f"] != path or not regex.search(source_lines[int(point["l"]) - 1])]
+        kept = [point for point in rtl_points if point["f"] != path or not regex.match(
+            "\n".join(source_lines[int(point["l"]) - 1:int(point["l"]) + 2]))]
         new_lines, new_branches = summarize(kept)
         removed_lines = len(lines) - len(new_lines)
         removed_branches = len(branches) - len(new_branches)
-        print("%-50s %5d %9d  %s" % (path + " " + pattern, removed_lines, removed_branches, reason))
+        print("%-34s %5d %9d  %s" % (path, removed_lines, removed_branches, reason))
         check(len(kept) < len(rtl_points), "exclusion matches no point: %s %s" % (path, pattern))
         rtl_points, lines, branches = kept, new_lines, new_branches
 
