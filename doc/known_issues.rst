@@ -46,13 +46,10 @@ Features not built
 
    * - item
      - reason
-   * - coverage and formal targets
-     - Every unit now runs in the top-level tests, so coverage (90% of lines
-       and branches with the test plan's cover points) and formal proofs are
-       due in CI. Neither is built. No coverage is measured, and no
-       SymbiYosys proof of the scheduler's per-block ordering or of the epoch
-       commit exists. The cover points of the top-level tests are printed by
-       each test but not collected.
+   * - formal targets
+     - Every unit now runs in the top-level tests, so formal proofs are due
+       in CI. No SymbiYosys proof of the scheduler's per-block ordering or of
+       the epoch commit exists.
    * - layout (``make pnr``)
      - Not run. The ring and stream builds are synthesized unit by unit and
        timed before placement only (``make synth``, ``make synth-stream``,
@@ -207,6 +204,24 @@ Weaknesses
        was not. The ring build's ``make synth`` figures include the first
        attempt's scheduler, while the stream build meets 3,125 ps by 13 ps
        with it (``make synth-stream``).
+   * - cover points without SVA
+     - Some rows of the test plan's cover points have no SVA cover point
+       (``doc/verification.rst``, "Cover points"): retries on both LUNs of a
+       CE, the retry of a read that suspended an erase, FFh with both LUNs
+       programming, the place of a die reset in a read, offline with exactly
+       40 commands queued, the failing half, retries and aborts of pairs,
+       pairing refused and the fair pick. Their tests print them as
+       ``COVER`` lines and check most of them themselves, but ``make
+       coverage`` does not. The stream build has no SVA cover point.
+   * - what line coverage counts
+     - Verilator puts line points only in procedural code of modules, so
+       continuous assignments and the functions of packages (``pnf_pkg``,
+       ``pnf_seq_pkg``, ``pnf_bch_gf_pkg`` and others) are not measured, and
+       no toggle coverage is taken. The report lists the RTL files that have
+       no point. A line
+       counts as covered when any instance in any suite reaches it, so a
+       line reached in a unit bench only counts although the chip never
+       reaches it.
    * - CI time
      - ``make elab`` elaborates each unit alone and the top with the units as
        black boxes, because a flat elaboration of the chip ran past 30

@@ -518,8 +518,8 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
 Cover points
 ------------
 
-Every test prints one ``COVER`` line per cover point with its hit count, and
-the table gives the test that must hit each one.
+Every test prints one ``COVER`` line per cover point of its own with its hit
+count, and the table gives the test that must hit each one.
 
 ========================================  ================================================
 cover point                               hit by
@@ -564,6 +564,65 @@ pairing
 read with tag 255 passed over by lower    ``fair_pick``
 tags
 ========================================  ================================================
+
+The ring build's testbench collects most of these as SVA ``cover property``
+statements in checker modules of the testbench, bound into the design
+(``dv/tb/*_cover.sv``). Verilator counts them with ``--coverage-user``, and
+``make coverage`` reports every one with its hit count over all top-level
+tests. A cover point that was never hit fails the report unless
+``dv/known_issues.txt`` lists it as ``coverage:<name>`` with its reason. A
+cover point inside a generate loop over the channels or LUNs counts the hits
+of every instance. ``cover_`` is left off the names below.
+
+==================================  ============================================================
+SVA cover point                     hit when
+==================================  ============================================================
+``read``, ``program``, ``erase``,   the front end passes a command of that class to the
+``read_id``, ``read_status``,       scheduler
+``reset_lun``, ``set_feature``
+``read_t1`` to ``read_t9``,         a read or program of that t level reaches the scheduler
+``program_t1`` to ``program_t9``
+``direct_buffer``, ``sg_1``,        the data mover reads the descriptor of a read or program
+``sg_2_to_31``, ``sg_32``           with a direct buffer, or with an SG list of that length
+``scramble_on``, ``scramble_off``   a program with and without the SCRAMBLE flag
+``status_<status>``                 a completion of that status, every status except
+                                    LUN_FAILED and DATA_REQUEST
+``retry_steps_<n>``                 a completion with that retry step count, for 0 (with
+                                    SUCCESS), 1, 2, 3, 5, 6 and 7
+``retry_restore``                   the recovery manager asks for a retry-restore program
+``decode_corrected``,               a decoder result that corrected bits, or that failed
+``decode_failed``
+``reset_in_traffic``                ``rst_n`` falls while tags are in flight
+``first_clock_access``              an AXI4-Lite request in the first clock after reset
+``commit_under_traffic``            a channel's epoch changes while tags are in flight
+``commit_in_data_out``              a channel's epoch changes in a data-out cycle
+``commit_in_retry_step_5``          a channel's epoch changes after retry step 5 was sent there
+``offline``, ``abort``              a channel goes offline, or is aborted, with tags in flight
+``busy_timeout``                    the sequencer reports a busy timeout
+``reset_abort``                     the sequencer reports an operation cut by a die reset
+``suspended``, ``not_suspended``,   the sequencer reports a suspension, a suspend that found
+``resumed``                         its operation finished, and a resume
+``suspend_erase``,                  an erase or a program is parked in a LUN of the scheduler
+``suspend_program``
+``suspend_limit_reached``           a read waits on a LUN whose running erase or program has
+                                    used its suspend limit
+``lun_reset_dispatch``              the scheduler sends a die reset to a sequencer
+``pair_read``, ``pair_program``,    the scheduler sends a multi-plane pair
+``pair_erase``
+``commit_refused_busy``,            a commit or a copy refused because the shadow bank is busy
+``copy_refused_busy``
+``commit_sequence_table``,          a commit after a write to the shadow bank's sequence table
+``commit_retry_table``              or retry table
+``sq_wrap``, ``cq_wrap``,           the submission ring's head or the completion ring's tail
+``cq_full``                         wraps, or a completion waits on a full ring
+==================================  ============================================================
+
+The rows of the test plan on retries of both LUNs of a CE, the retry of a
+read that suspended an erase, FFh with both LUNs programming, the place of a
+die reset in a read, offline with exactly 40 commands queued, the suspend
+latency, the failing half and the retries of a pair, the aborts of pairs,
+pairing refused, the pair throughput and the fair pick are printed by their
+tests but have no SVA cover point, so no report checks them.
 
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
 sixteen reads per LUN, so that each channel's window runs from its fourth to
@@ -674,6 +733,147 @@ fails the target. In the last run of each suite every row was killed and none
 is waived. The four ``stream`` rows were killed by ``make mutants
 MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler cache.
 
+Coverage
+--------
+
+Coverage is taken from the builds and runs of ``make test``. With
+``--coverage`` the suite runner hands every suite script the Verilator options
+``--coverage-line --coverage-user`` (environment variable ``PNF_COVERAGE``),
+and every simulation writes its own coverage file next to its log
+(``+verilator+coverage+file+``). ``scripts/coverage.py`` merges the files of
+all suites with ``verilator_coverage``, writes the merged file and an lcov file
+(``build/test/coverage.dat``, ``build/test/coverage.info``) and prints the
+report. A suite folder holding no coverage file fails the report, so does a
+line of a coverage file that cannot be parsed.
+
+==============================  ====================================================
+command                         what it does
+==============================  ====================================================
+``make coverage``               builds and runs every suite with coverage, then the
+                                report
+``make coverage SUITES=sched``  the same for the named suites alone
+``make test COVERAGE=1``        the suites with coverage, without the report
+``make coverage-report``        the report on the files of the last run
+==============================  ====================================================
+
+Only the RTL counts: the files under ``rtl/`` except the checker modules
+(``*_chk.sv``). The testbenches, models and the reference model are
+instrumented but not counted. A line counts when a Verilator coverage point
+covers it, which holds for the statements of ``always`` blocks and of the
+functions and tasks of modules. Continuous assignments and the functions of
+packages carry no point, and the report lists the RTL files of the file lists
+that have none. The branches are both arms of
+every ``if`` (an ``if`` without ``else`` included) and of every ``?:``, and
+every item of a ``case``. A point is hit when any instance in any suite hits
+it, and the report gives every unit folder of ``rtl/`` and the total. The
+lines of the merged points must equal the lines of the lcov file, or the
+report fails.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` lists the exclusions, one a line, as the file,
+a regular expression and the reason, separated by bars with a space on each
+side. An exclusion
+removes every point of the file whose first line, joined with the two lines
+after it, matches the expression from its start. The report prints the lines
+and branches that each one removed, and an exclusion without a reason or one
+that removes nothing fails.
+
+The eight exclusions are the default items of state-machine ``case``
+statements that list every state of a reset state register, so that only an
+encoding the register never holds can reach them. In ``pnf_bch_dec_bm`` the
+four states fill the two-bit register and no other value exists.
+
+============================  =====  ========
+file                          lines  branches
+============================  =====  ========
+``pnf_bch_dec_bm.sv``         2      1
+``pnf_bch_dec_fix.sv``        2      1
+``pnf_bch_enc_core.sv``       2      1
+``pnf_cfg.sv``                1      1
+``pnf_cfg_chan.sv``           1      1
+``pnf_dmover.sv``             1      1
+``pnf_dmover_buf.sv``         1      1
+``pnf_ring_if.sv``            1      1
+============================  =====  ========
+
+Figures
+~~~~~~~
+
+The target is 90% of the RTL's lines and 90% of its branches, taken over
+the whole RTL. The report prints every unit's figures as well, but checks the
+totals only. A total below 90% fails the report unless it is listed in
+``dv/known_issues.txt`` as ``coverage:lines`` or ``coverage:branches`` with
+the listed figure as the first percentage of its reason. A listed figure is a
+floor, and a total that falls below it fails.
+
+The figures below come from ``make coverage-report`` with ``SUITES`` set to
+the suites of a partial run, made on a machine shared with other long jobs,
+in which not every suite finished. It merged the unit suites ``pbuf``, ``phy_if``, ``chan``, ``seq``, ``cfg``,
+``fe``, ``bch_enc``, ``axi_master``, ``dmover``, ``rrm`` and ``stream`` and
+the top-level tests ``smoke``, ``main_path``, ``random``, ``reset``, ``review``, ``invalid_pointers`` and ``throughput``. The ``sched`` and ``bch_dec`` suites, the
+stream build's two suites and the other top-level tests were not merged, so
+the full run can only add hits, except for the lines of files that only those
+suites instrument. The file of ``random`` came from an earlier coverage build
+of the chip with the same RTL but without the cover modules.
+
+==========  =========================  =========================
+unit        lines hit / total          branches hit / total
+==========  =========================  =========================
+``bch``     702 / 703 (99.9%)          274 / 276 (99.3%)
+``cfg``     461 / 461 (100.0%)         184 / 185 (99.5%)
+``chan``    939 / 950 (98.8%)          587 / 612 (95.9%)
+``cmpl``    115 / 115 (100.0%)         38 / 38 (100.0%)
+``common``  12 / 12 (100.0%)           8 / 8 (100.0%)
+``dmover``  609 / 613 (99.3%)          256 / 258 (99.2%)
+``fe``      341 / 341 (100.0%)         154 / 155 (99.4%)
+``rrm``     53 / 53 (100.0%)           24 / 24 (100.0%)
+``sched``   762 / 861 (88.5%)          251 / 286 (87.8%)
+**total**   3,994 / 4,109 (97.2%)      1,776 / 1,842 (96.4%)
+==========  =========================  =========================
+
+The same partial run hit 40 of 78 SVA cover points. The tests that should hit
+most of the others (``random``, ``commit``, ``recovery``, ``suspend``,
+``die_reset``, ``abort``, ``pairs`` and ``status``) had not finished or, for
+``random``, carried no cover point, so the check of the cover points has not
+been run to the end, and which points a full run misses is not known.
+
+Cost
+~~~~
+
+The cost of coverage was measured on the same machine with and without the
+coverage options. The machine was shared with other long jobs (load average
+20 to 30 on eight cores), so wall-clock times are not comparable, and the
+table gives CPU time (user and system). The compiler cache was off for the
+builds without coverage and cold for those with it. The chip was built with
+two jobs. The build without coverage already held the cover modules, which
+compile to nothing without ``--coverage-user``.
+
+==============================  ==============  ===========================
+item                            without, CPU s  with, CPU s
+==============================  ==============  ===========================
+ring chip build                 973             1,033 without the cover
+                                                modules, 1,174 with them
+top-level ``smoke``             10.0            9.7 and 12.6
+top-level ``main_path``         145             121 and 116
+``pbuf`` suite                  27.4            31.6
+``phy_if`` suite                22.6            26.2
+``axi_master`` suite            28.6            45.6
+``rrm`` suite                   25.3            32.1
+==============================  ==============  ===========================
+
+A chip build costs 6% to 21% more with coverage, a unit suite 15% to 60%
+more (mostly its build), and the top-level runs show no difference above the
+spread of the loaded machine. The coverage files of the chip's runs are about
+1.1 MB each, and the report takes about 30 s. In the last CI run without
+coverage (1,904 s) the chip builds and the top-level suite ended after
+1,195 s, and the unit suites (953 s) and the mutants (929 s) formed the
+longest path. With a quarter more on the chip and two thirds more on the unit
+suites, the longest path stays below 2,600 s, under 45 minutes, so every chip
+build and every top-level test collects coverage and no subset is taken.
+This estimate has not been checked by a run of ``.ci/run``.
+
 Long runs
 ---------
 
@@ -697,6 +897,10 @@ of steps at once:
 * ``make elab``;
 * every unit suite, then the mutants of the suites in ``MUTANT_SUITES`` whose
   own run passed with no failure.
+
+The chip builds and every suite run with coverage, and once the four groups
+have ended, ``make coverage-report`` reports on their coverage files as one
+more step. The mutants are built without coverage.
 
 The chip build is started first because it and the longest top-level test
 form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
