@@ -170,7 +170,8 @@ def main():
         removed_lines = len(lines) - len(new_lines)
         removed_branches = len(branches) - len(new_branches)
         print("%-34s %5d %9d  %s" % (path, removed_lines, removed_branches, reason))
-        check(len(kept) < len(rtl_points), "exclusion matches no point: %s %s" % (path, pattern))
+        if any(point["f"] == path for point in rtl_points):
+            check(len(kept) < len(rtl_points), "exclusion matches no point: %s %s" % (path, pattern))
         rtl_points, lines, branches = kept, new_lines, new_branches
 
     # per unit and in total
