@@ -13,7 +13,7 @@ BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 # suites whose units pass their own tests, so their mutants run in CI
 MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec stream
 
-.PHONY: all lint elab test test-long planted model mutants synth clean
+.PHONY: all lint elab test test-long planted model formal mutants synth clean
 
 all: lint test elab
 
@@ -40,6 +40,10 @@ planted:
 
 model:
 	bash model/run.sh $(BUILD)/model
+
+# scheduler table and configuration epochs, proved at small sizes
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# usage: dv/formal/run.sh [build folder]
+# every task must end PASS; a failed, undecided or missing run counts as a failure
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=${1:-build/formal}
+jobs=${FORMAL_JOBS:-2}
+export TMPDIR=/tmp
+
+tasks="sched_table:prove sched_table:cover cfg_epoch:banks cfg_epoch:transfers cfg_epoch:cover"
+
+for tool in sby yosys yosys-abc yices-smt2; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "missing tool: $tool"
+    echo "0 passed, $(echo $tasks | wc -w) failed"
+    exit 1
+  fi
+done
+
+one() {
+  local file=${1%%:*} task=${1##*:}
+  local dir="$out/${file}_$task"
+  local begin=$(date +%s)
+  (cd "$root" && timeout 900 sby -f -d "$dir" "dv/formal/$file.sby" "$task") > "$dir.log" 2>&1
+  local verdict
+  verdict=$(awk '{print $1; exit}' "$dir/status" 2> /dev/null)
+  if [ "$verdict" = "PASS" ]; then
+    echo "PASS $file $task ($(($(date +%s) - begin)) s)"
+  else
+    echo "FAIL $file $task: ${verdict:-no result} (see $dir.log)"
+  fi
+}
+case $out in
+  /*) ;;
+  *) out="$PWD/$out" ;;
+esac
+mkdir -p "$out"
+export root out
+export -f one
+
+results=$(printf '%s\n' $tasks | xargs -P "$jobs" -I{} bash -c 'one "$1"' _ {})
+echo "$results"
+passed=$(grep -c "^PASS" <<< "$results")
+failed=$(grep -c "^FAIL" <<< "$results")
+echo "formal: $passed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
