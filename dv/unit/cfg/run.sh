@@ -11,6 +11,7 @@ verilator --binary --timing --assert --build-jobs 4 -Wno-fatal -Wno-lint -Wno-st
   "$root/rtl/cfg/pnf_cfg_chan.sv" \
   "$root/rtl/cfg/pnf_cfg.sv" \
   "$root/rtl/cfg/pnf_cfg_chk.sv" \
+  "$root/rtl/cfg/pnf_cfg_epoch_chk.sv" \
   "$root/dv/unit/cfg/tb_pnf_cfg.sv" > "$build/build.log" 2>&1 || {
   cat "$build/build.log"
   echo "build failed"
