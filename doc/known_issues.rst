@@ -37,6 +37,16 @@ has passed on the merged tree.
        for both buffers, and its cost in read throughput was not measured, so
        it is not in the design.
 
+   * - ``sched`` suite: ``r5_reset_in_retry`` and ``reset_between_steps``
+     - Both fail on the bound assertion ``a_busy_rises_active``. The read
+       runs on epoch 4 (bank 0), the channel commits to epoch 5, and a die
+       reset stops a retry step. The read then retires and its count on bank
+       0 is released, so bank 0, now the shadow bank, is free until the owed
+       restore is dispatched and counted against it. A copy or a shadow
+       write in that gap would be accepted while the read's retry loop has
+       not ended (see "owed restore and bank busy" below). While the suite
+       has failing tests, CI does not run the scheduler's mutants.
+
 Features not built
 ------------------
 
@@ -46,13 +56,19 @@ Features not built
 
    * - item
      - reason
-   * - coverage and formal targets
+   * - coverage target
      - Every unit now runs in the top-level tests, so coverage (90% of lines
-       and branches with the test plan's cover points) and formal proofs are
-       due in CI. Neither is built. No coverage is measured, and no
-       SymbiYosys proof of the scheduler's per-block ordering or of the epoch
-       commit exists. The cover points of the top-level tests are printed by
-       each test but not collected.
+       and branches with the test plan's cover points) is due in CI. It is not
+       built. No coverage is measured, and the cover points of the top-level
+       tests are printed by each test but not collected.
+   * - formal proof of dispatch and progress
+     - ``make formal`` proves the per-block order, the eligible counts and the
+       marks on the scheduler's command table, and the epoch commit on the
+       configuration bank (``doc/verification.rst``, "Formal proofs"). The
+       whole scheduler is too large to prove, so that a committed entry is
+       dispatched exactly once, that an eligible head is eventually picked,
+       and that every accepted entry retires within a bound are not proved.
+       They are checked in simulation only.
    * - layout (``make pnr``)
      - Not run. The ring and stream builds are synthesized unit by unit and
        timed before placement only (``make synth``, ``make synth-stream``,
@@ -92,6 +108,17 @@ Weaknesses
 
    * - item
      - reason
+   * - owed restore and bank busy
+     - Found by reading the design, then seen in the ``sched`` suite (above).
+       A read whose retry step is
+       stopped by a die reset retires and releases its bank count, and the
+       restore that its LUN then owes is counted against the read's bank only
+       when it is dispatched. If software commits while the reset runs, the
+       read's bank is the shadow bank and can be free for a while before the
+       restore goes, so a copy or a shadow write in that gap is accepted and
+       the restore runs on changed tables. The bound assertion
+       ``a_busy_rises_active`` of ``pnf_sched_order_chk`` fires when this
+       happens, and the configuration proof assumes that it never does.
    * - intake closed during a read's restore
      - The completion unit posts a read from the data mover's copy of
        ``pnf_rrm``'s final record, which ``pnf_rrm`` sends once the restore

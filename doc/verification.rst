@@ -674,6 +674,133 @@ fails the target. In the last run of each suite every row was killed and none
 is waived. The four ``stream`` rows were killed by ``make mutants
 MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler cache.
 
+Formal proofs
+-------------
+
+``make formal`` runs ``dv/formal/run.sh``, which runs each SymbiYosys task
+below from its own ``.sby`` file in ``dv/formal`` and its harness in the same
+folder. A task passes only when SymbiYosys reports PASS. A failed or undecided
+proof, a task that runs past 30 minutes of wall-clock time and a missing tool each fail the target.
+The harness drives every input of the design freely, states the rules of the
+design's neighbours as assumptions, and asserts the properties with immediate
+assertions. Reset is applied in the first clock, and the netlist is given the
+state after that clock as its initial state (``sim -w`` in the Yosys script)
+before the proof, so that flops which the small size never uses become constant
+and are removed.
+
+==================  =============================  ============  ==================  ========
+task                design and size                engine        result              time
+==================  =============================  ============  ==================  ========
+sched_table prove   ``pnf_sched_table``, one       smtbmc yices  unbounded,          TT1
+                    channel, tags 0 to 3, LUNs 0                 k-induction, k = 3
+                    and 1, blocks 0 and 1
+sched_table cover   same                           smtbmc yices  every cover hit     TT2
+cfg_epoch banks     ``pnf_cfg``, two channels of   smtbmc yices  unbounded,          TT3
+                    one CE                                       k-induction, k = 3
+cfg_epoch           same                           abc pdr       unbounded           TT4
+transfers
+cfg_epoch cover     same                           smtbmc yices  every cover hit     TT5
+==================  =============================  ============  ==================  ========
+
+The times are wall-clock seconds of one ``make formal`` run with two tasks at a
+time on a shared machine.
+
+Scheduler table
+~~~~~~~~~~~~~~~
+
+The per-block order lives in the command table, so the proof is made on
+``pnf_sched_table`` alone. The rest of ``pnf_sched`` is far too large to prove
+at its smallest size, which is two channels, because the table keeps all 256
+entries whatever the channel count. Tag inputs are folded onto tags 0 to 3, so
+the other 252 entries are never written. Arrival order comes from a model in
+the harness that keeps, for every tag in the table, the number of older
+entries of the same (LUN, block). The harness assumes what the rest of the
+scheduler does at the table's ports:
+
+* a tag enters only when it is not in the table;
+* only an entry that is a head, or that has left the queue, retires;
+* a commit takes an unmarked queued head, a pair partner is another such head
+  of the same LUN and class, and the eligible counters are taken for the
+  committed entries only;
+* a run takes a staged entry, and no two ports name one tag in a clock, except
+  that an enqueue may meet any retire.
+
+=================================================  ==========================================
+property                                           twin in ``pnf_sched_order_chk``
+=================================================  ==========================================
+the table holds exactly the accepted tags that     ``a_table_exact``
+have not retired (none lost, none twice)
+an entry is a chain head exactly when no older     ``a_head_oldest``
+entry of its (LUN, block) is in the table, so a
+successor becomes eligible in the clock after the
+last older entry retires
+an entry that has left the queue is a head         ``a_queue_heads``
+the eligible counters of each LUN and group        ``a_work_exact``
+are exact, so a LUN requests work exactly when it
+has an eligible head
+``SWEEP_BUSY`` is high exactly while a marked      ``a_sweep_exact``
+entry is in the table
+=================================================  ==========================================
+
+Further assertions in the harness tie the chain links (tail flag, successor
+pointer) to the model, which makes the properties inductive. The table proof
+does not cover the pick pipeline, the LUN state or the channels: that a
+committed entry is dispatched once, that a head is eventually picked, and that
+an op retires within a bound are not proved. The assumptions above are
+checked in every simulation by ``pnf_sched_order_chk``, which is bound to
+``pnf_sched`` (``a_enq_free``, ``a_retire_head``, ``a_take_commit``,
+``a_take_only_commit``, ``a_pair_partner``, ``a_run_staged``), and the
+``sched`` suite's own record of arrival order checks every dispatch.
+
+Configuration epochs
+~~~~~~~~~~~~~~~~~~~~
+
+The harness of ``pnf_cfg`` replaces the RAM wrapper with a model whose reads
+return free values (``dv/formal/pnf_ram_1r1w_free.sv``), so the sequence and
+retry table contents are not part of the proof. Their write enables are
+observed instead. The AXI4-Lite inputs, the sequencer's read ports and the
+scheduler's busy flags are free, with one assumption: a bank's busy flag rises
+only when that bank was the channel's active bank in the clock before, because
+the scheduler counts an op against the epoch it reads at its commit. The same
+rule is checked in simulation by ``a_busy_rises_active`` in
+``pnf_sched_order_chk``.
+
+====================================================  ================================
+property                                              twin
+====================================================  ================================
+the epoch of a channel moves by one, once, and only   ``a_epoch_commit``
+during an accepted ``CH_COMMIT`` write of that
+channel with bit 0 set
+a commit answers OKAY exactly when it moved the       ``a_commit_response``
+epoch
+a commit, copy or shadow-view write that saw a busy   ``a_busy_refused``
+shadow bank through the whole transfer answers
+SLVERR
+the epoch does not move in the clock after one in     ``a_busy_epoch``
+which the shadow bank was busy
+after the reset contents are loaded, a busy bank and  ``a_busy_tables`` (table writes),
+the active bank change neither their profile, entry   ``pnf_cfg_chk``
+table and retry length nor their sequence and retry   ``a_busy_bank_frozen`` and
+tables, so the bank of an op's epoch is fixed while   ``a_active_bank_frozen`` (flops)
+the op runs
+====================================================  ================================
+
+A ``CH_STATUS`` read showing the epoch, and no ``SHADOW_BUSY`` when the bank
+stayed free through the read, is checked in simulation only
+(``a_status_epoch``). As a proof property it brings the read data path, and
+with it every profile flop, into the proof, which then did not finish within
+15 minutes on a loaded machine.
+
+The twins other than those of ``pnf_cfg_chk`` are in ``pnf_cfg_epoch_chk``,
+bound to every ``pnf_cfg_chan``. ``SHADOW_BUSY`` is a direct copy of the
+scheduler's busy flag, so it clears in the clock the scheduler's count of the
+bank reaches zero. How long the count stays above zero after the last op of
+the bank is final depends on the scheduler's bank counts, which are not part
+of either proof. The cover task reaches a successful commit on channel 1, a
+refused commit and a refused copy on channel 0, and the start of a copy on
+channel 1. The reset contents take 258 clocks, so its depth is 280 clocks,
+which is too short for a copy to finish.
+
 Long runs
 ---------
 
@@ -688,7 +815,7 @@ clocks of its watchdog, and 20 minutes at least.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs galois in a virtual environment and then runs four groups
+``.ci/run`` installs galois in a virtual environment and then runs five groups
 of steps at once:
 
 * the whole-chip Verilator build (``dv/run_top.sh --build-only``), then the
@@ -696,7 +823,8 @@ of steps at once:
 * ``make lint``;
 * ``make elab``;
 * every unit suite, then the mutants of the suites in ``MUTANT_SUITES`` whose
-  own run passed with no failure.
+  own run passed with no failure;
+* ``make formal``, two tasks at a time.
 
 The chip build is started first because it and the longest top-level test
 form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
@@ -715,8 +843,8 @@ mutant copy recompiles only the C++ that its changed line touches.
 Every step keeps its log, exit status, wall-clock time and CPU time in
 ``build/ci``. The run ends with a table of the steps, the total wall-clock
 time, the sum of the steps' CPU time and the line ``N passed, N failed``,
-which counts the tests of every suite, the mutants and one check each for
-lint and elab. A step that cannot run, such as a suite whose build failed,
+which counts the tests of every suite, the mutants, the formal tasks and one
+check each for lint and elab. A step that cannot run, such as a suite whose build failed,
 counts as failed. ``CI_JOBS`` (default 4) sets the job count of the suite
 runners and of the chip build, and ``CI_MUTANT_JOBS`` (default, the number of
 cores) that of the mutant runner, which starts once the unit suites and, in

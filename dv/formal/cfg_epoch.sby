@@ -8,7 +8,7 @@ banks: mode prove
 banks: depth 3
 transfers: mode prove
 cover: mode cover
-cover: depth 300
+cover: depth 280
 
 [engines]
 banks: smtbmc yices

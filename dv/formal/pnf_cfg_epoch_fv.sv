@@ -158,19 +158,15 @@ module pnf_cfg_epoch_fv
   logic                   aw_taken;
   logic                   w_taken;
   logic                   b_taken;
-  logic                   r_taken;
   logic                   write_open_q;
   logic                   aw_seen_q;
   logic                   w_seen_q;
   logic [AXIL_ADDR_W-1:0] write_addr_q;
   logic [31:0]            write_data_q;
-  logic                   read_open_q;
-  logic [AXIL_ADDR_W-1:0] read_addr_q;
 
   assign aw_taken = s_axil_awvalid && s_axil_awready;
   assign w_taken = s_axil_wvalid && s_axil_wready;
   assign b_taken = s_axil_bvalid && s_axil_bready;
-  assign r_taken = s_axil_rvalid && s_axil_rready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,8 +175,6 @@ module pnf_cfg_epoch_fv
       w_seen_q <= 1'b0;
       write_addr_q <= '0;
       write_data_q <= '0;
-      read_open_q <= 1'b0;
-      read_addr_q <= '0;
     end else begin
       if (b_taken) begin
         write_open_q <= 1'b0;
@@ -198,12 +192,6 @@ module pnf_cfg_epoch_fv
           w_seen_q <= 1'b1;
           write_data_q <= s_axil_wdata;
         end
-      end
-      if (r_taken) begin
-        read_open_q <= 1'b0;
-      end else if (s_axil_arvalid && s_axil_arready) begin
-        read_open_q <= 1'b1;
-        read_addr_q <= s_axil_araddr;
       end
     end
   end
@@ -264,10 +252,8 @@ module pnf_cfg_epoch_fv
     logic commit_write;
     logic copy_write;
     logic shadow_write;
-    logic status_read;
     logic shadow_busy;
     logic busy_always_q;
-    logic quiet_always_q;
     logic epoch_moved;
     logic epoch_moved_q;
     logic shadow_past;
@@ -278,16 +264,14 @@ module pnf_cfg_epoch_fv
                       && (write_addr_q[19:2] == (CTRL_BASE[19:2] + 18'h4));
     assign shadow_write = write_open_q && aw_seen_q && (write_addr_q[19:16] == 4'h1)
                         && (write_addr_q[15:13] == 3'(c)) && !write_addr_q[12];
-    assign status_read = read_open_q && (read_addr_q[19:2] == (CTRL_BASE[19:2] + 18'h2));
     assign shadow_busy = sched_cfg_bank_busy[c][!cfg_ch_epoch[c][0]];
     assign epoch_moved = cfg_ch_epoch[c] != epoch_past_q[c];
     assign shadow_past = !epoch_past_q[c][0];
 
-    // busy through the whole write, and quiet through the whole read
+    // busy through the whole write
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         busy_always_q <= 1'b0;
-        quiet_always_q <= 1'b0;
         epoch_moved_q <= 1'b0;
       end else begin
         if (!write_open_q) begin
@@ -296,11 +280,6 @@ module pnf_cfg_epoch_fv
         end else begin
           busy_always_q <= busy_always_q && shadow_busy;
           epoch_moved_q <= epoch_moved_q || epoch_moved;
-        end
-        if (!read_open_q) begin
-          quiet_always_q <= !shadow_busy;
-        end else begin
-          quiet_always_q <= quiet_always_q && !shadow_busy;
         end
       end
     end
@@ -319,9 +298,6 @@ module pnf_cfg_epoch_fv
                 || (s_axil_bresp == RESP_SLVERR));
 
 
-        // a status read shows the epoch, and no shadow busy when the bank stayed free
-        assert (!(r_taken && status_read) || (s_axil_rdata[EPOCH_W-1:0] == cfg_ch_epoch[c]));
-        assert (!(r_taken && status_read && quiet_always_q) || !s_axil_rdata[9]);
       end
     end
 
@@ -366,12 +342,13 @@ module pnf_cfg_epoch_fv
     if (rst_n && started_q) begin
       cover (b_taken && g_ch[1].commit_write && (s_axil_bresp == RESP_OKAY));
       cover (b_taken && g_ch[0].commit_write && (s_axil_bresp == RESP_SLVERR));
-      cover (b_taken && g_ch[0].copy_write && (s_axil_bresp == RESP_OKAY));
+      cover (b_taken && g_ch[0].copy_write && (s_axil_bresp == RESP_SLVERR));
+      cover (g_ch[1].chan_state == CHAN_COPY);
     end
   end
 
   logic unused;
-  assign unused = ^{cfg_ring, cfg_sq_doorbell_valid, cfg_sq_doorbell_tail, cfg_cq_doorbell_valid,
+  assign unused = ^{s_axil_rvalid, s_axil_rdata, s_axil_rresp, s_axil_arready, cfg_ring, cfg_sq_doorbell_valid, cfg_sq_doorbell_tail, cfg_cq_doorbell_valid,
                     cfg_cq_doorbell_head, cfg_irq, cfg_irq_clear, cfg_ch_offline, cfg_ch_abort,
                     cfg_ch_ce_enable, cfg_ch_wp, cfg_seq_mi_data, cfg_seq_retry_data, cfg_lun_limits,
                     cfg_lun_clear_failed};

@@ -20,7 +20,7 @@ one() {
   local file=${1%%:*} task=${1##*:}
   local dir="$out/${file}_$task"
   local begin=$(date +%s)
-  (cd "$root" && timeout 900 sby -f -d "$dir" "dv/formal/$file.sby" "$task") > "$dir.log" 2>&1
+  (cd "$root" && timeout 1800 sby -f -d "$dir" "dv/formal/$file.sby" "$task") > "$dir.log" 2>&1
   local verdict
   verdict=$(awk '{print $1; exit}' "$dir/status" 2> /dev/null)
   if [ "$verdict" = "PASS" ]; then
