@@ -680,7 +680,8 @@ Formal proofs
 ``make formal`` runs ``dv/formal/run.sh``, which runs each SymbiYosys task
 below from its own ``.sby`` file in ``dv/formal`` and its harness in the same
 folder. A task passes only when SymbiYosys reports PASS. A failed or undecided
-proof, a task that runs past 30 minutes of wall-clock time and a missing tool each fail the target.
+proof, a task that runs past 30 minutes of wall-clock time and a missing tool
+each fail the target.
 The harness drives every input of the design freely, states the rules of the
 design's neighbours as assumptions, and asserts the properties with immediate
 assertions. Reset is applied in the first clock, and the netlist is given the
@@ -688,22 +689,25 @@ state after that clock as its initial state (``sim -w`` in the Yosys script)
 before the proof, so that flops which the small size never uses become constant
 and are removed.
 
-==================  =============================  ============  ==================  ========
-task                design and size                engine        result              time
-==================  =============================  ============  ==================  ========
-sched_table prove   ``pnf_sched_table``, one       smtbmc yices  unbounded,          TT1
-                    channel, tags 0 to 3, LUNs 0                 k-induction, k = 3
-                    and 1, blocks 0 and 1
-sched_table cover   same                           smtbmc yices  every cover hit     TT2
-cfg_epoch banks     ``pnf_cfg``, two channels of   smtbmc yices  unbounded,          TT3
-                    one CE                                       k-induction, k = 3
-cfg_epoch           same                           abc pdr       unbounded           TT4
-transfers
-cfg_epoch cover     same                           smtbmc yices  every cover hit     TT5
-==================  =============================  ============  ==================  ========
+=======================  ============================  ============  ==================  =====  ======
+task                     design and size               engine        result              CPU s  wall s
+=======================  ============================  ============  ==================  =====  ======
+``sched_table prove``    ``pnf_sched_table``, one      smtbmc yices  unbounded,          117    284
+                         channel, tags 0 to 3, LUNs 0                k-induction, k = 3
+                         and 1, blocks 0 and 1
+``sched_table cover``    same                          smtbmc yices  every cover hit     26     55
+                                                                     within 12 clocks
+``cfg_epoch banks``      ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
+                         one CE                                      k-induction, k = 3
+``cfg_epoch transfers``  same                          abc pdr       unbounded           70     146
+``cfg_epoch cover``      same                          smtbmc yices  every cover hit     149    201
+                                                                     within 280 clocks
+=======================  ============================  ============  ==================  =====  ======
 
-The times are wall-clock seconds of one ``make formal`` run with two tasks at a
-time on a shared machine.
+The figures are from one ``make formal`` run with two tasks at a time on a
+machine loaded by other builds (9 minutes 55 seconds of wall-clock time for
+the whole target). Wall-clock times of the same tasks varied by more than a
+factor of two between runs.
 
 Scheduler table
 ~~~~~~~~~~~~~~~
