@@ -71,12 +71,13 @@ mkdir -p "$build"
 cd "$root"
 log="$build/build.log"
 rtl_f=${PNF_RTL_F:-$root/rtl/pnf_ring.f}
+chk_f=${PNF_CHK_F:-$root/rtl/pnf_ring_chk.f}
 
 # the build is skipped when its sources and options match the last good build, so that CI can
 # build the chip early, beside the other checks, and the suite run reuses it
 stamp=$( (
   echo "$rtl_f"
-  cat "$0" "$rtl_f" "$root/rtl/pnf_ring_chk.f"
+  cat "$0" "$rtl_f" "$chk_f"
   find "$root/rtl" "$root/dv/tb" "$root/dv/tests" "$root/dv/models" "$root/dv/refmodel" \
     -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat
 ) | sha256sum | cut -d' ' -f1)
@@ -93,7 +94,7 @@ else
     -MAKEFLAGS "OPT_FAST=-O1" \
     --Mdir "$build/obj" -o tb_top --top-module tb_top \
     -f "$rtl_f" \
-    -f "$root/rtl/pnf_ring_chk.f" \
+    -f "$chk_f" \
     -I"$root/dv/tests" \
     "$root/dv/models/pnf_host_mem_pkg.sv" \
     "$root/dv/models/pnf_nand_model_pkg.sv" \

@@ -3,7 +3,8 @@
 # a FILE ending in .f is a file list with paths from the repository root
 # SYN_DIR sets the build folder (default build/syn_unit/TOP), CLOCK_PS the clock period (default 3125),
 # SYN_PARAMS top parameter overrides (NAME=VALUE ...), SYN_BLACKBOX modules left as black boxes,
-# SYN_NETLISTS netlists of those modules from earlier runs, timed together with this one
+# SYN_NETLISTS netlists of those modules from earlier runs, timed together with this one,
+# SYN_TIMING=0 stops after the netlist
 set -euo pipefail
 
 if [ "$#" -lt 2 ]; then
@@ -64,6 +65,11 @@ fi
   echo "blackboxes: $(cut -d' ' -f1 "$build/blackboxes.txt" | sort | uniq -c | awk '{printf "%s%s (%s)", sep, $2, $1; sep=", "}')"
   echo "synth_s: $(($(date +%s) - start))"
 } >"$build/summary.txt"
+
+if [ "${SYN_TIMING:-1}" = 0 ]; then
+  cat "$build/summary.txt"
+  exit 0
+fi
 
 # timing before placement, data pins only, ideal clock and no wire load
 SYN_TOP=$top SYN_BUILD=$build sta -no_init -exit "$here/sta.tcl" >"$build/sta.log" 2>&1 || {

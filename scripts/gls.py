@@ -1,0 +1,406 @@
+#!/usr/bin/env python3
+"""Synthesize units on ASAP7 and simulate each netlist in Icarus from unknown state through reset.
+
+Every flop and RAM word starts at X. The testbench holds rst_n low with the inputs at the
+values of the unit's list in syn/gls, releases it and checks that every control output of
+the list is 0 or 1 at each clock after the release.
+"""
+import argparse
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+BUILDS = {
+    "ring": ("rtl/pnf_ring.f", "syn/elab_units.txt"),
+    "stream": ("rtl/pnf_stream.f", "syn/elab_units_stream.txt"),
+}
+
+# parts synthesized on their own and read by their parent as black boxes, with the parameters
+# that the parent gives them in each build
+PARTS = {
+    "pnf_sched": {
+        "ring": ["pnf_sched_table", "pnf_sched_lun", "pnf_sched_chan", "pnf_sched_pick", "pnf_sched_event"],
+        "stream": ["pnf_sched_table", "pnf_sched_chan", "pnf_sched_pick", "pnf_sched_event"],
+    },
+    "pnf_bch_dec_pool": {
+        "ring": ["pnf_bch_dec"],
+        "stream": ["pnf_bch_dec"],
+    },
+}
+PART_PARAMS = {
+    "pnf_sched_table": ["NUM_CH"],
+    "pnf_sched_pick": ["NUM_CH"],
+    "pnf_sched_event": ["NUM_CH"],
+}
+
+RESET_CLOCKS = 4
+PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+?)\s*;")
+
+
+def read_units(path):
+    units = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            line = line.split("#")[0].strip()
+            if line:
+                words = line.split()
+                units.append((words[0], words[1:]))
+    return units
+
+
+def run(command, log, env=None):
+    start = time.time()
+    with open(log, "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, env=env)
+    return result.returncode, time.time() - start
+
+
+def synthesize(module, params, filelist, folder, reuse, blackboxes=()):
+    netlist = os.path.join(folder, module + ".v")
+    if reuse and os.path.exists(os.path.join(folder, "summary.txt")):
+        return True, 0.0
+    env = dict(os.environ, TMPDIR="/tmp", SYN_TIMING="0", SYN_DIR=folder, SYN_PARAMS=" ".join(params),
+               SYN_ABC_FAST="1", SYN_BLACKBOX=" ".join(blackboxes))
+    code, seconds = run(["bash", "syn/syn_unit.sh", module, filelist], folder + ".synlog", env)
+    if code != 0 or not os.path.exists(netlist):
+        print(f"{module}: synthesis failed, see {folder}.synlog")
+        return False, seconds
+    return True, seconds
+
+
+def summary_value(folder, key):
+    with open(os.path.join(folder, "summary.txt")) as handle:
+        for line in handle:
+            if line.startswith(key + ":"):
+                return line.split(":", 1)[1].strip()
+    return ""
+
+
+def instance_count(folder, part):
+    with open(os.path.join(folder, "stat.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if words and words[-1] == part and words[0].isdigit():
+                return int(words[0])
+    return 0
+
+
+def read_ports(netlist, module):
+    ports = []
+    inside = False
+    with open(netlist) as handle:
+        for line in handle:
+            if line.startswith("module "):
+                inside = line.split()[1].split("(")[0] == module
+            elif inside and line.startswith("endmodule"):
+                break
+            elif inside:
+                match = PORT.match(line)
+                if match:
+                    width = 1 if match.group(2) is None else int(match.group(2)) - int(match.group(3)) + 1
+                    ports.append((match.group(1), match.group(4), width))
+    return ports
+
+
+def read_rules(path):
+    rules = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#")[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if words[0] not in ("hold", "check", "payload", "skip") or len(words) < 2:
+                raise SystemExit(f"{path}:{number}: unknown rule")
+            if words[0] in ("hold", "payload") and len(words) != 3:
+                raise SystemExit(f"{path}:{number}: {words[0]} takes a name and a value")
+            if words[0] == "skip" and len(words) < 3:
+                raise SystemExit(f"{path}:{number}: skip needs a reason")
+            rules.append(words)
+    return rules
+
+
+def classify(ports, rules):
+    """Match every port to the first rule of its direction; an output without a rule is an error."""
+    holds, checks, payloads, skips, missing = {}, [], [], [], []
+    for direction, name, width in ports:
+        if name in ("clk", "rst_n"):
+            continue
+        rule = None
+        for words in rules:
+            kinds = ("hold",) if direction == "input" else ("check", "payload", "skip")
+            if words[0] in kinds and fnmatch.fnmatchcase(name, words[1]):
+                rule = words
+                break
+        if direction == "input":
+            holds[name] = rule[2] if rule else "x"
+        elif rule is None:
+            missing.append(name)
+        elif rule[0] == "check":
+            checks.append(name)
+        elif rule[0] == "payload":
+            payloads.append((name, rule[2]))
+        else:
+            skips.append(name)
+    return holds, checks, payloads, skips, missing
+
+
+def ram_shims(folders):
+    text = []
+    seen = set()
+    for folder in folders:
+        path = os.path.join(folder, "blackboxes.txt")
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            for line in handle:
+                macro = line.split()[0]
+                if macro in seen:
+                    continue
+                seen.add(macro)
+                base, shape = macro.rsplit("_", 1)
+                depth, width = (int(value) for value in shape.split("x"))
+                if base == "pnf_ram_1p":
+                    names = ["clk", "ram_en", "ram_we", "ram_addr", "ram_wdata", "ram_rdata"]
+                else:
+                    names = ["clk", "ram_we", "ram_waddr", "ram_wdata", "ram_re", "ram_raddr", "ram_rdata"]
+                address = max(1, (depth - 1).bit_length())
+                text.append(f"module {macro} ({', '.join(names)});")
+                for name in names:
+                    direction = "output" if name == "ram_rdata" else "input"
+                    bits = width if name in ("ram_wdata", "ram_rdata") else address if "addr" in name else 1
+                    text.append(f"  {direction} [{bits - 1}:0] {name};")
+                text.append(f"  {base} #(.DEPTH({depth}), .WIDTH({width})) u_ram (")
+                text.append(",\n".join(f"    .{name}({name})" for name in names))
+                text.append("  );")
+                text.append("endmodule\n")
+    return "\n".join(text)
+
+
+def testbench(module, ports, holds, checks, payloads, clocks):
+    widths = {name: width for _, name, width in ports}
+    lines = ["`timescale 1ns/10ps", "module tb_gls;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;",
+             "  integer clock = 0;", "  integer faults = 0;"]
+    for direction, name, width in ports:
+        if name in ("clk", "rst_n"):
+            continue
+        kind = "reg" if direction == "input" else "wire"
+        lines.append(f"  {kind} [{width - 1}:0] {name};")
+    lines.append("")
+    lines.append(f"  {module} dut (")
+    lines.append(",\n".join(f"    .{name}({name})" for _, name, _ in ports))
+    lines.append("  );")
+    lines.append("")
+    lines.append("  always #5 clk = ~clk;")
+    lines.append("")
+    lines.append("  initial begin")
+    for name, value in holds.items():
+        if value in ("0", "1", "x"):
+            value = f"{{{widths[name]}{{1'b{value}}}}}"
+        lines.append(f"    {name} = {value};")
+    lines.append(f"    repeat ({RESET_CLOCKS}) @(negedge clk);")
+    lines.append("    rst_n = 1'b1;")
+    lines.append(f"    repeat ({clocks}) begin")
+    lines.append("      @(negedge clk);")
+    lines.append("      clock = clock + 1;")
+    for name in checks:
+        lines.append(f"      if (^{name} === 1'bx) begin")
+        lines.append(f"        $display(\"X %0d {name} %b\", clock, {name});")
+        lines.append("        faults = faults + 1;")
+        lines.append("      end")
+    for name, valid in payloads:
+        lines.append(f"      if ({valid} !== 1'b0 && ^{name} === 1'bx) begin")
+        lines.append(f"        $display(\"X %0d {name} %b\", clock, {name});")
+        lines.append("        faults = faults + 1;")
+        lines.append("      end")
+    lines.append("    end")
+    lines.append(f"    $display(\"CHECKED {len(checks)} outputs, {len(payloads)} payloads, %0d clocks, %0d faults\", clock, faults);")
+    lines.append("    $finish;")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def cell_models():
+    folder = os.path.join(os.environ["FLOW_HOME"], "platforms/asap7/verilog/stdcell")
+    models = sorted(os.path.join(folder, name) for name in os.listdir(folder) if "_RVT_" in name)
+    return models + [os.path.join(folder, "empty.v")]
+
+
+def check_unit(build_name, unit, params, args):
+    filelist, _ = BUILDS[build_name]
+    base = os.path.join(args.build, build_name)
+    folder = os.path.join(base, unit)
+    os.makedirs(base, exist_ok=True)
+    synth_seconds = 0.0
+    part_folders = []
+    netlists = []
+    for part in PARTS.get(unit, {}).get(build_name, []):
+        wanted = [param for param in params if param.split("=")[0] in PART_PARAMS.get(part, [])]
+        # a part without parameters of its own serves both builds
+        part_folder = os.path.join(base if wanted else os.path.join(args.build, "shared"), part)
+        os.makedirs(os.path.dirname(part_folder), exist_ok=True)
+        ok, seconds = synthesize(part, wanted, filelist, part_folder, args.reuse)
+        synth_seconds += seconds
+        if not ok:
+            return [build_name, unit, "-", "-", "-", "FAIL synthesis", f"{synth_seconds:.0f}", "-"]
+        part_folders.append(part_folder)
+        netlists.append(os.path.join(part_folder, part + ".v"))
+    ok, seconds = synthesize(unit, params, filelist, folder, args.reuse, PARTS.get(unit, {}).get(build_name, []))
+    synth_seconds += seconds
+    if not ok:
+        return [build_name, unit, "-", "-", "-", "FAIL synthesis", f"{synth_seconds:.0f}", "-"]
+    netlist = os.path.join(folder, unit + ".v")
+    netlists.append(netlist)
+
+    cells = int(summary_value(folder, "cells"))
+    for part_folder in part_folders:
+        count = instance_count(folder, os.path.basename(part_folder))
+        cells += count * (int(summary_value(part_folder, "cells")) - 1)
+
+    ports = read_ports(netlist, unit)
+    rules = read_rules(os.path.join(ROOT, "syn", "gls", unit + ".txt"))
+    holds, checks, payloads, skips, missing = classify(ports, rules)
+    if missing:
+        print(f"{build_name} {unit}: outputs without a rule: {' '.join(missing)}")
+        return [build_name, unit, str(cells), "-", "-", "FAIL list", f"{synth_seconds:.0f}", "-"]
+
+    sim = os.path.join(folder, "gls")
+    os.makedirs(sim, exist_ok=True)
+    with open(os.path.join(sim, "tb_gls.v"), "w") as handle:
+        handle.write(testbench(unit, ports, holds, checks, payloads, args.clocks))
+    with open(os.path.join(sim, "rams.v"), "w") as handle:
+        handle.write(ram_shims([folder] + part_folders))
+    sources = [os.path.join(sim, "tb_gls.v"), os.path.join(sim, "rams.v"),
+               os.path.join(ROOT, "rtl/common/pnf_ram_1p.sv"), os.path.join(ROOT, "rtl/common/pnf_ram_1r1w.sv")]
+    sources += netlists + cell_models()
+    # the cell models' timing checks are left out, because Icarus cannot read some of them
+    code, compile_seconds = run(["iverilog", "-g2012", "-s", "tb_gls", "-o", os.path.join(sim, "tb_gls.vvp")] + sources,
+                                os.path.join(sim, "compile.log"))
+    if code != 0:
+        print(f"{build_name} {unit}: Icarus compile failed, see {sim}/compile.log")
+        return [build_name, unit, str(cells), "-", "-", "FAIL compile", f"{synth_seconds:.0f}", f"{compile_seconds:.0f}"]
+    code, run_seconds = run(["vvp", "-n", os.path.join(sim, "tb_gls.vvp")], os.path.join(sim, "run.log"))
+    with open(os.path.join(sim, "run.log")) as handle:
+        log = handle.read()
+    summary = re.search(r"CHECKED (\d+) outputs, (\d+) payloads, (\d+) clocks, (\d+) faults", log)
+    if code != 0 or summary is None:
+        verdict = "FAIL run"
+    elif int(summary.group(4)) > 0:
+        verdict = "FAIL X"
+        first = {}
+        for line in log.splitlines():
+            if line.startswith("X "):
+                _, clock, name, _ = line.split(" ", 3)
+                first.setdefault(name, clock)
+        for name, clock in first.items():
+            print(f"{build_name} {unit}: {name} unknown from clock {clock}")
+    else:
+        verdict = "PASS"
+    checked = f"{len(checks)}+{len(payloads)}"
+    return [build_name, unit, str(cells), str(args.clocks), checked, verdict,
+            f"{synth_seconds:.0f}", f"{compile_seconds + run_seconds:.0f}"]
+
+
+def flat_netlist(build_name, unit, args, out):
+    """Map the unit's cells to Yosys gates from their Liberty functions, because Verilator cannot read the cell models."""
+    folder = os.path.join(args.build, build_name, unit)
+    folders = [folder] + [os.path.join(args.build, "shared", part) for part in PARTS.get(unit, {}).get(build_name, [])]
+    netlists = [os.path.join(f, os.path.basename(f) + ".v") for f in folders if os.path.exists(os.path.join(f, os.path.basename(f) + ".v"))]
+    libs = sorted(os.path.join(folder, "lib", name) for name in os.listdir(os.path.join(folder, "lib")) if name != "rams.lib")
+    script = "".join(f"read_liberty -ignore_miss_func {lib}; " for lib in libs)
+    script += "".join(f"read_verilog {netlist}; " for netlist in netlists)
+    script += f"hierarchy -top {unit}; flatten; opt_clean; write_verilog -noattr {out}"
+    code, _ = run(["yosys", "-q", "-p", script], out + ".log")
+    return code == 0, folders
+
+
+def top_test(units, args):
+    """Build the ring chip with the named units as netlists and run its smoke test."""
+    folder = os.path.join(args.build, "top")
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(ROOT, "rtl/pnf_ring.f")) as handle:
+        rtl = [line.strip() for line in handle if line.strip()]
+    with open(os.path.join(ROOT, "rtl/pnf_ring_chk.f")) as handle:
+        checkers = [line.strip() for line in handle if line.strip()]
+    ram_folders = []
+    netlists = []
+    for unit in units:
+        out = os.path.join(folder, unit + ".v")
+        ok, folders = flat_netlist("ring", unit, args, out)
+        if not ok:
+            print(f"top: netlist of {unit} could not be flattened, see {out}.log")
+            return 1
+        netlists.append(out)
+        ram_folders += folders
+        rtl = [path for path in rtl if os.path.basename(path) != unit + ".sv"]
+        # a checker bound into the unit reads signals that the netlist no longer has
+        kept = []
+        for path in checkers:
+            with open(os.path.join(ROOT, path)) as handle:
+                if not re.search(rf"^bind\s+{unit}\s", handle.read(), re.M):
+                    kept.append(path)
+        checkers = kept
+    with open(os.path.join(folder, "rams.v"), "w") as handle:
+        handle.write(ram_shims(ram_folders))
+    with open(os.path.join(folder, "rtl.f"), "w") as handle:
+        handle.write("\n".join([os.path.join(ROOT, path) for path in rtl] + netlists + [os.path.join(folder, "rams.v")]) + "\n")
+    with open(os.path.join(folder, "chk.f"), "w") as handle:
+        handle.write("\n".join(os.path.join(ROOT, path) for path in checkers) + "\n")
+    env = dict(os.environ, PNF_RTL_F=os.path.join(folder, "rtl.f"), PNF_CHK_F=os.path.join(folder, "chk.f"),
+               PNF_BUILD_JOBS=os.environ.get("PNF_BUILD_JOBS", "2"))
+    # the build stamp of dv/run_top.sh does not cover the netlists
+    stamp = os.path.join(folder, "run", "obj", "stamp")
+    if os.path.exists(stamp):
+        os.remove(stamp)
+    code, seconds = run(["bash", "dv/run_top.sh", os.path.join(folder, "run"), "smoke"], os.path.join(folder, "smoke.log"), env)
+    with open(os.path.join(folder, "smoke.log")) as handle:
+        log = handle.read()
+    print(log.strip())
+    print(f"top: smoke with {' '.join(units)} as netlists, {seconds:.0f} s")
+    return code
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/gls")
+    parser.add_argument("--clocks", type=int, default=16, help="clocks checked after the release of reset")
+    parser.add_argument("--reuse", action="store_true", help="keep netlists of an earlier run")
+    parser.add_argument("--top", nargs="+", metavar="UNIT",
+                        help="run the ring chip's smoke test with these units as netlists of an earlier run")
+    parser.add_argument("units", nargs="*", help="BUILD or BUILD:UNIT, every unit of both builds by default")
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+    if args.top:
+        return top_test(args.top, args)
+
+    selected = []
+    for build_name, (_, unit_list) in BUILDS.items():
+        for unit, params in read_units(unit_list):
+            wanted = not args.units or build_name in args.units or f"{build_name}:{unit}" in args.units
+            if wanted:
+                selected.append((build_name, unit, params))
+    if not selected:
+        raise SystemExit("no unit selected")
+
+    rows = [["build", "unit", "cells", "clocks", "checked", "result", "synth_s", "sim_s"]]
+    for build_name, unit, params in selected:
+        rows.append(check_unit(build_name, unit, params, args))
+        print(" ".join(rows[-1]), flush=True)
+    widths = [max(len(row[column]) for row in rows) for column in range(len(rows[0]))]
+    table = "\n".join("  ".join(value.ljust(width) for value, width in zip(row, widths)) for row in rows)
+    with open(os.path.join(args.build, "results.txt"), "w") as handle:
+        handle.write(table + "\n")
+    print(table)
+    passed = sum(row[5] == "PASS" for row in rows[1:])
+    print(f"{passed} passed, {len(rows) - 1 - passed} failed")
+    return 0 if passed == len(rows) - 1 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
