@@ -13,7 +13,7 @@ BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 # suites whose units pass their own tests, so their mutants run in CI
 MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec stream
 
-.PHONY: all lint elab test test-long planted model mutants synth clean
+.PHONY: all lint elab test test-long planted model mutants synth gls clean
 
 all: lint test elab
 
@@ -52,6 +52,15 @@ synth: synth-ring
 
 synth-%:
 	bash syn/syn_top.sh $(BUILD)/synth/$* $($*_F) $($*_TOP)
+
+# GLS_ARGS=--reuse keeps the netlists of an earlier run; GLS_TOP_UNITS are the ring units taken as
+# netlists into the smoke test
+GLS_TOP_UNITS ?= pnf_ring_if pnf_rrm pnf_cmpl pnf_fe
+
+# every unit netlist simulated from X through reset, then the smoke test with netlists, outside CI
+gls:
+	python3 scripts/gls.py --build $(BUILD)/gls $(GLS_ARGS); status=$$?; \
+	python3 scripts/gls.py --build $(BUILD)/gls --reuse --top $(GLS_TOP_UNITS) && exit $$status
 
 print-%:
 	@echo $($*)

@@ -9,6 +9,7 @@ import argparse
 import fnmatch
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -38,6 +39,14 @@ PART_PARAMS = {
     "pnf_sched_event": ["NUM_CH"],
 }
 
+# Units that need more than about 4 GB in Icarus at their build's size run smaller. The scheduler
+# runs at the stream build's size in both builds and the decoder pool with one decoder.
+REDUCED = {
+    ("ring", "pnf_sched"): ["NUM_CH=4", "NUM_CE=4"],
+    ("ring", "pnf_bch_dec_pool"): ["NUM_DECODERS=1"],
+    ("stream", "pnf_bch_dec_pool"): ["NUM_CH=4", "NUM_DECODERS=1"],
+}
+
 RESET_CLOCKS = 4
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+?)\s*;")
 
@@ -53,11 +62,19 @@ def read_units(path):
     return units
 
 
-def run(command, log, env=None):
+def run(command, log, env=None, limit_gb=None):
+    """Run a command into a log and return its exit code, wall-clock seconds and peak memory in GB."""
+    def limit():
+        if limit_gb:
+            size = int(limit_gb * 2**30)
+            resource.setrlimit(resource.RLIMIT_AS, (size, size))
+
     start = time.time()
     with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, env=env)
-    return result.returncode, time.time() - start
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, env=env,
+                                   preexec_fn=limit)
+        _, status, usage = os.wait4(process.pid, 0)
+    return os.waitstatus_to_exitcode(status), time.time() - start, usage.ru_maxrss / 2**20
 
 
 def synthesize(module, params, filelist, folder, reuse, blackboxes=()):
@@ -66,11 +83,19 @@ def synthesize(module, params, filelist, folder, reuse, blackboxes=()):
         return True, 0.0
     env = dict(os.environ, TMPDIR="/tmp", SYN_TIMING="0", SYN_DIR=folder, SYN_PARAMS=" ".join(params),
                SYN_ABC_FAST="1", SYN_BLACKBOX=" ".join(blackboxes))
-    code, seconds = run(["bash", "syn/syn_unit.sh", module, filelist], folder + ".synlog", env)
+    code, seconds, _ = run(["bash", "syn/syn_unit.sh", module, filelist], folder + ".synlog", env)
     if code != 0 or not os.path.exists(netlist):
         print(f"{module}: synthesis failed, see {folder}.synlog")
         return False, seconds
     return True, seconds
+
+
+def available_gb():
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 2**20
+    return 0.0
 
 
 def summary_value(folder, key):
@@ -240,7 +265,9 @@ def check_unit(build_name, unit, params, args):
     synth_seconds = 0.0
     part_folders = []
     netlists = []
-    for part in PARTS.get(unit, {}).get(build_name, []):
+    # with four CEs half of the scheduler's LUN slots are disabled, so its LUN logic is synthesized inside it
+    parts = PARTS.get(unit, {}).get("stream" if "NUM_CE=4" in params else build_name, [])
+    for part in parts:
         wanted = [param for param in params if param.split("=")[0] in PART_PARAMS.get(part, [])]
         # a part without parameters of its own serves both builds
         part_folder = os.path.join(base if wanted else os.path.join(args.build, "shared"), part)
@@ -248,13 +275,15 @@ def check_unit(build_name, unit, params, args):
         ok, seconds = synthesize(part, wanted, filelist, part_folder, args.reuse)
         synth_seconds += seconds
         if not ok:
-            return [build_name, unit, "-", "-", "-", "FAIL synthesis", f"{synth_seconds:.0f}", "-"]
+            return [build_name, unit, " ".join(params) or "-", "-", "-", "-", "FAIL synthesis",
+                    f"{synth_seconds:.0f}", "-", "-"]
         part_folders.append(part_folder)
         netlists.append(os.path.join(part_folder, part + ".v"))
-    ok, seconds = synthesize(unit, params, filelist, folder, args.reuse, PARTS.get(unit, {}).get(build_name, []))
+    ok, seconds = synthesize(unit, params, filelist, folder, args.reuse, parts)
     synth_seconds += seconds
     if not ok:
-        return [build_name, unit, "-", "-", "-", "FAIL synthesis", f"{synth_seconds:.0f}", "-"]
+        return [build_name, unit, " ".join(params) or "-", "-", "-", "-", "FAIL synthesis",
+                f"{synth_seconds:.0f}", "-", "-"]
     netlist = os.path.join(folder, unit + ".v")
     netlists.append(netlist)
 
@@ -268,7 +297,8 @@ def check_unit(build_name, unit, params, args):
     holds, checks, payloads, skips, missing = classify(ports, rules)
     if missing:
         print(f"{build_name} {unit}: outputs without a rule: {' '.join(missing)}")
-        return [build_name, unit, str(cells), "-", "-", "FAIL list", f"{synth_seconds:.0f}", "-"]
+        return [build_name, unit, " ".join(params) or "-", str(cells), "-", "-", "FAIL list",
+                f"{synth_seconds:.0f}", "-", "-"]
 
     sim = os.path.join(folder, "gls")
     os.makedirs(sim, exist_ok=True)
@@ -280,12 +310,18 @@ def check_unit(build_name, unit, params, args):
                os.path.join(ROOT, "rtl/common/pnf_ram_1p.sv"), os.path.join(ROOT, "rtl/common/pnf_ram_1r1w.sv")]
     sources += netlists + cell_models()
     # the cell models' timing checks are left out, because Icarus cannot read some of them
-    code, compile_seconds = run(["iverilog", "-g2012", "-s", "tb_gls", "-o", os.path.join(sim, "tb_gls.vvp")] + sources,
-                                os.path.join(sim, "compile.log"))
+    # the machine is shared, so a large compile waits for memory instead of pushing others out
+    while available_gb() < args.memory + 2:
+        time.sleep(30)
+    code, compile_seconds, compile_gb = run(
+        ["iverilog", "-g2012", "-s", "tb_gls", "-o", os.path.join(sim, "tb_gls.vvp")] + sources,
+        os.path.join(sim, "compile.log"), limit_gb=args.memory)
     if code != 0:
         print(f"{build_name} {unit}: Icarus compile failed, see {sim}/compile.log")
-        return [build_name, unit, str(cells), "-", "-", "FAIL compile", f"{synth_seconds:.0f}", f"{compile_seconds:.0f}"]
-    code, run_seconds = run(["vvp", "-n", os.path.join(sim, "tb_gls.vvp")], os.path.join(sim, "run.log"))
+        return [build_name, unit, " ".join(params) or "-", str(cells), "-", "-", "FAIL compile",
+                f"{synth_seconds:.0f}", f"{compile_seconds:.0f}", f"{compile_gb:.1f}"]
+    code, run_seconds, run_gb = run(["vvp", "-n", os.path.join(sim, "tb_gls.vvp")], os.path.join(sim, "run.log"),
+                                    limit_gb=args.memory)
     with open(os.path.join(sim, "run.log")) as handle:
         log = handle.read()
     summary = re.search(r"CHECKED (\d+) outputs, (\d+) payloads, (\d+) clocks, (\d+) faults", log)
@@ -303,8 +339,8 @@ def check_unit(build_name, unit, params, args):
     else:
         verdict = "PASS"
     checked = f"{len(checks)}+{len(payloads)}"
-    return [build_name, unit, str(cells), str(args.clocks), checked, verdict,
-            f"{synth_seconds:.0f}", f"{compile_seconds + run_seconds:.0f}"]
+    return [build_name, unit, " ".join(params) or "-", str(cells), str(args.clocks), checked, verdict,
+            f"{synth_seconds:.0f}", f"{compile_seconds + run_seconds:.0f}", f"{max(compile_gb, run_gb):.1f}"]
 
 
 def flat_netlist(build_name, unit, args, out):
@@ -316,8 +352,24 @@ def flat_netlist(build_name, unit, args, out):
     script = "".join(f"read_liberty -ignore_miss_func {lib}; " for lib in libs)
     script += "".join(f"read_verilog {netlist}; " for netlist in netlists)
     script += f"hierarchy -top {unit}; flatten; opt_clean; write_verilog -noattr {out}"
-    code, _ = run(["yosys", "-q", "-p", script], out + ".log")
-    return code == 0, folders
+    code, _, _ = run(["yosys", "-q", "-p", script], out + ".log")
+    if code != 0:
+        return False, folders
+
+    # the netlist takes the parameters that pnf_core passes, which were fixed at synthesis
+    source = subprocess.run(["grep", "-rl", "--include=*.sv", rf"^module {unit}\b", os.path.join(ROOT, "rtl")],
+                            capture_output=True, text=True).stdout.split()
+    with open(source[0]) as handle:
+        header = handle.read().split(f"module {unit}", 1)[1].split(") (", 1)[0]
+    names = re.findall(r"^\s*parameter\s+(?:[\w:]+\s+)*(\w+)\s*=", header, re.M)
+    with open(out) as handle:
+        text = handle.read()
+    start = text.index(f"module {unit}(")
+    end = text.index(");", start) + 2
+    text = text[:end] + "".join(f"\n  parameter {name} = 0;" for name in names) + text[end:]
+    with open(out, "w") as handle:
+        handle.write(text)
+    return True, folders
 
 
 def top_test(units, args):
@@ -358,7 +410,7 @@ def top_test(units, args):
     stamp = os.path.join(folder, "run", "obj", "stamp")
     if os.path.exists(stamp):
         os.remove(stamp)
-    code, seconds = run(["bash", "dv/run_top.sh", os.path.join(folder, "run"), "smoke"], os.path.join(folder, "smoke.log"), env)
+    code, seconds, _ = run(["bash", "dv/run_top.sh", os.path.join(folder, "run"), "smoke"], os.path.join(folder, "smoke.log"), env)
     with open(os.path.join(folder, "smoke.log")) as handle:
         log = handle.read()
     print(log.strip())
@@ -371,6 +423,7 @@ def main():
     parser.add_argument("--build", default="build/gls")
     parser.add_argument("--clocks", type=int, default=16, help="clocks checked after the release of reset")
     parser.add_argument("--reuse", action="store_true", help="keep netlists of an earlier run")
+    parser.add_argument("--memory", type=float, default=4.0, help="address space limit of each Icarus run in GB")
     parser.add_argument("--top", nargs="+", metavar="UNIT",
                         help="run the ring chip's smoke test with these units as netlists of an earlier run")
     parser.add_argument("units", nargs="*", help="BUILD or BUILD:UNIT, every unit of both builds by default")
@@ -384,11 +437,11 @@ def main():
         for unit, params in read_units(unit_list):
             wanted = not args.units or build_name in args.units or f"{build_name}:{unit}" in args.units
             if wanted:
-                selected.append((build_name, unit, params))
+                selected.append((build_name, unit, REDUCED.get((build_name, unit), params)))
     if not selected:
         raise SystemExit("no unit selected")
 
-    rows = [["build", "unit", "cells", "clocks", "checked", "result", "synth_s", "sim_s"]]
+    rows = [["build", "unit", "parameters", "cells", "clocks", "checked", "result", "synth_s", "sim_s", "sim_gb"]]
     for build_name, unit, params in selected:
         rows.append(check_unit(build_name, unit, params, args))
         print(" ".join(rows[-1]), flush=True)
@@ -397,7 +450,7 @@ def main():
     with open(os.path.join(args.build, "results.txt"), "w") as handle:
         handle.write(table + "\n")
     print(table)
-    passed = sum(row[5] == "PASS" for row in rows[1:])
+    passed = sum(row[6] == "PASS" for row in rows[1:])
     print(f"{passed} passed, {len(rows) - 1 - passed} failed")
     return 0 if passed == len(rows) - 1 else 1
 
