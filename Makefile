@@ -55,7 +55,7 @@ synth-%:
 
 # GLS_ARGS=--reuse keeps the netlists of an earlier run; GLS_TOP_UNITS are the ring units taken as
 # netlists into the smoke test
-GLS_TOP_UNITS ?= pnf_ring_if pnf_rrm pnf_cmpl pnf_fe
+GLS_TOP_UNITS ?= pnf_ring_if pnf_rrm pnf_cmpl pnf_fe pnf_axi_master
 
 # every unit netlist simulated from X through reset, then the smoke test with netlists, outside CI
 gls:

@@ -37,6 +37,36 @@ has passed on the merged tree.
        for both buffers, and its cost in read throughput was not measured, so
        it is not in the design.
 
+Gate-level checks
+-----------------
+
+``make gls`` (outside CI) runs the checks below, described under gate-level
+checks in ``doc/units/synthesis.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - check
+     - state
+   * - reset check of ``pnf_rrm``, stream build
+     - ``rrm_dmover_page_ready`` is X at every clock after reset. It is
+       selected from the context state by the channel and buffer fields of
+       ``dmover_rrm_page``, which are X while ``dmover_rrm_page_valid`` is
+       low, and comes from no flip-flop. At the ring build's size the output
+       is known.
+   * - reset check at reduced size
+     - The ring build's ``pnf_sched`` (about 420,000 cells) and a decoder
+       pool of more than one decoder need more than the 3.8 GB limit in the
+       Icarus compile, so the scheduler runs at the stream build's size (four
+       channels of four CEs) and the decoder pool with one decoder. Logic
+       that exists only at the full sizes is not checked.
+   * - smoke test with netlists
+     - Only ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and
+       ``pnf_axi_master`` were netlists in the smoke test, and their bound
+       checkers were left out. No other top-level test has run on a
+       netlist.
+
 Features not built
 ------------------
 

@@ -171,6 +171,15 @@ These checks run in every test:
 Every test reaches these checks, because the end of a test, a command that
 never completes and the watchdog all end in the same model checks.
 
+Gate-level checks
+-----------------
+
+``make gls`` (outside CI) simulates the synthesized netlist of every unit in
+Icarus from X through reset and checks that its control outputs are known
+from the first clock after reset, and runs ``smoke`` with some units as
+netlists. The stimulus, the lists of control outputs and the results are
+given under gate-level checks in ``doc/units/synthesis.rst``.
+
 Planted test bugs
 -----------------
 

@@ -423,7 +423,7 @@ def main():
     parser.add_argument("--build", default="build/gls")
     parser.add_argument("--clocks", type=int, default=16, help="clocks checked after the release of reset")
     parser.add_argument("--reuse", action="store_true", help="keep netlists of an earlier run")
-    parser.add_argument("--memory", type=float, default=4.0, help="address space limit of each Icarus run in GB")
+    parser.add_argument("--memory", type=float, default=3.8, help="address space limit of each Icarus run in GB")
     parser.add_argument("--top", nargs="+", metavar="UNIT",
                         help="run the ring chip's smoke test with these units as netlists of an earlier run")
     parser.add_argument("units", nargs="*", help="BUILD or BUILD:UNIT, every unit of both builds by default")

@@ -464,6 +464,287 @@ The hold slack at the slow corner is at least 15 ps in every unit timed alone
 ``phy_rb_n`` with its 50 ps minimum input delay to the sequencer's ready
 flop. The fast corner has not been timed.
 
+Gate-level checks
+-----------------
+
+``make gls`` (outside CI) synthesizes every unit of the ring build and of the
+stream build, simulates each netlist in Icarus Verilog from unknown state
+through reset, and then runs the ring chip's ``smoke`` test with some of its
+units replaced by their netlists. It is driven by ``scripts/gls.py``.
+``GLS_ARGS=--reuse`` keeps the netlists of an earlier run, and
+``GLS_TOP_UNITS`` names the units of the smoke test (``pnf_ring_if``,
+``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and ``pnf_axi_master`` by default).
+Netlists and logs are written to ``build/gls``.
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit is synthesized by ``syn/syn_unit.sh`` with the parameters of
+``syn/elab_units.txt`` or ``syn/elab_units_stream.txt``, with the shorter ABC
+script and without the timing run (``SYN_ABC_FAST=1``, ``SYN_TIMING=0``), so
+its cell count differs a little from the tables above. ``pnf_sched`` and
+``pnf_bch_dec_pool`` are built from their parts as in ``make synth``, and a
+part without parameters of its own (``pnf_bch_dec``, ``pnf_sched_chan``)
+serves both builds. The netlist is simulated with the platform's ASAP7 RVT
+cell models, without their timing checks. Every RAM macro of the netlist is
+simulated with the behavioural model of its wrapper (``pnf_ram_1p`` or
+``pnf_ram_1r1w``), whose words start at X like every flip-flop. Each Icarus
+compile and run is limited to 3.8 GB of address space (``--memory``) and
+waits until the machine has 2 GB more than that available.
+
+The testbench holds ``rst_n`` low for four clocks, releases it at a falling
+edge and samples the outputs at each of the next 16 falling edges, the first
+of them one clock after the release. The inputs are set once, before the
+first clock, and keep their values. Every valid and request input is held
+low. Every configuration input from ``pnf_cfg`` is held at 0, as a register
+after reset, except ``cfg_init_done``, which is held high so that the readies
+it gates are checked too. Readies and payloads from other units are left at
+X, because the protocols allow any value while no transfer is offered. In
+``pnf_cfg`` the status inputs from other units are held at 0 and
+``seq_cfg_init_done`` at 1. The list of the unit in ``syn/gls`` (``pnf_fe.txt`` and so on) sets the inputs
+and classifies every output with these rules:
+
+==========================  ================================================
+rule                        meaning
+==========================  ================================================
+``hold NAME VALUE``         input held at ``VALUE`` (0, 1 or X in every
+                            bit, or a Verilog number), every other input X
+``check NAME``              output 0 or 1 in every bit at every sample
+``payload NAME VALID``      output known in every bit at every sample where
+                            ``VALID`` is not 0
+``skip NAME REASON``        output not checked, for the reason given
+==========================  ================================================
+
+Names may contain the wildcards ``*`` and ``?``, and the first rule of the
+port's direction that matches applies. An output that matches no rule fails
+the unit. The only outputs left out are the two table read ports of
+``pnf_cfg``, whose data follow a request that is held low. With ``rst_n``
+held high instead of low, the testbench of ``pnf_ring_if`` reported every
+checked output as X from the first sample.
+
+Every unit was checked over 16 clocks. The checked column counts the
+outputs under ``check`` and those under ``payload``, and the time is the
+Icarus compile and run. The scheduler of the ring build needs more than the
+memory limit at its full size (about 420,000 cells), so it runs at the
+stream build's size (four channels of four CEs). That is the stream build's
+own scheduler netlist, which therefore has no row of its own. The decoder
+pool runs with one decoder in both builds, because the ring build's four
+decoders (1.3 million cells) passed 11 GB in the Icarus compile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - unit
+     - size
+     - cells
+     - checked
+     - result
+     - time (s)
+     - memory (GB)
+   * - ring
+     - ``pnf_cfg``
+     -
+     - 272,584
+     - 21 + 5
+     - pass
+     - 560
+     - 2.9
+   * - ring
+     - ``pnf_fe``
+     -
+     - 34,420
+     - 10 + 4
+     - pass
+     - 45
+     - 0.4
+   * - ring
+     - ``pnf_ring_if``
+     -
+     - 13,088
+     - 9 + 4
+     - pass
+     - 16
+     - 0.2
+   * - ring
+     - ``pnf_sched``
+     - four channels of four CEs
+     - 299,050
+     - 12 + 3
+     - pass
+     - 511
+     - 3.3
+   * - ring
+     - ``pnf_chan``
+     -
+     - 81,855
+     - 24 + 11
+     - pass
+     - 131
+     - 1.1
+   * - ring
+     - ``pnf_dmover``
+     -
+     - 194,258
+     - 18 + 11
+     - pass
+     - 186
+     - 2.1
+   * - ring
+     - ``pnf_axi_master``
+     -
+     - 16,983
+     - 7 + 22
+     - pass
+     - 18
+     - 0.2
+   * - ring
+     - ``pnf_bch_enc_pool``
+     -
+     - 125,573
+     - 3 + 2
+     - pass
+     - 83
+     - 1.4
+   * - ring
+     - ``pnf_bch_dec_pool``
+     - one decoder
+     - 327,888
+     - 3 + 2
+     - pass
+     - 165
+     - 3.5
+   * - ring
+     - ``pnf_rrm``
+     -
+     - 5,224
+     - 4 + 3
+     - pass
+     - 12
+     - 0.1
+   * - ring
+     - ``pnf_cmpl``
+     -
+     - 25,030
+     - 6 + 1
+     - pass
+     - 41
+     - 0.3
+   * - stream
+     - ``pnf_cfg``
+     -
+     - 137,127
+     - 21 + 5
+     - pass
+     - 179
+     - 1.5
+   * - stream
+     - ``pnf_fe``
+     -
+     - 34,379
+     - 10 + 4
+     - pass
+     - 44
+     - 0.4
+   * - stream
+     - ``pnf_stream_if``
+     -
+     - 14,804
+     - 11 + 7
+     - pass
+     - 12
+     - 0.2
+   * - stream
+     - ``pnf_chan``
+     -
+     - 55,696
+     - 24 + 11
+     - pass
+     - 89
+     - 0.7
+   * - stream
+     - ``pnf_dmover``
+     -
+     - 99,667
+     - 18 + 11
+     - pass
+     - 161
+     - 1.1
+   * - stream
+     - ``pnf_bch_enc_pool``
+     -
+     - 120,817
+     - 3 + 2
+     - pass
+     - 84
+     - 1.3
+   * - stream
+     - ``pnf_bch_dec_pool``
+     - one decoder
+     - 321,385
+     - 3 + 2
+     - pass
+     - 127
+     - 3.4
+   * - stream
+     - ``pnf_rrm``
+     -
+     - 2,770
+     - 4 + 3
+     - fail
+     - 3
+     - 0.1
+   * - stream
+     - ``pnf_cmpl``
+     -
+     - 18,495
+     - 6 + 1
+     - pass
+     - 27
+     - 0.2
+
+Two outputs were unknown after reset because a ready was selected by a
+payload field while its valid was low: ``m_axi_rready`` and ``m_axi_bready``
+of ``pnf_axi_master`` followed ``m_axi_rid`` and ``m_axi_bid``, and
+``rrm_dmover_page_ready`` of ``pnf_rrm`` followed the channel and buffer of
+``dmover_rrm_page``. Neither came from a flip-flop. The AXI readies are now
+held high while their valid is low, which made the unit pass.
+The ready of ``pnf_rrm`` still fails in the stream build and is listed in
+``doc/known_issues.rst``. At the ring build's size the same output came out
+known, because the netlist's selection there resolves when every context is
+idle.
+In the stream interface ``host_fe_cqe_ready`` is the host's
+``m_cmpl_tready`` gated by a reset flip-flop, so that input is held at 1 in
+its list.
+
+Smoke test with netlists
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator cannot read the cell models, whose flip-flops are user-defined
+primitives. For the smoke test each unit netlist is therefore mapped back to
+Yosys gates from the functions of the Liberty files (``read_liberty
+-ignore_miss_func``, ``flatten``), given the parameter names that
+``pnf_core`` passes, and put in place of the unit's RTL in the ring build's
+file list. The unit's bound checker is left out, because it reads internal
+signals that the netlist no longer has. ``dv/run_top.sh`` takes the file
+lists from ``PNF_RTL_F`` and ``PNF_CHK_F``. Flip-flops and RAM words start
+from random values (``+verilator+rand+reset+2``), as in every top-level test.
+
+====================  ==================================================
+item                  value
+====================  ==================================================
+units as netlists     ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``,
+                      ``pnf_fe``, ``pnf_axi_master``
+units as RTL          every other unit
+result                pass, 7,142 clocks and 831 checks, as with the RTL
+Verilator build       59 minutes on a loaded machine
+                      (``PNF_BUILD_JOBS=2``)
+simulation            29 s
+====================  ==================================================
+
+A first run with ``pnf_ring_if`` and ``pnf_rrm`` alone as netlists also
+passed.
+
 Not run
 -------
 
@@ -477,4 +758,9 @@ The following was not run:
   optimization after 31 minutes and was replaced by the decoder and its four
   stages on their own and by the top-level run;
 * the default ABC script on ``pnf_sched_table``;
-* a gate-level simulation of any netlist.
+* a gate-level simulation with timing (SDF) or of a routed netlist;
+* the reset check of the ring build's scheduler at full size and of a
+  decoder pool with more than one decoder;
+* the top-level tests other than ``smoke`` on netlists, and the smoke test
+  with ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` or the BCH
+  pools as netlists.
