@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Synthesize units on ASAP7 and simulate each netlist in Icarus from unknown state through reset.
-
-Every flop and RAM word starts at X. The testbench holds rst_n low with the inputs at the
-values of the unit's list in syn/gls, releases it and checks that every control output of
-the list is 0 or 1 at each clock after the release.
-"""
+"""Gate-level reset check of the unit netlists in Icarus, and the smoke test with netlists."""
 import argparse
 import fnmatch
 import os
@@ -21,8 +16,7 @@ BUILDS = {
     "stream": ("rtl/pnf_stream.f", "syn/elab_units_stream.txt"),
 }
 
-# parts synthesized on their own and read by their parent as black boxes, with the parameters
-# that the parent gives them in each build
+# parts synthesized on their own and read by their parent as black boxes
 PARTS = {
     "pnf_sched": {
         "ring": ["pnf_sched_table", "pnf_sched_lun", "pnf_sched_chan", "pnf_sched_pick", "pnf_sched_event"],
@@ -39,8 +33,7 @@ PART_PARAMS = {
     "pnf_sched_event": ["NUM_CH"],
 }
 
-# Units that need more than about 4 GB in Icarus at their build's size run smaller. The scheduler
-# runs at the stream build's size in both builds and the decoder pool with one decoder.
+# units that need more than about 4 GB in Icarus at their build's size run smaller
 REDUCED = {
     ("ring", "pnf_sched"): ["NUM_CH=4", "NUM_CE=4"],
     ("ring", "pnf_bch_dec_pool"): ["NUM_DECODERS=1"],
