@@ -56,11 +56,13 @@ checks in ``doc/units/synthesis.rst``.
        low, and comes from no flip-flop. At the ring build's size the output
        is known.
    * - reset check at reduced size
-     - The ring build's ``pnf_sched`` (about 420,000 cells) and a decoder
-       pool of more than one decoder need more than the 3.8 GB limit in the
-       Icarus compile, so the scheduler runs at the stream build's size (four
-       channels of four CEs) and the decoder pool with one decoder. Logic
-       that exists only at the full sizes is not checked.
+     - The ring build's decoder pool (four decoders, 1.3 million cells)
+       passed 11 GB in the Icarus compile before it was stopped, and the
+       ring build's ``pnf_sched`` (about 420,000 cells) would pass the 3.8 GB
+       limit, judging by 3.3 GB at 299,050 cells. The scheduler therefore
+       runs at the stream build's size (four channels of four CEs) and the
+       decoder pool with one decoder. Logic that exists only at the full
+       sizes is not checked.
    * - smoke test with netlists
      - Only ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and
        ``pnf_axi_master`` were netlists in the smoke test, and their bound

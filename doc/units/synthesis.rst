@@ -524,9 +524,10 @@ checked output as X from the first sample.
 
 Every unit was checked over 16 clocks. The checked column counts the
 outputs under ``check`` and those under ``payload``, and the time is the
-Icarus compile and run. The scheduler of the ring build needs more than the
-memory limit at its full size (about 420,000 cells), so it runs at the
-stream build's size (four channels of four CEs). That is the stream build's
+Icarus compile and run. The scheduler of the ring build (about 420,000
+cells) would pass the memory limit at its full size, judging by its run at
+299,050 cells, so it runs at the stream build's size (four channels of four
+CEs). That is the stream build's
 own scheduler netlist, which therefore has no row of its own. The decoder
 pool runs with one decoder in both builds, because the ring build's four
 decoders (1.3 million cells) passed 11 GB in the Icarus compile.
