@@ -65,9 +65,9 @@ checks in ``doc/units/synthesis.rst``.
        sizes is not checked.
    * - smoke test with netlists
      - Only ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and
-       ``pnf_axi_master`` were netlists in the smoke test, and their bound
-       checkers were left out. No other top-level test has run on a
-       netlist.
+       ``pnf_axi_master`` were netlists in the top-level runs, and their
+       bound checkers were left out. Of the top-level tests only ``smoke``,
+       ``main_path``, ``reset`` and ``random`` have run on those netlists.
 
 Features not built
 ------------------

@@ -737,14 +737,27 @@ item                  value
 units as netlists     ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``,
                       ``pnf_fe``, ``pnf_axi_master``
 units as RTL          every other unit
-result                pass, 7,142 clocks and 831 checks, as with the RTL
+result                pass, 7,142 clocks and 831 checks, the figures of
+                      an RTL build
 Verilator build       59 minutes on a loaded machine
                       (``PNF_BUILD_JOBS=2``)
 simulation            29 s
 ====================  ==================================================
 
 A first run with ``pnf_ring_if`` and ``pnf_rrm`` alone as netlists also
-passed.
+passed. The same build then ran three tests of the default suite by hand,
+with the seeds and watchdogs of ``dv/run_top.sh``, and each passed:
+
+=============  ====  =======  =========  =========  ======  ========
+test           seed  clocks   submitted  completed  checks  time (s)
+=============  ====  =======  =========  =========  ======  ========
+``main_path``  2     99,866   96         96         159     117
+``reset``      4     135,580  235        146        241     160
+``random``     3     245,533  217        217        390     344
+=============  ====  =======  =========  =========  ======  ========
+
+The ``reset`` test resets the block under traffic, so not every submitted
+command completes.
 
 Not run
 -------
@@ -762,6 +775,6 @@ The following was not run:
 * a gate-level simulation with timing (SDF) or of a routed netlist;
 * the reset check of the ring build's scheduler at full size and of a
   decoder pool with more than one decoder;
-* the top-level tests other than ``smoke`` on netlists, and the smoke test
-  with ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` or the BCH
-  pools as netlists.
+* the top-level tests other than ``smoke``, ``main_path``, ``reset`` and
+  ``random`` on netlists, and any of them with ``pnf_cfg``, ``pnf_sched``,
+  ``pnf_chan``, ``pnf_dmover`` or the BCH pools as netlists.
