@@ -47,6 +47,38 @@ has passed on the merged tree.
        not ended (see "owed restore and bank busy" below). While the suite
        has failing tests, CI does not run the scheduler's mutants.
 
+Gate-level checks
+-----------------
+
+``make gls`` (outside CI) runs the checks below, described under gate-level
+checks in ``doc/units/synthesis.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - check
+     - state
+   * - reset check of ``pnf_rrm``, stream build
+     - ``rrm_dmover_page_ready`` is X at every clock after reset. It is
+       selected from the context state by the channel and buffer fields of
+       ``dmover_rrm_page``, which are X while ``dmover_rrm_page_valid`` is
+       low, and comes from no flip-flop. At the ring build's size the output
+       is known.
+   * - reset check at reduced size
+     - The ring build's decoder pool (four decoders, 1.3 million cells)
+       passed 11 GB in the Icarus compile before it was stopped, and the
+       ring build's ``pnf_sched`` (about 420,000 cells) would pass the 3.8 GB
+       limit, judging by 3.3 GB at 299,050 cells. The scheduler therefore
+       runs at the stream build's size (four channels of four CEs) and the
+       decoder pool with one decoder. Logic that exists only at the full
+       sizes is not checked.
+   * - smoke test with netlists
+     - Only ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and
+       ``pnf_axi_master`` were netlists in the top-level runs, and their
+       bound checkers were left out. Of the top-level tests only ``smoke``,
+       ``main_path``, ``reset`` and ``random`` have run on those netlists.
+
 Features not built
 ------------------
 
