@@ -13,7 +13,7 @@ BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 # suites whose units pass their own tests, so their mutants run in CI
 MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec stream
 
-.PHONY: all lint elab test test-long planted model mutants synth clean
+.PHONY: all lint elab test test-long planted model mutants synth pnr clean
 
 all: lint test elab
 
@@ -52,6 +52,10 @@ synth: synth-ring
 
 synth-%:
 	bash syn/syn_top.sh $(BUILD)/synth/$* $($*_F) $($*_TOP)
+
+# OpenROAD flow on every unit of syn/pnr/units.txt, or on UNIT alone, outside CI
+pnr:
+	bash syn/pnr/run.sh $(BUILD)/pnr $(UNIT)
 
 print-%:
 	@echo $($*)

@@ -1,0 +1,25 @@
+set clock_period 3125
+
+# port budget
+set input_max [expr {0.3 * $clock_period}]
+set input_min 50
+set output_max [expr {0.3 * $clock_period}]
+set output_min 0
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
+
+# reset
+set_input_delay -clock clk -max $input_max [get_ports rst_n]
+set_input_delay -clock clk -min $input_min [get_ports rst_n]
+
+# rst_n is asserted asynchronously and released by a synchronizer outside the unit, so its
+# recovery and removal are closed where that synchronizer is placed, not at the unit boundary.
+set_false_path -from [get_ports rst_n]

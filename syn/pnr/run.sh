@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# usage: syn/pnr/run.sh BUILD [UNIT...]
+# every unit of syn/pnr/units.txt when none is named; NUM_CORES sets the flow's threads (default 2)
+set -euo pipefail
+
+if [ "$#" -lt 1 ]; then
+  echo "usage: $0 BUILD [UNIT...]" >&2
+  exit 2
+fi
+
+here=$(cd "$(dirname "$0")" && pwd)
+build=$(realpath -m "$1")
+shift
+: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
+export TMPDIR=/tmp
+export NUM_CORES=${NUM_CORES:-2}
+
+units=("$@")
+if [ "${#units[@]}" -eq 0 ]; then
+  mapfile -t units < <(awk '!/^#/ && NF {print $1}' "$here/units.txt")
+fi
+
+status=0
+for unit in "${units[@]}"; do
+  line=$(awk -v unit="$unit" '$1 == unit' "$here/units.txt")
+  if [ -z "$line" ]; then
+    echo "$unit: not in $here/units.txt"
+    status=1
+    continue
+  fi
+  read -r _ top params <<<"$line"
+  work=$build/$unit
+  mkdir -p "$work"
+
+  flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" PNR_UNIT="$unit" PNR_TOP="$top"
+    PNR_PARAMS="${params:-}")
+
+  start=$(date +%s)
+  if ! (cd "$work" && "${flow[@]}" >flow.log 2>&1); then
+    tail -n 20 "$work/flow.log"
+    echo "$unit: flow failed, see $work/flow.log"
+    status=1
+    continue
+  fi
+  elapsed=$(($(date +%s) - start))
+
+  rm -f "$work/check.txt"
+  (cd "$work" && "${flow[@]}" run RUN_SCRIPT="$here/check.tcl" PNR_CHECK_FILE="$work/check.txt" \
+    >check.log 2>&1) || true
+  if ! grep -q "^status: pass$" "$work/check.txt" 2>/dev/null; then
+    tail -n 5 "$work/check.log"
+    echo "$unit: check failed, see $work/check.log"
+    status=1
+  fi
+  {
+    echo "unit: $unit"
+    [ -f "$work/check.txt" ] && cat "$work/check.txt"
+    echo "run_s: $elapsed"
+  } >"$work/summary.txt"
+  cat "$work/summary.txt"
+done
+exit "$status"
