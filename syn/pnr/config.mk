@@ -1,14 +1,18 @@
 # usage: make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk PNR_UNIT=NAME PNR_TOP=MODULE
-# PNR_PARAMS gives top parameter overrides as NAME=VALUE, separated by spaces
+# PNR_PARAMS gives top parameter overrides as NAME=VALUE, separated by spaces, and
+# PNR_UTILIZATION the core utilization in percent
 PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 PNR_FILELIST ?= $(PNR_ROOT)/rtl/pnf_ring.f
 PNR_TOP ?= $(PNR_UNIT)
+PNR_UTILIZATION ?= 40
+
+files_of = $(addprefix $(PNR_ROOT)/,$(shell grep -v '^ *\(\#\|//\|$$\)' $(1)))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 
-export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(shell grep -v '^ *\(\#\|//\|$$\)' $(PNR_FILELIST)))
+export VERILOG_FILES = $(call files_of,$(PNR_FILELIST)) $(call files_of,$(PNR_ROOT)/syn/macros/pnf_ram_macros.f)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(PNR_PARAMS))
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/pnf_pnr.sdc
 export ABC_CLOCK_PERIOD_IN_PS = 3125
@@ -18,6 +22,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# rams above 4,096 bits become macros
+export VERILOG_DEFINES = -D PNF_RAM_MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
 # slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
@@ -25,7 +36,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY_LB_ADDON ?= 0.2
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+# Pins are one track apart instead of two, because the scheduler's parts carry thousands of
+# port bits for their few thousand cells.
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
+export PLACE_DENSITY_LB_ADDON = 0.2
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

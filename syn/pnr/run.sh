@@ -28,12 +28,12 @@ for unit in "${units[@]}"; do
     status=1
     continue
   fi
-  read -r _ top params <<<"$line"
+  read -r _ top utilization params <<<"$line"
   work=$build/$unit
   mkdir -p "$work"
 
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" PNR_UNIT="$unit" PNR_TOP="$top"
-    PNR_PARAMS="${params:-}")
+    PNR_UTILIZATION="$utilization" PNR_PARAMS="${params:-}")
 
   start=$(date +%s)
   if ! (cd "$work" && "${flow[@]}" >flow.log 2>&1); then
