@@ -54,9 +54,16 @@ Features not built
        commit exists. The cover points of the top-level tests are printed by
        each test but not collected.
    * - layout (``make pnr``)
-     - Not run. The ring and stream builds are synthesized unit by unit and
-       timed before placement only (``make synth``, ``make synth-stream``,
-       ``doc/units/synthesis.rst``).
+     - Partly run. ``make pnr`` lists 14 units (``syn/pnr/units.txt``), of
+       which only those in the layout results of
+       ``doc/units/synthesis.rst`` were taken through the flow. The rest
+       were not run for lack of time: on the shared machine the flow took
+       17 minutes for ``pnf_sched_lun`` and over an hour for
+       ``pnf_sched_event``, most of it in the detailed router.
+       ``pnf_sched_table``, ``pnf_bch_enc_pool`` and the Berlekamp-Massey
+       and Chien stages of ``pnf_bch_dec`` have no part or reduced size
+       under 40,000 cells that was found, so they are not in the list, and
+       the ring and stream tops are not laid out at any size.
 
 Targets not measured
 --------------------
@@ -212,3 +219,12 @@ Weaknesses
        black boxes, because a flat elaboration of the chip ran past 30
        minutes. Loops that cross units are found by Verilator's lint of the
        whole chip.
+   * - reset timing in layout
+     - ``rst_n`` is a false path in ``syn/pnr/pnf_pnr.sdc`` as in
+       ``syn/pnf.sdc``, so no recovery or removal check of the reset tree
+       is made in any layout. The release is taken to be synchronized
+       outside each unit, but the reset synchronizer itself is not laid out.
+   * - macro timing at the fast corner
+     - The platform gives ``fakeregfile_128x64`` and ``fakeram7_256x256`` one
+       liberty view each, which ``make pnr`` uses at both corners, so hold
+       at the fast corner is not checked against fast macro timing.

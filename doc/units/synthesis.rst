@@ -519,6 +519,132 @@ at every shape of the table for 40,000 clocks of random reads and writes, one
 read in eight at the address written in the same clock, and requires the
 same read data in every clock after a read of a written word.
 
+Layout
+------
+
+``make pnr`` takes units through the stock OpenROAD flow on ASAP7, from the
+RTL to a routed and filled layout. Every unit is run from one flow
+configuration (``syn/pnr/config.mk``) and one constraint file
+(``syn/pnr/pnf_pnr.sdc``). ``syn/pnr/units.txt`` lists each unit with its top
+module, its core utilization and any top parameters. ``make pnr`` runs the
+units one after another in ``build/pnr/UNIT``, and ``make pnr UNIT=name``
+runs one. ``NUM_CORES`` sets the flow's threads (default 2).
+
+The flow reads the RTL with its ``slang`` front end, defines
+``PNF_RAM_MACROS`` so that the arrays above 4,096 bits become the macros of
+the previous section, synthesizes with ``SYNTH_ARGS = -noabc`` and no adder
+map, and times two corners (``CORNERS = WC BC``): the slow one (SS, 0.63 V,
+100 C) and the fast one (FF, 0.77 V, 25 C). The macros have one liberty view,
+which serves both corners. Placement, clock tree synthesis, the repair of
+setup and hold after the clock tree and after global routing, detailed
+routing and RC extraction are the flow's own steps with their defaults.
+
+Pins are placed on M4 and M5 one track apart, instead of the default two,
+because the scheduler's parts carry thousands of port bits for a few
+thousand cells (2,533 bits in ``pnf_sched_event``, 5,890 in
+``pnf_sched_chan``, 6,564 in ``pnf_sched_pick``). ``pnf_sched_chan`` is
+placed at 15% utilization for the same reason, so its die is set by its pins
+and not by its cells. Every other unit is placed at 40%.
+
+The constraints are those of ``syn/pnf.sdc`` with an input delay on
+``rst_n`` as well, so every port but the clock has its own minimum and
+maximum delay:
+
+======================  =====================================================
+constraint              value
+======================  =====================================================
+clock ``clk``           3,125 ps
+input delay, max        938 ps
+input delay, min        50 ps
+output delay, max       938 ps
+output delay, min       0 ps
+input drive             ``BUFx2_ASAP7_75t_R``
+output load             4 fF
+``rst_n``               false path
+======================  =====================================================
+
+The reset is a false path because it is asserted asynchronously and released
+by a synchronizer outside the unit, so its recovery and removal are closed
+where that synchronizer is placed.
+
+After the flow, ``syn/pnr/check.tcl`` loads the final layout with its
+extracted parasitics and fails the unit unless every signal net with two or
+more pins carries wire, the last iteration of the detailed router reports
+zero violations and its violation report lists none, and the worst setup and
+hold slack are zero or more at both corners. A missing layout, parasitics
+file, router log or violation report fails the unit, and so does a check
+that stops before it writes its verdict. The figures are written to
+``build/pnr/UNIT/summary.txt``.
+
+Units
+~~~~~
+
+A unit under 40,000 cells is laid out whole. The cell counts below are those
+of ``make synth``.
+
+======================  ==========  ==========================================
+unit                    cells       layout
+======================  ==========  ==========================================
+``pnf_sched_lun``       1,245       whole
+``pnf_sched_event``     5,657       whole
+``pnf_rrm``             5,213       whole
+``pnf_sched_chan``      7,827       whole
+``pnf_ring_if``         13,136      whole
+``pnf_axi_master``      17,531      whole
+``pnf_cmpl``            24,840      whole, with four ``fakeregfile_128x64``
+``pnf_sched_pick``      28,819      whole
+``pnf_fe``              35,039      whole, with 16 ``fakeregfile_128x64``
+======================  ==========  ==========================================
+
+Larger units are laid out at reduced sizes or as their parts, where one of
+these is under 40,000 cells. The counts below were taken with
+``syn/syn_unit.sh`` at the given parameters.
+
+======================  =======================  ==========  ==========================
+unit                    laid out as              cells       macros
+======================  =======================  ==========  ==========================
+``pnf_dmover``          ``NUM_CH=1``             30,562      one ``fakeram7_256x256``
+``pnf_cfg``             ``NUM_CH=1``             34,065      four ``fakeregfile_128x64``
+``pnf_chan``            ``NUM_CE=2``             37,606      six ``fakeram7_256x256``
+``pnf_sched``           its parts, above
+``pnf_bch_dec``         ``pnf_bch_dec_syn``      24,745
+\                       ``pnf_bch_dec_fix``      8,289
+======================  =======================  ==========  ==========================
+
+No part or size under 40,000 cells was found for three blocks, which are
+therefore not laid out. ``pnf_sched_table`` (133,124 cells) holds 256 entries at
+every parameter value. One encoder of ``pnf_bch_enc_pool``
+(``pnf_bch_enc_core``) has 57,179 cells. The Berlekamp-Massey and Chien
+stages of ``pnf_bch_dec`` were not synthesized alone.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The table gives every unit that ``make pnr`` took to the end of the flow.
+Cells and area count the standard cells and macros of the final layout,
+including the buffers and hold cells that the flow added, and leave out
+fill, decap and tap cells. Slack is the worst over all endpoints of the
+extracted layout, at the slow (WC) and the fast (BC) corner, and the run time
+is the flow's wall-clock time on the shared machine with ``NUM_CORES=2``.
+
+=====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
+unit                   cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time
+                               (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       (min)
+=====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
+``pnf_sched_lun``      2,808   301         53.1    770       3.2       1,029     18.1      0           7,229      17
+=====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
+
+``pnf_sched_lun`` was run before pins were placed one track apart and before
+the macro views were added to the configuration, so its die was set by its
+cells at 40% and its pins sat two tracks apart. It has no macro.
+
+The flow warns (STA-1111) that the fast library's XOR, XNOR and half-adder
+cells carry timing arcs that the slow library's cells lack. These warnings
+do not leave the fast corner on the slow tables: an ``XOR2x1_ASAP7_75t_R``
+driving 2 fF timed in OpenSTA with both libraries gave 38.6 ps at WC and
+17.4 ps at BC, in the same ratio as a ``NAND2x1_ASAP7_75t_R`` (21.8 ps and
+9.6 ps).
+
 Not run
 -------
 
