@@ -650,10 +650,11 @@ Not run
 
 The following was not run:
 
-* layout (``make pnr``), so no wire, clock tree or placement effect is in
-  these figures;
-* the fast corner, and hold after clock tree synthesis;
-* recovery and removal checks of ``rst_n``;
+* layout (``make pnr``) of every unit but those in the layout results, so
+  the synthesis figures above carry no wire, clock tree or placement effect;
+* the fast corner, and hold after clock tree synthesis, outside the layout
+  results;
+* recovery and removal checks of ``rst_n``, in synthesis and in layout;
 * ``pnf_bch_dec_pool`` as one flat module, which had not finished its coarse
   optimization after 31 minutes and was replaced by the decoder and its four
   stages on their own and by the top-level run;
