@@ -58,7 +58,7 @@ Features not built
        which only those in the layout results of
        ``doc/units/synthesis.rst`` were taken through the flow. The rest
        were not run for lack of time: on the shared machine the flow took
-       17 minutes for ``pnf_sched_lun`` and over an hour for
+       17 minutes for ``pnf_sched_lun`` and 84 minutes for
        ``pnf_sched_event``, most of it in the detailed router.
        ``pnf_sched_table``, ``pnf_bch_enc_pool`` and the Berlekamp-Massey
        and Chien stages of ``pnf_bch_dec`` have no part or reduced size

@@ -632,11 +632,15 @@ unit                   cells   area        util.   setup WC  hold WC   setup BC 
                                (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       (min)
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
 ``pnf_sched_lun``      2,808   301         53.1    770       3.2       1,029     18.1      0           7,229      17
+``pnf_sched_event``    9,138   968         51.7    758       6.9       1,026     16.8      0           39,923     84
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
 
 ``pnf_sched_lun`` was run before pins were placed one track apart and before
-the macro views were added to the configuration, so its die was set by its
-cells at 40% and its pins sat two tracks apart. It has no macro.
+the macro views were added to the configuration, so its pins sat two tracks
+apart. It has no macro. In ``pnf_sched_event`` the flow found 557
+endpoints short of hold after the clock tree and added 565 hold buffers. Its
+detailed router started from 2,215 violations, mostly end-of-line keep-out on
+M2, and reached none in its fifth iteration.
 
 The flow warns (STA-1111) that the fast library's XOR, XNOR and half-adder
 cells carry timing arcs that the slow library's cells lack. These warnings
