@@ -171,6 +171,15 @@ These checks run in every test:
 Every test reaches these checks, because the end of a test, a command that
 never completes and the watchdog all end in the same model checks.
 
+Gate-level checks
+-----------------
+
+``make gls`` (outside CI) simulates the synthesized netlist of every unit in
+Icarus from X through reset and checks that its control outputs are known
+from the first clock after reset, and runs ``smoke`` with some units as
+netlists. The stimulus, the lists of control outputs and the results are
+given under gate-level checks in ``doc/units/synthesis.rst``.
+
 Planted test bugs
 -----------------
 
@@ -518,8 +527,8 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
 Cover points
 ------------
 
-Every test prints one ``COVER`` line per cover point with its hit count, and
-the table gives the test that must hit each one.
+Every test prints one ``COVER`` line per cover point of its own with its hit
+count, and the table gives the test that must hit each one.
 
 ========================================  ================================================
 cover point                               hit by
@@ -564,6 +573,65 @@ pairing
 read with tag 255 passed over by lower    ``fair_pick``
 tags
 ========================================  ================================================
+
+The ring build's testbench collects most of these as SVA ``cover property``
+statements in checker modules of the testbench, bound into the design
+(``dv/tb/*_cover.sv``). Verilator counts them with ``--coverage-user``, and
+``make coverage`` reports every one with its hit count over all top-level
+tests. A cover point that was never hit fails the report unless
+``dv/known_issues.txt`` lists it as ``coverage:<name>`` with its reason. A
+cover point inside a generate loop over the channels or LUNs counts the hits
+of every instance. ``cover_`` is left off the names below.
+
+==================================  ============================================================
+SVA cover point                     hit when
+==================================  ============================================================
+``read``, ``program``, ``erase``,   the front end passes a command of that class to the
+``read_id``, ``read_status``,       scheduler
+``reset_lun``, ``set_feature``
+``read_t1`` to ``read_t9``,         a read or program of that t level reaches the scheduler
+``program_t1`` to ``program_t9``
+``direct_buffer``, ``sg_1``,        the data mover reads the descriptor of a read or program
+``sg_2_to_31``, ``sg_32``           with a direct buffer, or with an SG list of that length
+``scramble_on``, ``scramble_off``   a program with and without the SCRAMBLE flag
+``status_<status>``                 a completion of that status, every status except
+                                    LUN_FAILED and DATA_REQUEST
+``retry_steps_<n>``                 a completion with that retry step count, for 0 (with
+                                    SUCCESS), 1, 2, 3, 5, 6 and 7
+``retry_restore``                   the recovery manager asks for a retry-restore program
+``decode_corrected``,               a decoder result that corrected bits, or that failed
+``decode_failed``
+``reset_in_traffic``                ``rst_n`` falls while tags are in flight
+``first_clock_access``              an AXI4-Lite request in the first clock after reset
+``commit_under_traffic``            a channel's epoch changes while tags are in flight
+``commit_in_data_out``              a channel's epoch changes in a data-out cycle
+``commit_in_retry_step_5``          a channel's epoch changes after retry step 5 was sent there
+``offline``, ``abort``              a channel goes offline, or is aborted, with tags in flight
+``busy_timeout``                    the sequencer reports a busy timeout
+``reset_abort``                     the sequencer reports an operation cut by a die reset
+``suspended``, ``not_suspended``,   the sequencer reports a suspension, a suspend that found
+``resumed``                         its operation finished, and a resume
+``suspend_erase``,                  an erase or a program is parked in a LUN of the scheduler
+``suspend_program``
+``suspend_limit_reached``           a read waits on a LUN whose running erase or program has
+                                    used its suspend limit
+``lun_reset_dispatch``              the scheduler sends a die reset to a sequencer
+``pair_read``, ``pair_program``,    the scheduler sends a multi-plane pair
+``pair_erase``
+``commit_refused_busy``,            a commit or a copy refused because the shadow bank is busy
+``copy_refused_busy``
+``commit_sequence_table``,          a commit after a write to the shadow bank's sequence table
+``commit_retry_table``              or retry table
+``sq_wrap``, ``cq_wrap``,           the submission ring's head or the completion ring's tail
+``cq_full``                         wraps, or a completion waits on a full ring
+==================================  ============================================================
+
+The rows of the test plan on retries of both LUNs of a CE, the retry of a
+read that suspended an erase, FFh with both LUNs programming, the place of a
+die reset in a read, offline with exactly 40 commands queued, the suspend
+latency, the failing half and the retries of a pair, the aborts of pairs,
+pairing refused, the pair throughput and the fair pick are printed by their
+tests but have no SVA cover point, so no report checks them.
 
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
 sixteen reads per LUN, so that each channel's window runs from its fourth to
@@ -676,6 +744,278 @@ fails the target. In the last run of each suite every row was killed and none
 is waived. The four ``stream`` rows were killed by ``make mutants
 MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler cache.
 
+Coverage
+--------
+
+Coverage is taken from the builds and runs of ``make test``. With
+``--coverage`` the suite runner hands every suite script the Verilator options
+``--coverage-line --coverage-user`` (environment variable ``PNF_COVERAGE``),
+and every simulation writes its own coverage file next to its log
+(``+verilator+coverage+file+``). ``scripts/coverage.py`` merges the files of
+all suites with ``verilator_coverage``, writes the merged file and an lcov file
+(``build/test/coverage.dat``, ``build/test/coverage.info``) and prints the
+report. A suite folder holding no coverage file fails the report, so does a
+line of a coverage file that cannot be parsed.
+
+==============================  ====================================================
+command                         what it does
+==============================  ====================================================
+``make coverage``               builds and runs every suite with coverage, then the
+                                report
+``make coverage SUITES=sched``  the same for the named suites alone
+``make test COVERAGE=1``        the suites with coverage, without the report
+``make coverage-report``        the report on the files of the last run
+==============================  ====================================================
+
+Only the RTL counts: the files under ``rtl/`` except the checker modules
+(``*_chk.sv``). The testbenches, models and the reference model are
+instrumented but not counted. A line counts when a Verilator coverage point
+covers it, which holds for the statements of ``always`` blocks and of the
+functions and tasks of modules. Continuous assignments and the functions of
+packages carry no point, and the report lists the RTL files of the file lists
+that have none. The branches are both arms of
+every ``if`` (an ``if`` without ``else`` included) and of every ``?:``, and
+every item of a ``case``. A point is hit when any instance in any suite hits
+it, and the report gives every unit folder of ``rtl/`` and the total. The
+lines of the merged points must equal the lines of the lcov file, or the
+report fails.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` lists the exclusions, one a line, as the file,
+a regular expression and the reason, separated by bars with a space on each
+side. An exclusion
+removes every point of the file whose first line, joined with the two lines
+after it, matches the expression from its start. The report prints the lines
+and branches that each one removed, and an exclusion without a reason or one
+that removes nothing fails.
+
+The eight exclusions are the default items of state-machine ``case``
+statements that list every state of a reset state register, so that only an
+encoding the register never holds can reach them. In ``pnf_bch_dec_bm`` the
+four states fill the two-bit register and no other value exists.
+
+============================  =====  ========
+file                          lines  branches
+============================  =====  ========
+``pnf_bch_dec_bm.sv``         2      1
+``pnf_bch_dec_fix.sv``        2      1
+``pnf_bch_enc_core.sv``       2      1
+``pnf_cfg.sv``                1      1
+``pnf_cfg_chan.sv``           1      1
+``pnf_dmover.sv``             1      1
+``pnf_dmover_buf.sv``         1      1
+``pnf_ring_if.sv``            1      1
+============================  =====  ========
+
+Figures
+~~~~~~~
+
+The target is 90% of the RTL's lines and 90% of its branches, taken over
+the whole RTL. The report prints every unit's figures as well, but checks the
+totals only. A total below 90% fails the report unless it is listed in
+``dv/known_issues.txt`` as ``coverage:lines`` or ``coverage:branches`` with
+the listed figure as the first percentage of its reason. A listed figure is a
+floor, and a total that falls below it fails.
+
+The figures below come from ``make coverage-report`` with ``SUITES`` set to
+the suites of a partial run, made on a machine shared with other long jobs,
+in which not every suite finished. It merged the unit suites ``pbuf``, ``phy_if``, ``chan``, ``seq``, ``cfg``,
+``fe``, ``bch_enc``, ``axi_master``, ``dmover``, ``rrm`` and ``stream`` and
+the top-level tests ``smoke``, ``main_path``, ``random``, ``reset``, ``review``, ``invalid_pointers`` and ``throughput``. The ``sched`` and ``bch_dec`` suites, the
+stream build's two suites and the other top-level tests were not merged, so
+the full run can only add hits, except for the lines of files that only those
+suites instrument. The file of ``random`` came from an earlier coverage build
+of the chip with the same RTL but without the cover modules.
+
+==========  =========================  =========================
+unit        lines hit / total          branches hit / total
+==========  =========================  =========================
+``bch``     702 / 703 (99.9%)          274 / 276 (99.3%)
+``cfg``     461 / 461 (100.0%)         184 / 185 (99.5%)
+``chan``    939 / 950 (98.8%)          587 / 612 (95.9%)
+``cmpl``    115 / 115 (100.0%)         38 / 38 (100.0%)
+``common``  12 / 12 (100.0%)           8 / 8 (100.0%)
+``dmover``  609 / 613 (99.3%)          256 / 258 (99.2%)
+``fe``      341 / 341 (100.0%)         154 / 155 (99.4%)
+``rrm``     53 / 53 (100.0%)           24 / 24 (100.0%)
+``sched``   762 / 861 (88.5%)          251 / 286 (87.8%)
+**total**   3,994 / 4,109 (97.2%)      1,776 / 1,842 (96.4%)
+==========  =========================  =========================
+
+The same partial run hit 40 of 78 SVA cover points. The tests that should hit
+most of the others (``random``, ``commit``, ``recovery``, ``suspend``,
+``die_reset``, ``abort``, ``pairs`` and ``status``) had not finished or, for
+``random``, carried no cover point, so the check of the cover points has not
+been run to the end, and which points a full run misses is not known.
+
+Cost
+~~~~
+
+The cost of coverage was measured on the same machine with and without the
+coverage options. The machine was shared with other long jobs (load average
+20 to 30 on eight cores), so wall-clock times are not comparable, and the
+table gives CPU time (user and system). The compiler cache was off for the
+builds without coverage and cold for those with it. The chip was built with
+two jobs. The build without coverage already held the cover modules, which
+compile to nothing without ``--coverage-user``.
+
+==============================  ==============  ===========================
+item                            without, CPU s  with, CPU s
+==============================  ==============  ===========================
+ring chip build                 973             1,033 without the cover
+                                                modules, 1,174 with them
+top-level ``smoke``             10.0            9.7 and 12.6
+top-level ``main_path``         145             121 and 116
+``pbuf`` suite                  27.4            31.6
+``phy_if`` suite                22.6            26.2
+``axi_master`` suite            28.6            45.6
+``rrm`` suite                   25.3            32.1
+==============================  ==============  ===========================
+
+A chip build costs 6% to 21% more with coverage, a unit suite 15% to 60%
+more (mostly its build), and the top-level runs show no difference above the
+spread of the loaded machine. The coverage files of the chip's runs are about
+1.1 MB each, and the report takes about 30 s. In the last CI run without
+coverage (1,904 s) the chip builds and the top-level suite ended after
+1,195 s, and the unit suites (953 s) and the mutants (929 s) formed the
+longest path. With a quarter more on the chip and two thirds more on the unit
+suites, the longest path stays below 2,600 s, under 45 minutes, so every chip
+build and every top-level test collects coverage and no subset is taken.
+This estimate has not been checked by a run of ``.ci/run``.
+
+Formal proofs
+-------------
+
+``make formal`` runs ``dv/formal/run.sh``, which runs each SymbiYosys task
+below from its own ``.sby`` file in ``dv/formal`` and its harness in the same
+folder. A task passes only when SymbiYosys reports PASS. A failed or undecided
+proof, a task that runs past 30 minutes of wall-clock time and a missing tool
+each fail the target.
+The harness drives every input of the design freely, states the rules of the
+design's neighbours as assumptions, and asserts the properties with immediate
+assertions. Reset is applied in the first clock, and the netlist is given the
+state after that clock as its initial state (``sim -w`` in the Yosys script)
+before the proof, so that flops which the small size never uses become constant
+and are removed.
+
+=======================  ============================  ============  ==================  =====  ======
+task                     design and size               engine        result              CPU s  wall s
+=======================  ============================  ============  ==================  =====  ======
+``sched_table prove``    ``pnf_sched_table``, one      smtbmc yices  unbounded,          117    284
+                         channel, tags 0 to 3, LUNs 0                k-induction, k = 3
+                         and 1, blocks 0 and 1
+``sched_table cover``    same                          smtbmc yices  every cover hit     26     55
+                                                                     within 12 clocks
+``cfg_epoch banks``      ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
+                         one CE                                      k-induction, k = 3
+``cfg_epoch transfers``  same                          abc pdr       unbounded           70     146
+``cfg_epoch cover``      same                          smtbmc yices  every cover hit     149    201
+                                                                     within 280 clocks
+=======================  ============================  ============  ==================  =====  ======
+
+The figures are from one ``make formal`` run with two tasks at a time on a
+machine loaded by other builds (9 minutes 55 seconds of wall-clock time for
+the whole target). Wall-clock times of the same tasks varied by more than a
+factor of two between runs.
+
+Scheduler table
+~~~~~~~~~~~~~~~
+
+The per-block order lives in the command table, so the proof is made on
+``pnf_sched_table`` alone. The rest of ``pnf_sched`` is far too large to prove
+at its smallest size, which is two channels, because the table keeps all 256
+entries whatever the channel count. Tag inputs are folded onto tags 0 to 3, so
+the other 252 entries are never written. Arrival order comes from a model in
+the harness that keeps, for every tag in the table, the number of older
+entries of the same (LUN, block). The harness assumes what the rest of the
+scheduler does at the table's ports:
+
+* a tag enters only when it is not in the table;
+* only an entry that is a head, or that has left the queue, retires;
+* a commit takes an unmarked queued head, a pair partner is another such head
+  of the same LUN and class, and the eligible counters are taken for the
+  committed entries only;
+* a run takes a staged entry, and no two ports name one tag in a clock, except
+  that an enqueue may meet any retire.
+
+=================================================  ==========================================
+property                                           twin in ``pnf_sched_order_chk``
+=================================================  ==========================================
+the table holds exactly the accepted tags that     ``a_table_exact``
+have not retired (none lost, none twice)
+an entry is a chain head exactly when no older     ``a_head_oldest``
+entry of its (LUN, block) is in the table, so a
+successor becomes eligible in the clock after the
+last older entry retires
+an entry that has left the queue is a head         ``a_queue_heads``
+the eligible counters of each LUN and group        ``a_work_exact``
+are exact, so a LUN requests work exactly when it
+has an eligible head
+``SWEEP_BUSY`` is high exactly while a marked      ``a_sweep_exact``
+entry is in the table
+=================================================  ==========================================
+
+Further assertions in the harness tie the chain links (tail flag, successor
+pointer) to the model, which makes the properties inductive. The table proof
+does not cover the pick pipeline, the LUN state or the channels: that a
+committed entry is dispatched once, that a head is eventually picked, and that
+an op retires within a bound are not proved. The assumptions above are
+checked in every simulation by ``pnf_sched_order_chk``, which is bound to
+``pnf_sched`` (``a_enq_free``, ``a_retire_head``, ``a_take_commit``,
+``a_take_only_commit``, ``a_pair_partner``, ``a_run_staged``), and the
+``sched`` suite's own record of arrival order checks every dispatch.
+
+Configuration epochs
+~~~~~~~~~~~~~~~~~~~~
+
+The harness of ``pnf_cfg`` replaces the RAM wrapper with a model whose reads
+return free values (``dv/formal/pnf_ram_1r1w_free.sv``), so the sequence and
+retry table contents are not part of the proof. Their write enables are
+observed instead. The AXI4-Lite inputs, the sequencer's read ports and the
+scheduler's busy flags are free, with one assumption: a bank's busy flag rises
+only when that bank was the channel's active bank in the clock before, because
+the scheduler counts an op against the epoch it reads at its commit. The same
+rule is checked in simulation by ``a_busy_rises_active`` in
+``pnf_sched_order_chk``.
+
+====================================================  ================================
+property                                              twin
+====================================================  ================================
+the epoch of a channel moves by one, once, and only   ``a_epoch_commit``
+during an accepted ``CH_COMMIT`` write of that
+channel with bit 0 set
+a commit answers OKAY exactly when it moved the       ``a_commit_response``
+epoch
+a commit, copy or shadow-view write that saw a busy   ``a_busy_refused``
+shadow bank through the whole transfer answers
+SLVERR
+the epoch does not move in the clock after one in     ``a_busy_epoch``
+which the shadow bank was busy
+after the reset contents are loaded, a busy bank and  ``a_busy_tables`` (table writes),
+the active bank change neither their profile, entry   ``pnf_cfg_chk``
+table and retry length nor their sequence and retry   ``a_busy_bank_frozen`` and
+tables, so the bank of an op's epoch is fixed while   ``a_active_bank_frozen`` (flops)
+the op runs
+====================================================  ================================
+
+A ``CH_STATUS`` read showing the epoch, and no ``SHADOW_BUSY`` when the bank
+stayed free through the read, is checked in simulation only
+(``a_status_epoch``). As a proof property it brings the read data path, and
+with it every profile flop, into the proof, which then did not finish within
+15 minutes on a loaded machine.
+
+The twins other than those of ``pnf_cfg_chk`` are in ``pnf_cfg_epoch_chk``,
+bound to every ``pnf_cfg_chan``. ``SHADOW_BUSY`` is a direct copy of the
+scheduler's busy flag, so it clears in the clock the scheduler's count of the
+bank reaches zero. How long the count stays above zero after the last op of
+the bank is final depends on the scheduler's bank counts, which are not part
+of either proof. The cover task reaches a successful commit on channel 1, a
+refused commit and a refused copy on channel 0, and the start of a copy on
+channel 1. The reset contents take 258 clocks, so its depth is 280 clocks,
+which is too short for a copy to finish.
+
 Long runs
 ---------
 
@@ -690,7 +1030,7 @@ clocks of its watchdog, and 20 minutes at least.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs galois in a virtual environment and then runs four groups
+``.ci/run`` installs galois in a virtual environment and then runs five groups
 of steps at once:
 
 * the whole-chip Verilator build (``dv/run_top.sh --build-only``), then the
@@ -698,7 +1038,12 @@ of steps at once:
 * ``make lint``;
 * ``make elab``;
 * every unit suite, then the mutants of the suites in ``MUTANT_SUITES`` whose
-  own run passed with no failure.
+  own run passed with no failure;
+* ``make formal``, two tasks at a time.
+
+The chip builds and every suite run with coverage, and once the four groups
+have ended, ``make coverage-report`` reports on their coverage files as one
+more step. The mutants are built without coverage.
 
 The chip build is started first because it and the longest top-level test
 form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
@@ -717,8 +1062,8 @@ mutant copy recompiles only the C++ that its changed line touches.
 Every step keeps its log, exit status, wall-clock time and CPU time in
 ``build/ci``. The run ends with a table of the steps, the total wall-clock
 time, the sum of the steps' CPU time and the line ``N passed, N failed``,
-which counts the tests of every suite, the mutants and one check each for
-lint and elab. A step that cannot run, such as a suite whose build failed,
+which counts the tests of every suite, the mutants, the formal tasks and one
+check each for lint and elab. A step that cannot run, such as a suite whose build failed,
 counts as failed. ``CI_JOBS`` (default 4) sets the job count of the suite
 runners and of the chip build, and ``CI_MUTANT_JOBS`` (default, the number of
 cores) that of the mutant runner, which starts once the unit suites and, in
