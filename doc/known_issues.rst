@@ -103,6 +103,11 @@ Features not built
        were not run for lack of time: on the shared machine the flow took
        17 minutes for ``pnf_sched_lun`` and 84 minutes for
        ``pnf_sched_event``, most of it in the detailed router.
+       ``pnf_rrm`` was still in its detailed router at the stop. After global
+       routing, with estimated parasitics, its worst slack over both corners
+       was +755 ps for setup and +10.4 ps for hold. ``pnf_sched_lun`` was
+       laid out before the pin spacing and the macro views of the present
+       configuration and has not been run again with them.
        ``pnf_sched_table``, ``pnf_bch_enc_pool`` and the Berlekamp-Massey
        and Chien stages of ``pnf_bch_dec`` have no part or reduced size
        under 40,000 cells that was found, so they are not in the list, and
