@@ -171,15 +171,6 @@ These checks run in every test:
 Every test reaches these checks, because the end of a test, a command that
 never completes and the watchdog all end in the same model checks.
 
-Gate-level checks
------------------
-
-``make gls`` (outside CI) simulates the synthesized netlist of every unit in
-Icarus from X through reset and checks that its control outputs are known
-from the first clock after reset, and runs ``smoke`` with some units as
-netlists. The stimulus, the lists of control outputs and the results are
-given under gate-level checks in ``doc/units/synthesis.rst``.
-
 Planted test bugs
 -----------------
 
@@ -789,10 +780,15 @@ after it, matches the expression from its start. The report prints the lines
 and branches that each one removed, and an exclusion without a reason or one
 that removes nothing fails.
 
-The eight exclusions are the default items of state-machine ``case``
-statements that list every state of a reset state register, so that only an
-encoding the register never holds can reach them. In ``pnf_bch_dec_bm`` the
-four states fill the two-bit register and no other value exists.
+Eight exclusions are the default items of state-machine ``case`` statements
+that list every state of a reset state register, so that only an encoding the
+register never holds can reach them. In ``pnf_bch_dec_bm`` the four states
+fill the two-bit register and no other value exists. Two more remove
+decisions that no input can make true. ``pnf_cfg`` hands ``pnf_cfg_chan`` a
+channel-control word zero-extended from three address bits, so the check of
+the upper word bits never fires, and a scatter-gather count of 0 or above 32
+is completed INVALID by the front end's intake check, so the data mover's
+check of it never fires either.
 
 ============================  =====  ========
 file                          lines  branches
@@ -805,6 +801,8 @@ file                          lines  branches
 ``pnf_dmover.sv``             1      1
 ``pnf_dmover_buf.sv``         1      1
 ``pnf_ring_if.sv``            1      1
+``pnf_cfg_chan.sv``, word     5      2
+``pnf_dmover_buf.sv``, count  3      2
 ============================  =====  ========
 
 Figures
@@ -818,35 +816,42 @@ the listed figure as the first percentage of its reason. A listed figure is a
 floor, and a total that falls below it fails.
 
 The figures below come from ``make coverage-report`` with ``SUITES`` set to
-the suites of a partial run, made on a machine shared with other long jobs,
-in which not every suite finished. It merged the unit suites ``pbuf``, ``phy_if``, ``chan``, ``seq``, ``cfg``,
-``fe``, ``bch_enc``, ``axi_master``, ``dmover``, ``rrm`` and ``stream`` and
-the top-level tests ``smoke``, ``main_path``, ``random``, ``reset``, ``review``, ``invalid_pointers`` and ``throughput``. The ``sched`` and ``bch_dec`` suites, the
-stream build's two suites and the other top-level tests were not merged, so
-the full run can only add hits, except for the lines of files that only those
-suites instrument. The file of ``random`` came from an earlier coverage build
-of the chip with the same RTL but without the cover modules.
+the suites of a partial run, made on a machine shared with other long jobs, in
+which not every suite finished. It merged the unit suites ``pbuf``,
+``phy_if``, ``chan``, ``seq``, ``cfg``, ``fe``, ``bch_enc``, ``axi_master``,
+``dmover``, ``rrm`` and ``stream`` and the top-level tests ``smoke``,
+``main_path``, ``random``, ``reset``, ``review``, ``invalid_pointers``,
+``throughput``, ``fair_pick``, ``commit``, ``commit_tables`` and ``suspend``.
+The ``sched`` and ``bch_dec`` suites, the stream build's two suites and the
+other top-level tests were not merged, so the full run can only add hits,
+except for the lines of files that only those suites instrument. The
+top-level tests were run by hand with the command line of ``run_one`` in
+``dv/run_top.sh`` but without its 15-minute limit, which the loaded machine
+would have exceeded, and ``suspend`` failed as listed in
+``dv/known_issues.txt``. The runs were made on the RTL before the RAM
+wrappers and ``pnf_axi_master`` last changed.
 
 ==========  =========================  =========================
 unit        lines hit / total          branches hit / total
 ==========  =========================  =========================
 ``bch``     702 / 703 (99.9%)          274 / 276 (99.3%)
-``cfg``     461 / 461 (100.0%)         184 / 185 (99.5%)
+``cfg``     456 / 456 (100.0%)         183 / 183 (100.0%)
 ``chan``    939 / 950 (98.8%)          587 / 612 (95.9%)
 ``cmpl``    115 / 115 (100.0%)         38 / 38 (100.0%)
 ``common``  12 / 12 (100.0%)           8 / 8 (100.0%)
-``dmover``  609 / 613 (99.3%)          256 / 258 (99.2%)
+``dmover``  608 / 610 (99.7%)          255 / 256 (99.6%)
 ``fe``      341 / 341 (100.0%)         154 / 155 (99.4%)
 ``rrm``     53 / 53 (100.0%)           24 / 24 (100.0%)
-``sched``   762 / 861 (88.5%)          251 / 286 (87.8%)
-**total**   3,994 / 4,109 (97.2%)      1,776 / 1,842 (96.4%)
+``sched``   772 / 861 (89.7%)          259 / 286 (90.6%)
+**total**   3,998 / 4,101 (97.5%)      1,782 / 1,838 (97.0%)
 ==========  =========================  =========================
 
-The same partial run hit 40 of 78 SVA cover points. The tests that should hit
-most of the others (``random``, ``commit``, ``recovery``, ``suspend``,
-``die_reset``, ``abort``, ``pairs`` and ``status``) had not finished or, for
-``random``, carried no cover point, so the check of the cover points has not
-been run to the end, and which points a full run misses is not known.
+The same partial run hit 67 of 78 SVA cover points. The ``abort``,
+``recovery`` and ``pairs`` tests, which the test plan names for ``abort``,
+``commit_in_retry_step_5``, the retry step counts and the three pair points,
+had not finished, so the check of the cover points has not been run to the
+end. ``cq_full`` was not hit by ``random``, the test that the plan names for a
+full completion ring, and no other merged test hit it either.
 
 Cost
 ~~~~
@@ -883,144 +888,13 @@ suites, the longest path stays below 2,600 s, under 45 minutes, so every chip
 build and every top-level test collects coverage and no subset is taken.
 This estimate has not been checked by a run of ``.ci/run``.
 
-Formal proofs
--------------
-
-``make formal`` runs ``dv/formal/run.sh``, which runs each SymbiYosys task
-below from its own ``.sby`` file in ``dv/formal`` and its harness in the same
-folder. A task passes only when SymbiYosys reports PASS. A failed or undecided
-proof, a task that runs past 30 minutes of wall-clock time and a missing tool
-each fail the target.
-The harness drives every input of the design freely, states the rules of the
-design's neighbours as assumptions, and asserts the properties with immediate
-assertions. Reset is applied in the first clock, and the netlist is given the
-state after that clock as its initial state (``sim -w`` in the Yosys script)
-before the proof, so that flops which the small size never uses become constant
-and are removed.
-
-=======================  ============================  ============  ==================  =====  ======
-task                     design and size               engine        result              CPU s  wall s
-=======================  ============================  ============  ==================  =====  ======
-``sched_table prove``    ``pnf_sched_table``, one      smtbmc yices  unbounded,          117    284
-                         channel, tags 0 to 3, LUNs 0                k-induction, k = 3
-                         and 1, blocks 0 and 1
-``sched_table cover``    same                          smtbmc yices  every cover hit     26     55
-                                                                     within 12 clocks
-``cfg_epoch banks``      ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
-                         one CE                                      k-induction, k = 3
-``cfg_epoch transfers``  same                          abc pdr       unbounded           70     146
-``cfg_epoch cover``      same                          smtbmc yices  every cover hit     149    201
-                                                                     within 280 clocks
-=======================  ============================  ============  ==================  =====  ======
-
-The figures are from one ``make formal`` run with two tasks at a time on a
-machine loaded by other builds (9 minutes 55 seconds of wall-clock time for
-the whole target). Wall-clock times of the same tasks varied by more than a
-factor of two between runs.
-
-Scheduler table
-~~~~~~~~~~~~~~~
-
-The per-block order lives in the command table, so the proof is made on
-``pnf_sched_table`` alone. The rest of ``pnf_sched`` is far too large to prove
-at its smallest size, which is two channels, because the table keeps all 256
-entries whatever the channel count. Tag inputs are folded onto tags 0 to 3, so
-the other 252 entries are never written. Arrival order comes from a model in
-the harness that keeps, for every tag in the table, the number of older
-entries of the same (LUN, block). The harness assumes what the rest of the
-scheduler does at the table's ports:
-
-* a tag enters only when it is not in the table;
-* only an entry that is a head, or that has left the queue, retires;
-* a commit takes an unmarked queued head, a pair partner is another such head
-  of the same LUN and class, and the eligible counters are taken for the
-  committed entries only;
-* a run takes a staged entry, and no two ports name one tag in a clock, except
-  that an enqueue may meet any retire.
-
-=================================================  ==========================================
-property                                           twin in ``pnf_sched_order_chk``
-=================================================  ==========================================
-the table holds exactly the accepted tags that     ``a_table_exact``
-have not retired (none lost, none twice)
-an entry is a chain head exactly when no older     ``a_head_oldest``
-entry of its (LUN, block) is in the table, so a
-successor becomes eligible in the clock after the
-last older entry retires
-an entry that has left the queue is a head         ``a_queue_heads``
-the eligible counters of each LUN and group        ``a_work_exact``
-are exact, so a LUN requests work exactly when it
-has an eligible head
-``SWEEP_BUSY`` is high exactly while a marked      ``a_sweep_exact``
-entry is in the table
-=================================================  ==========================================
-
-Further assertions in the harness tie the chain links (tail flag, successor
-pointer) to the model, which makes the properties inductive. The table proof
-does not cover the pick pipeline, the LUN state or the channels: that a
-committed entry is dispatched once, that a head is eventually picked, and that
-an op retires within a bound are not proved. The assumptions above are
-checked in every simulation by ``pnf_sched_order_chk``, which is bound to
-``pnf_sched`` (``a_enq_free``, ``a_retire_head``, ``a_take_commit``,
-``a_take_only_commit``, ``a_pair_partner``, ``a_run_staged``), and the
-``sched`` suite's own record of arrival order checks every dispatch.
-
-Configuration epochs
-~~~~~~~~~~~~~~~~~~~~
-
-The harness of ``pnf_cfg`` replaces the RAM wrapper with a model whose reads
-return free values (``dv/formal/pnf_ram_1r1w_free.sv``), so the sequence and
-retry table contents are not part of the proof. Their write enables are
-observed instead. The AXI4-Lite inputs, the sequencer's read ports and the
-scheduler's busy flags are free, with one assumption: a bank's busy flag rises
-only when that bank was the channel's active bank in the clock before, because
-the scheduler counts an op against the epoch it reads at its commit. The same
-rule is checked in simulation by ``a_busy_rises_active`` in
-``pnf_sched_order_chk``.
-
-====================================================  ================================
-property                                              twin
-====================================================  ================================
-the epoch of a channel moves by one, once, and only   ``a_epoch_commit``
-during an accepted ``CH_COMMIT`` write of that
-channel with bit 0 set
-a commit answers OKAY exactly when it moved the       ``a_commit_response``
-epoch
-a commit, copy or shadow-view write that saw a busy   ``a_busy_refused``
-shadow bank through the whole transfer answers
-SLVERR
-the epoch does not move in the clock after one in     ``a_busy_epoch``
-which the shadow bank was busy
-after the reset contents are loaded, a busy bank and  ``a_busy_tables`` (table writes),
-the active bank change neither their profile, entry   ``pnf_cfg_chk``
-table and retry length nor their sequence and retry   ``a_busy_bank_frozen`` and
-tables, so the bank of an op's epoch is fixed while   ``a_active_bank_frozen`` (flops)
-the op runs
-====================================================  ================================
-
-A ``CH_STATUS`` read showing the epoch, and no ``SHADOW_BUSY`` when the bank
-stayed free through the read, is checked in simulation only
-(``a_status_epoch``). As a proof property it brings the read data path, and
-with it every profile flop, into the proof, which then did not finish within
-15 minutes on a loaded machine.
-
-The twins other than those of ``pnf_cfg_chk`` are in ``pnf_cfg_epoch_chk``,
-bound to every ``pnf_cfg_chan``. ``SHADOW_BUSY`` is a direct copy of the
-scheduler's busy flag, so it clears in the clock the scheduler's count of the
-bank reaches zero. How long the count stays above zero after the last op of
-the bank is final depends on the scheduler's bank counts, which are not part
-of either proof. The cover task reaches a successful commit on channel 1, a
-refused commit and a refused copy on channel 0, and the start of a copy on
-channel 1. The reset contents take 258 clocks, so its depth is 280 clocks,
-which is too short for a copy to finish.
-
 Long runs
 ---------
 
 ``make test-long`` runs the suites of ``dv/suites_long.txt``, which CI never
 runs: further seeds of the top-level tests with longer watchdogs
 (``dv/run_top.sh --long``, the ``long`` list in that script) and the decoder
-suite's long mode, which checks every t with more cases. In a suite list, ``{build}`` marks
+suite's long mode, which checks every t. In a suite list, ``{build}`` marks
 where the runner puts the suite's build folder, and it is added last
 otherwise. A top-level test gets one second of wall-clock time for every 200
 clocks of its watchdog, and 20 minutes at least.
@@ -1028,7 +902,7 @@ clocks of its watchdog, and 20 minutes at least.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs galois in a virtual environment and then runs five groups
+``.ci/run`` installs galois in a virtual environment and then runs four groups
 of steps at once:
 
 * the whole-chip Verilator build (``dv/run_top.sh --build-only``), then the
@@ -1036,8 +910,7 @@ of steps at once:
 * ``make lint``;
 * ``make elab``;
 * every unit suite, then the mutants of the suites in ``MUTANT_SUITES`` whose
-  own run passed with no failure;
-* ``make formal``, two tasks at a time.
+  own run passed with no failure.
 
 The chip builds and every suite run with coverage, and once the four groups
 have ended, ``make coverage-report`` reports on their coverage files as one
@@ -1060,8 +933,8 @@ mutant copy recompiles only the C++ that its changed line touches.
 Every step keeps its log, exit status, wall-clock time and CPU time in
 ``build/ci``. The run ends with a table of the steps, the total wall-clock
 time, the sum of the steps' CPU time and the line ``N passed, N failed``,
-which counts the tests of every suite, the mutants, the formal tasks and one
-check each for lint and elab. A step that cannot run, such as a suite whose build failed,
+which counts the tests of every suite, the mutants and one check each for
+lint and elab. A step that cannot run, such as a suite whose build failed,
 counts as failed. ``CI_JOBS`` (default 4) sets the job count of the suite
 runners and of the chip build, and ``CI_MUTANT_JOBS`` (default, the number of
 cores) that of the mutant runner, which starts once the unit suites and, in
