@@ -819,39 +819,34 @@ The figures below come from ``make coverage-report`` with ``SUITES`` set to
 the suites of a partial run, made on a machine shared with other long jobs, in
 which not every suite finished. It merged the unit suites ``pbuf``,
 ``phy_if``, ``chan``, ``seq``, ``cfg``, ``fe``, ``bch_enc``, ``axi_master``,
-``dmover``, ``rrm`` and ``stream`` and the top-level tests ``smoke``,
-``main_path``, ``random``, ``reset``, ``review``, ``invalid_pointers``,
-``throughput``, ``fair_pick``, ``commit``, ``commit_tables`` and ``suspend``.
-The ``sched`` and ``bch_dec`` suites, the stream build's two suites and the
-other top-level tests were not merged, so the full run can only add hits,
-except for the lines of files that only those suites instrument. The
-top-level tests were run by hand with the command line of ``run_one`` in
-``dv/run_top.sh`` but without its 15-minute limit, which the loaded machine
-would have exceeded, and ``suspend`` failed as listed in
-``dv/known_issues.txt``. The runs were made on the RTL before the RAM
-wrappers and ``pnf_axi_master`` last changed.
+``dmover``, ``rrm``, ``stream`` and ``sched`` (49 of its 52 runs) and the
+top-level tests ``smoke``, ``main_path``, ``random``, ``reset``, ``review``,
+``invalid_pointers``, ``throughput``, ``fair_pick``, ``commit``,
+``commit_tables``, ``commit_cost``, ``recovery``, ``ecc_levels``,
+``die_reset``, ``abort``, ``status`` and ``suspend``. The ``bch_dec`` and
+``ram`` suites, the stream build's two suites and the top-level test ``pairs``
+were not merged, so the full run can only add hits, except for the lines of
+files that only those suites instrument.
 
 ==========  =========================  =========================
 unit        lines hit / total          branches hit / total
 ==========  =========================  =========================
 ``bch``     702 / 703 (99.9%)          274 / 276 (99.3%)
 ``cfg``     456 / 456 (100.0%)         183 / 183 (100.0%)
-``chan``    939 / 950 (98.8%)          587 / 612 (95.9%)
+``chan``    939 / 950 (98.8%)          588 / 612 (96.1%)
 ``cmpl``    115 / 115 (100.0%)         38 / 38 (100.0%)
 ``common``  12 / 12 (100.0%)           8 / 8 (100.0%)
 ``dmover``  608 / 610 (99.7%)          255 / 256 (99.6%)
 ``fe``      341 / 341 (100.0%)         154 / 155 (99.4%)
 ``rrm``     53 / 53 (100.0%)           24 / 24 (100.0%)
-``sched``   772 / 861 (89.7%)          259 / 286 (90.6%)
-**total**   3,998 / 4,101 (97.5%)      1,782 / 1,838 (97.0%)
+``sched``   849 / 861 (98.6%)          278 / 286 (97.2%)
+**total**   4,075 / 4,101 (99.4%)      1,802 / 1,838 (98.0%)
 ==========  =========================  =========================
 
-The same partial run hit 67 of 78 SVA cover points. The ``abort``,
-``recovery`` and ``pairs`` tests, which the test plan names for ``abort``,
-``commit_in_retry_step_5``, the retry step counts and the three pair points,
-had not finished, so the check of the cover points has not been run to the
-end. ``cq_full`` was not hit by ``random``, the test that the plan names for a
-full completion ring, and no other merged test hit it either.
+The same partial run hit 75 of 78 SVA cover points. The three it missed
+(``pair_read``, ``pair_program`` and ``pair_erase``) belong to ``pairs``,
+which had not finished, so the check of the cover points has not been run to
+the end.
 
 Cost
 ~~~~
