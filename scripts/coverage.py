@@ -6,8 +6,9 @@ The suites of --list must each have left at least one .dat file in their build
 folder (make coverage, or make test COVERAGE=1). verilator_coverage merges them
 and writes an lcov file, whose lines are checked against the points read here.
 A line counts when a coverage point covers it. The branches are Verilator's
-branch points (both arms of every if and ?:) and the items of every case. Exclusions and the listed misses of dv/known_issues.txt
-are applied as in the reference manual.
+branch points (both arms of every if and ?:) and the items of every case.
+Exclusions and the listed misses of dv/known_issues.txt are applied as the
+verification document describes.
 """
 import argparse
 import collections
