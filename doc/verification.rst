@@ -791,10 +791,15 @@ after it, matches the expression from its start. The report prints the lines
 and branches that each one removed, and an exclusion without a reason or one
 that removes nothing fails.
 
-The eight exclusions are the default items of state-machine ``case``
-statements that list every state of a reset state register, so that only an
-encoding the register never holds can reach them. In ``pnf_bch_dec_bm`` the
-four states fill the two-bit register and no other value exists.
+Eight exclusions are the default items of state-machine ``case`` statements
+that list every state of a reset state register, so that only an encoding the
+register never holds can reach them. In ``pnf_bch_dec_bm`` the four states
+fill the two-bit register and no other value exists. Two more remove
+decisions that no input can make true. ``pnf_cfg`` hands ``pnf_cfg_chan`` a
+channel-control word zero-extended from three address bits, so the check of
+the upper word bits never fires, and a scatter-gather count of 0 or above 32
+is completed INVALID by the front end's intake check, so the data mover's
+check of it never fires either.
 
 ============================  =====  ========
 file                          lines  branches
@@ -807,6 +812,8 @@ file                          lines  branches
 ``pnf_dmover.sv``             1      1
 ``pnf_dmover_buf.sv``         1      1
 ``pnf_ring_if.sv``            1      1
+``pnf_cfg_chan.sv``, word     5      2
+``pnf_dmover_buf.sv``, count  3      2
 ============================  =====  ========
 
 Figures
@@ -820,35 +827,35 @@ the listed figure as the first percentage of its reason. A listed figure is a
 floor, and a total that falls below it fails.
 
 The figures below come from ``make coverage-report`` with ``SUITES`` set to
-the suites of a partial run, made on a machine shared with other long jobs,
-in which not every suite finished. It merged the unit suites ``pbuf``, ``phy_if``, ``chan``, ``seq``, ``cfg``,
-``fe``, ``bch_enc``, ``axi_master``, ``dmover``, ``rrm`` and ``stream`` and
-the top-level tests ``smoke``, ``main_path``, ``random``, ``reset``, ``review``, ``invalid_pointers`` and ``throughput``. The ``sched`` and ``bch_dec`` suites, the
-stream build's two suites and the other top-level tests were not merged, so
-the full run can only add hits, except for the lines of files that only those
-suites instrument. The file of ``random`` came from an earlier coverage build
-of the chip with the same RTL but without the cover modules.
+the suites of a partial run, made on a machine shared with other long jobs, in
+which not every suite finished. It merged the unit suites ``pbuf``,
+``phy_if``, ``chan``, ``seq``, ``cfg``, ``fe``, ``bch_enc``, ``axi_master``,
+``dmover``, ``rrm``, ``stream`` and ``sched`` and every test of the top-level
+suite. The ``bch_dec`` and ``ram`` suites and the stream build's two suites
+were not merged, so the full run can only add hits, except for the lines of
+files that only those suites instrument. The top-level tests were run by
+hand with the command line of ``run_one`` in ``dv/run_top.sh`` but without
+its 15-minute limit, which the loaded machine would have exceeded, and
+``suspend`` failed as listed in ``dv/known_issues.txt``. The runs were made
+on the RTL before the RAM wrappers and ``pnf_axi_master`` last changed.
 
 ==========  =========================  =========================
 unit        lines hit / total          branches hit / total
 ==========  =========================  =========================
 ``bch``     702 / 703 (99.9%)          274 / 276 (99.3%)
-``cfg``     461 / 461 (100.0%)         184 / 185 (99.5%)
-``chan``    939 / 950 (98.8%)          587 / 612 (95.9%)
+``cfg``     456 / 456 (100.0%)         183 / 183 (100.0%)
+``chan``    939 / 950 (98.8%)          588 / 612 (96.1%)
 ``cmpl``    115 / 115 (100.0%)         38 / 38 (100.0%)
 ``common``  12 / 12 (100.0%)           8 / 8 (100.0%)
-``dmover``  609 / 613 (99.3%)          256 / 258 (99.2%)
+``dmover``  608 / 610 (99.7%)          255 / 256 (99.6%)
 ``fe``      341 / 341 (100.0%)         154 / 155 (99.4%)
 ``rrm``     53 / 53 (100.0%)           24 / 24 (100.0%)
-``sched``   762 / 861 (88.5%)          251 / 286 (87.8%)
-**total**   3,994 / 4,109 (97.2%)      1,776 / 1,842 (96.4%)
+``sched``   849 / 861 (98.6%)          278 / 286 (97.2%)
+**total**   4,075 / 4,101 (99.4%)      1,802 / 1,838 (98.0%)
 ==========  =========================  =========================
 
-The same partial run hit 40 of 78 SVA cover points. The tests that should hit
-most of the others (``random``, ``commit``, ``recovery``, ``suspend``,
-``die_reset``, ``abort``, ``pairs`` and ``status``) had not finished or, for
-``random``, carried no cover point, so the check of the cover points has not
-been run to the end, and which points a full run misses is not known.
+The same run hit all 78 SVA cover points, and the report ended with
+``coverage: 105 passed, 0 failed``.
 
 Cost
 ~~~~
