@@ -752,8 +752,9 @@ does not cover the pick pipeline, the LUN state or the channels: that a
 committed entry is dispatched once, that a head is eventually picked, and that
 an op retires within a bound are not proved. The assumptions above are
 checked in every simulation by ``pnf_sched_order_chk``, which is bound to
-``pnf_sched`` (``a_enq_free``, ``a_retire_head``, ``a_take_commit``,
-``a_take_only_commit``, ``a_pair_partner``, ``a_run_staged``), and the
+``pnf_sched`` (``a_enq_free``, ``a_retire_head``, ``a_dispatch_once``,
+``a_take_commit``, ``a_take_only_commit``, ``a_pair_partner``,
+``a_run_staged``), and the
 ``sched`` suite's own record of arrival order checks every dispatch.
 
 Configuration epochs

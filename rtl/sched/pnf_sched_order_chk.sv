@@ -133,6 +133,11 @@ module pnf_sched_order_chk
   a_take_only_commit: assert property (@(posedge clk) disable iff (!rst_n)
     set_valid |-> take_valid);
 
+  // an entry leaves the queue once, so no tag is dispatched twice
+  a_dispatch_once: assert property (@(posedge clk) disable iff (!rst_n)
+    set_valid |-> entry_valid[set_tag] && (entry_phase[set_tag] == PH_QUEUED))
+    else $error("tag %0d dispatched again", set_tag);
+
   a_pair_partner: assert property (@(posedge clk) disable iff (!rst_n)
     pair_set_valid |-> set_valid && (pair_set_tag != set_tag) && entry_valid[pair_set_tag]
                        && entry_head[pair_set_tag] && !entry_marked[pair_set_tag]
