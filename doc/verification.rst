@@ -1042,7 +1042,7 @@ of steps at once:
   own run passed with no failure;
 * ``make formal``, two tasks at a time.
 
-The chip builds and every suite run with coverage, and once the four groups
+The chip builds and every suite run with coverage, and once the five groups
 have ended, ``make coverage-report`` reports on their coverage files as one
 more step. The mutants are built without coverage.
 
