@@ -970,8 +970,9 @@ does not cover the pick pipeline, the LUN state or the channels: that a
 committed entry is dispatched once, that a head is eventually picked, and that
 an op retires within a bound are not proved. The assumptions above are
 checked in every simulation by ``pnf_sched_order_chk``, which is bound to
-``pnf_sched`` (``a_enq_free``, ``a_retire_head``, ``a_take_commit``,
-``a_take_only_commit``, ``a_pair_partner``, ``a_run_staged``), and the
+``pnf_sched`` (``a_enq_free``, ``a_retire_head``, ``a_dispatch_once``,
+``a_take_commit``, ``a_take_only_commit``, ``a_pair_partner``,
+``a_run_staged``), and the
 ``sched`` suite's own record of arrival order checks every dispatch.
 
 Configuration epochs
@@ -1048,7 +1049,7 @@ of steps at once:
   own run passed with no failure;
 * ``make formal``, two tasks at a time.
 
-The chip builds and every suite run with coverage, and once the four groups
+The chip builds and every suite run with coverage, and once the five groups
 have ended, ``make coverage-report`` reports on their coverage files as one
 more step. The mutants are built without coverage.
 
