@@ -36,6 +36,17 @@ has passed on the merged tree.
        slow profile), but it makes every other read of such a channel wait
        for both buffers, and its cost in read throughput was not measured, so
        it is not in the design.
+   * - ``top`` suite: ``pair_faults``
+     - Fails on the busy timeout of a pair (channels 1 to 3, a read, a
+       program and an erase pair whose array busy time never ends). Both
+       halves complete TIMEOUT and the reads queued behind the pair run
+       after the reset and return their data, but the CE receives two FFh,
+       the second about 1,030 clocks after the first (the reset busy time
+       and its status), where the specification resets a pair as one
+       operation. A pair that times out gives two ``EVT_TIMEOUT`` events, and
+       the scheduler's unit document dispatches an automatic die reset
+       after each ``EVT_TIMEOUT``. The other cases of the test pass.
+
 
 Features not built
 ------------------

@@ -514,6 +514,48 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
      - erase, read and program pairs, failing half, retries on both halves
        of a read pair, abort of a staged and of a running pair, pairing
        refused
+   * - ``pair_faults``
+     - 14
+     - Pairs meeting suspension, busy timeouts and die resets, one channel
+       per case, all at once, with host memory free of back-pressure. Each
+       pair is queued behind an unflagged erase as in ``pairs``. On channel
+       0, with the suspend programs loaded, a read to a third block of the
+       LUN arrives 2,000 clocks into a 30,000-clock erase pair whose second
+       block fails: one 61h and one D2h reach the LUN, the read's 00h lies
+       between them, the erase ends once after the read, a status read of
+       each plane follows the resume, and the halves complete SUCCESS and
+       ERASE_FAIL. Then, with ``SUSPEND_LIMIT`` 2 and one read per
+       suspension, three reads one after another against a 25,000-clock
+       erase pair: the first two each take a suspension, the third waits
+       until the pair has completed (``pnf_ref_suspend_plan``). On channels
+       1 to 3 a read, program or erase pair whose array busy time never
+       ends, under read, program and erase timeouts of 20,000 clocks in a
+       committed bank: both halves complete TIMEOUT, exactly one FFh reaches
+       the CE, and a read of another block and a read of the first half's
+       page, queued behind the pair, reach the array only after the FFh.
+       On channels 4 and 5 RESET_LUN while a program or erase pair is in its
+       40,000-clock busy time, with three reads queued behind it: both halves
+       complete ABORTED_BY_RESET, the array is unchanged, one FFh, and the
+       reads reach the array only after it. On channel 6 a read pair whose
+       first half fails at every step of a seven-step table and whose second
+       half decodes at step 2, with RESET_LUN submitted at the first half's
+       second retry read: the first half completes ABORTED_BY_RESET, the
+       second SUCCESS with two steps, entry 0 is the first offset written
+       after the FFh and comes before the next array read, and the second
+       half's loop (10h, 20h, 00h) is whole on the bus. Each channel then
+       runs erase pairs on CE 7 with a read of the LUN whose doorbell is
+       rung at a swept offset from the end of the pair's 3,000-clock busy
+       time (``+SWEEP_FROM``, ``+SWEEP_STEP``, ``+SWEEP_ROUNDS``, by default
+       0 to 143 clocks in steps of one, over all channels), so that the
+       read reaches the scheduler around the pair's two status reads and
+       two terminal events. Every round must complete both halves SUCCESS
+       and the read with its data, end the erase once, resume every
+       suspension that took effect, send at most one 61h, and never send a
+       61h after both status reads of the pair. At the end ``ERR_COUNT`` of
+       every LUN.
+     - erase pair suspension and suspend limit, busy timeout and die reset
+       of a pair, die reset in one half's retry loop, read meeting the
+       terminal events of a pair
 
 Cover points
 ------------
@@ -559,6 +601,14 @@ read waiting while a program pair holds   ``pairs``
 both buffers
 pairing refused (plane, flag, page,       ``pairs``
 chain head, ``EP_MP_FIRST`` invalid)
+erase pair suspended for a read, and at   ``pair_faults``
+the suspend limit
+busy timeout of a read, program and       ``pair_faults``
+erase pair
+die reset of a running program and        ``pair_faults``
+erase pair, and in one half's retry loop
+read arriving at a pair's terminal        ``pair_faults``
+events
 program throughput with and without       ``pairs_throughput``
 pairing
 read with tag 255 passed over by lower    ``fair_pick``
@@ -569,7 +619,8 @@ tags
 sixteen reads per LUN, so that each channel's window runs from its fourth to
 its sixtieth completion instead of its eighth.
 
-Multi-plane pairs are tested at the top level by ``pairs`` and at unit level
+Multi-plane pairs are tested at the top level by ``pairs`` and
+``pair_faults`` and at unit level
 by the ``seq`` and ``chan`` suites (program, read and erase pairs, a failing
 half of a program and of an erase pair, write protection, a timed-out read
 pair and a reset abort of a busy pair). The ``sched`` suite forms read,

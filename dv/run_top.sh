@@ -34,6 +34,7 @@ suite=(
   "abort 10 500000"
   "status 11 150000"
   "pairs 12 600000"
+  "pair_faults 14 900000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -30,6 +30,7 @@ module pnf_top_test;
 `include "test_abort.svh"
 `include "test_status.svh"
 `include "test_pairs.svh"
+`include "test_pair_faults.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -74,6 +75,7 @@ module pnf_top_test;
         "status": test_status();
         "pairs": test_pairs();
         "pairs_throughput": test_pairs_throughput();
+        "pair_faults": test_pair_faults();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
