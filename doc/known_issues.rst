@@ -37,7 +37,17 @@ has passed on the merged tree.
        for both buffers, and its cost in read throughput was not measured, so
        it is not in the design.
    * - ``top`` suite: ``pair_faults``
-     - Fails on the busy timeout of a pair (channels 1 to 3, a read, a
+     - Fails in two cases. In the sweep of a read against the end of an
+       erase pair (seed 14), a read whose doorbell comes 121 to 126 clocks
+       after the end of the pair's busy time (5 of 144 rounds, after the
+       pair's second status read at 122 clocks) gets a 61h to the ready LUN
+       30 clocks after that status read, then the suspend's own status read,
+       and its 00h comes about 150 clocks late. The sequence table section
+       sends no suspend cycle once the operation has ended. Both halves
+       complete SUCCESS, the read returns its data and every tag completes
+       once. The suspend is committed between the pair's two terminal
+       events, the path the weakness "suspend between the two events of a
+       pair" describes. It also fails on the busy timeout of a pair (channels 1 to 3, a read, a
        program and an erase pair whose array busy time never ends). Both
        halves complete TIMEOUT and the reads queued behind the pair run
        after the reset and return their data, but the CE receives two FFh,
@@ -168,9 +178,13 @@ Weaknesses
        timeout can be late by one poll interval and one poll segment.
    * - suspend between the two events of a pair
      - Between the two terminal events of a program or erase pair a suspend
-       could be committed for a waiting read. It would take the path of a
-       suspend that finds its operation finished. This follows from reading
-       the design and has not been run.
+       can be committed for a waiting read. ``pair_faults`` reaches it at the
+       top level with a swept read against an erase pair: the suspend sends
+       a 61h to the LUN after the pair's last status read, which the
+       sequence table section rules out, and the read is delayed by about
+       150 clocks. No completion is lost or duplicated in the rounds run.
+       A program pair holds both buffers, so no read can suspend it, and
+       that half of the case has not been run.
    * - sequence table space with pairs
      - The multi-plane code of the reset contents takes addresses 41 to 51,
        which leaves 12 free words. Suspend, resume, retry and retry-restore
