@@ -45,10 +45,12 @@ has passed on the merged tree.
        and its 00h comes about 150 clocks late. The sequence table section
        sends no suspend cycle once the operation has ended. Both halves
        complete SUCCESS, the read returns its data and every tag completes
-       once. The suspend is committed between the pair's two terminal
-       events, the path the weakness "suspend between the two events of a
-       pair" describes. It also fails on the busy timeout of a pair (channels 1 to 3, a read, a
-       program and an erase pair whose array busy time never ends). Both
+       once. The read reaches the scheduler about when the pair's terminal
+       events do, which fits a suspend committed between the two events,
+       the path of the weakness "suspend between the two events of a pair".
+       The test also fails on the busy timeout of a pair (channels 1 to 3,
+       a read, a program and an erase pair whose array busy time never
+       ends). Both
        halves complete TIMEOUT and the reads queued behind the pair run
        after the reset and return their data, but the CE receives two FFh,
        the second about 1,030 clocks after the first (the reset busy time
@@ -56,7 +58,6 @@ has passed on the merged tree.
        operation. A pair that times out gives two ``EVT_TIMEOUT`` events, and
        the scheduler's unit document dispatches an automatic die reset
        after each ``EVT_TIMEOUT``. The other cases of the test pass.
-
 
 Features not built
 ------------------
