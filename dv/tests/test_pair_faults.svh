@@ -31,7 +31,7 @@
     return -1;
   endfunction
 
-  // Index just past the array part of a pair (without its status reads), either plane first, or -1.
+  // end of a pair's array cycles on the bus, either plane first
   static function int pair_faults_array_op(pnf_expect a, pnf_expect b, const ref string tokens[$]);
     string want[$];
     bit [23:0] rows [2];
@@ -47,13 +47,21 @@
     return -1;
   endfunction
 
-  // array confirms, resets and feature writes of one CE, printed when a count is wrong
+  // event log of one CE
   static function void pair_faults_events(int unsigned ch, int unsigned ce, string what);
     foreach (tb_top.targets[ch][ce].events[i]) begin
       pnf_nand_event_t event_record = tb_top.targets[ch][ce].events[i];
       note($sformatf("%s: event %0d at %0d: %02hh lun %0d value %06h epoch %0d", what, i, event_record.at,
                      event_record.cmd, event_record.lun, event_record.value, event_record.epoch));
     end
+  endfunction
+
+  static function string pair_faults_kind(pnf_opcode_e opcode);
+    case (opcode)
+      OPC_READ: return "read";
+      OPC_PROGRAM: return "program";
+      default: return "erase";
+    endcase
   endfunction
 
   // stimulus
@@ -212,8 +220,7 @@
 
   // busy timeout of a pair
 
-  // The pair's array busy never ends. Both halves time out, one die reset follows, and the reads
-  // queued behind the pair run after it.
+  // pair whose array busy time never ends
   static task pair_faults_timeout(int unsigned ch, int unsigned ce, int unsigned lun, pnf_opcode_e opcode);
     localparam int unsigned BLOCK = 30;
     pnf_expect ea;
@@ -222,8 +229,7 @@
     pnf_expect e;
     busy_kind_e kind = (opcode == OPC_READ) ? KIND_READ : (opcode == OPC_PROGRAM) ? KIND_PROGRAM : KIND_ERASE;
     int reset_event;
-    string what = $sformatf("ch %0d %s pair timeout", ch, opcode == OPC_READ ? "read" : opcode == OPC_PROGRAM ?
-                            "program" : "erase");
+    string what = $sformatf("ch %0d %s pair timeout", ch, pair_faults_kind(opcode));
 
     program_page(ch, ce, lun, 40, 0, 9);
     if (opcode != OPC_PROGRAM) begin
@@ -269,7 +275,7 @@
                       written ? "is written" : "is erased"));
     end
     tb_top.targets[ch][ce].log_events = 1'b0;
-    hit($sformatf("pair_faults_timeout_%s", opcode == OPC_READ ? "read" : opcode == OPC_PROGRAM ? "program" : "erase"));
+    hit($sformatf("pair_faults_timeout_%s", pair_faults_kind(opcode)));
   endtask
 
   // die reset of a pair
@@ -284,7 +290,7 @@
     pnf_expect e;
     busy_kind_e kind = (opcode == OPC_PROGRAM) ? KIND_PROGRAM : KIND_ERASE;
     int reset_event;
-    string what = $sformatf("ch %0d RESET_LUN on a running %s pair", ch, opcode == OPC_PROGRAM ? "program" : "erase");
+    string what = $sformatf("ch %0d RESET_LUN on a running %s pair", ch, pair_faults_kind(opcode));
 
     program_page(ch, ce, lun, 40, 0, 9);
     program_page(ch, ce, lun, 40, 1, 9);
@@ -339,7 +345,7 @@
     tb_top.targets[ch][ce].log_events = 1'b0;
     tb_top.phy_times[ch].t_prog = 6000;
     tb_top.phy_times[ch].t_bers = 8000;
-    hit($sformatf("pair_faults_reset_%s", opcode == OPC_PROGRAM ? "program" : "erase"));
+    hit($sformatf("pair_faults_reset_%s", pair_faults_kind(opcode)));
   endtask
 
   // 30h array reads of one row after the first read-offset write
@@ -354,7 +360,7 @@
     return count;
   endfunction
 
-  // RESET_LUN in the retry loop of one half of a read pair; the other half recovers on its own
+  // RESET_LUN in the retry loop of one half of a read pair
   static task pair_faults_reset_in_retry(int unsigned ch, int unsigned ce, int unsigned lun);
     localparam int unsigned BLOCK = 36;
     localparam int unsigned PAGE = 5;
@@ -377,7 +383,7 @@
     program_page(ch, ce, lun, BLOCK, PAGE, 9);
     program_page(ch, ce, lun, BLOCK + 1, PAGE, 9);
 
-    // Half a fails at every offset of the table, half b decodes at the second step.
+    // half a never decodes, half b decodes at step 2
     foreach (counts[k]) counts[k] = (k == 3 || k == 9) ? 200 : 5;
     inject_retry_errors(desc_a, counts, 8'h80, 3, 8);
     foreach (counts[k]) counts[k] = (k == 0 || k == 15) ? 200 : 12;
@@ -398,7 +404,7 @@
     check(eb.retry_steps == 2, $sformatf("%s: reference model predicts %0d steps for half b, the case was built for 2",
                                          what, eb.retry_steps));
 
-    // entry 0 comes first after the reset, and half b's loop (10h, 20h, 00h) is whole on either side of it
+    // restore after the reset, and half b's whole loop
     offset_writes(ch, ce, found);
     foreach (found[i]) offsets.push_back(found[i].value[7:0]);
     loop_b = '{8'h10, 8'h20, 8'h00};
@@ -500,7 +506,8 @@
       check(statuses < 2, $sformatf("%s: 61h after both status reads of the pair, bus shows: %s", what,
                                     pairs_text(seen, erase_end, 40)));
       if (w.suspensions != 0) outcome = "suspended";
-      else if (suspend_at >= 0) outcome = (statuses < 2) ? "61h on a ready lun" : "61h after the status reads";
+      else if (suspend_at >= 0 && statuses < 2) outcome = "61h on a ready lun";
+      else if (suspend_at >= 0) outcome = "61h after the status reads";
       else outcome = "no suspend";
       begin
         string times = "";
