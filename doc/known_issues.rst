@@ -57,7 +57,10 @@ has passed on the merged tree.
        and its status), where the specification resets a pair as one
        operation. A pair that times out gives two ``EVT_TIMEOUT`` events, and
        the scheduler's unit document dispatches an automatic die reset
-       after each ``EVT_TIMEOUT``. The other cases of the test pass.
+       after each ``EVT_TIMEOUT``. The other cases of the test pass. The
+       plusargs ``+PAIRS_CH=7 +SWEEP_FROM=110 +SWEEP_ROUNDS=1`` give the
+       first failure in one round of 29,000 clocks, and ``+PAIRS_CH=3
+       +SWEEP_ROUNDS=0`` the second on an erase pair alone.
 
 Features not built
 ------------------
