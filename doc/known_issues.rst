@@ -62,6 +62,48 @@ has passed on the merged tree.
        first failure in one round of 29,000 clocks, and ``+PAIRS_CH=3
        +SWEEP_ROUNDS=0`` the second on an erase pair alone.
 
+   * - ``sched`` suite: ``r5_reset_in_retry`` and ``reset_between_steps``
+     - Both fail on the bound assertion ``a_busy_rises_active``. The read
+       runs on epoch 4 (bank 0), the channel commits to epoch 5, and a die
+       reset stops a retry step. The read then retires and its count on bank
+       0 is released, so bank 0, now the shadow bank, is free until the owed
+       restore is dispatched and counted against it. A copy or a shadow
+       write in that gap would be accepted while the read's retry loop has
+       not ended (see "owed restore and bank busy" below). While the suite
+       has failing tests, CI does not run the scheduler's mutants.
+
+Gate-level checks
+-----------------
+
+``make gls`` (outside CI) runs the checks below, described under gate-level
+checks in ``doc/units/synthesis.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - check
+     - state
+   * - reset check of ``pnf_rrm``, stream build
+     - ``rrm_dmover_page_ready`` is X at every clock after reset. It is
+       selected from the context state by the channel and buffer fields of
+       ``dmover_rrm_page``, which are X while ``dmover_rrm_page_valid`` is
+       low, and comes from no flip-flop. At the ring build's size the output
+       is known.
+   * - reset check at reduced size
+     - The ring build's decoder pool (four decoders, 1.3 million cells)
+       passed 11 GB in the Icarus compile before it was stopped, and the
+       ring build's ``pnf_sched`` (about 420,000 cells) would pass the 3.8 GB
+       limit, judging by 3.3 GB at 299,050 cells. The scheduler therefore
+       runs at the stream build's size (four channels of four CEs) and the
+       decoder pool with one decoder. Logic that exists only at the full
+       sizes is not checked.
+   * - smoke test with netlists
+     - Only ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and
+       ``pnf_axi_master`` were netlists in the top-level runs, and their
+       bound checkers were left out. Of the top-level tests only ``smoke``,
+       ``main_path``, ``reset`` and ``random`` have run on those netlists.
+
 Features not built
 ------------------
 
@@ -71,17 +113,25 @@ Features not built
 
    * - item
      - reason
-   * - coverage and formal targets
-     - Every unit now runs in the top-level tests, so coverage (90% of lines
-       and branches with the test plan's cover points) and formal proofs are
-       due in CI. Neither is built. No coverage is measured, and no
-       SymbiYosys proof of the scheduler's per-block ordering or of the epoch
-       commit exists. The cover points of the top-level tests are printed by
-       each test but not collected.
+   * - formal proof of dispatch and progress
+     - ``make formal`` proves the per-block order, the eligible counts and the
+       marks on the scheduler's command table, and the epoch commit on the
+       configuration bank (``doc/verification.rst``, "Formal proofs"). The
+       whole scheduler is too large to prove, so that a committed entry is
+       dispatched exactly once, that an eligible head is eventually picked,
+       and that every accepted entry retires within a bound are not proved.
+       They are checked in simulation only.
    * - layout (``make pnr``)
-     - Not run. The ring and stream builds are synthesized unit by unit and
-       timed before placement only (``make synth``, ``make synth-stream``,
-       ``doc/units/synthesis.rst``).
+     - Partly run. ``make pnr`` lists 14 units (``syn/pnr/units.txt``), of
+       which only those in the layout results of
+       ``doc/units/synthesis.rst`` were taken through the flow. The rest
+       were not run for lack of time: on the shared machine the flow took
+       17 minutes for ``pnf_sched_lun`` and 84 minutes for
+       ``pnf_sched_event``, most of it in the detailed router.
+       ``pnf_sched_table``, ``pnf_bch_enc_pool`` and the Berlekamp-Massey
+       and Chien stages of ``pnf_bch_dec`` have no part or reduced size
+       under 40,000 cells that was found, so they are not in the list, and
+       the ring and stream tops are not laid out at any size.
 
 Targets not measured
 --------------------
@@ -117,6 +167,17 @@ Weaknesses
 
    * - item
      - reason
+   * - owed restore and bank busy
+     - Found by reading the design, then seen in the ``sched`` suite (above).
+       A read whose retry step is
+       stopped by a die reset retires and releases its bank count, and the
+       restore that its LUN then owes is counted against the read's bank only
+       when it is dispatched. If software commits while the reset runs, the
+       read's bank is the shadow bank and can be free for a while before the
+       restore goes, so a copy or a shadow write in that gap is accepted and
+       the restore runs on changed tables. The bound assertion
+       ``a_busy_rises_active`` of ``pnf_sched_order_chk`` fires when this
+       happens, and the configuration proof assumes that it never does.
    * - intake closed during a read's restore
      - The completion unit posts a read from the data mover's copy of
        ``pnf_rrm``'s final record, which ``pnf_rrm`` sends once the restore
@@ -200,6 +261,17 @@ Weaknesses
        given such a slot. Every one of its 81 slots with t + 1 to t + 8 errors
        failed in galois and in the decoder, so that branch of the check has
        not run.
+   * - data mover events before the assignment
+     - The data mover accepts and drops a sequencer event whose tag no
+       context runs. A read's first event must therefore come after the data
+       mover has taken the read's assignment. The scheduler may offer the
+       assignment in the clock it dispatches the read, and the assignment can
+       wait a few clocks for an earlier descriptor fetch, while the read's
+       command and address cycles take tens of clocks, so the order holds in
+       practice. No assertion checks it. The ``dmover`` unit bench hung when
+       its sequencer model aborted a read 32 clocks after its start and 13
+       clocks before the assignment was taken, so the model now starts a read
+       only after the assignment.
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.
@@ -236,8 +308,35 @@ Weaknesses
        was not. The ring build's ``make synth`` figures include the first
        attempt's scheduler, while the stream build meets 3,125 ps by 13 ps
        with it (``make synth-stream``).
+   * - cover points without SVA
+     - Some rows of the test plan's cover points have no SVA cover point
+       (``doc/verification.rst``, "Cover points"): retries on both LUNs of a
+       CE, the retry of a read that suspended an erase, FFh with both LUNs
+       programming, the place of a die reset in a read, offline with exactly
+       40 commands queued, the failing half, retries and aborts of pairs,
+       pairing refused and the fair pick. Their tests print them as
+       ``COVER`` lines and check most of them themselves, but ``make
+       coverage`` does not. The stream build has no SVA cover point.
+   * - what line coverage counts
+     - Verilator puts line points only in procedural code of modules, so
+       continuous assignments and the functions of packages (``pnf_pkg``,
+       ``pnf_seq_pkg``, ``pnf_bch_gf_pkg`` and others) are not measured, and
+       no toggle coverage is taken. The report lists the RTL files that have
+       no point. A line
+       counts as covered when any instance in any suite reaches it, so a
+       line reached in a unit bench only counts although the chip never
+       reaches it.
    * - CI time
      - ``make elab`` elaborates each unit alone and the top with the units as
        black boxes, because a flat elaboration of the chip ran past 30
        minutes. Loops that cross units are found by Verilator's lint of the
        whole chip.
+   * - reset timing in layout
+     - ``rst_n`` is a false path in ``syn/pnr/pnf_pnr.sdc`` as in
+       ``syn/pnf.sdc``, so no recovery or removal check of the reset tree
+       is made in any layout. The release is taken to be synchronized
+       outside each unit, but the reset synchronizer itself is not laid out.
+   * - macro timing at the fast corner
+     - The platform gives ``fakeregfile_128x64`` and ``fakeram7_256x256`` one
+       liberty view each, which ``make pnr`` uses at both corners, so hold
+       at the fast corner is not checked against fast macro timing.

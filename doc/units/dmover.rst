@@ -374,7 +374,9 @@ testbench          what it covers
                    reorders read data and write responses between IDs, injects
                    SLVERR and applies random back-pressure. Read data, final
                    memory contents, response codes, attributes, W order and the
-                   32-burst limit are checked. One client stalls its write
+                   32-burst limit are checked, and the limit must be reached.
+                   A reset in mid-traffic is followed by requests offered in
+                   the first clock after it. One client stalls its write
                    responses for 3,000 clocks while the other must keep
                    completing writes.
 ``dmover``         Eight ``pnf_pbuf`` channels with a sequencer model, decoder
@@ -397,7 +399,12 @@ testbench          what it covers
                    latency, each followed by another program in the same
                    buffer. Last, all 16 buffers stage a program while the
                    encoder takes no job, and the block must hold all 256
-                   encoder jobs at once.
+                   encoder jobs at once. The decoder stall run is a random
+                   run in which the decoders take no job for 3,000 of every
+                   5,000 clocks, so the 16-entry decoder queue fills and holds
+                   off the sequencer events. The sequencer model starts a
+                   read's data-out only after the assignment has been taken,
+                   because an event for a tag that no context runs is dropped.
 ``rrm``            3,000 reads over 16 buffers with random fail maps, retry
                    table lengths that change under traffic and random ready on
                    all three outputs. Every retry, restore and final is checked

@@ -464,17 +464,504 @@ The hold slack at the slow corner is at least 15 ps in every unit timed alone
 ``phy_rb_n`` with its 50 ps minimum input delay to the sequencer's ready
 flop. The fast corner has not been timed.
 
+RAM macros for layout
+---------------------
+
+The layout flow (OpenROAD-flow-scripts) refuses a memory of more than 4,096
+bits. When ``PNF_RAM_MACROS`` is defined, each instance of ``pnf_ram_1p`` or
+``pnf_ram_1r1w`` above that size is built from the platform's macros instead
+of its array, with the same ports and the same one-clock read latency.
+Simulation, lint, ``make elab`` and ``make synth`` leave the macro undefined
+and keep the array. A define of its own is used because Yosys's
+``read_slang`` defines ``SYNTHESIS`` in every flow, which would send
+``make synth`` and the gate-level checks to the macros as well.
+
+================  ========================  =====================================================
+wrapper           macro                     tiling
+================  ========================  =====================================================
+``pnf_ram_1r1w``  ``fakeregfile_128x64``    rows of 128 words by columns of 64 bits
+                                            (``pnf_ram_1r1w_macro``), write mask all ones
+``pnf_ram_1p``    ``fakeram7_256x256``      rows of 256 words by columns of 256 bits
+                                            (``pnf_ram_1p_macro``)
+================  ========================  =====================================================
+
+A 1r1w RAM is not built from the one-port macros because the wrappers read
+and write in the same clock. In both tilings a write enables only the row of
+its address, a read enables only the row of its address, and the row of the
+last read selects the output, so the word read holds until the next read as
+it does in the array. A read of the word written in the same clock returns
+the old word.
+
+The platform's Verilog views of these macros do not match their liberty
+views, so ``syn/macros`` holds simulation models written from the liberty pin
+lists: writes on the rising edge of ``wclk`` (``clk``), reads on the rising
+edge of ``rclk`` (``clk``) with ``ren_in`` (``ce_in`` without ``we_in``), and
+read data held between reads. The flow reads these models only to learn the
+ports and takes the liberty view. ``syn/macros/pnf_ram_macros.f`` lists the
+two tilings and the two models, which the layout flow adds to a build's file
+list. The shapes above 4,096 bits and their macros are these:
+
+=========================  ================  ==============  ===========
+array                      shape             macros each     instances
+=========================  ================  ==============  ===========
+``pnf_fe`` command RAM     1r1w 256 x 512    16              1
+``pnf_cfg`` retry tables   1r1w 256 x 32     2               16
+``pnf_bch_dec`` flip list  1r1w 72 x 262     5               one per decoder
+``pnf_cmpl`` records       1r1w 256 x 68     4               1
+``pnf_sched`` payloads     1r1w 256 x 61     2               1
+``pnf_sched`` partners     1r1w 256 x 21     2               2
+``pnf_pbuf`` page buffers  1p 576 x 256      3               two per channel
+``pnf_dmover`` SG RAM      1p 256 x 256      1               1
+``pnf_dmover`` SG RAM      1p 128 x 256      1               1 (stream build)
+=========================  ================  ==============  ===========
+
+The ``ram`` suite (``dv/unit/ram/run.sh``) runs each tiling beside the array
+at every shape of the table for 40,000 clocks of random reads and writes, one
+read in eight at the address written in the same clock, and requires the
+same read data in every clock after a read of a written word.
+
+Gate-level checks
+-----------------
+
+``make gls`` (outside CI) synthesizes every unit of the ring build and of the
+stream build, simulates each netlist in Icarus Verilog from unknown state
+through reset, and then runs the ring chip's ``smoke`` test with some of its
+units replaced by their netlists. It is driven by ``scripts/gls.py``.
+``GLS_ARGS=--reuse`` keeps the netlists of an earlier run, and
+``GLS_TOP_UNITS`` names the units of the smoke test (``pnf_ring_if``,
+``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and ``pnf_axi_master`` by default).
+Netlists and logs are written to ``build/gls``.
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit is synthesized by ``syn/syn_unit.sh`` with the parameters of
+``syn/elab_units.txt`` or ``syn/elab_units_stream.txt``, with the shorter ABC
+script and without the timing run (``SYN_ABC_FAST=1``, ``SYN_TIMING=0``), so
+its cell count differs a little from the tables above. ``pnf_sched`` and
+``pnf_bch_dec_pool`` are built from their parts as in ``make synth``, and a
+part without parameters of its own (``pnf_bch_dec``, ``pnf_sched_chan``)
+serves both builds. The netlist is simulated with the platform's ASAP7 RVT
+cell models, without their timing checks. Every RAM macro of the netlist is
+simulated with the behavioural model of its wrapper (``pnf_ram_1p`` or
+``pnf_ram_1r1w``), whose words start at X like every flip-flop. Each Icarus
+compile and run is limited to 3.8 GB of address space (``--memory``) and
+waits until the machine has 2 GB more than that available.
+
+The testbench holds ``rst_n`` low for four clocks, releases it at a falling
+edge and samples the outputs at each of the next 16 falling edges, the first
+of them one clock after the release. The inputs are set once, before the
+first clock, and keep their values. Every valid and request input is held
+low. Every configuration input from ``pnf_cfg`` is held at 0, as a register
+after reset, except ``cfg_init_done``, which is held high so that the readies
+it gates are checked too. Readies and payloads from other units are left at
+X, because the protocols allow any value while no transfer is offered. In
+``pnf_cfg`` the status inputs from other units are held at 0 and
+``seq_cfg_init_done`` at 1. The list of the unit in ``syn/gls`` (``pnf_fe.txt`` and so on) sets the inputs
+and classifies every output with these rules:
+
+==========================  ================================================
+rule                        meaning
+==========================  ================================================
+``hold NAME VALUE``         input held at ``VALUE`` (0, 1 or X in every
+                            bit, or a Verilog number), every other input X
+``check NAME``              output 0 or 1 in every bit at every sample
+``payload NAME VALID``      output known in every bit at every sample where
+                            ``VALID`` is not 0
+``skip NAME REASON``        output not checked, for the reason given
+==========================  ================================================
+
+Names may contain the wildcards ``*`` and ``?``, and the first rule of the
+port's direction that matches applies. An output that matches no rule fails
+the unit. The only outputs left out are the two table read ports of
+``pnf_cfg``, whose data follow a request that is held low. With ``rst_n``
+held high instead of low, the testbench of ``pnf_ring_if`` reported every
+checked output as X from the first sample.
+
+Every unit was checked over 16 clocks. The checked column counts the
+outputs under ``check`` and those under ``payload``, and the time is the
+Icarus compile and run. The scheduler of the ring build (about 420,000
+cells) would pass the memory limit at its full size, judging by its run at
+299,050 cells, so it runs at the stream build's size (four channels of four
+CEs). That is the stream build's
+own scheduler netlist, which therefore has no row of its own. The decoder
+pool runs with one decoder in both builds, because the ring build's four
+decoders (1.3 million cells) passed 11 GB in the Icarus compile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - unit
+     - size
+     - cells
+     - checked
+     - result
+     - time (s)
+     - memory (GB)
+   * - ring
+     - ``pnf_cfg``
+     -
+     - 272,584
+     - 21 + 5
+     - pass
+     - 560
+     - 2.9
+   * - ring
+     - ``pnf_fe``
+     -
+     - 34,420
+     - 10 + 4
+     - pass
+     - 45
+     - 0.4
+   * - ring
+     - ``pnf_ring_if``
+     -
+     - 13,088
+     - 9 + 4
+     - pass
+     - 16
+     - 0.2
+   * - ring
+     - ``pnf_sched``
+     - four channels of four CEs
+     - 299,050
+     - 12 + 3
+     - pass
+     - 511
+     - 3.3
+   * - ring
+     - ``pnf_chan``
+     -
+     - 81,855
+     - 24 + 11
+     - pass
+     - 131
+     - 1.1
+   * - ring
+     - ``pnf_dmover``
+     -
+     - 194,258
+     - 18 + 11
+     - pass
+     - 186
+     - 2.1
+   * - ring
+     - ``pnf_axi_master``
+     -
+     - 16,983
+     - 7 + 22
+     - pass
+     - 18
+     - 0.2
+   * - ring
+     - ``pnf_bch_enc_pool``
+     -
+     - 125,573
+     - 3 + 2
+     - pass
+     - 83
+     - 1.4
+   * - ring
+     - ``pnf_bch_dec_pool``
+     - one decoder
+     - 327,888
+     - 3 + 2
+     - pass
+     - 165
+     - 3.5
+   * - ring
+     - ``pnf_rrm``
+     -
+     - 5,224
+     - 4 + 3
+     - pass
+     - 12
+     - 0.1
+   * - ring
+     - ``pnf_cmpl``
+     -
+     - 25,030
+     - 6 + 1
+     - pass
+     - 41
+     - 0.3
+   * - stream
+     - ``pnf_cfg``
+     -
+     - 137,127
+     - 21 + 5
+     - pass
+     - 179
+     - 1.5
+   * - stream
+     - ``pnf_fe``
+     -
+     - 34,379
+     - 10 + 4
+     - pass
+     - 44
+     - 0.4
+   * - stream
+     - ``pnf_stream_if``
+     -
+     - 14,804
+     - 11 + 7
+     - pass
+     - 12
+     - 0.2
+   * - stream
+     - ``pnf_chan``
+     -
+     - 55,696
+     - 24 + 11
+     - pass
+     - 89
+     - 0.7
+   * - stream
+     - ``pnf_dmover``
+     -
+     - 99,667
+     - 18 + 11
+     - pass
+     - 161
+     - 1.1
+   * - stream
+     - ``pnf_bch_enc_pool``
+     -
+     - 120,817
+     - 3 + 2
+     - pass
+     - 84
+     - 1.3
+   * - stream
+     - ``pnf_bch_dec_pool``
+     - one decoder
+     - 321,385
+     - 3 + 2
+     - pass
+     - 127
+     - 3.4
+   * - stream
+     - ``pnf_rrm``
+     -
+     - 2,770
+     - 4 + 3
+     - fail
+     - 3
+     - 0.1
+   * - stream
+     - ``pnf_cmpl``
+     -
+     - 18,495
+     - 6 + 1
+     - pass
+     - 27
+     - 0.2
+
+Two outputs were unknown after reset because a ready was selected by a
+payload field while its valid was low: ``m_axi_rready`` and ``m_axi_bready``
+of ``pnf_axi_master`` followed ``m_axi_rid`` and ``m_axi_bid``, and
+``rrm_dmover_page_ready`` of ``pnf_rrm`` followed the channel and buffer of
+``dmover_rrm_page``. Neither came from a flip-flop. The AXI readies are now
+held high while their valid is low, which made the unit pass.
+The ready of ``pnf_rrm`` still fails in the stream build and is listed in
+``doc/known_issues.rst``. At the ring build's size the same output came out
+known, because the netlist's selection there resolves when every context is
+idle.
+In the stream interface ``host_fe_cqe_ready`` is the host's
+``m_cmpl_tready`` gated by a reset flip-flop, so that input is held at 1 in
+its list.
+
+Smoke test with netlists
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator cannot read the cell models, whose flip-flops are user-defined
+primitives. For the smoke test each unit netlist is therefore mapped back to
+Yosys gates from the functions of the Liberty files (``read_liberty
+-ignore_miss_func``, ``flatten``), given the parameter names that
+``pnf_core`` passes, and put in place of the unit's RTL in the ring build's
+file list. The unit's bound checker is left out, because it reads internal
+signals that the netlist no longer has. ``dv/run_top.sh`` takes the file
+lists from ``PNF_RTL_F`` and ``PNF_CHK_F``. Flip-flops and RAM words start
+from random values (``+verilator+rand+reset+2``), as in every top-level test.
+
+====================  ==================================================
+item                  value
+====================  ==================================================
+units as netlists     ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``,
+                      ``pnf_fe``, ``pnf_axi_master``
+units as RTL          every other unit
+result                pass, 7,142 clocks and 831 checks, the figures of
+                      an RTL build
+Verilator build       59 minutes on a loaded machine
+                      (``PNF_BUILD_JOBS=2``)
+simulation            29 s
+====================  ==================================================
+
+A first run with ``pnf_ring_if`` and ``pnf_rrm`` alone as netlists also
+passed. The same build then ran three tests of the default suite by hand,
+with the seeds and watchdogs of ``dv/run_top.sh``, and each passed:
+
+=============  ====  =======  =========  =========  ======  ========
+test           seed  clocks   submitted  completed  checks  time (s)
+=============  ====  =======  =========  =========  ======  ========
+``main_path``  2     99,866   96         96         159     117
+``reset``      4     135,580  235        146        241     160
+``random``     3     245,533  217        217        390     344
+=============  ====  =======  =========  =========  ======  ========
+
+The ``reset`` test resets the block under traffic, so not every submitted
+command completes.
+
+Layout
+------
+
+``make pnr`` takes units through the stock OpenROAD flow on ASAP7, from the
+RTL to a routed and filled layout. Every unit is run from one flow
+configuration (``syn/pnr/config.mk``) and one constraint file
+(``syn/pnr/pnf_pnr.sdc``). ``syn/pnr/units.txt`` lists each unit with its top
+module, its core utilization and any top parameters. ``make pnr`` runs the
+units one after another in ``build/pnr/UNIT``, and ``make pnr UNIT=name``
+runs one. ``NUM_CORES`` sets the flow's threads (default 2).
+
+The flow reads the RTL with its ``slang`` front end, defines
+``PNF_RAM_MACROS`` so that the arrays above 4,096 bits become the macros of
+the previous section, synthesizes with ``SYNTH_ARGS = -noabc`` and no adder
+map, and times two corners (``CORNERS = WC BC``): the slow one (SS, 0.63 V,
+100 C) and the fast one (FF, 0.77 V, 25 C). The macros have one liberty view,
+which serves both corners. Placement, clock tree synthesis, the repair of
+setup and hold after the clock tree and after global routing, detailed
+routing and RC extraction are the flow's own steps with their defaults.
+
+Pins are placed on M4 and M5 one track apart, instead of the default two,
+because the scheduler's parts carry thousands of port bits for a few
+thousand cells (2,533 bits in ``pnf_sched_event``, 5,890 in
+``pnf_sched_chan``, 6,564 in ``pnf_sched_pick``). ``pnf_sched_chan`` is
+placed at 15% utilization for the same reason, so its die is set by its pins
+and not by its cells. Every other unit is placed at 40%.
+
+The constraints are those of ``syn/pnf.sdc`` with an input delay on
+``rst_n`` as well, so every port but the clock has its own minimum and
+maximum delay:
+
+======================  =====================================================
+constraint              value
+======================  =====================================================
+clock ``clk``           3,125 ps
+input delay, max        938 ps
+input delay, min        50 ps
+output delay, max       938 ps
+output delay, min       0 ps
+input drive             ``BUFx2_ASAP7_75t_R``
+output load             4 fF
+``rst_n``               false path
+======================  =====================================================
+
+The reset is a false path because it is asserted asynchronously and released
+by a synchronizer outside the unit, so its recovery and removal are closed
+where that synchronizer is placed.
+
+After the flow, ``syn/pnr/check.tcl`` loads the final layout with its
+extracted parasitics and fails the unit unless every signal net with two or
+more pins carries wire, the last iteration of the detailed router reports
+zero violations and its violation report lists none, and the worst setup and
+hold slack are zero or more at both corners. A missing layout, parasitics
+file, router log or violation report fails the unit, and so does a check
+that stops before it writes its verdict. The figures are written to
+``build/pnr/UNIT/summary.txt``.
+
+Units
+~~~~~
+
+A unit under 40,000 cells is laid out whole. The cell counts below are those
+of ``make synth``.
+
+======================  ==========  ==========================================
+unit                    cells       layout
+======================  ==========  ==========================================
+``pnf_sched_lun``       1,245       whole
+``pnf_sched_event``     5,657       whole
+``pnf_rrm``             5,213       whole
+``pnf_sched_chan``      7,827       whole
+``pnf_ring_if``         13,136      whole
+``pnf_axi_master``      17,531      whole
+``pnf_cmpl``            24,840      whole, with four ``fakeregfile_128x64``
+``pnf_sched_pick``      28,819      whole
+``pnf_fe``              35,039      whole, with 16 ``fakeregfile_128x64``
+======================  ==========  ==========================================
+
+Larger units are laid out at reduced sizes or as their parts, where one of
+these is under 40,000 cells. The counts below were taken with
+``syn/syn_unit.sh`` at the given parameters.
+
+======================  =======================  ==========  ==========================
+unit                    laid out as              cells       macros
+======================  =======================  ==========  ==========================
+``pnf_dmover``          ``NUM_CH=1``             30,562      one ``fakeram7_256x256``
+``pnf_cfg``             ``NUM_CH=1``             34,065      four ``fakeregfile_128x64``
+``pnf_chan``            ``NUM_CE=2``             37,606      six ``fakeram7_256x256``
+``pnf_sched``           its parts, above
+``pnf_bch_dec``         ``pnf_bch_dec_syn``      24,745
+\                       ``pnf_bch_dec_fix``      8,289
+======================  =======================  ==========  ==========================
+
+No part or size under 40,000 cells was found for three blocks, which are
+therefore not laid out. ``pnf_sched_table`` (133,124 cells) holds 256 entries at
+every parameter value. One encoder of ``pnf_bch_enc_pool``
+(``pnf_bch_enc_core``) has 57,179 cells. The Berlekamp-Massey and Chien
+stages of ``pnf_bch_dec`` were not synthesized alone.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The table gives every unit that ``make pnr`` took to the end of the flow.
+Cells and area count the standard cells and macros of the final layout,
+including the buffers and hold cells that the flow added, and leave out
+fill, decap and tap cells. Slack is the worst over all endpoints of the
+extracted layout, at the slow (WC) and the fast (BC) corner, and the run time
+is the flow's wall-clock time on the shared machine with ``NUM_CORES=2``.
+
+=====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
+unit                   cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time
+                               (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       (min)
+=====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
+``pnf_sched_lun``      2,808   301         53.1    770       3.2       1,029     18.1      0           7,229      17
+``pnf_sched_event``    9,138   968         51.7    758       6.9       1,026     16.8      0           39,923     84
+=====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
+
+``pnf_sched_lun`` was run before pins were placed one track apart and before
+the macro views were added to the configuration, so its pins sat two tracks
+apart. It has no macro. In ``pnf_sched_event`` the flow found 557
+endpoints short of hold after the clock tree and added 565 hold buffers. Its
+detailed router started from 2,215 violations, mostly end-of-line keep-out on
+M2, and reached none in its fifth iteration.
+
+The flow warns (STA-1111) that the fast library's XOR, XNOR and half-adder
+cells carry timing arcs that the slow library's cells lack. These warnings
+do not leave the fast corner on the slow tables: an ``XOR2x1_ASAP7_75t_R``
+driving 2 fF timed in OpenSTA with both libraries gave 38.6 ps at WC and
+17.4 ps at BC, in the same ratio as a ``NAND2x1_ASAP7_75t_R`` (21.8 ps and
+9.6 ps).
+
 Not run
 -------
 
 The following was not run:
 
-* layout (``make pnr``), so no wire, clock tree or placement effect is in
-  these figures;
-* the fast corner, and hold after clock tree synthesis;
-* recovery and removal checks of ``rst_n``;
+* layout (``make pnr``) of every unit but those in the layout results, so
+  the synthesis figures above carry no wire, clock tree or placement effect;
+* the fast corner, and hold after clock tree synthesis, outside the layout
+  results;
+* recovery and removal checks of ``rst_n``, in synthesis and in layout;
 * ``pnf_bch_dec_pool`` as one flat module, which had not finished its coarse
   optimization after 31 minutes and was replaced by the decoder and its four
   stages on their own and by the top-level run;
 * the default ABC script on ``pnf_sched_table``;
-* a gate-level simulation of any netlist.
+* a gate-level simulation with timing (SDF) or of a routed netlist;
+* the reset check of the ring build's scheduler at full size and of a
+  decoder pool with more than one decoder;
+* the top-level tests other than ``smoke``, ``main_path``, ``reset`` and
+  ``random`` on netlists, and any of them with ``pnf_cfg``, ``pnf_sched``,
+  ``pnf_chan``, ``pnf_dmover`` or the BCH pools as netlists.

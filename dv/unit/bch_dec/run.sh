@@ -11,17 +11,19 @@ if [ "$mode" = long ]; then
   sets="9:48 1:16 2:16 3:16 4:16 5:16 6:16 7:16 8:16"
   seed=7
 else
-  sets="9:12 1:9 5:9"
+  sets="9:12 1:9 5:9 2,4,7:6 3,6,8:6"
   seed=1
 fi
 
-# galois takes about a second per codeword, so each t gets its own process beside the builds
+# galois takes about a second per codeword, so each set of levels gets its own process beside
+# the builds. Six cases of a level reach the t + 1 and t + 8 error cases of the generator.
 pids=""
 for set in $sets; do
-  level=${set%%:*}
+  levels=${set%%:*}
   cases=${set##*:}
-  python3 "$here/gen_vectors.py" --seed $((seed + level)) --levels "$level" --cases "$cases" \
-    --out "$build/vectors_$level.txt" > "$build/gen_$level.log" 2>&1 &
+  first=${levels%%,*}
+  python3 "$here/gen_vectors.py" --seed $((seed + first)) --levels "$levels" --cases "$cases" \
+    --out "$build/vectors_$first.txt" > "$build/gen_$first.log" 2>&1 &
   pids="$pids $!"
 done
 
@@ -29,7 +31,7 @@ done
 compile() {
   name=$1
   shift
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 -j 4 \
+  verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 -j 4 \
     -Mdir "$build/$name" --top-module tb_pnf_bch_dec_pool "$@" \
     "$here/tb.vlt" \
     "$root/rtl/common/pnf_pkg.sv" \
@@ -67,7 +69,7 @@ passed=0
 failed=0
 for name in ring stream; do
   echo "bch_dec: $name build"
-  "$build/$name/Vtb_pnf_bch_dec_pool" +vectors="$build/vectors.txt" +seed=$seed > "$build/sim_$name.log" 2>&1 || true
+  "$build/$name/Vtb_pnf_bch_dec_pool" +vectors="$build/vectors.txt" +seed=$seed +verilator+coverage+file+"$build/sim_$name.dat" > "$build/sim_$name.log" 2>&1 || true
   grep -v '^- ' "$build/sim_$name.log" | grep -v ' passed, .* failed$' || true
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/sim_$name.log" | tail -n 1)
   if [ -z "$line" ]; then
