@@ -104,8 +104,14 @@ ends with ``EVT_TIMEOUT`` and status ``TIMEOUT``, and a read also gets a
 ``DM_DOUT_ABORT``. Ready is taken from the CE's R/B# when the other LUN of the
 CE has no operation waiting. Otherwise the sequencer sends 78h with the row
 address and a status read every ``poll_interval`` clocks and takes RDY
-(bit 6). A poll that is under way when the time runs out is finished first.
-A suspend operation polls at least every 32 clocks. Its program starts only
+(bit 6). A poll that is under way when the time runs out is finished first,
+and a poll that waits for the bus does not delay the timeout. While a data
+transfer of the channel runs or waits for the bus, at most one such busy poll
+is sent between two of its 256-clock chunks, so busy polls take at most one
+poll segment (78h, the row address, ``t_whr`` and the status read) per chunk
+of data. A busy poll can therefore wait up to one chunk for every poll ahead of
+it. A suspend operation polls at least every 32 clocks, and its polls are not
+limited. Its program starts only
 after the operation it suspends has sent its last cycle before the busy wait
 and its ``t_wb`` gap has passed. If that operation ends first, the suspend sends
 no cycle and ends with ``EVT_NOT_SUSPENDED`` and the operation's own status,
@@ -159,8 +165,10 @@ Data transfers and reselection
 A transfer runs in chunks of 256 clocks, preamble and gap included, and a
 chunk always ends on a 32-byte word boundary and holds at least one word. When
 a chunk ends and another operation of the channel waits to send commands,
-addresses or a status read, the transfer stops and resumes later. Another
-waiting transfer never stops it. A transfer whose CE has since carried another
+addresses or a status read (a busy poll only within the limit given under
+``WAIT_READY``), the transfer stops and resumes later. Another waiting transfer
+never stops it. Among transfers that wait for the bus, one that has stopped
+part-way goes first. A transfer whose CE has since carried another
 operation's bus cycles, or whose LUN has read status, starts again with a
 preamble. For
 data-out this is ``EP_RESEL_DOUT`` (06h, the full address of the resume

@@ -98,8 +98,31 @@ step is the data-out. Each class has a round-robin priority encoder. A short
 request wins over a long one, except that after four short grants in a row
 while a long request waits, the long request is granted.
 
+Busy polls of ``WAIT_READY`` are limited by a poll credit. The credit is set
+at reset and whenever a data chunk reaches its 256-clock budget, and a granted
+poll that is not urgent clears it. Without the credit, a poll is granted only
+when no long request waits, and it does not count as a waiting short request
+for the cut of a running chunk. Between two chunks of a transfer there is
+therefore at most one busy poll.
+
+Among long requests, a transfer that has moved part of its page (a saved
+position other than zero) goes first, so a page that has started streaming
+finishes before another waiting page starts. A program's data-in that reaches
+the bus in a short run can still start while a read's page waits.
+
+Both rules were added after a probe of the top-level ``suspend`` test on its
+slow-profile channel, where both LUNs of CE 0 erase and CEs 1 and 2 read. Each
+of the two erasing LUNs polled about every 435 clocks, and the polls (about 86
+clocks each with the 30-clock ``t_whr``) took about 40% of the bus. The two
+pages in data-out alternated chunk by chunk and got about 28% of the bus each,
+so a page's 9,216 clocks of data-out took about 29,000 to 30,000 clocks. The
+reads held their buffers for 33,400 and 35,400 clocks: 174 clocks to the 00h,
+4,000 clocks of array read, the data-out, and under 1,000 clocks to the
+release.
+
 A context that runs a suspend operation is urgent. Its short and poll requests
-go ahead of every other request, the starving long request included.
+go ahead of every other request, the starving long request included, and they
+need no poll credit.
 
 A run that was granted as short and reaches ``DIN`` or ``DOUT`` releases the bus
 as a long request if a short request waits, so that waiting commands go ahead
@@ -386,6 +409,13 @@ erase pair whose second plane fails   ``SUCCESS`` and ``ERASE_FAIL`` with FAIL o
 program pair whose first plane fails  ``PROGRAM_FAIL`` and ``SUCCESS``, only the
                                       second page written
 ====================================  ================================================
+
+A last case erases both LUNs of CE 0, so that each waits by 78h polls every
+``poll_interval`` (32 clocks in the reset profile), and reads a page on CE 1.
+From the read's first data-out cycle to its ``EVT_DOUT_DONE`` the 78h polls of
+CE 0 must number at most three more than the page's 256-clock chunks (18), and
+the data-out must take less than 1.25 times its 4,608 clocks plus 1,000. Both
+erases must then complete.
 
 Every case checks the read data, exactly one terminal event per operation, and
 that the NAND model saw no command to a busy LUN and no protocol error.

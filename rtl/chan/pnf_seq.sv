@@ -101,6 +101,7 @@ module pnf_seq
   logic [CTX_W-1:0] arb_ctx;
   logic             arb_poll;
   logic             short_waiting;
+  logic             exec_chunk_end;
   logic [IDX_W-1:0] exec_idx;
 
   assign exec_idx = exec_ctx[IDX_W-1:0];
@@ -452,11 +453,17 @@ module pnf_seq
   logic               pick_long;
   logic [2:0]         starve_q;
   logic               normal_grant;
+  logic               poll_credit_q;
+  logic               poll_ok;
+  logic               command_any;
+  logic [NUM_CTX-1:0] long_started;
+  logic [NUM_CTX-1:0] long_candidates;
 
   // a lun waiting for its suspension goes ahead of every other segment
   assign urgent_req = (ctx_req_short | ctx_req_poll) & ctx_suspend;
   assign urgent_any = |urgent_req;
-  assign short_req = urgent_any ? urgent_req : (ctx_req_short | ctx_req_poll);
+  assign poll_ok = poll_credit_q || !long_any;
+  assign short_req = urgent_any ? urgent_req : (ctx_req_short | (ctx_req_poll & {NUM_CTX{poll_ok}}));
 
   pnf_seq_rr #(
     .N(NUM_CTX)
@@ -467,10 +474,17 @@ module pnf_seq
     .rr_idx(short_idx)
   );
 
+  // a transfer that has moved part of its page finishes before another one starts
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_long
+    assign long_started[c] = ctx_req_long[c] && (ctx_dyn[c].pos != '0);
+  end
+
+  assign long_candidates = (|long_started) ? long_started : ctx_req_long;
+
   pnf_seq_rr #(
     .N(NUM_CTX)
   ) u_rr_long (
-    .rr_req(ctx_req_long),
+    .rr_req(long_candidates),
     .rr_ptr(long_ptr_q),
     .rr_any(long_any),
     .rr_idx(long_idx)
@@ -481,14 +495,23 @@ module pnf_seq
   assign arb_valid = normal_grant || (exec_idle && handoff_q && ctx_req_short[handoff_ctx_q]);
   assign arb_ctx = CTX_W'(handoff_q ? handoff_ctx_q : (pick_long ? long_idx : short_idx));
   assign arb_poll = !handoff_q && !pick_long && ctx_req_poll[short_idx];
-  assign short_waiting = short_any || handoff_q;
+  // a busy poll cuts a data chunk only with the credit, so polls cannot crowd out data transfers
+  assign command_any = |(ctx_req_short | urgent_req);
+  assign short_waiting = command_any || handoff_q || ((|ctx_req_poll) && poll_credit_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       short_ptr_q <= '0;
       long_ptr_q <= '0;
       starve_q <= '0;
+      poll_credit_q <= 1'b1;
     end else begin
+      if (normal_grant && arb_poll && !urgent_any) begin
+        poll_credit_q <= 1'b0;
+      end
+      if (exec_chunk_end) begin
+        poll_credit_q <= 1'b1;
+      end
       if (normal_grant && pick_long) begin
         long_ptr_q <= long_idx + 1'b1;
         starve_q <= '0;
@@ -549,6 +572,7 @@ module pnf_seq
     .ctx_exec_abort      (ctx_abort_pending[exec_idx]),
     .ctx_exec_mate_entry (ctx_op_q[exec_idx^IDX_W'(1)].entry),
     .ctx_exec_short_req  (short_waiting),
+    .exec_chunk_end      (exec_chunk_end),
     .exec_ready_seen     (exec_ready_seen),
     .exec_wb_valid       (exec_wb_valid),
     .exec_wb             (exec_wb),

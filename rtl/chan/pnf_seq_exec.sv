@@ -30,6 +30,7 @@ module pnf_seq_exec
   input  logic             ctx_exec_abort,
   input  pnf_entry_e       ctx_exec_mate_entry,
   input  logic             ctx_exec_short_req,
+  output logic             exec_chunk_end,
   output logic             exec_ready_seen,
   output logic             exec_wb_valid,
   output pnf_seq_wb_t      exec_wb,
@@ -202,6 +203,7 @@ module pnf_seq_exec
                       && ((14'(elapsed_q) + 14'(word_clocks_q)) > 14'(CHUNK_CLOCKS));
   // only commands and polls cut a transfer, so two data-outs never alternate chunk by chunk
   assign data_stop = ctx_exec_abort || (budget_out && ctx_exec_short_req);
+  assign exec_chunk_end = (state_q == X_DATA) && budget_out;
   assign beat_ok = din_q ? dp_exec_beat_valid : (!at_slot_start || dp_exec_dm_space);
   assign beat_fire = (state_q == X_DATA) && !data_stop && beat_ok && cyc_space;
   assign word_end = (iss_beat_q == BEAT_IDX_W'(BEATS_PER_WORD - 1));

@@ -834,6 +834,58 @@ module tb_pnf_seq_chan;
             $sformatf("resumed program reports its FAIL (%s, status %02h)", evt.status.name(), status));
     end
 
+    // both luns of ce 0 erasing and polled while a read on ce 1 streams its page
+    begin
+      pnf_seq_op_t      op;
+      logic [ROW_W-1:0] read_row;
+      longint unsigned  dout_start;
+      longint unsigned  dout_span;
+      int unsigned      polls;
+      int unsigned      chunks;
+      bit               streaming;
+      read_row = ROW_W'((30 << 8) | 6);
+      page = random_page(1500);
+      u_phy.target[1].write_page(0, read_row, page);
+      send_op(make_op(80, EP_ERASE, 0, 0, 31, 0));
+      send_op(make_op(81, EP_ERASE, 0, 1, 32, 0));
+      while (!u_phy.target[0].lun[0].busy(u_phy.now) || !u_phy.target[0].lun[1].busy(u_phy.now)) begin
+        @(posedge clk);
+      end
+      repeat (500) @(posedge clk);
+      op = make_op(82, EP_READ, 1, 0, 30, 6);
+      op.buf_id = 1'b1;
+      send_op(op);
+      wait_cycle(CYC_DOUT, 1);
+      dout_start = u_phy.now;
+      polls = 0;
+      streaming = 1'b1;
+      fork
+        begin
+          wait_op_evt(82, EP_READ, evt);
+          streaming = 1'b0;
+        end
+        while (streaming) begin
+          @(posedge clk);
+          if (phy_phase_start && (phy_phase == 0) && (phy_cyc_type == CYC_CMD) && !phy_ce_n[0]
+              && (phy_dq_out[7:0] == 8'h78)) begin
+            polls++;
+          end
+        end
+      join
+      dout_span = u_phy.now - dout_start;
+      chunks = (BEATS_PER_PAGE + 255) / 256;
+      buffer_read(1'b1);
+      check((evt.kind == EVT_DOUT_DONE) && (read_mismatches(page) == 0), "read beside two polled erases");
+      check((polls <= chunks + 3) && (dout_span < BEATS_PER_PAGE * 5 / 4 + 1000),
+            $sformatf("polls of two busy luns take at most one segment per data chunk (%0d polls, %0d clocks)",
+                      polls, dout_span));
+      u_phy.target[0].lun[0].busy_until = u_phy.now + 10;
+      u_phy.target[0].lun[1].busy_until = u_phy.now + 10;
+      wait_op_evt(80, EP_ERASE, evt);
+      wait_op_evt(81, EP_ERASE, evt2);
+      check((evt.status == ST_SUCCESS) && (evt2.status == ST_SUCCESS), "both polled erases complete");
+    end
+
     repeat (200) @(posedge clk);
     check(busy_violations() == 0, $sformatf("nand model saw no command to a busy lun (%0d)", busy_violations()));
     begin
