@@ -448,6 +448,16 @@ operation has finished and its status has been read. The operation completes
 once, with its own status. Which waiting reads fall into which suspension
 follows the rotation above.
 
+A read that may suspend an operation but finds both page buffers of its
+channel taken waits for a buffer. While it waits, a read that would start
+outside a suspension, a program stage and a multi-plane pair on the same
+channel each take a buffer only when both buffers of the channel are free. The
+suspend therefore takes the first buffer released on its channel from the
+second clock after the read became eligible, unless a read inside another
+suspension or the suspend of another LUN of the channel takes it first. Outside
+this wait a running erase or program does not hold a buffer back, so reads of
+other LUNs use both buffers.
+
 When the suspend finds that the operation had already finished, the operation
 completes with the status of that status read (ERASE_FAIL for a failing
 erase), nothing is parked, no resume is sent, and the read runs after the

@@ -129,13 +129,14 @@ For its request a LUN takes the first action that applies:
 2. die reset when a reset descriptor waits and neither LUN of the CE is being
    reset,
 3. read when the LUN is free or serves reads in a suspension, a buffer is free
-   and the bypass limit is not reached,
+   (both buffers for a read outside a suspension while ``suspend_wait_q`` is
+   set) and the bypass limit is not reached,
 4. suspend for a read under the same buffer and bypass conditions, when the
    LUN runs an erase or program that may be suspended,
 5. other op (erase, read ID, status, feature) when the LUN is free,
 6. stage a program when the channel has no staged program, a buffer is free
-   and the LUN is idle or busy with a read, with nothing parked and no restore
-   owed.
+   (both while ``suspend_wait_q`` is set) and the LUN is idle or busy with a
+   read, with nothing parked and no restore owed.
 
 A read or suspend request is held back while the assign register is busy, and
 the LUN then requests nothing rather than a later action, so that a non-read
@@ -234,6 +235,20 @@ commits. The assign record goes out first and the read's op is held in the op
 register, invisible to the sequencer, until the data mover has taken the
 assign. A read's buffer returns with ``dmover_sched_release``.
 
+A LUN signals ``lun_suspend_wait`` while it has an eligible read and its erase
+or program may be suspended (the conditions of the next section). The OR of
+these flags over a channel's 16 LUNs is registered as ``suspend_wait_q``. While
+it is set, a read that is not served in a suspension, a program stage and a
+read or program pair of the channel need both buffers free, both in the LUN's
+request and in the check at P3. A read in a suspension and the suspend itself
+still need only one. The first buffer released from the clock after
+``suspend_wait_q`` rises therefore goes to the suspend, unless another LUN of
+the channel is serving reads in a suspension or waiting to suspend as well.
+The flag lags the LUN state by one clock, which can let one read of another
+LUN take the last buffer in the clock the waiting read becomes eligible. Only
+an actual waiting read holds a buffer back, so while an erase or program runs
+with no read for it, the reads of the other LUNs use both buffers.
+
 A program is staged when it is picked with action 6. It reserves a buffer and
 sends an assign with ``is_program`` set. ``dmover_sched_staged`` marks it
 ready. The scheduler frees a program's buffer itself at the program's terminal
@@ -319,8 +334,9 @@ kind       action      further conditions at P3
 =========  ==========  ===========================================================
 erase      5 (other)   none
 read       3 (read)    LUN free (not a read in a suspension), both buffers free,
-                       same page and scramble flag
-program    6 (stage)   both buffers free, same page and scramble flag
+                       ``suspend_wait_q`` clear, same page and scramble flag
+program    6 (stage)   both buffers free, ``suspend_wait_q`` clear, same page and
+                       scramble flag
 =========  ==========  ===========================================================
 
 In every case the picked entry has the flag, the partner is still an unmarked
@@ -621,6 +637,14 @@ test                        checks
 ``fair_pick``               a read with tag 255 among a stream of reads with
                             tags 0 to 9 to other blocks of its LUN: it is
                             dispatched after at most nine other reads
+``suspend_next_buffer``     an erase runs on LUN 0 while reads of CEs 1 to 3
+                            stream with one read always waiting for a buffer;
+                            a read to LUN 0 arrives with both buffers taken:
+                            its suspend is dispatched within 20 cycles of the
+                            next buffer release, ahead of the waiting read of
+                            CE 3, and the read runs before the erase ends
+``reads_beside_erase``      an erase with no read for it runs on LUN 0: two
+                            reads of other CEs hold both buffers at once
 ``suspend_meets_end``       a read enqueued at 24 offsets around the end of an
                             erase, so that a suspend pick reaches P3 in the
                             clock the erase's ``EVT_DONE`` lands: the erase

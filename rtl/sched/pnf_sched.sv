@@ -326,6 +326,8 @@ module pnf_sched
   logic              [NUM_CH-1:0] buf_available;
   logic              [NUM_CH-1:0] buf_idle;
   logic              [NUM_CH-1:0] first_free_buf;
+  logic              [NUM_CH-1:0] suspend_wait_q;
+  logic              [NUM_CH-1:0] new_read_buffer;
   pnf_sched_staged_t [NUM_CH-1:0] staged_q;
   logic              [NUM_CH-1:0] staged_scope;
   logic              [NUM_CH-1:0] staged_drop;
@@ -357,6 +359,8 @@ module pnf_sched
   logic              [NUM_LUNS-1:0]   lun_reset_hold;
   logic              [NUM_LUNS-1:0]   lun_read_ok;
   logic              [NUM_LUNS-1:0]   lun_suspend_ok;
+  logic              [NUM_LUNS-1:0]   lun_suspend_wait;
+  logic              [NUM_LUNS-1:0]   lun_parked_read;
   logic              [NUM_LUNS-1:0]   lun_scope_free;
   logic              [NUM_LUNS-1:0]   want_reset;
   logic              [NUM_LUNS-1:0]   want_restore;
@@ -415,7 +419,8 @@ module pnf_sched
       .has_work        (lun_has_work[l]),
       .ch_buf_available(buf_available[C]),
       .ch_read_ready   (buf_available[C] && !assign_valid_q),
-      .ch_stage_ready  (!staged_q[C].valid && buf_available[C] && !assign_valid_q),
+      .ch_new_read_buffer(new_read_buffer[C]),
+      .ch_stage_ready  (!staged_q[C].valid && new_read_buffer[C] && !assign_valid_q),
       .ch_staged_here  (staged_q[C].valid && staged_q[C].ready && (staged_q[C].lun == CLUN_W'(K))),
       .ch_staged_scope (staged_scope[C]),
       .ce_recovery     (recovery_q[l / 2]),
@@ -449,6 +454,8 @@ module pnf_sched
       .lun_reset_hold  (lun_reset_hold[l]),
       .lun_read_ok     (lun_read_ok[l]),
       .lun_suspend_ok  (lun_suspend_ok[l]),
+      .lun_suspend_wait(lun_suspend_wait[l]),
+      .lun_parked_read (lun_parked_read[l]),
       .lun_scope_free  (lun_scope_free[l]),
       .pick_request_q  (pick_request[l]),
       .pick_action_q   (pick_action[l]),
@@ -476,6 +483,24 @@ module pnf_sched
     final_held = 1'b0;
     for (int l = 0; l < NUM_LUNS; l++) begin
       final_held |= lun_q[l].final_early | lun_q[l].pair_final_early;
+    end
+  end
+
+  // While a read of a channel waits to suspend an operation, reads outside a suspension, program
+  // stages and pairs take a buffer only when both are free, so the suspend gets the next one released.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      suspend_wait_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        suspend_wait_q[c] <= |lun_suspend_wait[c*LUNS_PER_CH+:LUNS_PER_CH];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      new_read_buffer[c] = suspend_wait_q[c] ? buf_idle[c] : buf_available[c];
     end
   end
 
@@ -540,9 +565,10 @@ module pnf_sched
     unique case (p3_class_q)
       CLS_ERASE: pair_kind_ok = p3_action_q == ACT_OTHER;
       CLS_READ: pair_kind_ok = (p3_action_q == ACT_READ) && lun_free[p3_lun_q] && buf_idle[commit_ch]
+                             && !suspend_wait_q[commit_ch]
                              && (pair_payload.page == pick_payload.page)
                              && (pair_payload.scramble == pick_payload.scramble);
-      CLS_PROGRAM: pair_kind_ok = (p3_action_q == ACT_STAGE) && buf_idle[commit_ch]
+      CLS_PROGRAM: pair_kind_ok = (p3_action_q == ACT_STAGE) && buf_idle[commit_ch] && !suspend_wait_q[commit_ch]
                                 && (pair_payload.page == pick_payload.page)
                                 && (pair_payload.scramble == pick_payload.scramble);
       default: pair_kind_ok = 1'b0;
@@ -560,13 +586,14 @@ module pnf_sched
     commit_fail = 1'b0;
     if (commit_entry_ok) begin
       unique case (p3_action_q)
-        ACT_READ: commit_ok = lun_read_ok[p3_lun_q] && commit_scope_ok && buf_available[commit_ch]
+        ACT_READ: commit_ok = lun_read_ok[p3_lun_q] && commit_scope_ok
+                            && (lun_parked_read[p3_lun_q] ? buf_available[commit_ch] : new_read_buffer[commit_ch])
                             && !assign_valid_q && !ch_busy[commit_ch];
         ACT_SUSPEND: commit_ok = lun_suspend_ok[p3_lun_q] && commit_scope_ok && buf_available[commit_ch]
                                && !assign_valid_q && !ch_busy[commit_ch];
         ACT_OTHER: commit_ok = lun_free[p3_lun_q] && commit_scope_ok && !ch_busy[commit_ch];
         ACT_STAGE: commit_ok = lun_stageable[p3_lun_q] && !staged_q[commit_ch].valid
-                             && buf_available[commit_ch] && !assign_valid_q;
+                             && new_read_buffer[commit_ch] && !assign_valid_q;
         ACT_RESET: commit_ok = lun_reset_idle[p3_lun_q] && lun_reset_idle[p3_lun_q ^ LUN_IDX_W'(1)]
                              && !lun_reset_hold[p3_lun_q] && !ch_busy[commit_ch];
         default: commit_fail = lun_q[p3_lun_q].failed && secondary_free;

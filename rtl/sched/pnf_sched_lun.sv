@@ -13,6 +13,7 @@ module pnf_sched_lun
   input  logic [3:0]      has_work,
   input  logic            ch_buf_available,
   input  logic            ch_read_ready,
+  input  logic            ch_new_read_buffer,
   input  logic            ch_stage_ready,
   input  logic            ch_staged_here,
   input  logic            ch_staged_scope,
@@ -56,6 +57,8 @@ module pnf_sched_lun
   output logic              lun_reset_hold,
   output logic              lun_read_ok,
   output logic              lun_suspend_ok,
+  output logic              lun_suspend_wait,
+  output logic              lun_parked_read,
   output logic              lun_scope_free,
   output logic              pick_request_q,
   output pnf_sched_action_e pick_action_q,
@@ -90,6 +93,8 @@ module pnf_sched_lun
   logic suspension_read;
   logic op_running;
   logic held_read;
+  logic read_buffer;
+  logic suspend_room;
   logic ev_terminal;
   logic [EPOCH_W-1:0] running_epoch;
 
@@ -122,6 +127,10 @@ module pnf_sched_lun
                          && (lun_q.park_state == PARK_PARKED)
                          && (lun_q.reads_served < cfg_limits.reads_per_suspend);
   assign lun_read_ok = lun_free || suspension_read;
+  assign lun_parked_read = suspension_read;
+
+  // the buffer kept for a waiting suspend goes to it or to a read inside a suspension
+  assign read_buffer = suspension_read ? ch_buf_available : ch_new_read_buffer;
 
   // an erase or program in the array that a read may suspend
   assign op_running = lun_q.park_valid
@@ -133,10 +142,11 @@ module pnf_sched_lun
   assign suspend_epoch = running_epoch;
   assign suspend_block = lun_q.park_valid ? lun_q.park_block : lun_q.own_block;
   assign suspend_page = lun_q.park_valid ? lun_q.park_page : lun_q.own_page;
+  assign suspend_room = op_running && quiet && (lun_q.suspend_count < cfg_limits.suspend_limit)
+                      && (cfg_limits.reads_per_suspend != '0) && cfg_suspend_ok[running_epoch[0]];
   // an op whose terminal event lands in this clock is not parked, or its park would never end
-  assign lun_suspend_ok = op_running && quiet && (lun_q.suspend_count < cfg_limits.suspend_limit)
-                        && (cfg_limits.reads_per_suspend != '0) && cfg_suspend_ok[running_epoch[0]]
-                        && !(ev_hit && ev_terminal);
+  assign lun_suspend_ok = suspend_room && !(ev_hit && ev_terminal);
+  assign lun_suspend_wait = suspend_room && read_wanted;
 
   // pick request, registered
   logic              request;
@@ -149,7 +159,7 @@ module pnf_sched_lun
       action = ACT_FAIL;
     end else if (reset_work && lun_reset_idle && mate_in.reset_idle && !lun_reset_hold) begin
       action = ACT_RESET;
-    end else if (read_wanted && ch_buf_available && lun_read_ok) begin
+    end else if (read_wanted && read_buffer && lun_read_ok) begin
       // a read waits out a busy assign register rather than let a non-read pass it
       action = ACT_READ;
       request = ch_read_ready;
@@ -189,7 +199,7 @@ module pnf_sched_lun
                     && ((lun_reset_idle && mate_in.reset_idle) || held_read)
                     && !lun_q.park_valid && !mate_in.park_valid && !restore_any && !mate_in.restore;
   assign want_staged = lun_free && (!ch_staged_scope || lun_scope_free)
-                     && (!read_work || !ch_buf_available
+                     && (!read_work || !read_buffer
                          || (lun_q.consecutive_reads >= cfg_limits.bypass_limit));
 
   // event decode

@@ -677,6 +677,79 @@
           $sformatf("tag 255 waited %0d picks, bound is one per other tag (%0d)", picks_before, FAIR_TAGS - 1));
   endtask
 
+  // buffers while an erase runs on the channel
+  localparam int STREAM_TAGS = 3;
+
+  int ch0_releases[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dmover_sched_release_valid && sched_dmover_release_ready && dmover_sched_release.ch == '0) begin
+      ch0_releases.push_back(cycle);
+    end
+  end
+
+  task automatic refill_streams(input int first_tag, inout int next_block);
+    for (int s = 0; s < STREAM_TAGS; s++) begin
+      if (cmds[first_tag + s].final_seen && !dut.entry_valid[first_tag + s] && cycle > cmds[first_tag + s].final_cycle + 2) begin
+        enqueue(first_tag + s, CLS_READ, 0, 1 + s, 0, next_block);
+        next_block = (next_block == 90) ? 31 : next_block + 1;
+      end
+    end
+  endtask
+
+  // a read waiting to suspend takes the next released buffer ahead of a waiting read of another CE
+  task automatic test_suspend_next_buffer();
+    int sent;
+    int next_block;
+    int suspend_at;
+    int release_at;
+    enable_suspend(0);
+    op_latency = 3000;
+    release_delay = 200;
+    erase_latency = 20_000;
+    enqueue(1, CLS_ERASE, 0, 0, 0, 1);
+    wait_dispatch(1);
+    for (int s = 0; s < STREAM_TAGS; s++) enqueue(20 + s, CLS_READ, 0, 1 + s, 0, 30);
+    wait_cycles(300);
+    enqueue(2, CLS_READ, 0, 0, 0, 5);
+    sent = cycle;
+    next_block = 31;
+    while (!cmds[1].final_seen && cycle < sent + 40_000) begin
+      refill_streams(20, next_block);
+      @(posedge clk);
+    end
+    wait_idle(60_000);
+    suspend_at = first_op(EP_SUSPEND, 1);
+    release_at = -1;
+    foreach (ch0_releases[i]) begin
+      if (release_at < 0 && ch0_releases[i] > sent) release_at = ch0_releases[i];
+    end
+    $display("read sent %0d, first release %0d, suspend %0d, read dispatched %0d, erase final %0d", sent, release_at,
+             suspend_at, cmds[2].dispatch_cycle, cmds[1].final_cycle);
+    check(release_at > 0 && suspend_at > release_at && suspend_at < release_at + 20,
+          "suspend not dispatched within 20 cycles of the first buffer release");
+    check(cmds[2].dispatch_cycle > 0 && cmds[2].dispatch_cycle < cmds[1].final_cycle, "read waited for the erase");
+    check(first_op(EP_READ, 22) > suspend_at, "the waiting read of CE 3 took the buffer before the suspend");
+  endtask
+
+  // with no read for the erasing LUN, reads of other CEs use both buffers at once
+  task automatic test_reads_beside_erase();
+    enable_suspend(0);
+    op_latency = 3000;
+    release_delay = 200;
+    erase_latency = 20_000;
+    enqueue(1, CLS_ERASE, 0, 0, 0, 1);
+    wait_dispatch(1);
+    enqueue(20, CLS_READ, 0, 1, 0, 30);
+    enqueue(21, CLS_READ, 0, 2, 0, 30);
+    wait_dispatch(20);
+    wait_dispatch(21, 10_000);
+    wait_idle(60_000);
+    check(cmds[21].dispatch_cycle > 0 && cmds[21].dispatch_cycle < cmds[20].final_cycle,
+          "the second read waited for the first one's buffer while the erase ran");
+    check(cmds[20].final_cycle < cmds[1].final_cycle, "the reads did not run during the erase");
+  endtask
+
   // die reset while a read waits between two retry steps, nothing of it in the sequencer
   int reset_abort_seen[NUM_TAGS];
 
@@ -1199,6 +1272,8 @@
       "r6_epoch_scope": test_r6_epoch_scope();
       "sweep_offline_clear": test_sweep_offline_clear();
       "fair_pick": test_fair_pick();
+      "suspend_next_buffer": test_suspend_next_buffer();
+      "reads_beside_erase": test_reads_beside_erase();
       "reset_between_steps": test_reset_between_steps();
       "suspend_meets_end": test_suspend_meets_end();
       "mp_erase_pair": test_mp_erase_pair();
