@@ -19,23 +19,13 @@ has passed on the merged tree.
 
    * - test
      - state
-   * - ``top`` suite: ``suspend``
-     - Fails on the three latency rounds of channel 7 (slow profile): the
-       read to the erasing LUN is never suspended for, and its 00h comes
-       after the erase has ended. With the reset profile on channel 6 the 61h
-       comes 5,800 to 20,900 clocks after the read was sent. The cases of
-       channels 0 to 6 pass. The scheduler never sends the suspend, because
-       the read waits for a page buffer. In round 0 both buffers of the
-       channel were taken by reads of CEs 1 and 2 within 22 clocks after the
-       erase was dispatched and held for about 33,400 and 35,400 clocks,
-       longer than the whole erase. In round 1 the only buffer released
-       during the erase went to a waiting read of CE 2, which the rotation
-       reached first. Keeping one buffer of a channel for a suspend while an
-       erase or program there can still be suspended made the test pass
-       (61h 84 to 323 clocks after the read, worst latency 191 clocks on the
-       slow profile), but it makes every other read of such a channel wait
-       for both buffers, and its cost in read throughput was not measured, so
-       it is not in the design.
+   * - ``top_long`` suite: ``suspend_latency``
+     - Not run since the scheduler gives a read waiting to suspend the next
+       free buffer and the sequencer limits busy polls. Before those changes,
+       ``make test-long`` (eight rounds on all eight channels, three streaming
+       CEs) suspended the erase in 22 of the 32 reset-profile rounds and in
+       none of the 32 slow-profile rounds, for the buffer waits described
+       under the suspend buffer rule in ``doc/units/sched.rst``.
 
 Features not built
 ------------------
@@ -67,21 +57,16 @@ Targets not measured
 
    * - target
      - state
-   * - suspend latency at the top level, slow profile
-     - With the reset profile, ``suspend`` (``top`` suite) measured a worst
-       figure of 328 clocks over three rounds on channel 6, with the CE mate
-       erasing and polled in every round and three other CEs streaming. With
-       the slow profile and three streaming CEs no suspension takes place (see
-       ``suspend`` above), so there is no figure. With one streaming CE,
-       ``suspend_latency`` (seed 21) measured 328 clocks on channels 0 to 3
-       (reset profile) and 222 clocks on channels 4 to 7 (slow profile) with
-       ``+ROUNDS=2 +STREAMERS=1``, and 328 and 191 clocks with ``+ROUNDS=1
-       +STREAMERS=1``, which passed. In ``make test-long``
-       (``suspend_latency``, eight rounds on all eight channels, three
-       streaming CEs) the erase was suspended in 22 of the 32 reset-profile
-       rounds, worst 328 clocks, and in none of the 32 slow-profile rounds.
-       A read then waited up to 123,181 clocks from its submission to its
-       00h, well after the erase had ended.
+   * - suspend latency at the top level, eight rounds per channel
+     - ``suspend`` (``top`` suite, seed 7) measured a worst figure of 196
+       clocks over three reset-profile rounds on channel 6 and 191 clocks over
+       three slow-profile rounds on channel 7, with the CE mate erasing and
+       polled in every round and three other CEs streaming. The erase was
+       suspended in every round. The 61h came 2,920 to 5,655 clocks
+       (reset profile) and 5,216 to 11,125 clocks (slow profile) after the
+       read was sent, the time until the first page buffer of the channel was
+       released. The eight-round ``suspend_latency`` run has not been repeated
+       since (see above).
 
 Weaknesses
 ----------
@@ -103,6 +88,16 @@ Weaknesses
        restore with its own bank count would remove the stall. Seen in the
        top-level ``die_reset`` case of a reset during a restore, whose
        descriptor waited at intake; the stall has not been measured.
+   * - bank count of an owed restore
+     - A read whose retry step is stopped by a die reset or a timeout retires
+       and releases its bank count, and the restore it owes counts against
+       the read's bank only from its dispatch. If software commits while the
+       reset runs, the read's bank becomes the shadow bank and can be free in
+       the clocks between the end of the reset and the restore's dispatch. A
+       copy or a shadow write accepted then would change the tables that the
+       restore runs on. Keeping the count from the moment the restore is owed
+       until its terminal event would close the gap. Found by reading the
+       design, not run.
    * - aborted programs in the stream build
      - A program that was asked for its data still needs its whole page on
        ``s_wdata`` after an abort or an offline, because its buffer is held
@@ -133,14 +128,6 @@ Weaknesses
    * - suspend latency bound
      - The 600-clock figure is measured on random channel-level and
        top-level cases, not proved.
-   * - page buffers held through an erase
-     - In the slow-profile rounds of ``suspend``, reads of other CEs held
-       their buffers for 33,000 to 41,000 clocks while both LUNs of CE 0
-       erased, against a 4,000-clock array read and about 8,200 clocks of data
-       out. The cause has not been established. The two erasing LUNs share
-       R/B#, so each polls with 78h every ``POLL_INTERVAL`` (200 clocks), and
-       the polls may take a large share of the bus, but the bus share was not
-       measured.
    * - suspend that finds its operation finished, at the top level
      - The ``suspend`` test ends the operation in the clock its 61h starts on
        the bus, so the suspend program runs against a ready LUN. The narrower
@@ -157,9 +144,12 @@ Weaknesses
        timeout can be late by one poll interval and one poll segment.
    * - suspend between the two events of a pair
      - Between the two terminal events of a program or erase pair a suspend
-       could be committed for a waiting read. It would take the path of a
-       suspend that finds its operation finished. This follows from reading
-       the design and has not been run.
+       can be committed for a waiting read. The suspend then sends its 61h
+       and status read after both status reads of the pair, and the read's
+       00h comes about 150 clocks later than it would without them. Both
+       halves and the read complete correctly. A top-level test of erase
+       pairs with the read's doorbell swept around the end of the erase
+       reached it in 5 of 144 rounds.
    * - sequence table space with pairs
      - The multi-plane code of the reset contents takes addresses 41 to 51,
        which leaves 12 free words. Suspend, resume, retry and retry-restore
