@@ -574,8 +574,8 @@ one half of a read pair fails to decode        that half runs its retry loop alo
 both halves of a read pair fail to decode      the two retry loops run one after the other, in either order
 one plane of a program or erase pair fails     that half completes PROGRAM_FAIL or ERASE_FAIL, the other
                                                SUCCESS
-timeout or die reset while a pair is in the    both halves complete TIMEOUT or ABORTED_BY_RESET
-sequencer
+timeout or die reset while a pair is in the    both halves complete TIMEOUT or ABORTED_BY_RESET, and a
+sequencer                                      timeout is followed by one automatic die reset
 read on the channel while a program pair is    the read waits for a buffer until the program pair's status
 staged or running                              has been read
 flagged read or program whose lowest-tag       the command runs alone

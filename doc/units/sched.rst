@@ -91,7 +91,8 @@ field                    meaning
 ``final_early``          rrm's final arrived before the read's last event
 ``mate_hold``            held by a target-scope op of the CE mate
 ``resetting``            a die reset covers this LUN
-``reset_pending``        a busy timeout asks for an automatic die reset
+``reset_pending``        a busy timeout asks for an automatic die reset (a pair
+                         asks once, at the event of its second half)
 ``failed``               the die reset itself timed out
 ``consecutive_reads``    reads picked in a row, saturating at 15
 ``retry_*``              a retry request waiting for dispatch
@@ -656,6 +657,9 @@ test                        checks
 ``mp_pair_abort``           abort with a pair queued aborts both halves, abort
                             with a pair running lets both end normally and
                             aborts the read chained behind it
+``mp_pair_timeout``         an erase pair times out with its two events 30
+                            cycles apart: each half retires once and one
+                            automatic die reset is dispatched
 ``mp_pair_suspend``         a read suspends a running pair, which is resumed
                             and ends once per half
 ``reset_between_steps``     target reset while a read waits between retry

@@ -301,7 +301,8 @@ module pnf_sched_lun
           lun_d.restore_tag = lun_q.own_tag;
           lun_d.restore_epoch = lun_q.own_epoch;
         end
-        if (ev_kind == EVT_TIMEOUT) begin
+        // a pair asks for one die reset, at its last event
+        if ((ev_kind == EVT_TIMEOUT) && !pair_first) begin
           lun_d.reset_pending = 1'b1;
           lun_d.reset_tag = ev_tag;
         end
@@ -349,7 +350,8 @@ module pnf_sched_lun
           buf_free = lun_q.park_class == CLS_PROGRAM;
           buf_free_id = lun_q.park_buf;
         end
-        if (ev_kind == EVT_TIMEOUT) begin
+        if ((ev_kind == EVT_TIMEOUT) && !(own_match && lun_q.own_pair_valid)
+            && !(park_match && lun_q.park_pair_valid)) begin
           lun_d.reset_pending = 1'b1;
           lun_d.reset_tag = ev_tag;
         end

@@ -870,6 +870,34 @@
     check(count_ops(EP_ERASE) == 7, $sformatf("%0d erase ops, expected 7", count_ops(EP_ERASE)));
   endtask
 
+  // a timed-out erase pair asks for one die reset, even when its two events are spaced
+  bit space_timeouts;
+
+  always @(posedge clk) begin
+    if (rst_n && space_timeouts && seq_sched_evt_valid[0] && sched_seq_evt_ready[0]
+        && seq_sched_evt[0].kind == EVT_TIMEOUT) begin
+      evt_stall[0] <= 1'b1;
+      fork
+        begin
+          repeat (30) @(posedge clk);
+          evt_stall[0] <= 1'b0;
+        end
+      join_none
+    end
+  end
+
+  task automatic test_mp_pair_timeout();
+    enable_mp(0);
+    space_timeouts = 1'b1;
+    timeout_lun[0] = 1'b1;
+    queue_erases(1, 2, 2, 1'b1, 3, 3, 1'b1);
+    space_timeouts = 1'b0;
+    check(pair_ops == 1, "the erases did not form a pair");
+    check(retire_count[2] == 1 && retire_count[3] == 1, "a half of the timed-out pair retired other than once");
+    check(count_ops(EP_LUN_RESET) == 1, $sformatf("%0d die resets after the pair's timeout, expected 1",
+                                                  count_ops(EP_LUN_RESET)));
+  endtask
+
   // an abort before the pair is picked aborts both halves, after it both run to their end
   task automatic test_mp_pair_abort();
     enable_mp(0);
@@ -1278,6 +1306,7 @@
       "suspend_meets_end": test_suspend_meets_end();
       "mp_erase_pair": test_mp_erase_pair();
       "mp_pair_abort": test_mp_pair_abort();
+      "mp_pair_timeout": test_mp_pair_timeout();
       "mp_pair_suspend": test_mp_pair_suspend();
       "random_mp": test_random(seed, 1'b1, 1'b1);
       "random_mp_all": begin
