@@ -65,7 +65,7 @@ module pnf_rrm
   // A read that ran retry steps restores the default offset before its final
   // record, so the die is left at entry 0 when the LUN is released.
   assign page_index = INDEX_W'({dmover_rrm_page.ch, dmover_rrm_page.buf_id});
-  assign rrm_dmover_page_ready = open_q && (ctx_state_q[page_index] == CTX_IDLE);
+  assign rrm_dmover_page_ready = open_q && (!dmover_rrm_page_valid || (ctx_state_q[page_index] == CTX_IDLE));
   assign page_fire = dmover_rrm_page_valid && rrm_dmover_page_ready;
   assign table_len = cfg_ch_retry_len[dmover_rrm_page.ch][dmover_rrm_page.epoch[0]];
   assign page_clean = (dmover_rrm_page.fail_map == '0);
