@@ -67,7 +67,8 @@ checks in ``doc/units/synthesis.rst``.
      - Only ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and
        ``pnf_axi_master`` were netlists in the top-level runs, and their
        bound checkers were left out. Of the top-level tests only ``smoke``,
-       ``main_path``, ``reset`` and ``random`` have run on those netlists.
+       ``main_path``, ``reset``, ``random``, ``status`` and ``abort`` have
+       run on those netlists.
 
 Features not built
 ------------------

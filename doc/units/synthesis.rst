@@ -745,7 +745,7 @@ simulation            29 s
 ====================  ==================================================
 
 A first run with ``pnf_ring_if`` and ``pnf_rrm`` alone as netlists also
-passed. The same build then ran three tests of the default suite by hand,
+passed. The same build then ran five tests of the default suite by hand,
 with the seeds and watchdogs of ``dv/run_top.sh``, and each passed:
 
 =============  ====  =======  =========  =========  ======  ========
@@ -754,6 +754,8 @@ test           seed  clocks   submitted  completed  checks  time (s)
 ``main_path``  2     99,866   96         96         159     117
 ``reset``      4     135,580  235        146        241     160
 ``random``     3     245,533  217        217        390     344
+``status``     11    57,366   33         33         192     71
+``abort``      10    206,026  110        110        154     265
 =============  ====  =======  =========  =========  ======  ========
 
 The ``reset`` test resets the block under traffic, so not every submitted
@@ -775,6 +777,7 @@ The following was not run:
 * a gate-level simulation with timing (SDF) or of a routed netlist;
 * the reset check of the ring build's scheduler at full size and of a
   decoder pool with more than one decoder;
-* the top-level tests other than ``smoke``, ``main_path``, ``reset`` and
-  ``random`` on netlists, and any of them with ``pnf_cfg``, ``pnf_sched``,
-  ``pnf_chan``, ``pnf_dmover`` or the BCH pools as netlists.
+* the top-level tests other than ``smoke``, ``main_path``, ``reset``,
+  ``random``, ``status`` and ``abort`` on netlists, and any of them with
+  ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` or the BCH pools
+  as netlists.
