@@ -49,12 +49,6 @@ checks in ``doc/units/synthesis.rst``.
 
    * - check
      - state
-   * - reset check of ``pnf_rrm``, stream build
-     - ``rrm_dmover_page_ready`` is X at every clock after reset. It is
-       selected from the context state by the channel and buffer fields of
-       ``dmover_rrm_page``, which are X while ``dmover_rrm_page_valid`` is
-       low, and comes from no flip-flop. At the ring build's size the output
-       is known.
    * - reset check at reduced size
      - The ring build's decoder pool (four decoders, 1.3 million cells)
        passed 11 GB in the Icarus compile before it was stopped, and the

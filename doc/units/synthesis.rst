@@ -674,10 +674,10 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - ring
      - ``pnf_rrm``
      -
-     - 5,224
+     - 5,222
      - 4 + 3
      - pass
-     - 12
+     - 3
      - 0.1
    * - ring
      - ``pnf_cmpl``
@@ -746,10 +746,10 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - stream
      - ``pnf_rrm``
      -
-     - 2,770
+     - 2,758
      - 4 + 3
-     - fail
-     - 3
+     - pass
+     - 1
      - 0.1
    * - stream
      - ``pnf_cmpl``
@@ -764,12 +764,11 @@ Two outputs were unknown after reset because a ready was selected by a
 payload field while its valid was low: ``m_axi_rready`` and ``m_axi_bready``
 of ``pnf_axi_master`` followed ``m_axi_rid`` and ``m_axi_bid``, and
 ``rrm_dmover_page_ready`` of ``pnf_rrm`` followed the channel and buffer of
-``dmover_rrm_page``. Neither came from a flip-flop. The AXI readies are now
-held high while their valid is low, which made the unit pass.
-The ready of ``pnf_rrm`` still fails in the stream build and is listed in
-``doc/known_issues.rst``. At the ring build's size the same output came out
-known, because the netlist's selection there resolves when every context is
-idle.
+``dmover_rrm_page`` in the stream build. Neither came from a flip-flop.
+Both readies are now held high while their valid is low, which made both
+units pass. At the ring build's size the ready of ``pnf_rrm`` had come out
+known before the change, because the netlist's selection there resolves when
+every context is idle.
 In the stream interface ``host_fe_cqe_ready`` is the host's
 ``m_cmpl_tready`` gated by a reset flip-flop, so that input is held at 1 in
 its list.
