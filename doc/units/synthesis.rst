@@ -814,7 +814,8 @@ test           seed  clocks   submitted  completed  checks  time (s)
 =============  ====  =======  =========  =========  ======  ========
 
 The ``reset`` test resets the block under traffic, so not every submitted
-command completes.
+command completes. These runs used the netlist of ``pnf_rrm`` from before
+its ready change.
 
 Layout
 ------
