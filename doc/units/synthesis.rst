@@ -674,10 +674,10 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - ring
      - ``pnf_rrm``
      -
-     - 5,224
+     - 5,222
      - 4 + 3
      - pass
-     - 12
+     - 3
      - 0.1
    * - ring
      - ``pnf_cmpl``
@@ -746,10 +746,10 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - stream
      - ``pnf_rrm``
      -
-     - 2,770
+     - 2,758
      - 4 + 3
-     - fail
-     - 3
+     - pass
+     - 1
      - 0.1
    * - stream
      - ``pnf_cmpl``
@@ -764,12 +764,11 @@ Two outputs were unknown after reset because a ready was selected by a
 payload field while its valid was low: ``m_axi_rready`` and ``m_axi_bready``
 of ``pnf_axi_master`` followed ``m_axi_rid`` and ``m_axi_bid``, and
 ``rrm_dmover_page_ready`` of ``pnf_rrm`` followed the channel and buffer of
-``dmover_rrm_page``. Neither came from a flip-flop. The AXI readies are now
-held high while their valid is low, which made the unit pass.
-The ready of ``pnf_rrm`` still fails in the stream build and is listed in
-``doc/known_issues.rst``. At the ring build's size the same output came out
-known, because the netlist's selection there resolves when every context is
-idle.
+``dmover_rrm_page`` in the stream build. Neither came from a flip-flop.
+Both readies are now held high while their valid is low, which made both
+units pass. At the ring build's size the ready of ``pnf_rrm`` had come out
+known before the change, because the netlist's selection there resolves when
+every context is idle.
 In the stream interface ``host_fe_cqe_ready`` is the host's
 ``m_cmpl_tready`` gated by a reset flip-flop, so that input is held at 1 in
 its list.
@@ -801,7 +800,7 @@ simulation            29 s
 ====================  ==================================================
 
 A first run with ``pnf_ring_if`` and ``pnf_rrm`` alone as netlists also
-passed. The same build then ran three tests of the default suite by hand,
+passed. The same build then ran five tests of the default suite by hand,
 with the seeds and watchdogs of ``dv/run_top.sh``, and each passed:
 
 =============  ====  =======  =========  =========  ======  ========
@@ -810,10 +809,13 @@ test           seed  clocks   submitted  completed  checks  time (s)
 ``main_path``  2     99,866   96         96         159     117
 ``reset``      4     135,580  235        146        241     160
 ``random``     3     245,533  217        217        390     344
+``status``     11    57,366   33         33         192     71
+``abort``      10    206,026  110        110        154     265
 =============  ====  =======  =========  =========  ======  ========
 
 The ``reset`` test resets the block under traffic, so not every submitted
-command completes.
+command completes. These runs used the netlist of ``pnf_rrm`` from before
+its ready change.
 
 Layout
 ------
@@ -962,6 +964,7 @@ The following was not run:
 * a gate-level simulation with timing (SDF) or of a routed netlist;
 * the reset check of the ring build's scheduler at full size and of a
   decoder pool with more than one decoder;
-* the top-level tests other than ``smoke``, ``main_path``, ``reset`` and
-  ``random`` on netlists, and any of them with ``pnf_cfg``, ``pnf_sched``,
-  ``pnf_chan``, ``pnf_dmover`` or the BCH pools as netlists.
+* the top-level tests other than ``smoke``, ``main_path``, ``reset``,
+  ``random``, ``status`` and ``abort`` on netlists, and any of them with
+  ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` or the BCH pools
+  as netlists.
