@@ -60,13 +60,20 @@ ports.
 | `make model` | runs the Murphi models (Debian package `rumur`), outside CI |
 | `make synth` | synthesizes the ring build on ASAP7 unit by unit (the scheduler from its parts) and times the top with every unit netlist |
 | `make synth-stream` | the same for the stream build, every unit at the stream top's parameters |
+| `make coverage` | builds and runs every suite (or `SUITES=...`) with Verilator line and user coverage and reports the line and branch coverage of the RTL per unit and in total, with the SVA cover points of the top-level tests |
+| `make coverage-report` | the same report on the coverage files of the last run (`make test COVERAGE=1`) |
+| `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the configuration epochs) and fails on any task that does not end PASS |
+| `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one), whole under 40,000 cells, at reduced sizes (`pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs) or as parts (`pnf_sched`, `pnf_bch_dec`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack are non-negative at the slow and fast corners |
+| `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then runs `smoke` with the units of `GLS_TOP_UNITS` as netlists, outside CI |
 | `make planted` | applies each deliberate test bug of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
 
 `.ci/run` installs galois and runs the test command of this table through
-its suite runner: the whole-chip builds start first, `make lint`, `make elab`
-and the unit suites run beside them, then the top-level suites run on the early
-builds and the mutants of every unit suite that passed. It ends with each
+its suite runner: the whole-chip builds start first, `make lint`, `make elab`,
+`make formal` and the unit suites run beside them, then the top-level suites
+run on the early builds and the mutants of every unit suite that passed. Every
+test build collects coverage, and `make coverage-report` runs last on the
+suites' coverage files. It ends with each
 step's wall-clock and CPU time and `N passed, N failed`. Tests listed in
 `dv/known_issues.txt` run but do not fail the run.
 
@@ -84,10 +91,12 @@ Built and tested at unit level:
   buffer reservation and program staging, target-scope holds, die reset and
   automatic reset after a timeout (also between two retry steps), abort and
   offline sweeps with SWEEP_BUSY cleared by the last marked entry, erase and
-  program suspension with its limits, retry dispatch with one recovery per CE,
+  program suspension with its limits, the next free page buffer of a channel
+  for a read waiting to suspend, retry dispatch with one recovery per CE,
   multi-plane pairs of reads, programs and erases with each half completing on
   its own (`sched` suite, Murphi models)
-- channel sequencer with two contexts per LUN, 256-clock data chunks, 06h and
+- channel sequencer with two contexts per LUN, 256-clock data chunks with at
+  most one busy poll between two chunks and a started page first, 06h and
   85h reselection, 78h polling, busy timeouts, die reset, suspend with one bus
   hold, multi-plane read, program and erase pairs with per-plane status,
   scrambler (`seq` and `chan` suites)
@@ -132,9 +141,12 @@ channels at every t, the staging-order review case, random traffic with
 back-pressure on every stream, reset in mid-traffic with an offer on every
 port in the first clock after it, and sustained reads.
 
-One top-level test is listed as a known issue: the slow-profile latency
-rounds of `suspend`, where the read to an erasing LUN is never suspended for
-while three other CEs of the channel stream data out.
+Multi-plane pairs under suspension, busy timeout and die reset, and a read
+that meets an erase pair's terminal events, are tested by `pair_faults`,
+which is listed as a known issue: the read can get a 61h after the pair has
+ended. Two scheduler unit tests are listed as well, because a bound checker
+found that the restore owed by a read stopped by a die reset is counted
+against its configuration bank only from its dispatch.
 
 ## Measured results
 
@@ -145,15 +157,20 @@ while three other CEs of the channel stream data out.
 | data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `stream_tests` suite (`stream_throughput`) |
 | commit cost, data bus busy lost by channels 1 to 7 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% to 0.01% (96.03% without, 96.03% with 4 commits) | `top` suite (`commit_cost`) |
 | commit cost, long run, 30 commits | under 1% | 0.03% at most | `make test-long` (`commit_cost_long`) |
-| suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset profile | 600 clocks | 328 clocks over 3 rounds; not met with the slow profile (see the known issues) | `top` suite (`suspend`) |
+| suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset and slow profile | 600 clocks | 196 clocks (reset profile, channel 6) and 191 clocks (slow profile, channel 7), three rounds each | `top` suite (`suspend`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
-| suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 328 clocks (reset profile), 192 (two-clock data cycle) | `chan` suite (`tb_pnf_chan_perf`) |
+| suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 396 clocks (reset profile), 418 (two-clock data cycle), worst of 8 rounds each | `chan` suite (`tb_pnf_chan_perf`) |
 | program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz, sequencer alone | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
 | program throughput at the top level, 16 programs on one LUN, tPROG 8,000 clocks, at 320 MHz | none set | 363.5 MB/s single-plane, 504.1 MB/s in plane pairs | `make test-long` (`pairs_throughput`) |
 | buffer release tail at 90% load on eight channels | 1,000 clocks | 803 clocks | `dmover` suite (`+throughput`) |
 | host write capacity of the data mover | 0.95 beats per clock | 0.998 | `dmover` suite (`+capacity`) |
 | decoder against galois, 0 to t+8 errors | same correction or failure | every case of t = 8, 40, 72 (all t with `long`) | `bch_dec` suite |
 | encoder against galois | same parity | every t | `bch_enc` suite |
+| per-block order, table contents and eligible counts of the scheduler's command table, one channel, four tags, two LUNs, two blocks | proved at a small size | unbounded, k-induction (k = 3) | `make formal` (`sched_table prove`) |
+| epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
+| layout at 320 MHz, slow and fast corners, `pnf_sched_lun` and `pnf_sched_event` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +770 and +758 ps (slow), hold +3.2 and +6.9 ps (slow); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
+| unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
+| `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
 | scheduler pick order | no tag passes a waiting entry twice | 1,745,532 states, no error | `make model` (`pipe` model) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed (30 and four of the stream interface), none waived | `make mutants` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build | 0 ps or more | -918 ps inside `pnf_sched` (event register, LUN flags, commit, table LUN counters); +1,081 ps worst outside the scheduler | `make synth` |
