@@ -27,30 +27,21 @@ has passed on the merged tree.
        none of the 32 slow-profile rounds, for the buffer waits described
        under the suspend buffer rule in ``doc/units/sched.rst``.
    * - ``top`` suite: ``pair_faults``
-     - Fails in two cases. In the sweep of a read against the end of an
-       erase pair (seed 14), a read whose doorbell comes 121 to 126 clocks
-       after the end of the pair's busy time (5 of 144 rounds, after the
-       pair's second status read at 122 clocks) gets a 61h to the ready LUN
-       30 clocks after that status read, then the suspend's own status read,
-       and its 00h comes about 150 clocks late. The sequence table section
-       sends no suspend cycle once the operation has ended. Both halves
-       complete SUCCESS, the read returns its data and every tag completes
-       once. The read reaches the scheduler about when the pair's terminal
-       events do, which fits a suspend committed between the two events,
-       the path of the weakness "suspend between the two events of a pair".
-       The test also fails on the busy timeout of a pair (channels 1 to 3,
-       a read, a program and an erase pair whose array busy time never
-       ends). Both
-       halves complete TIMEOUT and the reads queued behind the pair run
-       after the reset and return their data, but the CE receives two FFh,
-       the second about 1,030 clocks after the first (the reset busy time
-       and its status), where the specification resets a pair as one
-       operation. A pair that times out gives two ``EVT_TIMEOUT`` events, and
-       the scheduler's unit document dispatches an automatic die reset
-       after each ``EVT_TIMEOUT``. The other cases of the test pass. The
+     - Fails in the sweep of a read against the end of an erase pair (seed
+       14). In 6 of 144 rounds, with the read's doorbell 50 or 121 to 126
+       clocks after the end of the pair's busy time, the read gets a 61h to
+       the ready LUN about 30 clocks after the pair's second status read,
+       then the suspend's own status read, and its 00h comes about 150
+       clocks late. The sequence table section sends no suspend cycle once
+       the operation has ended. Both halves complete SUCCESS, the read
+       returns its data and every tag completes once. The timing fits a
+       suspend committed between the pair's two terminal events (the
+       weakness "suspend between the two events of a pair"). The busy
+       timeout of a read, program and erase pair, which sent two automatic
+       die resets before the scheduler asked for one reset at the pair's
+       last event, passes in the same run, as do the other cases. The
        plusargs ``+PAIRS_CH=7 +SWEEP_FROM=110 +SWEEP_ROUNDS=1`` give the
-       first failure in one round of 29,000 clocks, and ``+PAIRS_CH=3
-       +SWEEP_ROUNDS=0`` the second on an erase pair alone.
+       failure in one round of about 29,000 clocks.
 
    * - ``sched`` suite: ``r5_reset_in_retry`` and ``reset_between_steps``
      - Both fail on the bound assertion ``a_busy_rises_active``. The read

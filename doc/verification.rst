@@ -941,7 +941,7 @@ coverage (1,904 s) the chip builds and the top-level suite ended after
 longest path. With a quarter more on the chip and two thirds more on the unit
 suites, the longest path stays below 2,600 s, under 45 minutes, so every chip
 build and every top-level test collects coverage and no subset is taken.
-This estimate has not been checked by a run of ``.ci/run``.
+The first ``.ci/run`` with coverage took 2,292 s (see the CI section).
 
 Formal proofs
 -------------
@@ -1129,6 +1129,11 @@ cores) that of the mutant runner, which starts once the unit suites and, in
 practice, the chip builds have finished.
 
 The last run of ``.ci/run`` on a clean clone on an otherwise idle eight-core
-machine took 1,904 s of wall-clock time and 14,371 s of CPU time. The unit
-suites (953 s) and then the mutants (929 s) were the longest path, and the
-chip builds and their suites ended after 1,195 s.
+machine, with coverage and the formal proofs, took 2,292 s of wall-clock time
+and 14,956 s of CPU time. The unit suites (1,430 s) and then the mutants
+(832 s) were the longest path. The chip builds and their suites ended after
+1,276 s, the formal proofs after 714 s and the coverage report took 7 s. It
+measured 99.4% of the RTL's lines (4,106 of 4,132) and 98.3% of its branches
+(1,824 of 1,856), hit every cover point (``coverage: 109 passed, 0 failed``),
+and killed 29 of the 29 mutants it ran. The five mutants of the ``sched``
+suite did not run, because that suite has listed failures.
