@@ -17,9 +17,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
 # reset
+# rst_n is released synchronously to clk outside the unit, so it is timed as a port with the
+# data budget and its recovery and removal checks apply at every flop it clears.
 set_input_delay -clock clk -max $input_max [get_ports rst_n]
 set_input_delay -clock clk -min $input_min [get_ports rst_n]
-
-# rst_n is asserted asynchronously and released by a synchronizer outside the unit, so its
-# recovery and removal are closed where that synchronizer is placed, not at the unit boundary.
-set_false_path -from [get_ports rst_n]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports rst_n]
