@@ -17,6 +17,10 @@ module pnf_fe
   input  logic     host_fe_cqe_ready,
   output pnf_cqe_t fe_host_cqe,
 
+  // tags of completion entries that have reached the host
+  input  logic             host_fe_free_valid,
+  input  logic [TAG_W-1:0] host_fe_free_tag,
+
   // scheduler intake
   output logic             fe_sched_valid,
   input  logic             sched_fe_ready,
@@ -112,7 +116,7 @@ module pnf_fe
   // tag pool
   assign alloc_tag = free_list_q[free_rd_ptr_q];
   assign tag_alloc = desc_accept;
-  assign tag_release = cqe_accept;
+  assign tag_release = host_fe_free_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,7 +131,7 @@ module pnf_fe
         free_rd_ptr_q <= free_rd_ptr_q + TAG_W'(1);
       end
       if (tag_release) begin
-        free_list_q[free_wr_ptr_q] <= cqe_q.tag;
+        free_list_q[free_wr_ptr_q] <= host_fe_free_tag;
         free_wr_ptr_q <= free_wr_ptr_q + TAG_W'(1);
       end
       if (tag_alloc && !tag_release) begin
@@ -299,7 +303,7 @@ module pnf_fe
   assign fe_host_cqe = cqe_q;
 
   // interrupt coalescing
-  assign pending_next = (cqe_accept && (pending_q != '1)) ? pending_q + 8'd1 : pending_q;
+  assign pending_next = (tag_release && (pending_q != '1)) ? pending_q + 8'd1 : pending_q;
   assign threshold = (cfg_irq.count_threshold <= 8'd1) ? 8'd1 : cfg_irq.count_threshold;
   assign count_hit = (pending_next != '0) && (pending_next >= threshold);
   assign timer_hit = (pending_q != '0) && (cfg_irq.timer != '0) &&

@@ -8,7 +8,8 @@ module pnf_fe_chk
   input logic             fe_host_desc_ready,
   input logic             desc_accept,
   input logic [TAG_W-1:0] alloc_tag,
-  input logic             cqe_accept,
+  input logic             tag_release,
+  input logic [TAG_W-1:0] host_fe_free_tag,
   input logic [8:0]       fe_cfg_tags_free,
 
   input logic             fe_sched_valid,
@@ -34,8 +35,8 @@ module pnf_fe_chk
       if (desc_accept) begin
         tag_busy_q[alloc_tag] <= 1'b1;
       end
-      if (cqe_accept) begin
-        tag_busy_q[fe_host_cqe.tag] <= 1'b0;
+      if (tag_release) begin
+        tag_busy_q[host_fe_free_tag] <= 1'b0;
       end
     end
   end
@@ -44,7 +45,7 @@ module pnf_fe_chk
   a_alloc_free_tag: assert property (@(posedge clk) disable iff (!rst_n)
     desc_accept |-> !tag_busy_q[alloc_tag]);
   a_release_busy_tag: assert property (@(posedge clk) disable iff (!rst_n)
-    cqe_accept |-> tag_busy_q[fe_host_cqe.tag]);
+    tag_release |-> tag_busy_q[host_fe_free_tag]);
   a_free_count: assert property (@(posedge clk) disable iff (!rst_n)
     32'(fe_cfg_tags_free) == NUM_TAGS - $countones(tag_busy_q));
   a_no_intake_before_init: assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,7 +76,8 @@ bind pnf_fe pnf_fe_chk u_fe_chk (
   .fe_host_desc_ready   (fe_host_desc_ready),
   .desc_accept          (desc_accept),
   .alloc_tag            (alloc_tag),
-  .cqe_accept           (cqe_accept),
+  .tag_release          (tag_release),
+  .host_fe_free_tag     (host_fe_free_tag),
   .fe_cfg_tags_free     (fe_cfg_tags_free),
   .fe_sched_valid       (fe_sched_valid),
   .sched_fe_ready       (sched_fe_ready),

@@ -17,8 +17,26 @@ module pnf_ring_if_chk
   input logic            hmem_ring_w_ready,
   input pnf_hmem_wdata_t ring_hmem_w,
   input logic            fetch_busy_q,
-  input logic [2:0]      buf_count_q
+  input logic [2:0]      buf_count_q,
+  input logic            cqe_take,
+  input logic            ring_fe_free_valid,
+  input logic [4:0]      entry_count_q,
+  input logic [2:0]      burst_used_q,
+  input logic [3:0]      burst_done_q,
+  input logic            b_accept,
+  input logic [1:0]      b_burst
 );
+
+  // entries taken from the front end whose tags are not yet returned
+  logic [7:0] tags_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_held_q <= '0;
+    end else begin
+      tags_held_q <= tags_held_q + 8'(cqe_take) - 8'(ring_fe_free_valid);
+    end
+  end
 
   // payloads held until accepted
   a_desc_stable: assert property (@(posedge clk) disable iff (!rst_n)
@@ -36,10 +54,20 @@ module pnf_ring_if_chk
   a_ar_page: assert property (@(posedge clk) disable iff (!rst_n)
     ring_hmem_ar_valid |-> 32'(ring_hmem_ar.addr[11:0]) + 32 * (32'(ring_hmem_ar.len) + 1) <= 4096);
   a_aw_aligned: assert property (@(posedge clk) disable iff (!rst_n)
-    ring_hmem_aw_valid |-> ring_hmem_aw.addr[4:0] == '0 && ring_hmem_aw.len == '0);
+    ring_hmem_aw_valid |-> ring_hmem_aw.addr[4:0] == '0 && ring_hmem_aw.len <= 8'd4);
   a_w_strobes: assert property (@(posedge clk) disable iff (!rst_n)
-    ring_hmem_w_valid |-> ring_hmem_w.last &&
-    (ring_hmem_w.strb == 32'h0000_FFFF || ring_hmem_w.strb == 32'hFFFF_0000));
+    ring_hmem_w_valid |-> ring_hmem_w.strb == 32'h0000_FFFF || ring_hmem_w.strb == 32'hFFFF_0000 ||
+    ring_hmem_w.strb == 32'hFFFF_FFFF);
+
+  // completion bursts, entries and tags within their bounds
+  a_burst_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    burst_used_q <= 3'd4);
+  a_entry_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    entry_count_q <= 5'd16);
+  a_tag_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    tags_held_q <= 8'd48);
+  a_b_open_burst: assert property (@(posedge clk) disable iff (!rst_n)
+    b_accept |-> burst_used_q != '0 && !burst_done_q[b_burst]);
 
   // buffer never overfilled
   a_buf_bound: assert property (@(posedge clk) disable iff (!rst_n)
@@ -65,5 +93,12 @@ bind pnf_ring_if pnf_ring_if_chk u_ring_if_chk (
   .hmem_ring_w_ready (hmem_ring_w_ready),
   .ring_hmem_w       (ring_hmem_w),
   .fetch_busy_q      (fetch_busy_q),
-  .buf_count_q       (buf_count_q)
+  .buf_count_q       (buf_count_q),
+  .cqe_take          (cqe_take),
+  .ring_fe_free_valid(ring_fe_free_valid),
+  .entry_count_q     (entry_count_q),
+  .burst_used_q      (burst_used_q),
+  .burst_done_q      (burst_done_q),
+  .b_accept          (b_accept),
+  .b_burst           (b_burst)
 );

@@ -44,6 +44,8 @@ module pnf_stream_if
   input  logic      fe_host_cqe_valid,
   output logic      host_fe_cqe_ready,
   input  pnf_cqe_t  fe_host_cqe,
+  output logic             host_fe_free_valid,
+  output logic [TAG_W-1:0] host_fe_free_tag,
 
   // host memory port of the data mover
   input  logic            dmover_hmem_ar_valid,
@@ -189,6 +191,8 @@ module pnf_stream_if
   assign m_cmpl_tdata = (cmpl_sel_q == CMPL_SEL_REQUEST) ? request_entry : fe_host_cqe;
   assign host_fe_cqe_ready = (cmpl_sel_q == CMPL_SEL_ENTRY) && m_cmpl_tready;
   assign cmpl_wdata_req_ready = (cmpl_sel_q == CMPL_SEL_REQUEST) && m_cmpl_tready;
+  assign host_fe_free_valid = fe_host_cqe_valid && host_fe_cqe_ready;
+  assign host_fe_free_tag = fe_host_cqe.tag;
   assign cmpl_other_valid = (cmpl_sel_q == CMPL_SEL_REQUEST) ? fe_host_cqe_valid : wdata_cmpl_req_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin

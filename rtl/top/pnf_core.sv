@@ -46,6 +46,8 @@ module pnf_core
   output logic          fe_host_cqe_valid,
   input  logic          host_fe_cqe_ready,
   output pnf_cqe_t      fe_host_cqe,
+  input  logic          host_fe_free_valid,
+  input  logic [TAG_W-1:0] host_fe_free_tag,
 
   // host memory, data mover client
   output logic            dmover_hmem_ar_valid,
@@ -282,6 +284,8 @@ module pnf_core
     .fe_host_cqe_valid    (fe_host_cqe_valid),
     .host_fe_cqe_ready    (host_fe_cqe_ready),
     .fe_host_cqe          (fe_host_cqe),
+    .host_fe_free_valid   (host_fe_free_valid),
+    .host_fe_free_tag     (host_fe_free_tag),
     .fe_sched_valid       (fe_sched_valid),
     .sched_fe_ready       (sched_fe_ready),
     .fe_sched_entry       (fe_sched_entry),

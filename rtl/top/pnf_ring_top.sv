@@ -103,6 +103,8 @@ module pnf_ring_top
   logic          fe_ring_cqe_valid;
   logic          ring_fe_cqe_ready;
   pnf_cqe_t      fe_ring_cqe;
+  logic          ring_fe_free_valid;
+  logic [TAG_W-1:0] ring_fe_free_tag;
 
   logic            [NUM_CLIENTS-1:0] client_hmem_ar_valid;
   logic            [NUM_CLIENTS-1:0] hmem_client_ar_ready;
@@ -160,6 +162,8 @@ module pnf_ring_top
     .fe_host_cqe_valid    (fe_ring_cqe_valid),
     .host_fe_cqe_ready    (ring_fe_cqe_ready),
     .fe_host_cqe          (fe_ring_cqe),
+    .host_fe_free_valid   (ring_fe_free_valid),
+    .host_fe_free_tag     (ring_fe_free_tag),
     .dmover_hmem_ar_valid (client_hmem_ar_valid[CLIENT_DMOVER]),
     .hmem_dmover_ar_ready (hmem_client_ar_ready[CLIENT_DMOVER]),
     .dmover_hmem_ar       (client_hmem_ar[CLIENT_DMOVER]),
@@ -211,6 +215,8 @@ module pnf_ring_top
     .fe_ring_cqe_valid    (fe_ring_cqe_valid),
     .ring_fe_cqe_ready    (ring_fe_cqe_ready),
     .fe_ring_cqe          (fe_ring_cqe),
+    .ring_fe_free_valid   (ring_fe_free_valid),
+    .ring_fe_free_tag     (ring_fe_free_tag),
     .ring_hmem_ar_valid   (client_hmem_ar_valid[CLIENT_RING]),
     .hmem_ring_ar_ready   (hmem_client_ar_ready[CLIENT_RING]),
     .ring_hmem_ar         (client_hmem_ar[CLIENT_RING]),

@@ -91,6 +91,8 @@ module pnf_stream_top
   logic            fe_stream_cqe_valid;
   logic            stream_fe_cqe_ready;
   pnf_cqe_t        fe_stream_cqe;
+  logic            stream_fe_free_valid;
+  logic [TAG_W-1:0] stream_fe_free_tag;
   logic            dmover_hmem_ar_valid;
   logic            hmem_dmover_ar_ready;
   pnf_hmem_req_t   dmover_hmem_ar;
@@ -148,6 +150,8 @@ module pnf_stream_top
     .fe_host_cqe_valid    (fe_stream_cqe_valid),
     .host_fe_cqe_ready    (stream_fe_cqe_ready),
     .fe_host_cqe          (fe_stream_cqe),
+    .host_fe_free_valid   (stream_fe_free_valid),
+    .host_fe_free_tag     (stream_fe_free_tag),
     .dmover_hmem_ar_valid (dmover_hmem_ar_valid),
     .hmem_dmover_ar_ready (hmem_dmover_ar_ready),
     .dmover_hmem_ar       (dmover_hmem_ar),
@@ -209,6 +213,8 @@ module pnf_stream_top
     .fe_host_cqe_valid   (fe_stream_cqe_valid),
     .host_fe_cqe_ready   (stream_fe_cqe_ready),
     .fe_host_cqe         (fe_stream_cqe),
+    .host_fe_free_valid  (stream_fe_free_valid),
+    .host_fe_free_tag    (stream_fe_free_tag),
     .dmover_hmem_ar_valid(dmover_hmem_ar_valid),
     .hmem_dmover_ar_ready(hmem_dmover_ar_ready),
     .dmover_hmem_ar      (dmover_hmem_ar),

@@ -17,6 +17,7 @@ module tb_pnf_fe #(
   logic             fe_host_cqe_valid;
   logic             host_fe_cqe_ready;
   pnf_cqe_t         fe_host_cqe;
+  logic             host_fe_free_valid;
   logic             fe_sched_valid;
   logic             sched_fe_ready;
   pnf_sched_entry_t fe_sched_entry;
@@ -42,6 +43,9 @@ module tb_pnf_fe #(
   logic [8:0]                    fe_cfg_tags_free;
   logic                          irq;
 
+  // the host adapter returns a tag when it takes the entry, as the stream interface does
+  assign host_fe_free_valid = fe_host_cqe_valid && host_fe_cqe_ready;
+
   pnf_fe #(
     .NUM_CH(NUM_CH),
     .NUM_CE(NUM_CE)
@@ -54,6 +58,8 @@ module tb_pnf_fe #(
     .fe_host_cqe_valid    (fe_host_cqe_valid),
     .host_fe_cqe_ready    (host_fe_cqe_ready),
     .fe_host_cqe          (fe_host_cqe),
+    .host_fe_free_valid(host_fe_free_valid),
+    .host_fe_free_tag     (fe_host_cqe.tag),
     .fe_sched_valid       (fe_sched_valid),
     .sched_fe_ready       (sched_fe_ready),
     .fe_sched_entry       (fe_sched_entry),

@@ -27,6 +27,8 @@ module tb_pnf_ring_if;
   logic            fe_ring_cqe_valid;
   logic            ring_fe_cqe_ready;
   pnf_cqe_t        fe_ring_cqe;
+  logic            ring_fe_free_valid;
+  logic [7:0]      ring_fe_free_tag;
   logic            ring_hmem_ar_valid;
   logic            hmem_ring_ar_ready;
   pnf_hmem_req_t   ring_hmem_ar;
@@ -60,6 +62,8 @@ module tb_pnf_ring_if;
     .fe_ring_cqe_valid    (fe_ring_cqe_valid),
     .ring_fe_cqe_ready    (ring_fe_cqe_ready),
     .fe_ring_cqe          (fe_ring_cqe),
+    .ring_fe_free_valid(ring_fe_free_valid),
+    .ring_fe_free_tag     (ring_fe_free_tag),
     .ring_hmem_ar_valid   (ring_hmem_ar_valid),
     .hmem_ring_ar_ready   (hmem_ring_ar_ready),
     .ring_hmem_ar         (ring_hmem_ar),
@@ -177,50 +181,144 @@ module tb_pnf_ring_if;
     end
   end
 
-  // completion writes, address and data paired in order
-  logic [63:0]     aw_addr_q [$];
-  pnf_hmem_wdata_t w_data_q [$];
-  int              b_pending = 0;
-  int              b_delay = 0;
+  // completion writes, applied to memory when their response is sent
+  class write_burst;
+    logic [63:0]     addr;
+    int              id;
+    bit              error;
+    longint unsigned due;
+    pnf_hmem_wdata_t beats[$];
+  endclass
+
+  typedef struct {
+    logic [63:0] addr;
+    int          beats;
+    int          id;
+  } aw_t;
+
+  aw_t             aw_queue [$];
+  pnf_hmem_wdata_t w_queue [$];
+  write_burst      b_waiting [$];
+  int              write_latency = 0;
+  bit              b_any_order = 1'b0;
+  int              ready_percent = 67;
+  int              error_burst = -1;
+  int              entries_before_error = 0;
+  int              aw_count = 0;
+  int              bursts_seen = 0;
   int              strobe_errors = 0;
+  int              burst_rule_errors = 0;
+  int              burst_sizes [1:8];
+  int              in_flight = 0;
+  int              in_flight_max = 0;
+  longint unsigned written_total = 0;
+  longint unsigned released_total = 0;
+  int              cq_size_now = CQ_SIZE;
+  logic [63:0]     cq_base_now = CQ_BASE;
+
+  function automatic void report_burst_rule(string what);
+    burst_rule_errors++;
+    if (burst_rule_errors < 6) $display("  burst %0d: %s", bursts_seen, what);
+  endfunction
+
+  // every entry of a burst must be the next one in ring order, inside the free space
+  function automatic void check_burst(write_burst wb);
+    int entries;
+    entries = 0;
+    if ((wb.addr[11:0] + 32 * wb.beats.size()) > 4096) report_burst_rule("crosses a 4 KiB page");
+    for (int k = 0; k < wb.beats.size(); k++) begin
+      pnf_hmem_wdata_t w;
+      w = wb.beats[k];
+      if (w.last != (k == wb.beats.size() - 1)) report_burst_rule("last flag");
+      if (w.strb != 32'h0000_FFFF && w.strb != 32'hFFFF_0000 && w.strb != 32'hFFFF_FFFF) begin
+        strobe_errors++;
+      end
+      if (k > 0 && !w.strb[0]) report_burst_rule("gap after the first beat");
+      if (k < wb.beats.size() - 1 && !w.strb[31]) report_burst_rule("gap before the last beat");
+      for (int half = 0; half < 2; half++) begin
+        if (w.strb[16 * half]) begin
+          longint unsigned position;
+          position = (wb.addr + 64'(32 * k + 16 * half) - cq_base_now) >> 4;
+          if (position != written_total % cq_size_now) begin
+            report_burst_rule($sformatf("entry at %0d, expected %0d", position,
+                                        written_total % cq_size_now));
+          end
+          if (written_total > released_total + cq_size_now - 2) report_burst_rule("past the free space");
+          written_total++;
+          entries++;
+        end
+      end
+    end
+    if (entries < 1 || entries > 8) report_burst_rule($sformatf("%0d entries", entries));
+    else burst_sizes[entries]++;
+  endfunction
 
   always @(posedge clk) begin
-    hmem_ring_aw_ready <= ($urandom_range(0, 2) != 0);
-    hmem_ring_w_ready <= ($urandom_range(0, 2) != 0);
-    if (ring_hmem_aw_valid && hmem_ring_aw_ready) aw_addr_q.push_back(ring_hmem_aw.addr);
-    if (ring_hmem_w_valid && hmem_ring_w_ready) w_data_q.push_back(ring_hmem_w);
-    if (aw_addr_q.size() > 0 && w_data_q.size() > 0) begin
-      logic [255:0] word;
-      logic [63:0] addr;
-      pnf_hmem_wdata_t w;
-      addr = aw_addr_q.pop_front();
-      w = w_data_q.pop_front();
-      if (w.strb != 32'h0000_FFFF && w.strb != 32'hFFFF_0000) strobe_errors++;
-      if (!write_error) begin
-        word = mem_read(addr);
-        for (int b = 0; b < 32; b++) begin
-          if (w.strb[b]) word[8 * b +: 8] = w.data[8 * b +: 8];
-        end
-        mem[addr[63:5]] = word;
-      end
-      b_pending++;
-      b_delay = $urandom_range(1, 15);
-    end
+    hmem_ring_aw_ready <= ($urandom_range(0, 99) < ready_percent);
+    hmem_ring_w_ready <= ($urandom_range(0, 99) < ready_percent);
     if (!rst_n) begin
       hmem_ring_b_valid <= 1'b0;
-      b_pending = 0;
-      aw_addr_q.delete();
-      w_data_q.delete();
-    end else if (hmem_ring_b_valid && ring_hmem_b_ready) begin
-      hmem_ring_b_valid <= 1'b0;
-      b_pending--;
-    end else if (!hmem_ring_b_valid && b_pending > 0) begin
-      if (b_delay > 0) begin
-        b_delay--;
-      end else begin
-        hmem_ring_b_valid <= 1'b1;
-        hmem_ring_b.resp <= write_error ? 2'b10 : 2'b00;
-        hmem_ring_b.id <= '0;
+      aw_queue.delete();
+      w_queue.delete();
+      b_waiting.delete();
+      in_flight = 0;
+      written_total = 0;
+      released_total = 0;
+    end else begin
+      if (ring_hmem_aw_valid && hmem_ring_aw_ready) begin
+        aw_queue.push_back('{addr: ring_hmem_aw.addr, beats: int'(ring_hmem_aw.len) + 1,
+                             id: int'(ring_hmem_aw.id)});
+        in_flight++;
+        aw_count++;
+        if (in_flight > in_flight_max) in_flight_max = in_flight;
+      end
+      if (ring_hmem_w_valid && hmem_ring_w_ready) w_queue.push_back(ring_hmem_w);
+      if (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) begin
+        write_burst wb;
+        aw_t aw;
+        aw = aw_queue.pop_front();
+        wb = new();
+        wb.addr = aw.addr;
+        wb.id = aw.id;
+        wb.error = write_error || (bursts_seen == error_burst);
+        if (bursts_seen == error_burst) entries_before_error = int'(written_total);
+        wb.due = cycle + 64'((write_latency != 0) ? write_latency : $urandom_range(1, 40));
+        for (int k = 0; k < aw.beats; k++) wb.beats.push_back(w_queue.pop_front());
+        check_burst(wb);
+        bursts_seen++;
+        b_waiting.push_back(wb);
+      end
+      if (hmem_ring_b_valid && ring_hmem_b_ready) begin
+        hmem_ring_b_valid <= 1'b0;
+        in_flight--;
+      end else if (!hmem_ring_b_valid) begin
+        int due [$];
+        due.delete();
+        for (int k = 0; k < b_waiting.size(); k++) begin
+          if (b_waiting[k].due <= cycle) due.push_back(k);
+        end
+        if (due.size() > 0) begin
+          int pick;
+          write_burst wb;
+          pick = b_any_order ? due[$urandom_range(0, due.size() - 1)] : due[0];
+          wb = b_waiting[pick];
+          b_waiting.delete(pick);
+          if (!wb.error) begin
+            for (int k = 0; k < wb.beats.size(); k++) begin
+              logic [255:0] word;
+              logic [63:0] addr;
+              addr = wb.addr + 64'(32 * k);
+              word = mem_read(addr);
+              for (int b = 0; b < 32; b++) begin
+                if (wb.beats[k].strb[b]) word[8 * b +: 8] = wb.beats[k].data[8 * b +: 8];
+              end
+              mem[addr[63:5]] = word;
+            end
+          end
+          hmem_ring_b_valid <= 1'b1;
+          hmem_ring_b.resp <= wb.error ? 2'b10 : 2'b00;
+          hmem_ring_b.id <= 5'(wb.id);
+        end
       end
     end
   end
@@ -264,10 +362,7 @@ module tb_pnf_ring_if;
         if (desc_errors < 4) $display("  descriptor %0d differs", taken);
       end
       taken++;
-      cqe_queue.push_back('{rsvd3: '0, sq_head: '0, info: $urandom, fail_map: 16'($urandom),
-                            max_corrected: 8'($urandom), retry_steps: 8'($urandom), phase: 1'b0,
-                            rsvd0: '0, status: 4'($urandom), tag: 8'(taken),
-                            cid: ring_fe_desc.cid});
+      cqe_queue.push_back(random_cqe(ring_fe_desc.cid));
     end
     fe_ring_desc_ready <= fe_take && ($urandom_range(0, 99) < fe_ready_percent);
 
@@ -304,20 +399,85 @@ module tb_pnf_ring_if;
     end
   end
 
-  // completion posting, payload held until taken
+  // completion posting, payload held until taken, tags held until returned
+  pnf_cqe_t    tag_expected [$];
+  bit          tag_held [256];
+  int          tags_returned = 0;
+  int          tag_errors = 0;
+  bit          auto_post = 1'b0;
+  int          post_percent = 33;
+
+  // the n-th entry since reset is in memory with its pass's phase
+  function automatic bit entry_landed(int n, pnf_cqe_t exp);
+    logic [63:0] addr;
+    logic [255:0] word;
+    pnf_cqe_t entry;
+    addr = cq_base_now + 64'(16 * (n % cq_size_now));
+    word = mem_read(addr);
+    entry = addr[4] ? word[255:128] : word[127:0];
+    return entry.phase == ((n / cq_size_now) % 2 == 0) && entry.tag == exp.tag && entry.cid == exp.cid &&
+           entry.status == exp.status && entry.info == exp.info;
+  endfunction
+
+  function automatic pnf_cqe_t random_cqe(logic [15:0] cid);
+    return '{rsvd3: '0, sq_head: '0, info: $urandom, fail_map: 16'($urandom),
+             max_corrected: 8'($urandom), retry_steps: 8'($urandom), phase: 1'b0, rsvd0: '0,
+             status: 4'($urandom), tag: 8'(0), cid: cid};
+  endfunction
+
+  function automatic logic [7:0] free_tag();
+    int start;
+    start = $urandom_range(0, 255);
+    for (int k = 0; k < 256; k++) begin
+      if (!tag_held[(start + k) % 256]) return 8'((start + k) % 256);
+    end
+    return 8'(start);
+  endfunction
+
+  function automatic bit tags_left();
+    for (int k = 0; k < 256; k++) begin
+      if (!tag_held[k]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fe_ring_cqe_valid <= 1'b0;
       cqe_queue.delete();
-    end else if (fe_ring_cqe_valid && ring_fe_cqe_ready) begin
-      cqe_accepted++;
-      fe_ring_cqe_valid <= 1'b0;
-    end else if (!fe_ring_cqe_valid && cqe_queue.size() > 0 && $urandom_range(0, 2) == 0) begin
-      pnf_cqe_t next;
-      next = cqe_queue.pop_front();
-      cqe_posted.push_back(next);
-      fe_ring_cqe_valid <= 1'b1;
-      fe_ring_cqe <= next;
+      tag_expected.delete();
+      tags_returned = 0;
+      foreach (tag_held[k]) tag_held[k] = 1'b0;
+    end else begin
+      if (int'(ring_cfg_cq_tail[14:0]) != tags_returned % cq_size_now) begin
+        tag_errors++;
+        if (tag_errors < 4) $display("  CQ_TAIL %0d after %0d returns", ring_cfg_cq_tail[14:0], tags_returned);
+      end
+      if (ring_fe_free_valid) begin
+        pnf_cqe_t exp;
+        exp = tag_expected.size() > 0 ? tag_expected.pop_front() : '0;
+        if (ring_fe_free_tag != exp.tag || !tag_held[ring_fe_free_tag] ||
+            !entry_landed(tags_returned, exp)) begin
+          tag_errors++;
+          if (tag_errors < 4) $display("  tag %0d returned, expected %0d", ring_fe_free_tag, exp.tag);
+        end
+        tag_held[ring_fe_free_tag] = 1'b0;
+        tags_returned++;
+      end
+      if (fe_ring_cqe_valid && ring_fe_cqe_ready) begin
+        cqe_accepted++;
+        tag_expected.push_back(fe_ring_cqe);
+        fe_ring_cqe_valid <= 1'b0;
+      end else if (!fe_ring_cqe_valid && tags_left() && (auto_post || cqe_queue.size() > 0) &&
+                   $urandom_range(0, 99) < post_percent) begin
+        pnf_cqe_t next;
+        next = (cqe_queue.size() > 0) ? cqe_queue.pop_front() : random_cqe(16'($urandom));
+        next.tag = free_tag();
+        tag_held[next.tag] = 1'b1;
+        cqe_posted.push_back(next);
+        fe_ring_cqe_valid <= 1'b1;
+        fe_ring_cqe <= next;
+      end
     end
   end
 
@@ -329,15 +489,17 @@ module tb_pnf_ring_if;
   int  pending_doorbell = 0;
   bit  consume = 1'b1;
   bit  saw_full = 1'b0;
+  int  consume_percent = 25;
+  int  doorbell_percent = 8;
 
   always @(posedge clk) begin
     logic [63:0] addr;
     logic [255:0] word;
     pnf_cqe_t entry;
     cfg_cq_doorbell_valid <= 1'b0;
-    if ((int'(ring_cfg_cq_tail[14:0]) + 1) % CQ_SIZE == cq_head) saw_full = 1'b1;
-    if (consume && $urandom_range(0, 3) == 0) begin
-      addr = CQ_BASE + 64'(cq_head * 16);
+    if ((int'(ring_cfg_cq_tail[14:0]) + 1) % cq_size_now == cq_head) saw_full = 1'b1;
+    if (consume && $urandom_range(0, 99) < consume_percent) begin
+      addr = cq_base_now + 64'(cq_head * 16);
       word = mem_read(addr);
       entry = addr[4] ? word[255:128] : word[127:0];
       if (entry.phase == cq_phase) begin
@@ -351,14 +513,15 @@ module tb_pnf_ring_if;
           if (cqe_errors < 4) $display("  completion %0d differs", consumed);
         end
         consumed++;
-        cq_head = (cq_head + 1) % CQ_SIZE;
+        cq_head = (cq_head + 1) % cq_size_now;
         if (cq_head == 0) cq_phase = !cq_phase;
         pending_doorbell++;
       end
     end
-    if (pending_doorbell > 0 && (!consume || $urandom_range(0, 11) == 0)) begin
+    if (pending_doorbell > 0 && (!consume || $urandom_range(0, 99) < doorbell_percent)) begin
       cfg_cq_doorbell_valid <= 1'b1;
       cfg_cq_doorbell_head <= 16'(cq_head);
+      released_total += pending_doorbell;
       pending_doorbell = 0;
     end
   end
@@ -379,12 +542,47 @@ module tb_pnf_ring_if;
     check(name, counter >= target, $sformatf("%0d of %0d", counter, target));
   endtask
 
+  task automatic restart(logic [63:0] cq_base, int cq_size);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    auto_post = 1'b0;
+    consume = 1'b1;
+    produce = 1'b0;
+    fe_take = 1'b0;
+    write_error = 1'b0;
+    write_latency = 0;
+    b_any_order = 1'b0;
+    ready_percent = 67;
+    post_percent = 33;
+    consume_percent = 25;
+    doorbell_percent = 8;
+    for (int k = 0; k < cq_size_now; k++) mem.delete(cq_base_now[63:5] + 59'((cq_base_now[4] + k) / 2));
+    cq_base_now = cq_base;
+    cq_size_now = cq_size;
+    cfg_ring.cq_base = cq_base;
+    cfg_ring.cq_size = 16'(cq_size);
+    cqe_posted.delete();
+    cqe_queue.delete();
+    cq_head = 0;
+    cq_phase = 1'b1;
+    consumed = 0;
+    pending_doorbell = 0;
+    cqe_accepted = 0;
+    saw_full = 1'b0;
+    in_flight_max = 0;
+    foreach (burst_sizes[k]) burst_sizes[k] = 0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
   initial begin
     bit early;
     int head_before;
     int tail_before;
     int ar_before;
     int accepted_before;
+    int returned_before;
 
     void'($urandom(32'h0000_2164));
     rst_n = 1'b0;
@@ -479,17 +677,18 @@ module tb_pnf_ring_if;
     check("sq_error_no_fetch", ar_count == ar_before);
     repeat (2000) @(posedge clk);
 
-    // write error on a completion stops posting and keeps the entry
+    // write error on a completion stops posting and keeps the entry's tag
     write_error = 1'b1;
     accepted_before = cqe_accepted;
+    returned_before = tags_returned;
     tail_before = int'(ring_cfg_cq_tail[14:0]);
     cqe_queue.push_back('{rsvd3: '0, sq_head: '0, info: 0, fail_map: 0, max_corrected: 0,
                           retry_steps: 0, phase: 1'b0, rsvd0: '0, status: 0, tag: 8'hEE,
                           cid: 16'hEEEE});
     repeat (300) @(posedge clk);
     check("cq_error_flag", ring_cfg_cq_tail[15] == 1'b1 && int'(ring_cfg_cq_tail[14:0]) == tail_before);
-    check("cq_error_entry_held", fe_ring_cqe_valid && cqe_posted.size() == 1 &&
-          cqe_accepted == accepted_before);
+    check("cq_error_entry_held", cqe_posted.size() == 1 && cqe_accepted == accepted_before + 1 &&
+          tags_returned == returned_before && tag_expected.size() == 1 && !ring_fe_cqe_ready);
 
     // reset clears both errors, and a doorbell in the first clock after reset is taken
     rst_n <= 1'b0;
@@ -521,6 +720,122 @@ module tb_pnf_ring_if;
     wait_for("after_reset_completions", 5000, consumed, 3);
     check("after_reset_data", desc_errors == 0 && cqe_errors == 0);
     check("fetch_rules_end", fetch_errors == 0, $sformatf("%0d bad bursts", fetch_errors));
+    check("cq_tags_in_ring_order", tag_errors == 0, $sformatf("%0d errors", tag_errors));
+    check("cq_burst_rules", burst_rule_errors == 0 && strobe_errors == 0,
+          $sformatf("%0d bad bursts", burst_rule_errors));
+
+    // bursts of every size against a ring end that is no multiple of eight and a 4 KiB page
+    // boundary eleven entries in, responses in any order
+    restart(64'h0000_0003_0000_0F50, 37);
+    b_any_order = 1'b1;
+    auto_post = 1'b1;
+    post_percent = 60;
+    consume_percent = 30;
+    wait_for("sizes_completions", 200000, consumed, 2000);
+    auto_post = 1'b0;
+    repeat (500) @(posedge clk);
+    check("sizes_contents", cqe_errors == 0 && cqe_posted.size() == 0,
+          $sformatf("%0d errors, %0d left", cqe_errors, cqe_posted.size()));
+    check("sizes_burst_rules", burst_rule_errors == 0 && strobe_errors == 0,
+          $sformatf("%0d bad bursts", burst_rule_errors));
+    begin
+      bit every_size;
+      every_size = 1'b1;
+      for (int k = 1; k <= 8; k++) begin
+        if (burst_sizes[k] == 0) every_size = 1'b0;
+      end
+      $display("  bursts of 1 to 8 entries: %0d %0d %0d %0d %0d %0d %0d %0d, %0d in flight at most",
+               burst_sizes[1], burst_sizes[2], burst_sizes[3], burst_sizes[4], burst_sizes[5],
+               burst_sizes[6], burst_sizes[7], burst_sizes[8], in_flight_max);
+      check("sizes_one_to_eight", every_size,
+            $sformatf("%0d %0d %0d %0d %0d %0d %0d %0d", burst_sizes[1], burst_sizes[2],
+                      burst_sizes[3], burst_sizes[4], burst_sizes[5], burst_sizes[6],
+                      burst_sizes[7], burst_sizes[8]));
+    end
+    check("sizes_tags", tag_errors == 0 && tags_returned == cqe_accepted,
+          $sformatf("%0d errors, %0d of %0d returned", tag_errors, tags_returned, cqe_accepted));
+    check("sizes_ring_full", saw_full);
+
+    // a lone entry is written at once when the ring is quiet
+    restart(64'h0000_0003_0000_2000, 64);
+    write_latency = 20;
+    ready_percent = 100;
+    repeat (20) @(posedge clk);
+    begin
+      int waited;
+      cqe_queue.push_back(random_cqe(16'h1234));
+      post_percent = 100;
+      wait (fe_ring_cqe_valid && ring_fe_cqe_ready);
+      @(posedge clk);
+      waited = 0;
+      while (!ring_hmem_aw_valid && waited < 100) begin
+        @(posedge clk);
+        waited++;
+      end
+      check("lone_entry_prompt", waited <= 2, $sformatf("address after %0d clocks", waited));
+      wait_for("lone_entry_consumed", 200, consumed, 1);
+      check("lone_entry_tag", tags_returned == 1 && tag_errors == 0 && cqe_errors == 0);
+    end
+
+    // 300 clocks of write latency with back-pressure: several bursts in flight and the rate
+    restart(64'h0000_0004_0000_0FF0, 256);
+    write_latency = 300;
+    b_any_order = 1'b1;
+    auto_post = 1'b1;
+    post_percent = 100;
+    consume_percent = 100;
+    doorbell_percent = 100;
+    repeat (2000) @(posedge clk);
+    begin
+      int start;
+      int rate;
+      start = tags_returned;
+      repeat (20000) @(posedge clk);
+      rate = (tags_returned - start) / 20;
+      $display("  completions per 1,000 clocks at 300 clocks of write latency: %0d", rate);
+      check("latency_rate", rate >= 80, $sformatf("%0d per 1,000 clocks", rate));
+    end
+    check("latency_in_flight", in_flight_max == 4, $sformatf("%0d bursts", in_flight_max));
+    auto_post = 1'b0;
+    repeat (2000) @(posedge clk);
+    check("latency_contents", cqe_errors == 0 && cqe_posted.size() == 0 && tag_errors == 0 &&
+          burst_rule_errors == 0 && tags_returned == cqe_accepted,
+          $sformatf("%0d errors, %0d left", cqe_errors + tag_errors + burst_rule_errors,
+                    cqe_posted.size()));
+
+    // an error response on one of several bursts in flight: the tail stops at that burst's
+    // first entry, the bursts before it still count, and nothing more is written
+    restart(64'h0000_0004_0000_0FF0, 256);
+    write_latency = 300;
+    b_any_order = 1'b1;
+    auto_post = 1'b1;
+    post_percent = 100;
+    consume_percent = 100;
+    doorbell_percent = 100;
+    error_burst = bursts_seen + 6;
+    repeat (3000) @(posedge clk);
+    begin
+      int aw_after;
+      check("error_flag", ring_cfg_cq_tail[15] == 1'b1);
+      check("error_tail", tags_returned == entries_before_error &&
+            int'(ring_cfg_cq_tail[14:0]) == entries_before_error % 256 && tag_errors == 0,
+            $sformatf("tail %0d, returned %0d, expected %0d", ring_cfg_cq_tail[14:0], tags_returned,
+                      entries_before_error));
+      $display("  error on burst %0d: tail %0d, %0d tags returned, %0d entries taken",
+               error_burst, ring_cfg_cq_tail[14:0], tags_returned, cqe_accepted);
+      aw_after = aw_count;
+      repeat (1000) @(posedge clk);
+      check("error_no_more_writes", aw_count == aw_after && !ring_fe_cqe_ready &&
+            tags_returned == entries_before_error);
+      check("error_bursts_in_flight", in_flight_max >= 3, $sformatf("%0d bursts", in_flight_max));
+    end
+    error_burst = -1;
+
+    // reset clears the error, and the ring restarts from slot 0 with phase 1
+    restart(CQ_BASE, CQ_SIZE);
+    cqe_queue.push_back(random_cqe(16'h0042));
+    wait_for("error_reset_consumed", 2000, consumed, 1);
+    check("error_reset_clean", !ring_cfg_cq_tail[15] && cqe_errors == 0 && tag_errors == 0);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS pnf_ring_if");

@@ -41,6 +41,8 @@ module tb_pnf_stream_if;
   logic            fe_host_cqe_valid;
   logic            host_fe_cqe_ready;
   pnf_cqe_t        fe_host_cqe;
+  logic             host_fe_free_valid;
+  logic [TAG_W-1:0] host_fe_free_tag;
   logic            dmover_hmem_ar_valid;
   logic            hmem_dmover_ar_ready;
   pnf_hmem_req_t   dmover_hmem_ar;
@@ -84,6 +86,8 @@ module tb_pnf_stream_if;
     .fe_host_cqe_valid   (fe_host_cqe_valid),
     .host_fe_cqe_ready   (host_fe_cqe_ready),
     .fe_host_cqe         (fe_host_cqe),
+    .host_fe_free_valid(host_fe_free_valid),
+    .host_fe_free_tag    (host_fe_free_tag),
     .dmover_hmem_ar_valid(dmover_hmem_ar_valid),
     .hmem_dmover_ar_ready(hmem_dmover_ar_ready),
     .dmover_hmem_ar      (dmover_hmem_ar),
