@@ -101,8 +101,8 @@ beat), starts at a 32-byte aligned address, and never crosses a 4 KiB boundary.
 ``awcache`` and ``arcache`` are ``4'b0011``, ``awprot`` and ``arprot`` are 0. At
 most 32 bursts are outstanding, reads and writes together. Read data may return
 out of order between IDs. Write data follows the order of the write addresses
-with no interleaving. Every beat of a completion-entry write has strobes on its
-16 bytes only. Every other write has all strobes set.
+with no interleaving. Every beat of a completion-entry write has strobes on the
+16 bytes of each entry it carries. Every other write has all strobes set.
 
 ================  =====  =====  ============================================
 port group        dir    width  meaning

@@ -32,21 +32,36 @@ Completion ring
 ~~~~~~~~~~~~~~~
 
 The completion ring is ``CQ_SIZE`` entries of 16 bytes from ``CQ_BASE``, which
-is 16-byte aligned. The block writes each entry at the tail with ``phase`` set
-to 1 in the first pass over the ring and inverted on every later pass, and with
-``sq_head`` equal to ``SQ_HEAD`` when the write is issued. An entry is written
-by a single-beat burst to the 32-byte aligned address that contains it, with
-strobes on its 16 bytes only. ``CQ_TAIL`` advances after the write response.
-Software reads entries from its head while their phase matches the current
-pass, and writes the new head to ``CQ_HEAD`` to release the slots.
+is 16-byte aligned. The block writes the entries in ring order from the tail,
+with ``phase`` set to 1 in the first pass over the ring and inverted on every
+later pass, and with ``sq_head`` equal to ``SQ_HEAD`` in the clock the entry
+is taken from the front end. Software reads entries from its head while their
+phase matches the current pass, and writes the new head to ``CQ_HEAD`` to
+release the slots.
 
-The ring is full when the slot after the tail is the head. The block then
-waits for a ``CQ_HEAD`` write. Completed commands keep their tags meanwhile,
-so intake stops once no tag is free, and nothing is lost.
+Entries are written in bursts of 1 to 8 consecutive slots. A burst never
+crosses the end of the ring or a 4 KiB boundary, and it writes only slots that
+software has released. Its beats are 32-byte aligned and their strobes cover
+the 16 bytes of each entry written, so the first beat can carry the upper half
+alone and the last beat the lower half alone. A burst is started as soon as an
+entry is waiting and fewer than four bursts are in flight, and it takes every
+waiting entry up to the limits above. Under light traffic most bursts
+therefore carry one entry.
 
-A command's tag returns to the pool when the write of its completion entry has
-an OKAY response. The block writes one entry at a time. The order of the
-completion entries of different commands is free.
+Completion writes use the AXI IDs 0 to 3, one for each burst in flight, and
+their write responses may return in any order. Descriptor fetches use read ID
+0. ``CQ_TAIL`` advances over an entry only when the write response of its
+burst has been taken and every earlier entry has been passed, at one entry per
+clock. An entry behind ``CQ_TAIL`` is therefore always in host memory, while an
+entry ahead of it may already be in memory with the current phase.
+
+The ring is full when the slot after the last entry taken is the head. The
+block then takes no entry until a ``CQ_HEAD`` write releases a slot. Completed
+commands keep their tags meanwhile, so intake stops once no tag is free, and
+nothing is lost.
+
+A command's tag returns to the pool in the clock in which ``CQ_TAIL`` passes
+its entry. The order of the completion entries of different commands is free.
 
 Errors
 ~~~~~~
@@ -56,9 +71,13 @@ descriptors before the failing one are passed on normally, the failing one and
 every later one are dropped, ``SQ_HEAD`` stops at the failing descriptor, and
 no further descriptor is fetched, whatever the later tail writes.
 
-An error response on a completion write sets ``GLOBAL_STATUS.CQ_ERROR``. The
-entry is not counted as written, ``CQ_TAIL`` stops, no further entry is
-written and the tags of all unwritten completions stay held.
+An error response on a completion write sets ``GLOBAL_STATUS.CQ_ERROR``. No
+further burst is started and no further entry is taken. ``CQ_TAIL`` stops at
+the first entry of the failing burst, and none of its entries counts as
+written. Bursts ahead of it in the ring are still passed normally when their
+responses arrive, and bursts behind it may reach memory but are never counted.
+The tags of every entry not passed stay held. When several bursts fail,
+``CQ_TAIL`` stops at the first of them in ring order.
 
 Each error sets the interrupt status once, when it appears. Both are cleared only by a reset.
 
@@ -74,10 +93,13 @@ zero. A write of 1 to ``IRQ_STATUS.PENDING`` clears it, but if it is set again
 in the same clock it stays set. ``irq`` is high while the status is set and
 ``ENABLE`` is 1. ``ENABLE`` does not affect the counting.
 
-In clocks, let the write response of an entry be taken in clock c. The entry
-is counted in clock c + 1. With a threshold of 1 the status reads as set from
-clock c + 2. If that entry is the first counted one and the timer sets the
-status, it reads as set from clock c + ``IRQ_TIMER`` + 2.
+An entry is counted in the clock in which ``CQ_TAIL`` passes it. In clocks,
+let the write response of a burst be taken in clock c while every earlier
+entry has already been passed. Its entries are then counted in clocks c + 1,
+c + 2 and so on, one per clock. With a threshold of 1 the status reads as set
+from the clock after an entry is counted. If the first counted entry is
+counted in clock n and the timer sets the status, it reads as set from clock
+n + ``IRQ_TIMER`` + 1.
 
 Reset
 ~~~~~

@@ -52,8 +52,11 @@ Tag pool
 ~~~~~~~~
 
 A free list of 256 tags in flops, filled with 0 to 255 at reset, with a read
-pointer, a write pointer and a count (``fe_cfg_tags_free``). Intake pops a tag
-and the host adapter's acceptance of a completion entry pushes it back.
+pointer, a write pointer and a count (``fe_cfg_tags_free``). Intake pops a tag,
+and a tag returned by the host adapter on ``host_fe_free_valid`` and
+``host_fe_free_tag`` is pushed back. The ring interface returns a tag when its
+entry has been written, the stream interface when the entry is transferred on
+``m_cmpl``.
 
 Intake
 ~~~~~~
@@ -81,7 +84,7 @@ A completion record is turned into a ``pnf_cqe_t`` in one output register, with
 the command identifier read from the tag table, and ``phase`` and ``sq_head``
 left 0 for the host adapter. ``fe_cmpl_rec_ready`` is high when that register
 is empty or being taken. The coalescing logic keeps an 8-bit count of entries
-taken since the status was last set and a 16-bit timer that runs while the
+returned since the status was last set and a 16-bit timer that runs while the
 count is not zero.
 
 Ring interface
@@ -98,11 +101,40 @@ read beats are written into the buffer and handed to the front end in order,
 and the head advances on each handshake. ``ring_hmem_r_ready`` is high while a
 burst is outstanding.
 
-The completion writer is a three-state machine. In ``CQ_IDLE`` it waits for an
-entry from the front end and a free slot, fills in ``phase`` and ``sq_head``
-and raises the write address and data together. ``CQ_WRITE`` waits for both
-handshakes and the response. ``CQ_ACK`` accepts the entry from the front end,
-which frees its tag, and advances the tail and the phase.
+The completion writer keeps three ring pointers besides the head: the fill
+pointer (next slot to be given to an entry), the issue pointer (first slot of
+the next burst) and the tail (next slot to be passed). It works in three
+stages.
+
+The fill stage takes an entry from the front end while the ring is not full
+(the slot after the fill pointer is not the head), the entry buffer has room
+and no write error has been seen. It writes ``phase`` and ``sq_head`` into the
+entry, places the entry in a 16-entry buffer and its tag in a 64-entry tag
+FIFO, and advances the fill pointer, inverting the phase at the ring end.
+
+The issue stage starts a burst when the entry buffer is not empty, the
+previous burst has sent its address and its last data beat, and one of the
+four burst records is free. The burst takes the smallest of the waiting
+entries, eight, the slots to the ring end and the slots to the next 4 KiB
+boundary. Only an eight-bit add of ``CQ_BASE`` bits 11:4 and the issue pointer
+feeds the page limit, so the full 64-bit address add sits only in front of the
+address register. The burst record holds the entry count, and the record index
+is the AXI ID. Data beats are built one per clock from the head of the entry
+buffer, two entries to a beat, except that a burst starting in the upper half
+of a 32-byte word sends its first entry alone, and a burst whose last entry
+falls in a lower half sends that entry alone.
+
+The retire stage sets a record's done flag, or its error flag, when the
+record's write response is taken (``ring_hmem_b_ready`` is high while any
+record is in use). While the oldest record is done without error, one entry
+per clock is passed: the tail advances, and the tag at the head of the FIFO is
+returned to the front end on ``ring_fe_free_valid`` and ``ring_fe_free_tag``.
+The record is freed with its last entry. An error flag on the oldest record
+stops the retire stage until reset, and the error bit stops the fill and issue
+stages at once.
+
+At most 16 entries wait for a burst and 32 are in flight, so the tag FIFO
+never holds more than 48 tags.
 
 Neither ``pnf_ring_if`` port list carries an error or interrupt signal, so
 errors are passed to the configuration bank in bit 15 of ``ring_cfg_sq_head``
@@ -148,8 +180,9 @@ checker                    properties
                            count matches the busy tags, outputs held until taken,
                            descriptor data exactly two clocks after the request
 ``pnf_ring_if_chk``        requests held until taken, fetch bursts aligned and inside a
-                           4 KiB page, completion writes single-beat with 16 strobes,
-                           buffer bound
+                           4 KiB page, completion bursts of at most five beats with
+                           whole-entry strobes, buffer, burst record and tag bounds,
+                           write responses only for open bursts
 ``pnf_cmpl_chk``           one pending record per tag, only pending tags sent, queue and
                            buffer bounds, output held until taken
 =========================  ============================================================
@@ -180,12 +213,14 @@ bench                  what it covers
                        coalescing rule clock by clock, an entry pending longer than
                        the longest timer, reset under traffic; run in the ring and
                        the stream geometry
-``tb_pnf_ring_if``     a host memory model with random latency and back-pressure,
-                       400 commands through a 13-entry submission ring and a 5-entry
-                       completion ring, a doorbell in the clock the head wraps, the
-                       fetch rules (one burst in flight, up to four descriptors from
-                       the head, never past the tail or the ring end), a full
-                       completion ring, read and write errors, reset
+``tb_pnf_ring_if``     a host memory model with random latency and back-pressure that
+                       lands each write when it sends the response, 400 commands
+                       through a 13-entry submission ring and a 5-entry completion
+                       ring, a doorbell in the clock the head wraps, the fetch rules
+                       (one burst in flight, up to four descriptors from the head,
+                       never past the tail or the ring end), a full completion ring,
+                       read and write errors, reset, then the completion burst cases
+                       listed below
 ``tb_pnf_cmpl``        random records from all eleven sources, event filtering,
                        per-source order, a stalled host with every tag held, counter
                        saturation, reset with every source offering, after which the
@@ -203,10 +238,61 @@ bench                     checks   failed  main figures
                                            sequencer reads checked
 ``tb_pnf_fe`` (ring)      26       0       about 10,000 descriptors
 ``tb_pnf_fe`` (stream)    26       0       about 11,000 descriptors
-``tb_pnf_ring_if``        24       0       400 commands, both rings wrapped
+``tb_pnf_ring_if``        44       0       400 commands, both rings wrapped, 2,000
+                                           completions in bursts of every size
 ``tb_pnf_cmpl``           13       0       about 28,000 records, then 66,000 on one LUN,
                                            then random records around a reset
 ========================  =======  ======  ================================================
+
+Completion bursts
+~~~~~~~~~~~~~~~~~
+
+The completion cases of ``tb_pnf_ring_if`` check every burst against the
+bench's own model of the ring. Each entry written must be the next slot in
+ring order and inside the space that software has released, and no burst may
+cross the ring end or a 4 KiB boundary. Each returned tag must be that of the
+next entry in ring order, and the entry must already be in memory with its
+pass's phase. ``CQ_TAIL`` is compared with the count of returned tags in every
+clock. The front end model gives every entry a random free tag, so tags return
+in an order unrelated to their values, and software checks every entry's
+fields against the order in which the entries were offered.
+
+=================  ============================================  ==========================================
+case               setup                                         checks
+=================  ============================================  ==========================================
+``sizes``          37-entry ring at ``...0F50h`` (first entry    every burst size from 1 to 8, a full
+                   in an upper half, a 4 KiB boundary 11         ring, 2,000 entries in order, every tag
+                   entries in), write latency 1 to 40 clocks,    returned
+                   responses in any order
+``lone_entry``     quiet ring, write latency 20 clocks           address raised within 2 clocks of the
+                                                                 entry being taken, entry and tag
+                                                                 returned
+``latency``        256-entry ring, 300 clocks from the last      four bursts in flight, at least 80
+                   data beat to the response, ready 67% of       completions per 1,000 clocks, contents
+                   clocks on both channels, responses in any     and tags
+                   order
+``error``          as ``latency``, error response on the         ``CQ_ERROR``, ``CQ_TAIL`` at the failing
+                   seventh burst                                 burst's first entry, only earlier tags
+                                                                 returned, no address for 1,000 clocks
+``error_reset``    reset after the error                         slot 0, phase 1, no error bit
+=================  ============================================  ==========================================
+
+The completion rate is measured by the ``latency`` case, where the front end
+model offers an entry in every other clock and software releases every
+written slot in the next clock. Entries passed by ``CQ_TAIL`` are counted over
+20,000 clocks after 2,000 clocks of warm-up. The single-entry writer was
+measured before the change with the same memory settings and a bench that
+offered entries and released slots at the same rates.
+
+==================================================  ===================================
+completion writer                                   completions per 1,000 clocks
+==================================================  ===================================
+one entry in flight                                 3 (65 in 20,000 clocks)
+bursts of up to 8 entries, four bursts in flight    97
+==================================================  ===================================
+
+Four bursts of eight entries per round trip of about 320 clocks allow about
+100 per 1,000 clocks, and the case requires 80.
 
 Limitations
 -----------
@@ -216,5 +302,5 @@ sequencer does not read that bank, and a copy gives way to the sequencer in
 the same way. A sequencer that reads one bank in every clock therefore holds
 off both until it pauses.
 
-The completion writer has one entry in flight, so the completion rate is one
-entry per write round trip to host memory.
+The fetch engine has one burst in flight, so descriptors are fetched at up to
+four per read round trip to host memory.
