@@ -175,11 +175,6 @@ Weaknesses
        restore runs on. Keeping the count from the moment the restore is owed
        until its terminal event would close the gap. Found by reading the
        design, not run.
-   * - aborted programs in the stream build
-     - A program that was asked for its data still needs its whole page on
-       ``s_wdata`` after an abort or an offline, because its buffer is held
-       until the page has arrived. A host that stops sending stalls the
-       buffer and every later page.
    * - stream read-ID bound
      - The limit of four open reads per buffer keeps the head page from
        waiting for a read ID. It matters only when more than six programs
@@ -251,8 +246,13 @@ Weaknesses
        clocks before the assignment was taken, so the model now starts a read
        only after the assignment.
    * - ring interface throughput
-     - One submission burst and one completion write are in flight at a time,
-       so completions are posted at one per host-memory round trip.
+     - One submission burst is in flight at a time, so descriptors are fetched
+       at up to four per host-memory round trip. Completions are written in
+       bursts of up to eight entries with four bursts in flight, 97 per 1,000
+       clocks at 300 clocks of write latency in the ``fe`` suite
+       (``tb_pnf_ring_if``). The top-level ``throughput`` test runs with two
+       clocks of host-memory latency, so sustained reads have not been
+       measured at 300 clocks.
    * - simulation cost
      - The chip runs at about 1,400 to 2,000 clocks per CPU second in
        Verilator with traffic on every channel, and a profile shows no single

@@ -768,16 +768,26 @@ exactly two descriptors held while the front end is stalled. Its
 ``wdata_rate`` case requires each page after the first to cross ``s_wdata`` in
 514 clocks or fewer at full rate. The ``stream_top`` suite runs one
 program and read per channel through the whole stream top, the same review
-case and a sustained-read measurement, checked against the data it sent.
+case, the ``owed_data_after_abort`` case and a sustained-read measurement,
+checked against the data it sent. In ``owed_data_after_abort`` two programs
+have asked for their pages while the host holds the pages back, and then one
+channel is aborted and the other taken offline. Neither program may complete
+in the next 3,000 clocks. The host then sends both pages, both programs must
+complete ABORTED after their last beats, and two programs and two concurrent
+reads on each channel must return their data, with a later command on each
+channel using the buffer of the aborted program.
 
 Unit suites and mutants
 -----------------------
 
 Each unit has its own testbench under ``dv/unit``, listed in
 ``dv/suites.txt`` with the top-level suite, and ``make test`` runs all of them.
-The unit documents give what each suite checks. The ``ram`` suite compares the
-macro tilings that the layout flow uses for large RAMs with the wrappers'
-arrays, as the synthesis document describes.
+The unit documents give what each suite checks. The ring interface bench of
+the ``fe`` suite has five completion cases (``sizes``, ``lone_entry``,
+``latency``, ``error`` and ``error_reset``), which the host units document
+describes with the completion rate that ``latency`` measures. The ``ram``
+suite compares the macro tilings that the layout flow uses for large RAMs with
+the wrappers' arrays, as the synthesis document describes.
 
 ``dv/mutants.csv`` holds 34 one-line RTL faults drawn with ``shuf`` from the
 units' files (``dv/mutant_units.txt``). The first draw gave 30 rows across the

@@ -5,6 +5,7 @@ rtl/cfg/pnf_cfg_chk.sv
 rtl/cfg/pnf_cfg_epoch_chk.sv
 rtl/fe/pnf_fe_chk.sv
 rtl/fe/pnf_stream_if_chk.sv
+rtl/fe/pnf_stream_owed_chk.sv
 rtl/sched/pnf_sched_chk.sv
 rtl/sched/pnf_sched_order_chk.sv
 rtl/dmover/pnf_dmover_chk.sv

@@ -89,7 +89,13 @@ not been asked for its data, so it never holds the stream.
 
 A page that was asked for must be sent in full even if its program is aborted
 or its channel goes offline meanwhile, because the page buffer is released
-only after the whole page has arrived. The program then completes ABORTED.
+only after the whole page has arrived. The block keeps taking an owed page in
+that case as in any other. While any page is owed, a beat offered on
+``s_wdata`` is taken within 4,096 clocks, not counting clocks in which
+``m_rdata`` holds a beat that the host does not take. Once the last beat has
+been taken, the program completes ABORTED without any NAND operation, and its
+page buffer is free for later commands. A host that stops sending an owed page
+holds that buffer, and every page requested after it waits as well.
 
 Read-data stream
 ~~~~~~~~~~~~~~~~

@@ -19,7 +19,9 @@ module                      contents
                             write-data credit and ingress FIFO, burst matching
 ``pnf_stream_rdata``        write-address FIFO, read-data output FIFO, write
                             responses
-``pnf_stream_if_chk``       bound checker
+``pnf_stream_if_chk``       bound checker of the stream interface
+``pnf_stream_owed_chk``     bound checker of aborted programs, on
+                            ``pnf_stream_top``
 ``pnf_stream_top``          ``pnf_core`` with ``HOST_STREAM`` set and
                             ``pnf_stream_if``
 ==========================  =====================================================
@@ -141,8 +143,20 @@ checker                    properties
                            ``tlast`` on the 513th beat only, no metadata read
                            waits on a full request FIFO, page and response FIFOs
                            never pushed when full, a data read never reuses an
-                           open ID, at most one table match
+                           open ID, at most one table match, a beat offered
+                           while a page is owed taken within 4,096 clocks that
+                           ``m_rdata`` does not wait on the host
+``pnf_stream_owed_chk``    a program that holds a buffer, was swept by an abort
+                           or an offline of its channel and has not started on
+                           the NAND completes within 600 clocks of its staged
+                           notice, which is when the scheduler frees its buffer
 =========================  =====================================================
+
+The owed-data checker counts a clock only while a page is owed, a beat is
+offered and not taken, and ``m_rdata`` is not stalled by the host, because the
+data mover can fall behind on its reads while its writes wait for ``m_rdata``.
+``pnf_stream_owed_chk`` watches the assign, staged, dispatch and done records
+between the units inside ``pnf_core``, so it runs only at the stream top.
 
 Unit tests
 ----------
@@ -186,16 +200,18 @@ test                        what it covers
 ==========================  ==========================================================
 
 ``tb_pnf_stream_top`` programs one page on each of the four channels through
-the streams, reads the four pages back and compares every beat and the
-metadata with what was sent. It checks that each read's packets came in slot
-order before its completion and that the PHY models saw no timing error. It
-then runs the review case at the top: an erase on LUN 0 of CE 0, program A to
-another block of that LUN and program B to LUN 1, where B must be asked for
-its data before A. Last, it programs one page on each of the four CEs of every
-channel and reads each page six times, two reads in flight per LUN, with no
-back-pressure on the streams, and measures each channel's data bus busy
-fraction (a DQ data beat in either direction) between the 4th and the 20th
-completion on that channel.
+the streams, reads the four pages back and compares every beat and the metadata
+with what was sent. It checks that each read's packets came in slot order
+before its completion and that the PHY models saw no timing error. It then runs
+the review case at the top: an erase on LUN 0 of CE 0, program A to another
+block of that LUN and program B to LUN 1, where B must be asked for its data
+before A. The ``owed_data_after_abort`` case follows, as the stream build
+section of the verification document describes it, with the completions checked
+to come after the last beat of every requested page. Last, it programs one page
+on each of the four CEs of every channel and reads each page six times, two
+reads in flight per LUN, with no back-pressure on the streams, and measures
+each channel's data bus busy fraction (a DQ data beat in either direction)
+between the 4th and the 20th completion on that channel.
 
 The last run of ``stream_top`` passed all five tests, with the data bus busy
 96.0% of 76,774 clocks on every channel (target 90%).

@@ -4,7 +4,8 @@ module pnf_stream_if_chk
   localparam int unsigned DESC_BITS = $bits(pnf_desc_t),
   localparam int unsigned CQE_BITS = $bits(pnf_cqe_t),
   localparam int unsigned TUSER_W = TAG_W + 1 + SLOT_W,
-  localparam int unsigned NUM_IDS = 1 << HMEM_ID_W
+  localparam int unsigned NUM_IDS = 1 << HMEM_ID_W,
+  localparam int unsigned OWED_WAIT_MAX = 4096
 ) (
   input logic clk,
   input logic rst_n,
@@ -46,10 +47,12 @@ module pnf_stream_if_chk
   input logic [NUM_IDS-1:0] burst_open,
   input logic [NUM_IDS-1:0] burst_match,
   input logic               b_push,
-  input logic               b_push_ready
+  input logic               b_push_ready,
+  input logic               data_owed
 );
 
-  logic [9:0] host_beat_q;
+  logic [9:0]  host_beat_q;
+  logic [12:0] owed_wait_q;
 
   // ports closed in reset
   a_reset_closed: assert property (@(posedge clk)
@@ -87,6 +90,23 @@ module pnf_stream_if_chk
 
   a_host_tlast: assert property (@(posedge clk) disable iff (!rst_n)
     s_wdata_tvalid && s_wdata_tready |-> s_wdata_tlast == (host_beat_q == 10'd512));
+
+  // owed data keeps moving
+  // A beat that was asked for is taken within OWED_WAIT_MAX clocks, whatever
+  // became of its program. Clocks in which the host holds back m_rdata are not
+  // counted, because the data mover may then wait for its own writes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_wait_q <= '0;
+    end else if (!data_owed || !s_wdata_tvalid || s_wdata_tready) begin
+      owed_wait_q <= '0;
+    end else if (!(m_rdata_tvalid && !m_rdata_tready)) begin
+      owed_wait_q <= owed_wait_q + 13'd1;
+    end
+  end
+
+  a_owed_taken: assert property (@(posedge clk) disable iff (!rst_n)
+    32'(owed_wait_q) < OWED_WAIT_MAX);
 
   // queues never overrun
   a_request_room: assert property (@(posedge clk) disable iff (!rst_n)
@@ -145,5 +165,6 @@ bind pnf_stream_if pnf_stream_if_chk u_stream_if_chk (
   .burst_open          (u_wdata.burst_open_q),
   .burst_match         (u_wdata.match),
   .b_push              (u_rdata.out_fire && u_rdata.out_head.last),
-  .b_push_ready        (u_rdata.b_push_ready)
+  .b_push_ready        (u_rdata.b_push_ready),
+  .data_owed           (u_wdata.credit_q != '0)
 );

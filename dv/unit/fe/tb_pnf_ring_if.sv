@@ -777,7 +777,7 @@ module tb_pnf_ring_if;
       check("lone_entry_tag", tags_returned == 1 && tag_errors == 0 && cqe_errors == 0);
     end
 
-    // 300 clocks of write latency with back-pressure: several bursts in flight and the rate
+    // several bursts in flight at 300 clocks of write latency, and the rate
     restart(64'h0000_0004_0000_0FF0, 256);
     write_latency = 300;
     b_any_order = 1'b1;
@@ -803,8 +803,7 @@ module tb_pnf_ring_if;
           $sformatf("%0d errors, %0d left", cqe_errors + tag_errors + burst_rule_errors,
                     cqe_posted.size()));
 
-    // an error response on one of several bursts in flight: the tail stops at that burst's
-    // first entry, the bursts before it still count, and nothing more is written
+    // error response on one of several bursts in flight
     restart(64'h0000_0004_0000_0FF0, 256);
     write_latency = 300;
     b_any_order = 1'b1;

@@ -20,6 +20,7 @@ module tb_pnf_stream_top;
   logic [AXIL_ADDR_W-1:0] s_axil_awaddr;
   logic                   s_axil_wvalid;
   logic                   s_axil_wready;
+  logic [31:0]            s_axil_wdata;
   logic                   s_axil_bvalid;
   logic [1:0]             s_axil_bresp;
   logic                   s_axil_arvalid;
@@ -71,7 +72,7 @@ module tb_pnf_stream_top;
     .s_axil_awprot   (3'd0),
     .s_axil_wvalid   (s_axil_wvalid),
     .s_axil_wready   (s_axil_wready),
-    .s_axil_wdata    (32'd0),
+    .s_axil_wdata    (s_axil_wdata),
     .s_axil_wstrb    (4'hF),
     .s_axil_bvalid   (s_axil_bvalid),
     .s_axil_bready   (1'b1),
@@ -159,10 +160,30 @@ module tb_pnf_stream_top;
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  assign s_axil_awvalid = 1'b0;
-  assign s_axil_awaddr = '0;
-  assign s_axil_wvalid = 1'b0;
   assign s_axil_arvalid = 1'b0;
+
+  task automatic reg_write(int addr, logic [31:0] data);
+    bit address_taken;
+    bit data_taken;
+    @(negedge clk);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = AXIL_ADDR_W'(addr);
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = data;
+    address_taken = 1'b0;
+    data_taken = 1'b0;
+    while (!(address_taken && data_taken)) begin
+      @(posedge clk);
+      address_taken |= s_axil_awready;
+      data_taken |= s_axil_wready;
+      @(negedge clk);
+      if (address_taken) s_axil_awvalid = 1'b0;
+      if (data_taken) s_axil_wvalid = 1'b0;
+    end
+    while (!s_axil_bvalid) @(posedge clk);
+    if (s_axil_bresp != 2'b00) error($sformatf("register write to %0h answered %0d", addr, s_axil_bresp));
+    @(posedge clk);
+  endtask
 
   int errors;
   int passed;
@@ -190,9 +211,14 @@ module tb_pnf_stream_top;
   pnf_cqe_t done[int];
 
   bit full_ready;
+  bit page_owed[NUM_TAGS];
+  longint unsigned page_end_cycle[NUM_TAGS];
+  longint unsigned done_cycle[NUM_TAGS];
+  bit wdata_hold;
 
   initial m_cmpl_tready = 1'b0;
   initial full_ready = 1'b0;
+  initial wdata_hold = 1'b0;
 
   always @(posedge clk) begin
     pnf_cqe_t entry;
@@ -202,6 +228,7 @@ module tb_pnf_stream_top;
       if (entry.status == ST_DATA_REQUEST) begin
         requests.push_back(entry.tag);
         request_log.push_back(entry.tag);
+        page_owed[entry.tag] = 1'b1;
         if (entry.cid != 16'(tag_cid[entry.tag])) begin
           error($sformatf("data request for tag %0d carries cid %0h", entry.tag, entry.cid));
         end
@@ -209,7 +236,11 @@ module tb_pnf_stream_top;
         if (entry.cid != 16'(tag_cid[entry.tag])) begin
           error($sformatf("completion of tag %0d carries cid %0h", entry.tag, entry.cid));
         end
+        if (page_owed[entry.tag]) begin
+          error($sformatf("completion of tag %0d before the last beat of its page", entry.tag));
+        end
         done[entry.tag] = entry;
+        done_cycle[entry.tag] = cycle;
       end
     end
   end
@@ -228,6 +259,8 @@ module tb_pnf_stream_top;
     if (s_wdata_tvalid && s_wdata_tready) begin
       if (wdata_beat == PAGE_BEATS - 1) begin
         wdata_beat = 0;
+        page_owed[requests[0]] = 1'b0;
+        page_end_cycle[requests[0]] = cycle;
         void'(requests.pop_front());
       end else begin
         wdata_beat++;
@@ -235,7 +268,7 @@ module tb_pnf_stream_top;
     end
     if (s_wdata_tvalid && !s_wdata_tready) begin
       // hold the offer
-    end else if (requests.size() != 0 && $urandom_range(3) != 0) begin
+    end else if (requests.size() != 0 && !wdata_hold && $urandom_range(3) != 0) begin
       s_wdata_tvalid <= 1'b1;
       s_wdata_tdata <= page_word(tag_cid[requests[0]], wdata_beat);
       s_wdata_tlast <= (wdata_beat == PAGE_BEATS - 1);
@@ -290,6 +323,16 @@ module tb_pnf_stream_top;
     end
   end
 
+  // page buffer given to each tag, to see which later commands reuse one
+  int tag_buffer[NUM_TAGS];
+
+  always @(posedge clk) begin
+    if (u_dut.u_core.sched_dmover_assign_valid && u_dut.u_core.dmover_sched_assign_ready) begin
+      tag_buffer[u_dut.u_core.sched_dmover_assign.tag] = 2 * int'(u_dut.u_core.sched_dmover_assign.ch)
+          + int'(u_dut.u_core.sched_dmover_assign.buf_id);
+    end
+  end
+
   // host: commands, tags tracked from the pool order
   int next_tag;
 
@@ -331,6 +374,21 @@ module tb_pnf_stream_top;
     end
   endtask
 
+  task automatic wait_status(int tag, pnf_status_e status, string what);
+    int clocks;
+    clocks = 0;
+    while (!done.exists(tag) && clocks < TIMEOUT) begin
+      @(posedge clk);
+      clocks++;
+    end
+    if (!done.exists(tag)) begin
+      error($sformatf("%s (tag %0d) did not complete", what, tag));
+    end else if (done[tag].status != status) begin
+      error($sformatf("%s (tag %0d) completed with status %0d, expected %0d", what, tag,
+                      done[tag].status, status));
+    end
+  endtask
+
   task automatic finish_test(string name);
     if (errors == 0) begin
       passed++;
@@ -355,6 +413,10 @@ module tb_pnf_stream_top;
     next_tag = 0;
     s_cmd_tvalid = 1'b0;
     s_cmd_tdata = '0;
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr = '0;
+    s_axil_wvalid = 1'b0;
+    s_axil_wdata = '0;
     rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
@@ -396,6 +458,81 @@ module tb_pnf_stream_top;
       error($sformatf("data requests %p, expected B (%0d) before A (%0d)", request_log, tag_b, tag_a));
     end
     finish_test("review_erase_then_programs");
+
+    // a program on channel 1 and one on channel 2 have asked for their pages while the
+    // host holds them back; channel 1 is aborted and channel 2 taken offline
+    begin
+      localparam int unsigned CH_BASE = 32'h1000;
+      localparam int unsigned CH_STRIDE = 32'h20;
+      int abort_tag;
+      int offline_tag;
+      int old_buffer[2];
+      int later_program[2][2];
+      int later_read[2][2];
+      bit reused;
+      wdata_hold = 1'b1;
+      send(OPC_PROGRAM, 1, 0, 0, 50, 1, 16'h500, abort_tag);
+      send(OPC_PROGRAM, 2, 0, 0, 50, 1, 16'h501, offline_tag);
+      clocks = 0;
+      while (!(page_owed[abort_tag] && page_owed[offline_tag]) && clocks < TIMEOUT) begin
+        @(posedge clk);
+        clocks++;
+      end
+      if (!(page_owed[abort_tag] && page_owed[offline_tag])) begin
+        error("the two programs did not ask for their data");
+      end
+      old_buffer[0] = tag_buffer[abort_tag];
+      old_buffer[1] = tag_buffer[offline_tag];
+      reg_write(CH_BASE + CH_STRIDE * 1 + 4, 32'h0000_0001);
+      reg_write(CH_BASE + CH_STRIDE * 2, 32'h0000_0F01);
+      repeat (3000) @(posedge clk);
+      if (done.exists(abort_tag) || done.exists(offline_tag)) begin
+        error("a program completed while its page was still owed");
+      end
+
+      // the host delivers both pages, slowly
+      wdata_hold = 1'b0;
+      wait_status(abort_tag, ST_ABORTED, "program on the aborted channel");
+      wait_status(offline_tag, ST_ABORTED, "program on the offline channel");
+      $display("OWED aborted program completed %0d clocks after its last beat, offline program %0d",
+               done_cycle[abort_tag] - page_end_cycle[abort_tag],
+               done_cycle[offline_tag] - page_end_cycle[offline_tag]);
+      reg_write(CH_BASE + CH_STRIDE * 2, 32'h0000_0F00);
+
+      // two programs and then two reads at once on each channel use both buffers
+      for (int k = 0; k < 2; k++) begin
+        for (int p = 0; p < 2; p++) begin
+          send(OPC_PROGRAM, 1 + k, 1 + p, 0, 51, 2, 16'h510 + 4 * k + p, later_program[k][p]);
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        for (int p = 0; p < 2; p++) begin
+          wait_done(later_program[k][p], $sformatf("program after the abort on channel %0d", 1 + k));
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        for (int p = 0; p < 2; p++) begin
+          send(OPC_READ, 1 + k, 1 + p, 0, 51, 2, 16'h520 + 4 * k + p, later_read[k][p]);
+          rdata_source[later_read[k][p]] = 16'h510 + 4 * k + p;
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        reused = 1'b0;
+        for (int p = 0; p < 2; p++) begin
+          wait_done(later_read[k][p], $sformatf("read after the abort on channel %0d", 1 + k));
+          if (rdata_expect_slot[later_read[k][p]] != SLOTS_PER_PAGE || !rdata_meta[later_read[k][p]]) begin
+            error($sformatf("read after the abort on channel %0d sent %0d slots", 1 + k,
+                            rdata_expect_slot[later_read[k][p]]));
+          end
+          reused |= (tag_buffer[later_program[k][p]] == old_buffer[k]) ||
+                    (tag_buffer[later_read[k][p]] == old_buffer[k]);
+        end
+        if (!reused) begin
+          error($sformatf("no later command on channel %0d used buffer %0d", 1 + k, old_buffer[k]));
+        end
+      end
+    end
+    finish_test("owed_data_after_abort");
 
     // sustained reads, four LUNs per channel on separate CEs, two in flight
     // per LUN, bus busy measured between the 4th and the 20th completion
