@@ -213,5 +213,5 @@ reads in flight per LUN, with no back-pressure on the streams, and measures
 each channel's data bus busy fraction (a DQ data beat in either direction)
 between the 4th and the 20th completion on that channel.
 
-The last run of ``stream_top`` passed all five tests, with the data bus busy
+The last run of ``stream_top`` passed all six tests, with the data bus busy
 96.0% of 76,774 clocks on every channel (target 90%).

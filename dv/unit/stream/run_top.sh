@@ -27,7 +27,7 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} -j "${PNF_BUILD_JOBS:-2}"
 }
 [ "$build_only" -eq 1 ] && exit 0
 "$build/obj/tb" +verilator+seed+1 +verilator+rand+reset+2 +verilator+coverage+file+"$build/run.dat" > "$build/run.log" 2>&1
-grep -E "^(PASS|FAIL|THROUGHPUT|OWED)" "$build/run.log"
+grep -E "^(PASS|FAIL|THROUGHPUT)" "$build/run.log"
 result=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/run.log" | tail -n 1)
 if [ -z "$result" ] || grep -q "%Error" "$build/run.log"; then
   grep -m 5 "%Error" "$build/run.log"

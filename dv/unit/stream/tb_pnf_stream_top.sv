@@ -212,8 +212,6 @@ module tb_pnf_stream_top;
 
   bit full_ready;
   bit page_owed[NUM_TAGS];
-  longint unsigned page_end_cycle[NUM_TAGS];
-  longint unsigned done_cycle[NUM_TAGS];
   bit wdata_hold;
 
   initial m_cmpl_tready = 1'b0;
@@ -240,7 +238,6 @@ module tb_pnf_stream_top;
           error($sformatf("completion of tag %0d before the last beat of its page", entry.tag));
         end
         done[entry.tag] = entry;
-        done_cycle[entry.tag] = cycle;
       end
     end
   end
@@ -260,7 +257,6 @@ module tb_pnf_stream_top;
       if (wdata_beat == PAGE_BEATS - 1) begin
         wdata_beat = 0;
         page_owed[requests[0]] = 1'b0;
-        page_end_cycle[requests[0]] = cycle;
         void'(requests.pop_front());
       end else begin
         wdata_beat++;
@@ -494,9 +490,6 @@ module tb_pnf_stream_top;
       wdata_hold = 1'b0;
       wait_status(abort_tag, ST_ABORTED, "program on the aborted channel");
       wait_status(offline_tag, ST_ABORTED, "program on the offline channel");
-      $display("OWED aborted program completed %0d clocks after its last beat, offline program %0d",
-               done_cycle[abort_tag] - page_end_cycle[abort_tag],
-               done_cycle[offline_tag] - page_end_cycle[offline_tag]);
       reg_write(CH_BASE + CH_STRIDE * 2, 32'h0000_0F00);
 
       // two programs and then two reads at once on each channel use both buffers
