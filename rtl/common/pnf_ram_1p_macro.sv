@@ -1,4 +1,5 @@
-// one-port ram tiled from 256 x 256 macros, rows by depth and columns by width
+// one-port ram tiled from 256 x 256 macros, or from 256 x 32 macros when 32 bits are enough, rows
+// by depth and columns by width
 module pnf_ram_1p_macro #(
   parameter int unsigned DEPTH = 576,
   parameter int unsigned WIDTH = 256,
@@ -12,8 +13,9 @@ module pnf_ram_1p_macro #(
   output logic [WIDTH-1:0]  ram_rdata
 );
 
+  localparam bit NARROW = (WIDTH <= 32);
   localparam int unsigned MACRO_DEPTH = 256;
-  localparam int unsigned MACRO_WIDTH = 256;
+  localparam int unsigned MACRO_WIDTH = NARROW ? 32 : 256;
   localparam int unsigned MACRO_ADDR_W = 8;
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -40,14 +42,25 @@ module pnf_ram_1p_macro #(
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar c = 0; c < COLS; c++) begin : g_col
-      fakeram7_256x256 u_macro (
-        .clk    (clk),
-        .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-        .we_in  (ram_we),
-        .ce_in  (ram_en && (row == ROW_W'(r))),
-        .addr_in(addr_wide[MACRO_ADDR_W-1:0]),
-        .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH])
-      );
+      if (NARROW) begin : g_narrow
+        fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .we_in  (ram_we),
+          .ce_in  (ram_en && (row == ROW_W'(r))),
+          .addr_in(addr_wide[MACRO_ADDR_W-1:0]),
+          .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end else begin : g_wide
+        fakeram7_256x256 u_macro (
+          .clk    (clk),
+          .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .we_in  (ram_we),
+          .ce_in  (ram_en && (row == ROW_W'(r))),
+          .addr_in(addr_wide[MACRO_ADDR_W-1:0]),
+          .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
     end
   end
 

@@ -11,6 +11,7 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno
   "$root/rtl/common/pnf_ram_1p_macro.sv" \
   "$root/rtl/common/pnf_ram_1r1w_macro.sv" \
   "$root/syn/macros/fakeram7_256x256.sv" \
+  "$root/syn/macros/fakeram7_256x32.sv" \
   "$root/syn/macros/fakeregfile_128x64.sv" \
   "$here/tb_pnf_ram.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; echo "build failed"; exit 2; }
 "$build/obj/tb" +verilator+coverage+file+"$build/sim.dat" > "$build/sim.log" 2>&1

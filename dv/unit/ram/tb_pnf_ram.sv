@@ -6,9 +6,9 @@ module tb_pnf_ram;
   localparam int NUM_1R1W = 6;
   localparam int DEPTHS_1R1W [NUM_1R1W] = '{256, 256, 72, 256, 256, 256};
   localparam int WIDTHS_1R1W [NUM_1R1W] = '{512, 32, 262, 68, 61, 21};
-  localparam int NUM_1P = 3;
-  localparam int DEPTHS_1P [NUM_1P] = '{576, 256, 128};
-  localparam int WIDTHS_1P [NUM_1P] = '{256, 256, 256};
+  localparam int NUM_1P = 4;
+  localparam int DEPTHS_1P [NUM_1P] = '{576, 256, 128, 256};
+  localparam int WIDTHS_1P [NUM_1P] = '{256, 256, 256, 32};
   localparam int CYCLES = 40000;
 
   logic clk;
