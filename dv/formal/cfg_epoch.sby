@@ -16,9 +16,9 @@ transfers: abc pdr
 cover: smtbmc yices
 
 [script]
-banks: read_slang pnf_pkg.sv pnf_seq_default_pkg.sv pnf_cfg_pkg.sv pnf_ram_1r1w_free.sv pnf_cfg_chan.sv pnf_cfg.sv pnf_cfg_epoch_fv.sv --top pnf_cfg_epoch_fv -G CHECK_TRANSFERS=0
-transfers: read_slang pnf_pkg.sv pnf_seq_default_pkg.sv pnf_cfg_pkg.sv pnf_ram_1r1w_free.sv pnf_cfg_chan.sv pnf_cfg.sv pnf_cfg_epoch_fv.sv --top pnf_cfg_epoch_fv -G CHECK_BANKS=0
-cover: read_slang pnf_pkg.sv pnf_seq_default_pkg.sv pnf_cfg_pkg.sv pnf_ram_1r1w_free.sv pnf_cfg_chan.sv pnf_cfg.sv pnf_cfg_epoch_fv.sv --top pnf_cfg_epoch_fv
+banks: read_slang pnf_pkg.sv pnf_seq_default_pkg.sv pnf_cfg_pkg.sv pnf_ram_1p_free.sv pnf_ram_1r1w_free.sv pnf_cfg_chan.sv pnf_cfg.sv pnf_cfg_epoch_fv.sv --top pnf_cfg_epoch_fv -G CHECK_TRANSFERS=0
+transfers: read_slang pnf_pkg.sv pnf_seq_default_pkg.sv pnf_cfg_pkg.sv pnf_ram_1p_free.sv pnf_ram_1r1w_free.sv pnf_cfg_chan.sv pnf_cfg.sv pnf_cfg_epoch_fv.sv --top pnf_cfg_epoch_fv -G CHECK_BANKS=0
+cover: read_slang pnf_pkg.sv pnf_seq_default_pkg.sv pnf_cfg_pkg.sv pnf_ram_1p_free.sv pnf_ram_1r1w_free.sv pnf_cfg_chan.sv pnf_cfg.sv pnf_cfg_epoch_fv.sv --top pnf_cfg_epoch_fv
 prep -top pnf_cfg_epoch_fv
 async2sync
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
@@ -29,6 +29,7 @@ opt_clean
 rtl/common/pnf_pkg.sv
 rtl/common/pnf_seq_default_pkg.sv
 rtl/cfg/pnf_cfg_pkg.sv
+dv/formal/pnf_ram_1p_free.sv
 dv/formal/pnf_ram_1r1w_free.sv
 rtl/cfg/pnf_cfg_chan.sv
 rtl/cfg/pnf_cfg.sv

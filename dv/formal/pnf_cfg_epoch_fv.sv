@@ -208,7 +208,8 @@ module pnf_cfg_epoch_fv
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ram_write
     for (genvar b = 0; b < 2; b++) begin : g_bank
-      assign ram_write[c][b] = u_cfg.g_chan[c].u_chan.seq_ram_we[b]
+      assign ram_write[c][b] = (u_cfg.g_chan[c].u_chan.seq_ram_en && u_cfg.g_chan[c].u_chan.seq_ram_we
+                                && (u_cfg.g_chan[c].u_chan.seq_ram_addr[SEQ_PC_W] == 1'(b)))
                              || u_cfg.g_chan[c].u_chan.retry_ram_we[b];
     end
   end

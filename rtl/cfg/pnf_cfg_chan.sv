@@ -44,10 +44,12 @@ module pnf_cfg_chan
   output logic [31:0]             cfg_seq_retry_data
 );
 
-  localparam int unsigned SEQ_ADDR_W = SEQ_PC_W;
+  localparam int unsigned SEQ_RAM_DEPTH = 2 * SEQ_DEPTH;
+  localparam int unsigned SEQ_ADDR_W = SEQ_PC_W + 1;
   localparam int unsigned RETRY_ADDR_W = CLUN_W + RETRY_STEP_W;
   localparam int unsigned RETRY_DEPTH = LUNS_PER_CH * RETRY_STEPS;
-  localparam int unsigned INIT_COUNT_W = RETRY_ADDR_W + 1;
+  localparam int unsigned INIT_DEPTH = (RETRY_DEPTH > SEQ_RAM_DEPTH) ? RETRY_DEPTH : SEQ_RAM_DEPTH;
+  localparam int unsigned INIT_COUNT_W = $clog2(INIT_DEPTH) + 1;
 
   typedef enum logic [2:0] {
     ST_INIT,
@@ -82,33 +84,35 @@ module pnf_cfg_chan
   logic shadow_busy;
   logic target_bank;
 
-  // ram ports
-  logic                    seq_ram_we [2];
-  logic [SEQ_ADDR_W-1:0]   seq_ram_waddr;
+  // ram ports, both sequence banks in one ram with the bank in the top address bit
+  logic                    seq_ram_en;
+  logic                    seq_ram_we;
+  logic [SEQ_ADDR_W-1:0]   seq_ram_addr;
   logic [31:0]             seq_ram_wdata;
-  logic                    seq_ram_re [2];
-  logic [SEQ_ADDR_W-1:0]   seq_ram_raddr [2];
-  logic [31:0]             seq_ram_rdata [2];
+  logic [31:0]             seq_ram_rdata;
+  logic                    seq_port_free;
   logic                    retry_ram_we [2];
   logic [RETRY_ADDR_W-1:0] retry_ram_waddr;
   logic [31:0]             retry_ram_wdata;
   logic                    retry_ram_re [2];
   logic [RETRY_ADDR_W-1:0] retry_ram_raddr [2];
   logic [31:0]             retry_ram_rdata [2];
-  logic                    seq_rdata_bank_q;
   logic                    retry_rdata_bank_q;
 
   // init and copy
   logic [INIT_COUNT_W-1:0] init_count_q;
   logic                    init_seq_we;
   logic                    init_retry_we;
-  logic [SEQ_ADDR_W:0]     copy_seq_index_q;
+  logic [SEQ_PC_W:0]       copy_seq_index_q;
   logic [RETRY_ADDR_W:0]   copy_retry_index_q;
   logic                    copy_seq_read;
+  logic                    copy_seq_write;
   logic                    copy_retry_read;
-  logic                    copy_seq_write_q;
+  logic                    copy_seq_fresh_q;
+  logic                    copy_seq_held_q;
+  logic [31:0]             copy_seq_data_q;
   logic                    copy_retry_write_q;
-  logic [SEQ_ADDR_W-1:0]   copy_seq_waddr_q;
+  logic [SEQ_PC_W-1:0]     copy_seq_waddr_q;
   logic [RETRY_ADDR_W-1:0] copy_retry_waddr_q;
   logic                    copy_done;
   logic                    copy_start;
@@ -116,6 +120,7 @@ module pnf_cfg_chan
   // access decode
   pnf_bank_area_e area;
   logic           ram_port_free;
+  logic           seq_area;
   logic           access_error;
   logic           access_ram_read;
   logic           access_ram_wait;
@@ -131,6 +136,11 @@ module pnf_cfg_chan
   assign shadow_busy = sched_cfg_bank_busy[shadow_bank];
   assign target_bank = req_active_q ? active_bank : shadow_bank;
   assign area = req_bank_q ? bank_area(req_word_q) : BANK_AREA_NONE;
+  assign seq_area = (area == BANK_AREA_SEQ);
+
+  // The sequencer never fetches in two clocks in a row, so every other user of the table port
+  // waits at most one clock.
+  assign seq_port_free = !seq_cfg_mi_req;
 
   // request latch
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,8 +168,8 @@ module pnf_cfg_chan
     ctrl_write = 1'b0;
     commit = 1'b0;
     copy_start = 1'b0;
-    if (area == BANK_AREA_SEQ) begin
-      ram_port_free = !(seq_cfg_mi_req && (seq_cfg_mi_bank == target_bank));
+    if (seq_area) begin
+      ram_port_free = seq_port_free;
     end else begin
       ram_port_free = !(seq_cfg_retry_req && (seq_cfg_retry_bank == target_bank));
     end
@@ -207,6 +217,7 @@ module pnf_cfg_chan
       access_error = 1'b1;
     end else if (req_write_q) begin
       access_error = req_active_q || shadow_busy;
+      access_ram_wait = seq_area && !access_error && !seq_port_free;
     end else begin
       unique case (area)
         BANK_AREA_PROFILE: access_rdata = profile_read(profile_q[target_bank],
@@ -228,7 +239,7 @@ module pnf_cfg_chan
     end else begin
       unique case (state_q)
         ST_INIT: begin
-          if (init_count_q == INIT_COUNT_W'(RETRY_DEPTH - 1)) begin
+          if (init_count_q == INIT_COUNT_W'(INIT_DEPTH - 1)) begin
             state_q <= ST_IDLE;
           end
         end
@@ -267,8 +278,7 @@ module pnf_cfg_chan
       resp_error_q <= access_error;
       resp_rdata_q <= access_rdata;
     end else if (state_q == ST_RAM_DATA) begin
-      resp_rdata_q <= (area == BANK_AREA_SEQ) ? seq_ram_rdata[target_bank]
-                                               : retry_ram_rdata[target_bank];
+      resp_rdata_q <= seq_area ? seq_ram_rdata : retry_ram_rdata[target_bank];
     end
   end
 
@@ -304,7 +314,7 @@ module pnf_cfg_chan
   logic bank_write;
 
   assign bank_copy = (state_q == ST_ACCESS) && copy_start;
-  assign bank_write = (state_q == ST_ACCESS) && req_write_q && !access_error;
+  assign bank_write = (state_q == ST_ACCESS) && req_write_q && !access_error && !access_ram_wait;
 
   // each bank loads from its own flops or from the other bank, never through a bank mux, so
   // synthesis can fold every hold path into the flop enable
@@ -349,22 +359,27 @@ module pnf_cfg_chan
     end
   end
 
-  assign init_seq_we = (state_q == ST_INIT) && (init_count_q < INIT_COUNT_W'(SEQ_DEPTH));
-  assign init_retry_we = (state_q == ST_INIT);
+  assign init_seq_we = (state_q == ST_INIT) && (init_count_q < INIT_COUNT_W'(SEQ_RAM_DEPTH));
+  assign init_retry_we = (state_q == ST_INIT) && (init_count_q < INIT_COUNT_W'(RETRY_DEPTH));
 
-  // copy engine, active to shadow, using free read clocks only
-  assign copy_seq_read = (state_q == ST_COPY) && !copy_seq_index_q[SEQ_ADDR_W] &&
-                         !(seq_cfg_mi_req && (seq_cfg_mi_bank == active_bank));
+  // copy engine, active to shadow, in clocks the sequencer leaves free
+  // A sequence word takes a read and a write clock on the one port. When a fetch takes the clock
+  // after the read, the word is held in copy_seq_data_q, because the fetch replaces the ram output.
+  assign copy_seq_write = (state_q == ST_COPY) && seq_port_free
+                          && (copy_seq_fresh_q || copy_seq_held_q);
+  assign copy_seq_read = (state_q == ST_COPY) && seq_port_free && !copy_seq_fresh_q
+                         && !copy_seq_held_q && !copy_seq_index_q[SEQ_PC_W];
   assign copy_retry_read = (state_q == ST_COPY) && !copy_retry_index_q[RETRY_ADDR_W] &&
                            !(seq_cfg_retry_req && (seq_cfg_retry_bank == active_bank));
-  assign copy_done = copy_seq_index_q[SEQ_ADDR_W] && copy_retry_index_q[RETRY_ADDR_W] &&
-                     !copy_seq_write_q && !copy_retry_write_q;
+  assign copy_done = copy_seq_index_q[SEQ_PC_W] && copy_retry_index_q[RETRY_ADDR_W] &&
+                     !copy_seq_fresh_q && !copy_seq_held_q && !copy_retry_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_seq_index_q <= '0;
       copy_retry_index_q <= '0;
-      copy_seq_write_q <= 1'b0;
+      copy_seq_fresh_q <= 1'b0;
+      copy_seq_held_q <= 1'b0;
       copy_retry_write_q <= 1'b0;
       copy_seq_waddr_q <= '0;
       copy_retry_waddr_q <= '0;
@@ -374,16 +389,17 @@ module pnf_cfg_chan
         copy_retry_index_q <= '0;
       end else begin
         if (copy_seq_read) begin
-          copy_seq_index_q <= copy_seq_index_q + (SEQ_ADDR_W + 1)'(1);
+          copy_seq_index_q <= copy_seq_index_q + (SEQ_PC_W + 1)'(1);
         end
         if (copy_retry_read) begin
           copy_retry_index_q <= copy_retry_index_q + (RETRY_ADDR_W + 1)'(1);
         end
       end
-      copy_seq_write_q <= copy_seq_read;
+      copy_seq_fresh_q <= copy_seq_read;
+      copy_seq_held_q <= (copy_seq_held_q || copy_seq_fresh_q) && !copy_seq_write;
       copy_retry_write_q <= copy_retry_read;
       if (copy_seq_read) begin
-        copy_seq_waddr_q <= copy_seq_index_q[SEQ_ADDR_W-1:0];
+        copy_seq_waddr_q <= copy_seq_index_q[SEQ_PC_W-1:0];
       end
       if (copy_retry_read) begin
         copy_retry_waddr_q <= copy_retry_index_q[RETRY_ADDR_W-1:0];
@@ -391,100 +407,110 @@ module pnf_cfg_chan
     end
   end
 
-  // ram write ports
+  always_ff @(posedge clk) begin
+    if (copy_seq_fresh_q && !copy_seq_write) begin
+      copy_seq_data_q <= seq_ram_rdata;
+    end
+  end
+
+  // sequence table port, the sequencer first
+  always_comb begin
+    seq_ram_en = 1'b0;
+    seq_ram_we = 1'b0;
+    seq_ram_addr = {seq_cfg_mi_bank, seq_cfg_mi_pc};
+    seq_ram_wdata = req_wdata_q;
+
+    if (seq_cfg_mi_req) begin
+      seq_ram_en = 1'b1;
+    end else if (init_seq_we) begin
+      seq_ram_en = 1'b1;
+      seq_ram_we = 1'b1;
+      seq_ram_addr = init_count_q[SEQ_ADDR_W-1:0];
+      seq_ram_wdata = pnf_seq_default_pkg::default_mi(init_count_q[SEQ_PC_W-1:0]);
+    end else if (copy_seq_write) begin
+      seq_ram_en = 1'b1;
+      seq_ram_we = 1'b1;
+      seq_ram_addr = {shadow_bank, copy_seq_waddr_q};
+      seq_ram_wdata = copy_seq_fresh_q ? seq_ram_rdata : copy_seq_data_q;
+    end else if (copy_seq_read) begin
+      seq_ram_en = 1'b1;
+      seq_ram_addr = {active_bank, copy_seq_index_q[SEQ_PC_W-1:0]};
+    end else if ((state_q == ST_ACCESS) && seq_area && req_write_q && !access_error) begin
+      seq_ram_en = 1'b1;
+      seq_ram_we = 1'b1;
+      seq_ram_addr = {shadow_bank, req_word_q[SEQ_PC_W-1:0]};
+    end else if ((state_q == ST_ACCESS) && seq_area && access_ram_read) begin
+      seq_ram_en = 1'b1;
+      seq_ram_addr = {target_bank, req_word_q[SEQ_PC_W-1:0]};
+    end
+  end
+
+  // retry table write ports
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      seq_ram_we[b] = 1'b0;
       retry_ram_we[b] = 1'b0;
     end
-    seq_ram_waddr = req_word_q[SEQ_ADDR_W-1:0];
-    seq_ram_wdata = req_wdata_q;
     retry_ram_waddr = req_word_q[RETRY_ADDR_W-1:0];
     retry_ram_wdata = req_wdata_q;
 
     if (state_q == ST_INIT) begin
-      seq_ram_waddr = init_count_q[SEQ_ADDR_W-1:0];
-      seq_ram_wdata = pnf_seq_default_pkg::default_mi(init_count_q[SEQ_ADDR_W-1:0]);
       retry_ram_waddr = init_count_q[RETRY_ADDR_W-1:0];
       retry_ram_wdata = '0;
       for (int b = 0; b < 2; b++) begin
-        seq_ram_we[b] = init_seq_we;
         retry_ram_we[b] = init_retry_we;
       end
     end else if (state_q == ST_COPY) begin
-      seq_ram_waddr = copy_seq_waddr_q;
-      seq_ram_wdata = seq_ram_rdata[active_bank];
       retry_ram_waddr = copy_retry_waddr_q;
       retry_ram_wdata = retry_ram_rdata[active_bank];
-      seq_ram_we[shadow_bank] = copy_seq_write_q;
       retry_ram_we[shadow_bank] = copy_retry_write_q;
     end else if ((state_q == ST_ACCESS) && req_write_q && !access_error) begin
-      seq_ram_we[shadow_bank] = (area == BANK_AREA_SEQ);
       retry_ram_we[shadow_bank] = (area == BANK_AREA_RETRY);
     end
   end
 
-  // ram read ports, the sequencer always wins
+  // retry table read ports, the sequencer always wins
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      seq_ram_re[b] = seq_cfg_mi_req && (seq_cfg_mi_bank == 1'(b));
-      seq_ram_raddr[b] = seq_cfg_mi_pc;
       retry_ram_re[b] = seq_cfg_retry_req && (seq_cfg_retry_bank == 1'(b));
       retry_ram_raddr[b] = {seq_cfg_retry_lun, seq_cfg_retry_step};
     end
 
-    if (copy_seq_read) begin
-      seq_ram_re[active_bank] = 1'b1;
-      seq_ram_raddr[active_bank] = copy_seq_index_q[SEQ_ADDR_W-1:0];
-    end
     if (copy_retry_read) begin
       retry_ram_re[active_bank] = 1'b1;
       retry_ram_raddr[active_bank] = copy_retry_index_q[RETRY_ADDR_W-1:0];
     end
 
-    if ((state_q == ST_ACCESS) && access_ram_read) begin
-      if (area == BANK_AREA_SEQ) begin
-        seq_ram_re[target_bank] = 1'b1;
-        seq_ram_raddr[target_bank] = req_word_q[SEQ_ADDR_W-1:0];
-      end else begin
-        retry_ram_re[target_bank] = 1'b1;
-        retry_ram_raddr[target_bank] = req_word_q[RETRY_ADDR_W-1:0];
-      end
+    if ((state_q == ST_ACCESS) && access_ram_read && !seq_area) begin
+      retry_ram_re[target_bank] = 1'b1;
+      retry_ram_raddr[target_bank] = req_word_q[RETRY_ADDR_W-1:0];
     end
   end
 
-  // sequencer data bank, one clock behind the request
+  // retry data bank, one clock behind the request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_rdata_bank_q <= 1'b0;
       retry_rdata_bank_q <= 1'b0;
-    end else begin
-      if (seq_cfg_mi_req) begin
-        seq_rdata_bank_q <= seq_cfg_mi_bank;
-      end
-      if (seq_cfg_retry_req) begin
-        retry_rdata_bank_q <= seq_cfg_retry_bank;
-      end
+    end else if (seq_cfg_retry_req) begin
+      retry_rdata_bank_q <= seq_cfg_retry_bank;
     end
   end
 
-  assign cfg_seq_mi_data = seq_ram_rdata[seq_rdata_bank_q];
+  assign cfg_seq_mi_data = seq_ram_rdata;
   assign cfg_seq_retry_data = retry_ram_rdata[retry_rdata_bank_q];
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    pnf_ram_1r1w #(
-      .DEPTH(SEQ_DEPTH),
-      .WIDTH(32)
-    ) u_seq_ram (
-      .clk      (clk),
-      .ram_we   (seq_ram_we[b]),
-      .ram_waddr(seq_ram_waddr),
-      .ram_wdata(seq_ram_wdata),
-      .ram_re   (seq_ram_re[b]),
-      .ram_raddr(seq_ram_raddr[b]),
-      .ram_rdata(seq_ram_rdata[b])
-    );
+  pnf_ram_1p #(
+    .DEPTH(SEQ_RAM_DEPTH),
+    .WIDTH(32)
+  ) u_seq_ram (
+    .clk      (clk),
+    .ram_en   (seq_ram_en),
+    .ram_we   (seq_ram_we),
+    .ram_addr (seq_ram_addr),
+    .ram_wdata(seq_ram_wdata),
+    .ram_rdata(seq_ram_rdata)
+  );
 
+  for (genvar b = 0; b < 2; b++) begin : g_bank
     pnf_ram_1r1w #(
       .DEPTH(RETRY_DEPTH),
       .WIDTH(32)

@@ -26,7 +26,10 @@ module pnf_cfg_epoch_chk
   input logic [EPOCH_W-1:0] cfg_epoch,
   input logic [1:0]         sched_cfg_bank_busy,
   input logic [1:0]         seq_ram_we,
-  input logic [1:0]         retry_ram_we
+  input logic [1:0]         retry_ram_we,
+  input logic               seq_cfg_mi_req,
+  input logic               seq_cfg_retry_req,
+  input logic               table_wait
 );
 
   // the request in flight and what happened during it
@@ -120,6 +123,23 @@ module pnf_cfg_epoch_chk
       else $error("table write to bank %0d while busy or active", b);
   end
 
+  // table port sharing
+  a_fetch_gap: assert property (@(posedge clk) disable iff (!rst_n)
+    seq_cfg_mi_req |=> !seq_cfg_mi_req)
+    else $error("sequencer fetched in two clocks in a row");
+
+  a_retry_gap: assert property (@(posedge clk) disable iff (!rst_n)
+    seq_cfg_retry_req |=> !seq_cfg_retry_req)
+    else $error("sequencer read the retry table in two clocks in a row");
+
+  a_table_wait: assert property (@(posedge clk) disable iff (!rst_n)
+    table_wait |=> !table_wait)
+    else $error("table access waited more than one clock");
+
+  a_init_no_fetch: assert property (@(posedge clk) disable iff (!rst_n)
+    !chan_bus_init_done |-> !seq_cfg_mi_req)
+    else $error("sequencer fetched during the reset load");
+
 endmodule
 
 bind pnf_cfg_chan pnf_cfg_epoch_chk u_epoch_chk (
@@ -137,6 +157,10 @@ bind pnf_cfg_chan pnf_cfg_epoch_chk u_epoch_chk (
   .chan_bus_init_done (chan_bus_init_done),
   .cfg_epoch          (cfg_epoch),
   .sched_cfg_bank_busy(sched_cfg_bank_busy),
-  .seq_ram_we         ({seq_ram_we[1], seq_ram_we[0]}),
-  .retry_ram_we       ({retry_ram_we[1], retry_ram_we[0]})
+  .seq_ram_we         ({seq_ram_en && seq_ram_we && seq_ram_addr[SEQ_PC_W],
+                        seq_ram_en && seq_ram_we && !seq_ram_addr[SEQ_PC_W]}),
+  .retry_ram_we       ({retry_ram_we[1], retry_ram_we[0]}),
+  .seq_cfg_mi_req     (seq_cfg_mi_req),
+  .seq_cfg_retry_req  (seq_cfg_retry_req),
+  .table_wait         ((state_q == ST_ACCESS) && access_ram_wait)
 );

@@ -84,7 +84,7 @@ package pnf_cfg_pkg;
       area = BANK_AREA_PROFILE;
     end else if (word[9:4] == BANK_ENTRY_FIRST[9:4]) begin
       area = BANK_AREA_ENTRY;
-    end else if (word[9:6] == BANK_SEQ_FIRST[9:6]) begin
+    end else if (word[9:7] == BANK_SEQ_FIRST[9:7]) begin
       area = BANK_AREA_SEQ;
     end else if (word[9:8] == BANK_RETRY_FIRST[9:8]) begin
       area = BANK_AREA_RETRY;

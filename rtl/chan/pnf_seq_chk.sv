@@ -27,6 +27,7 @@ module pnf_seq_chk
   input logic            phy_seq_ready,
   input pnf_bus_cyc_t    seq_phy_cyc,
   input logic            phy_seq_rdata_valid,
+  input logic            seq_cfg_mi_req,
 
   input pnf_seq_ctx_op_t [NUM_CTX-1:0] ctx_op_q,
   input pnf_ctx_state_e  [NUM_CTX-1:0] ctx_state,
@@ -91,6 +92,10 @@ module pnf_seq_chk
       seq_pbuf_valid && !pbuf_seq_ready |=> seq_pbuf_valid && $stable(seq_pbuf_req));
   a_phy_hold: assert property (@(posedge clk) disable iff (!rst_n)
       seq_phy_valid && !phy_seq_ready |=> seq_phy_valid && $stable(seq_phy_cyc));
+
+  // a fetch leaves the next clock of the table port free
+  a_fetch_gap: assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cfg_mi_req |=> !seq_cfg_mi_req);
 
   // nothing is taken before the init resets finish
   a_ready_after_init: assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,6 +205,7 @@ bind pnf_seq pnf_seq_chk #(
   .phy_seq_ready       (phy_seq_ready),
   .seq_phy_cyc         (seq_phy_cyc),
   .phy_seq_rdata_valid (phy_seq_rdata_valid),
+  .seq_cfg_mi_req      (seq_cfg_mi_req),
   .ctx_op_q            (ctx_op_q),
   .ctx_state           (ctx_state),
   .ctx_busy            (ctx_busy),

@@ -4,7 +4,7 @@ module pnf_seq_dec
   import pnf_seq_default_pkg::*;
 (
   input  pnf_mi_op_e          dec_op_code,
-  input  logic [22:0]         dec_arg,
+  input  logic [23:0]         dec_arg,
   input  pnf_entry_e          dec_entry,
   input  logic                dec_pair,
   input  logic                dec_second,
@@ -106,7 +106,7 @@ module pnf_seq_dec
       MI_CMD: begin
         dec_seg.cmd = pair_branch ? dec_arg[15:8] : dec_arg[7:0];
         dec_seg.after_cmd = pair_branch ? X_FETCH : X_NEXT;
-        dec_dyn.pc = pair_branch ? dec_arg[21:16] : dec_dyn_in.pc;
+        dec_dyn.pc = pair_branch ? dec_arg[MI_PAIR_PC_LSB+:SEQ_PC_W] : dec_dyn_in.pc;
         dec_state = X_CMD;
       end
 

@@ -311,7 +311,7 @@ module pnf_seq_exec
 
   pnf_seq_dec u_dec (
     .dec_op_code      (mi_in.op),
-    .dec_arg          (mi_in.arg[22:0]),
+    .dec_arg          (mi_in.arg[23:0]),
     .dec_entry        (op_q.entry),
     .dec_pair         (op_q.pair),
     .dec_second       (in_second),

@@ -67,8 +67,8 @@ package pnf_pkg;
 
   // configuration
   localparam int unsigned AXIL_ADDR_W = 20;
-  localparam int unsigned SEQ_DEPTH = 64;
-  localparam int unsigned SEQ_PC_W = 6;
+  localparam int unsigned SEQ_DEPTH = 128;
+  localparam int unsigned SEQ_PC_W = 7;
   localparam int unsigned NUM_ENTRIES = 16;
   localparam int unsigned RETRY_STEPS = 16;
   localparam int unsigned RETRY_STEP_W = 4;

@@ -3,19 +3,24 @@ package pnf_seq_default_pkg;
   import pnf_pkg::*;
 
   // entry program counters of the reset contents
-  localparam logic [SEQ_PC_W-1:0] PC_READ = 6'd0;
-  localparam logic [SEQ_PC_W-1:0] PC_PROGRAM = 6'd6;
-  localparam logic [SEQ_PC_W-1:0] PC_ERASE = 6'd13;
-  localparam logic [SEQ_PC_W-1:0] PC_READ_ID = 6'd19;
-  localparam logic [SEQ_PC_W-1:0] PC_READ_STATUS = 6'd23;
-  localparam logic [SEQ_PC_W-1:0] PC_RESET = 6'd25;
-  localparam logic [SEQ_PC_W-1:0] PC_RESEL_DOUT = 6'd28;
-  localparam logic [SEQ_PC_W-1:0] PC_RESEL_DIN = 6'd32;
-  localparam logic [SEQ_PC_W-1:0] PC_FEATURE = 6'd35;
-  localparam logic [SEQ_PC_W-1:0] PC_LUN_RESET = 6'd38;
-  localparam logic [SEQ_PC_W-1:0] PC_READ_PAIR = 6'd41;
-  localparam logic [SEQ_PC_W-1:0] PC_PROGRAM_PAIR = 6'd45;
-  localparam logic [SEQ_PC_W-1:0] PC_ERASE_PAIR = 6'd50;
+  localparam logic [SEQ_PC_W-1:0] PC_READ = 7'd0;
+  localparam logic [SEQ_PC_W-1:0] PC_PROGRAM = 7'd6;
+  localparam logic [SEQ_PC_W-1:0] PC_ERASE = 7'd13;
+  localparam logic [SEQ_PC_W-1:0] PC_READ_ID = 7'd19;
+  localparam logic [SEQ_PC_W-1:0] PC_READ_STATUS = 7'd23;
+  localparam logic [SEQ_PC_W-1:0] PC_RESET = 7'd25;
+  localparam logic [SEQ_PC_W-1:0] PC_RESEL_DOUT = 7'd28;
+  localparam logic [SEQ_PC_W-1:0] PC_RESEL_DIN = 7'd32;
+  localparam logic [SEQ_PC_W-1:0] PC_FEATURE = 7'd35;
+  localparam logic [SEQ_PC_W-1:0] PC_LUN_RESET = 7'd38;
+  localparam logic [SEQ_PC_W-1:0] PC_READ_PAIR = 7'd41;
+  localparam logic [SEQ_PC_W-1:0] PC_PROGRAM_PAIR = 7'd45;
+  localparam logic [SEQ_PC_W-1:0] PC_ERASE_PAIR = 7'd50;
+  localparam logic [SEQ_PC_W-1:0] PC_RETRY_READ = 7'd117;
+  localparam logic [SEQ_PC_W-1:0] PC_RETRY_RESTORE = 7'd125;
+
+  // read offset feature of the retry programs
+  localparam logic [7:0] RETRY_FEATURE = 8'h89;
 
   // plane field, argument bits 13:12 of ADDR, DIN, DOUT and STATUS_POLL
   typedef enum logic [1:0] {
@@ -25,7 +30,8 @@ package pnf_seq_default_pkg;
   } pnf_plane_sel_e;
 
   localparam int unsigned MI_PLANE_LSB = 12;
-  localparam int unsigned MI_PAIR_BRANCH = 22;
+  localparam int unsigned MI_PAIR_PC_LSB = 16;
+  localparam int unsigned MI_PAIR_BRANCH = 23;
 
   function automatic logic [31:0] mi_cmd(input logic [7:0] cmd_byte);
     return {MI_CMD, 20'd0, cmd_byte};
@@ -37,7 +43,7 @@ package pnf_seq_default_pkg;
     input logic [7:0]          pair_byte,
     input logic [SEQ_PC_W-1:0] pair_pc
   );
-    return {MI_CMD, 5'd0, 1'b1, pair_pc, pair_byte, cmd_byte};
+    return {MI_CMD, 4'd0, 1'b1, pair_pc, pair_byte, cmd_byte};
   endfunction
 
   function automatic logic [31:0] mi_addr(
@@ -89,69 +95,82 @@ package pnf_seq_default_pkg;
     logic [31:0] word;
     unique case (pc)
       // read
-      6'd0: word = mi_cmd(8'h00);
-      6'd1: word = mi_addr(ADDR_FULL, 8'h00);
-      6'd2: word = mi_cmd_pair(8'h30, 8'h32, PC_READ_PAIR);
-      6'd3: word = mi_wait(TO_READ);
-      6'd4: word = mi_dout(DOUT_PAGE, PLANE_EACH);
-      6'd5: word = mi_end();
+      7'd0: word = mi_cmd(8'h00);
+      7'd1: word = mi_addr(ADDR_FULL, 8'h00);
+      7'd2: word = mi_cmd_pair(8'h30, 8'h32, PC_READ_PAIR);
+      7'd3: word = mi_wait(TO_READ);
+      7'd4: word = mi_dout(DOUT_PAGE, PLANE_EACH);
+      7'd5: word = mi_end();
       // program
-      6'd6: word = mi_cmd(8'h80);
-      6'd7: word = mi_addr(ADDR_FULL, 8'h00);
-      6'd8: word = mi_din();
-      6'd9: word = mi_cmd_pair(8'h10, 8'h11, PC_PROGRAM_PAIR);
-      6'd10: word = mi_wait(TO_PROGRAM);
-      6'd11: word = mi_poll(1'b1, 1'b1, 1'b1, PLANE_EACH);
-      6'd12: word = mi_end();
+      7'd6: word = mi_cmd(8'h80);
+      7'd7: word = mi_addr(ADDR_FULL, 8'h00);
+      7'd8: word = mi_din();
+      7'd9: word = mi_cmd_pair(8'h10, 8'h11, PC_PROGRAM_PAIR);
+      7'd10: word = mi_wait(TO_PROGRAM);
+      7'd11: word = mi_poll(1'b1, 1'b1, 1'b1, PLANE_EACH);
+      7'd12: word = mi_end();
       // erase
-      6'd13: word = mi_cmd(8'h60);
-      6'd14: word = mi_addr(ADDR_ROW, 8'h00);
-      6'd15: word = mi_cmd_pair(8'hD0, 8'h60, PC_ERASE_PAIR);
-      6'd16: word = mi_wait(TO_ERASE);
-      6'd17: word = mi_poll(1'b1, 1'b1, 1'b1, PLANE_EACH);
-      6'd18: word = mi_end();
+      7'd13: word = mi_cmd(8'h60);
+      7'd14: word = mi_addr(ADDR_ROW, 8'h00);
+      7'd15: word = mi_cmd_pair(8'hD0, 8'h60, PC_ERASE_PAIR);
+      7'd16: word = mi_wait(TO_ERASE);
+      7'd17: word = mi_poll(1'b1, 1'b1, 1'b1, PLANE_EACH);
+      7'd18: word = mi_end();
       // read id
-      6'd19: word = mi_cmd(8'h90);
-      6'd20: word = mi_addr(ADDR_LITERAL, 8'h00);
-      6'd21: word = mi_dout(DOUT_RESULT);
-      6'd22: word = mi_end();
+      7'd19: word = mi_cmd(8'h90);
+      7'd20: word = mi_addr(ADDR_LITERAL, 8'h00);
+      7'd21: word = mi_dout(DOUT_RESULT);
+      7'd22: word = mi_end();
       // read status
-      6'd23: word = mi_poll(1'b1, 1'b0, 1'b1);
-      6'd24: word = mi_end();
+      7'd23: word = mi_poll(1'b1, 1'b0, 1'b1);
+      7'd24: word = mi_end();
       // reset
-      6'd25: word = mi_cmd(8'hFF);
-      6'd26: word = mi_wait(TO_RESET);
-      6'd27: word = mi_end();
+      7'd25: word = mi_cmd(8'hFF);
+      7'd26: word = mi_wait(TO_RESET);
+      7'd27: word = mi_end();
       // reselect for data-out
-      6'd28: word = mi_cmd(8'h06);
-      6'd29: word = mi_addr(ADDR_FULL, 8'h00);
-      6'd30: word = mi_cmd(8'hE0);
-      6'd31: word = mi_end();
+      7'd28: word = mi_cmd(8'h06);
+      7'd29: word = mi_addr(ADDR_FULL, 8'h00);
+      7'd30: word = mi_cmd(8'hE0);
+      7'd31: word = mi_end();
       // reselect for data-in
-      6'd32: word = mi_cmd(8'h85);
-      6'd33: word = mi_addr(ADDR_FULL, 8'h00);
-      6'd34: word = mi_end();
+      7'd32: word = mi_cmd(8'h85);
+      7'd33: word = mi_addr(ADDR_FULL, 8'h00);
+      7'd34: word = mi_end();
       // set features
-      6'd35: word = mi_feature(8'hEF, 8'h00, FPARAM_OPERAND, 1'b0);
-      6'd36: word = mi_wait(TO_FEATURE);
-      6'd37: word = mi_end();
+      7'd35: word = mi_feature(8'hEF, 8'h00, FPARAM_OPERAND, 1'b0);
+      7'd36: word = mi_wait(TO_FEATURE);
+      7'd37: word = mi_end();
       // automatic die reset
-      6'd38: word = mi_cmd(8'hFF);
-      6'd39: word = mi_wait(TO_RESET);
+      7'd38: word = mi_cmd(8'hFF);
+      7'd39: word = mi_wait(TO_RESET);
       // second plane of a read pair, back into the read at its wait
-      6'd41: word = mi_wait(TO_READ);
-      6'd42: word = mi_cmd(8'h00);
-      6'd43: word = mi_addr(ADDR_FULL, 8'h00, PLANE_SECOND);
-      6'd44: word = mi_cmd_pair(8'h30, 8'h30, PC_READ + 6'd3);
+      7'd41: word = mi_wait(TO_READ);
+      7'd42: word = mi_cmd(8'h00);
+      7'd43: word = mi_addr(ADDR_FULL, 8'h00, PLANE_SECOND);
+      7'd44: word = mi_cmd_pair(8'h30, 8'h30, PC_READ + 7'd3);
       // second plane of a program pair
-      6'd45: word = mi_wait(TO_PROGRAM);
-      6'd46: word = mi_cmd(8'h80);
-      6'd47: word = mi_addr(ADDR_FULL, 8'h00, PLANE_SECOND);
-      6'd48: word = mi_din(PLANE_SECOND);
-      6'd49: word = mi_cmd_pair(8'h10, 8'h10, PC_PROGRAM + 6'd4);
+      7'd45: word = mi_wait(TO_PROGRAM);
+      7'd46: word = mi_cmd(8'h80);
+      7'd47: word = mi_addr(ADDR_FULL, 8'h00, PLANE_SECOND);
+      7'd48: word = mi_din(PLANE_SECOND);
+      7'd49: word = mi_cmd_pair(8'h10, 8'h10, PC_PROGRAM + 7'd4);
       // second plane of an erase pair
-      6'd50: word = mi_addr(ADDR_ROW, 8'h00, PLANE_SECOND);
-      6'd51: word = mi_cmd_pair(8'hD0, 8'hD0, PC_ERASE + 6'd3);
+      7'd50: word = mi_addr(ADDR_ROW, 8'h00, PLANE_SECOND);
+      7'd51: word = mi_cmd_pair(8'hD0, 8'hD0, PC_ERASE + 7'd3);
+      // retry step: read offset from the lun's retry entry, read, failed slots only
+      7'd117: word = mi_feature(8'hEF, RETRY_FEATURE, FPARAM_RETRY_STEP, 1'b0);
+      7'd118: word = mi_wait(TO_FEATURE);
+      7'd119: word = mi_cmd(8'h00);
+      7'd120: word = mi_addr(ADDR_FULL, 8'h00);
+      7'd121: word = mi_cmd(8'h30);
+      7'd122: word = mi_wait(TO_READ);
+      7'd123: word = mi_dout(DOUT_FAILED);
+      7'd124: word = mi_end();
+      // restore of retry entry 0
+      7'd125: word = mi_feature(8'hEF, RETRY_FEATURE, FPARAM_RETRY_FIRST, 1'b0);
+      7'd126: word = mi_wait(TO_FEATURE);
+      7'd127: word = mi_end();
       default: word = mi_end();
     endcase
     return word;
@@ -171,6 +190,8 @@ package pnf_seq_default_pkg;
     table_out[EP_MP_FIRST] = '{valid: 1'b1, target_scope: 1'b0, pc: PC_READ_PAIR};
     table_out[EP_FEATURE] = '{valid: 1'b1, target_scope: 1'b1, pc: PC_FEATURE};
     table_out[EP_LUN_RESET] = '{valid: 1'b1, target_scope: 1'b1, pc: PC_LUN_RESET};
+    table_out[EP_RETRY_READ] = '{valid: 1'b1, target_scope: 1'b1, pc: PC_RETRY_READ};
+    table_out[EP_RETRY_RESTORE] = '{valid: 1'b1, target_scope: 1'b1, pc: PC_RETRY_RESTORE};
     return table_out;
   endfunction
 

@@ -6,6 +6,7 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} --build-jobs 4 -Wno-fatal
   -Mdir "$build/obj" --top-module tb_pnf_cfg \
   "$root/rtl/common/pnf_pkg.sv" \
   "$root/rtl/common/pnf_seq_default_pkg.sv" \
+  "$root/rtl/common/pnf_ram_1p.sv" \
   "$root/rtl/common/pnf_ram_1r1w.sv" \
   "$root/rtl/cfg/pnf_cfg_pkg.sv" \
   "$root/rtl/cfg/pnf_cfg_chan.sv" \
