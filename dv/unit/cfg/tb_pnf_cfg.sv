@@ -31,7 +31,15 @@ module tb_pnf_cfg;
   localparam logic [19:0] UNMAPPED [21] = '{
     20'h0000C, 20'h00024, 20'h0005C, 20'h000FC, 20'h00100, 20'h00800, 20'h01014,
     20'h010FC, 20'h01100, 20'h02000, 20'h0400C, 20'h04800, 20'h08000, 20'h0FFFC,
-    20'h20000, 20'hFFFFC, 20'h10074, 20'h100A0, 20'h10140, 20'h10300, 20'h10C00
+    20'h20000, 20'hFFFFC, 20'h10074, 20'h100A0, 20'h10140, 20'h10400, 20'h10C00
+  };
+  // sequence table words of the reset contents that depend on the 128-word format, typed from the
+  // specification
+  localparam int RESET_PCS [17] = '{2, 9, 15, 44, 49, 51, 117, 118, 119, 120, 121, 122, 123, 124, 125, 126, 127};
+  localparam logic [31:0] RESET_WORDS [17] = '{
+    32'h10A9_3230, 32'h10AD_1110, 32'h10B2_60D0, 32'h1083_3030, 32'h108A_1010, 32'h1090_D0D0,
+    32'h7001_89EF, 32'h5000_0004, 32'h1000_0000, 32'h2000_0000, 32'h1000_0030, 32'h5000_0000,
+    32'h4000_0100, 32'h0000_0000, 32'h7002_89EF, 32'h5000_0004, 32'h0000_0000
   };
   localparam pnf_lun_limits_t LIMITS_RESET = '{suspend_limit: 3, reads_per_suspend: 2, bypass_limit: 4};
   localparam pnf_lun_limits_t LIMITS_ONES = '{suspend_limit: 7, reads_per_suspend: 7, bypass_limit: 15};
@@ -56,8 +64,8 @@ module tb_pnf_cfg;
     if (word == 'h1B) return 32'h0000_0007;
     if (word == 'h1C) return 32'h0000_000F;
     if (word >= 'h20 && word < 'h28) return 32'h00FF_FFFF;
-    if (word >= 'h40 && word < 'h50) return 32'h8000_013F;
-    if (word >= 'h80 && word < 'hC0) return 32'hFFFF_FFFF;
+    if (word >= 'h40 && word < 'h50) return 32'h8000_017F;
+    if (word >= 'h80 && word < 'h100) return 32'hFFFF_FFFF;
     if (word >= 'h200 && word < 'h300) return 32'hFFFF_FFFF;
     return 32'h0;
   endfunction
@@ -87,7 +95,7 @@ module tb_pnf_cfg;
   function automatic logic [31:0] entry_word(pnf_entry_t e);
     logic [31:0] v;
     v = '0;
-    v[5:0] = e.pc;
+    v[6:0] = e.pc;
     v[8] = e.target_scope;
     v[31] = e.valid;
     return v;
@@ -259,7 +267,7 @@ module tb_pnf_cfg;
           bank_model[ch][b]['h40 + e] = entry_word(entries[e]);
         end
         for (int pc = 0; pc < SEQ_DEPTH; pc++) begin
-          bank_model[ch][b]['h80 + pc] = pnf_seq_default_pkg::default_mi(6'(pc));
+          bank_model[ch][b]['h80 + pc] = pnf_seq_default_pkg::default_mi(7'(pc));
         end
       end
     end
@@ -338,6 +346,23 @@ module tb_pnf_cfg;
           $sformatf("addr %05h data %08h got resp %0d expected %0d", addr, value, resp, exp_resp));
   endtask
 
+  // one write or read with fixed handshakes, in clocks from the address to the response
+  task automatic timed_write(input logic [19:0] addr, input logic [31:0] data, output logic [1:0] resp,
+                             output int clocks);
+    longint unsigned start;
+    start = cycle;
+    axi_write(addr, data, resp);
+    clocks = int'(cycle - start);
+  endtask
+
+  task automatic timed_read(input logic [19:0] addr, output logic [31:0] data, output logic [1:0] resp,
+                            output int clocks);
+    longint unsigned start;
+    start = cycle;
+    axi_read(addr, data, resp);
+    clocks = int'(cycle - start);
+  endtask
+
   // bank window against the model
   function automatic int model_bank(int ch, int active);
     return active ? int'(epoch_model[ch][0]) : int'(!epoch_model[ch][0]);
@@ -414,10 +439,11 @@ module tb_pnf_cfg;
       logic bank;
       bank = seq_active_only ? epoch_model[ch][0] :
              seq_shadow_only ? !epoch_model[ch][0] : 1'($urandom_range(0, 1));
-      seq_cfg_mi_req[ch] <= seq_drive && ($urandom_range(0, 99) < seq_req_percent);
+      // like the sequencer, never two fetches in a row
+      seq_cfg_mi_req[ch] <= seq_drive && !seq_cfg_mi_req[ch] && ($urandom_range(0, 99) < seq_req_percent);
       seq_cfg_mi_bank[ch] <= bank;
-      seq_cfg_mi_pc[ch] <= 6'($urandom);
-      seq_cfg_retry_req[ch] <= seq_drive && ($urandom_range(0, 99) < seq_req_percent);
+      seq_cfg_mi_pc[ch] <= 7'($urandom);
+      seq_cfg_retry_req[ch] <= seq_drive && !seq_cfg_retry_req[ch] && ($urandom_range(0, 99) < seq_req_percent);
       seq_cfg_retry_bank[ch] <= bank;
       seq_cfg_retry_lun[ch] <= 4'($urandom);
       seq_cfg_retry_step[ch] <= 4'($urandom);
@@ -663,6 +689,24 @@ module tb_pnf_cfg;
       check_bank_outputs($sformatf("ch%0d_reset_outputs", ch), ch);
     end
     read_bank_window("ch0_reset_shadow", 0, 0, 1'b1);
+    begin
+      int errors;
+      errors = 0;
+      foreach (RESET_WORDS[i]) begin
+        axi_read(a_bank(0, i % 2, 'h80 + RESET_PCS[i]), data, resp);
+        if (resp != OKAY || data != RESET_WORDS[i]) begin
+          errors++;
+          $display("  SEQ[%0d] got %08h expected %08h", RESET_PCS[i], data, RESET_WORDS[i]);
+        end
+      end
+      for (int pc = 52; pc <= 116; pc++) begin
+        axi_read(a_bank(0, pc % 2, 'h80 + pc), data, resp);
+        if (resp != OKAY || data != 0) errors++;
+      end
+      expect_read("reset_entry_retry_read", a_bank(0, 0, 'h40 + 8), 32'h8000_0175);
+      expect_read("reset_entry_retry_restore", a_bank(0, 1, 'h40 + 14), 32'h8000_017D);
+      check("reset_contents_typed", errors == 0, $sformatf("%0d words differ", errors));
+    end
     read_bank_window("ch0_reset_active", 0, 1, 1'b1);
     read_bank_window("ch7_reset_shadow", 7, 0, 1'b1);
     read_bank_window("ch4_reset_active", 4, 1, 1'b0);
@@ -741,38 +785,39 @@ module tb_pnf_cfg;
     expect_read("retry_entry_active", a_bank(3, 1, 'h200 + 5 * 16 + 3), 32'hCAFE_F00D);
     check("retry_len_out", cfg_ch_retry_len[3][0] == 9 && cfg_ch_retry_len[3][1] == bank_model[3][1]['h1C]);
 
-    // sequencer ports at full load: every request answered after one clock
+    // sequencer ports at full load: every request answered after one clock, and a table read
+    // still gets the port
     seq_active_only = 1'b0;
     seq_shadow_only = 1'b1;
     seq_req_percent = 100;
     seq_checks = 0;
     seq_errors = 0;
     seq_drive = 1'b1;
-    fork
-      begin
-        s_axil_arvalid <= 1'b1;
-        s_axil_araddr <= a_bank(3, 0, 'h80 + 7);
-        do @(posedge clk); while (!s_axil_arready);
-        s_axil_arvalid <= 1'b0;
-        s_axil_rready <= 1'b1;
-        repeat (200) @(posedge clk);
-      end
-    join
-    check("table_read_waits_at_full_load", !s_axil_rvalid);
+    begin
+      int wait_clocks;
+      wait_clocks = 0;
+      s_axil_arvalid <= 1'b1;
+      s_axil_araddr <= a_bank(3, 0, 'h80 + 7);
+      do @(posedge clk); while (!s_axil_arready);
+      s_axil_arvalid <= 1'b0;
+      s_axil_rready <= 1'b1;
+      do begin
+        @(posedge clk);
+        wait_clocks++;
+      end while (!s_axil_rvalid && wait_clocks < 200);
+      check("table_read_at_full_load", s_axil_rvalid && s_axil_rresp == OKAY &&
+            s_axil_rdata == bank_model[3][model_bank(3, 0)]['h80 + 7], $sformatf("%0d clocks", wait_clocks));
+      s_axil_rready <= 1'b0;
+    end
     seq_shadow_only = 1'b0;
     seq_req_percent = 85;
-    for (int n = 0; n < 2000 && !s_axil_rvalid; n++) @(posedge clk);
-    check("table_read_after_gap", s_axil_rdata == bank_model[3][model_bank(3, 0)]['h80 + 7] &&
-          s_axil_rresp == OKAY);
-    @(posedge clk);
-    s_axil_rready <= 1'b0;
     for (int k = 0; k < 200; k++) begin
       int ch;
       int active;
       int w;
       ch = $urandom_range(0, NUM_CH - 1);
       active = $urandom_range(0, 1);
-      w = ($urandom_range(0, 1) == 1) ? 'h80 + $urandom_range(0, 63) : 'h200 + $urandom_range(0, 255);
+      w = ($urandom_range(0, 1) == 1) ? 'h80 + $urandom_range(0, 127) : 'h200 + $urandom_range(0, 255);
       axi_read(a_bank(ch, active, w), data, resp);
       if (resp != OKAY || data != bank_model[ch][model_bank(ch, active)][w]) begin
         seq_errors++;
@@ -783,6 +828,67 @@ module tb_pnf_cfg;
     repeat (2) @(posedge clk);
     check("seq_port_latency", seq_errors == 0 && seq_checks > 10000,
           $sformatf("%0d errors in %0d checks", seq_errors, seq_checks));
+
+    // table port under a fetch in every other clock: writes, reads and a copy against their idle times
+    handshake_random = 1'b0;
+    seq_drive = 1'b0;
+    sched_cfg_bank_busy[6] = 2'b00;
+    begin
+      int idle_write;
+      int idle_read;
+      int idle_copy;
+      int most_write;
+      int most_read;
+      int clocks;
+      logic [31:0] value;
+      timed_write(a_bank(6, 0, 'h80 + 60), 32'h1234_0060, resp, idle_write);
+      bank_model[6][model_bank(6, 0)]['h80 + 60] = 32'h1234_0060;
+      timed_read(a_bank(6, 0, 'h80 + 60), data, resp, idle_read);
+      timed_write(a_ch(6, 16), 1, resp, idle_copy);
+      for (int w = 0; w < 1024; w++) bank_model[6][model_bank(6, 0)][w] = bank_model[6][model_bank(6, 1)][w];
+      $display("idle table write %0d, read %0d, copy %0d clocks", idle_write, idle_read, idle_copy);
+
+      seq_active_only = 1'b1;
+      seq_req_percent = 100;
+      seq_checks = 0;
+      seq_errors = 0;
+      seq_drive = 1'b1;
+      most_write = 0;
+      most_read = 0;
+      for (int k = 0; k < 64; k++) begin
+        int w;
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+        w = 'h80 + $urandom_range(0, 127);
+        value = $urandom;
+        timed_write(a_bank(6, 0, w), value, resp, clocks);
+        bank_model[6][model_bank(6, 0)][w] = value;
+        if (clocks > most_write) most_write = clocks;
+        if (resp != OKAY) seq_errors++;
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+        timed_read(a_bank(6, $urandom_range(0, 1), w), data, resp, clocks);
+        if (clocks > most_read) most_read = clocks;
+        if (resp != OKAY) seq_errors++;
+      end
+      check("table_write_wait", most_write <= idle_write + 1, $sformatf("%0d clocks against %0d idle", most_write, idle_write));
+      check("table_read_wait", most_read <= idle_read + 1, $sformatf("%0d clocks against %0d idle", most_read, idle_read));
+      check("table_wait_seen", most_write > idle_write && most_read > idle_read);
+      read_bank_window("ch6_shadow_after_loaded_writes", 6, 0, 1'b1);
+
+      timed_write(a_ch(6, 16), 1, resp, clocks);
+      for (int w = 0; w < 1024; w++) bank_model[6][model_bank(6, 0)][w] = bank_model[6][model_bank(6, 1)][w];
+      $display("copy took %0d clocks with a fetch in every other clock", clocks);
+      // fetches lengthen a copy by at most one clock for each of its 256 table clocks
+      check("copy_bound", resp == OKAY && clocks <= idle_copy + 256,
+            $sformatf("%0d clocks against %0d idle", clocks, idle_copy));
+      seq_drive = 1'b0;
+      repeat (2) @(posedge clk);
+      check("fetch_during_table_traffic", seq_errors == 0 && seq_checks > 500,
+            $sformatf("%0d errors in %0d checks", seq_errors, seq_checks));
+      seq_active_only = 1'b0;
+      read_bank_window("ch6_shadow_after_loaded_copy", 6, 0, 1'b1);
+      check_bank_outputs("ch6_outputs_after_loaded_copy", 6);
+    end
+    handshake_random = 1'b1;
 
     // epoch wraps after 256 commits
     handshake_random = 1'b0;
@@ -859,7 +965,7 @@ module tb_pnf_cfg;
     expect_read("after_reset_id", A_ID, 32'h504E_0100);
     expect_read("after_reset_epoch", a_ch(5, 8), 32'h0000_1000);
     expect_read("after_reset_retry", a_bank(1, 0, 'h210), 0);
-    expect_read("after_reset_seq", a_bank(3, 1, 'h80), pnf_seq_default_pkg::default_mi(6'd0));
+    expect_read("after_reset_seq", a_bank(3, 1, 'h80), pnf_seq_default_pkg::default_mi(7'd0));
     expect_read("after_reset_sq_size", A_SQ_SIZE, 0);
     expect_write("after_reset_unlocked", A_SQ_BASE_LO, 32'h40, OKAY);
 

@@ -175,6 +175,8 @@ module tb_pnf_seq;
       cfg_entries[b][EP_SUSPEND] = '{valid: 1'b1, target_scope: 1'b0, pc: SEQ_PC_W'(PC_SUSPEND)};
       cfg_entries[b][EP_RESUME] = '{valid: 1'b1, target_scope: 1'b0, pc: SEQ_PC_W'(PC_RESUME)};
       cfg_entries[b][EP_MP_SECOND] = '{valid: 1'b1, target_scope: 1'b0, pc: SEQ_PC_W'(PC_BAD)};
+      // software that gives up the restore, for the invalid-entry case
+      cfg_entries[b][EP_RETRY_RESTORE].valid = 1'b0;
       cfg_profile[b] = default_profile();
     end
     // bank 1 has a short read timeout and its own gaps

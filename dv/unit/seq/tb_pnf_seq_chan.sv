@@ -187,11 +187,19 @@ module tb_pnf_seq_chan;
     endcase
   endfunction
 
+  // retry entries tell the bank, lun and step they were read for
+  function automatic logic [31:0] retry_entry(input logic bank, input logic [CLUN_W-1:0] lun,
+                                              input logic [RETRY_STEP_W-1:0] step);
+    return {8'h5A, 7'd0, bank, 4'd0, lun, 4'd0, step};
+  endfunction
+
   always @(posedge clk) begin
     if (seq_cfg_mi_req) begin
       cfg_seq_mi_data <= table_mi(seq_cfg_mi_pc);
     end
-    cfg_seq_retry_data <= '0;
+    if (seq_cfg_retry_req) begin
+      cfg_seq_retry_data <= retry_entry(seq_cfg_retry_bank, seq_cfg_retry_lun, seq_cfg_retry_step);
+    end
   end
 
   // events
@@ -884,6 +892,52 @@ module tb_pnf_seq_chan;
       wait_op_evt(80, EP_ERASE, evt);
       wait_op_evt(81, EP_ERASE, evt2);
       check((evt.status == ST_SUCCESS) && (evt2.status == ST_SUCCESS), "both polled erases complete");
+    end
+
+    // retry step and restore of the reset contents on lun 1 of ce 2
+    begin
+      pnf_seq_op_t      op;
+      logic [ROW_W-1:0] row;
+      int unsigned      kept;
+      int unsigned      cmds_before [256];
+      int unsigned      cmds_after [256];
+      row = ROW_W'((1 << 20) | (30 << 8) | 2);
+      page = random_page(1400);
+      u_phy.target[2].write_page(1, row, page);
+      load_program_buffer(1'b0, 1500);
+      cmds_before = u_phy.target[2].cmd_count;
+      op = make_op(90, EP_RETRY_READ, 2, 1, 30, 2);
+      op.retry_step = 4'd3;
+      op.slot_mask = 16'h0081;
+      send_op(op);
+      wait_op_evt(90, EP_RETRY_READ, evt);
+      cmds_after = u_phy.target[2].cmd_count;
+      buffer_read(1'b0);
+      bad = 0;
+      kept = 0;
+      for (int w = 0; w < BUF_WORDS; w++) begin
+        for (int k = 0; k < 8; k++) begin
+          if (op.slot_mask[w / WORDS_PER_SLOT]) begin
+            bad += (read_back[w][k*32+:32] != page[w*8+k]);
+          end else begin
+            kept += (read_back[w][k*32+:32] == written[w][k*32+:32]);
+          end
+        end
+      end
+      check((evt.kind == EVT_DOUT_DONE) && (landed[90] == 32'h0081) && (bad == 0)
+            && (kept == (SLOTS_PER_PAGE - 2) * BEATS_PER_SLOT),
+            $sformatf("reset retry read lands only the failed slots (%0d wrong, %0d kept)", bad, kept));
+      check((u_phy.target[2].lun[0].features[8'h89] == retry_entry(1'b0, CLUN_W'(5), 4'd3))
+            && (u_phy.target[2].lun[1].features[8'h89] == retry_entry(1'b0, CLUN_W'(5), 4'd3))
+            && (cmds_after[8'hEF] - cmds_before[8'hEF] == 1) && (cmds_after[8'h30] - cmds_before[8'h30] == 1),
+            "reset retry read sets feature 89h of the target to the step's entry, then reads");
+
+      send_op(make_op(91, EP_RETRY_RESTORE, 2, 1, 30, 2));
+      wait_op_evt(91, EP_RETRY_RESTORE, evt);
+      check((evt.kind == EVT_DONE) && (evt.status == ST_SUCCESS)
+            && (u_phy.target[2].lun[0].features[8'h89] == retry_entry(1'b0, CLUN_W'(5), 4'd0))
+            && (u_phy.target[2].lun[1].features[8'h89] == retry_entry(1'b0, CLUN_W'(5), 4'd0)),
+            "reset restore writes retry entry 0 to feature 89h of the target");
     end
 
     repeat (200) @(posedge clk);
