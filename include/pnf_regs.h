@@ -108,8 +108,17 @@
 #define PNF_ADDR_FORMAT(page_bits, block_bits) \
   (((uint32_t)(page_bits) & 0xFu) | (((uint32_t)(block_bits) & 0x1Fu) << 8))
 #define PNF_ENTRY(valid, target_scope, pc) \
-  (((uint32_t)(valid) << 31) | ((uint32_t)(target_scope) << 8) | ((uint32_t)(pc) & 0x3Fu))
+  (((uint32_t)(valid) << 31) | ((uint32_t)(target_scope) << 8) | ((uint32_t)(pc) & 0x7Fu))
 #define PNF_TIMEOUT_MASK 0x00FFFFFFu
+
+/* sequence table: words per bank, the free range of the reset contents, and the pair fields of CMD */
+#define PNF_SEQ_DEPTH 128u
+#define PNF_SEQ_FREE_FIRST 52u
+#define PNF_SEQ_FREE_LAST 116u
+#define PNF_MI(op, arg) ((((uint32_t)(op) & 0xFu) << 28) | ((uint32_t)(arg) & 0x0FFFFFFFu))
+#define PNF_MI_CMD_PAIR(cmd, pair_cmd, pair_pc) \
+  PNF_MI(1u, (1u << 23) | (((uint32_t)(pair_pc) & 0x7Fu) << 16) | \
+                 (((uint32_t)(pair_cmd) & 0xFFu) << 8) | ((uint32_t)(cmd) & 0xFFu))
 
 enum pnf_cyc_type {
   PNF_CYC_CMD = 0,

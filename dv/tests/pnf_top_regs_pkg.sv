@@ -98,20 +98,20 @@ package pnf_top_regs_pkg;
     case (pc)
       0: return mi(1, 28'h00);
       1: return mi(2, 28'h000);
-      2: return mi(1, 28'h69_3230);
+      2: return mi(1, 28'hA9_3230);
       3: return mi(5, 28'd0);
       4: return mi(4, 28'h2000);
       5: return mi(0, 0);
       6: return mi(1, 28'h80);
       7: return mi(2, 28'h000);
       8: return mi(3, 0);
-      9: return mi(1, 28'h6D_1110);
+      9: return mi(1, 28'hAD_1110);
       10: return mi(5, 28'd1);
       11: return mi(6, 28'h2007);
       12: return mi(0, 0);
       13: return mi(1, 28'h60);
       14: return mi(2, 28'h100);
-      15: return mi(1, 28'h72_60D0);
+      15: return mi(1, 28'hB2_60D0);
       16: return mi(5, 28'd2);
       17: return mi(6, 28'h2007);
       18: return mi(0, 0);
@@ -139,19 +139,28 @@ package pnf_top_regs_pkg;
       41: return mi(5, 28'd0);
       42: return mi(1, 28'h00);
       43: return mi(2, 28'h1000);
-      44: return mi(1, 28'h43_3030);
+      44: return mi(1, 28'h83_3030);
       45: return mi(5, 28'd1);
       46: return mi(1, 28'h80);
       47: return mi(2, 28'h1000);
       48: return mi(3, 28'h1000);
-      49: return mi(1, 28'h4A_1010);
+      49: return mi(1, 28'h8A_1010);
       50: return mi(2, 28'h1100);
-      51: return mi(1, 28'h50_D0D0);
+      51: return mi(1, 28'h90_D0D0);
+      117: return mi(7, 28'h1_89EF);
+      118: return mi(5, 28'd4);
+      119: return mi(1, 28'h00);
+      120: return mi(2, 28'h000);
+      121: return mi(1, 28'h30);
+      122: return mi(5, 28'd0);
+      123: return mi(4, 28'h100);
+      125: return mi(7, 28'h2_89EF);
+      126: return mi(5, 28'd4);
       default: return mi(0, 0);
     endcase
   endfunction
 
-  // reset entry table: valid bit 31, target scope bit 8, program counter 5:0
+  // reset entry table: valid bit 31, target scope bit 8, program counter 6:0
   function automatic logic [31:0] reset_entry(int unsigned ep);
     case (ep)
       0: return 32'h8000_0000;
@@ -160,10 +169,12 @@ package pnf_top_regs_pkg;
       3: return 32'h8000_0113;
       4: return 32'h8000_0017;
       5: return 32'h8000_0119;
+      8: return 32'h8000_0175;
       9: return 32'h8000_0029;
       11: return 32'h8000_0123;
       12: return 32'h8000_001C;
       13: return 32'h8000_0020;
+      14: return 32'h8000_017D;
       15: return 32'h8000_0126;
       default: return 32'h0;
     endcase

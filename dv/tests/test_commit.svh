@@ -187,7 +187,7 @@
     reg_expect(shadow_reg(CM_CH, BANK_T_RR), 8, 32'hFFFF, "shadow T_RR after a refused write");
     reg_expect(shadow_reg(CM_CH, phase_reg(CYC_DOUT, 0)), reset_phase(CYC_DOUT, 0), 32'h3FFF,
                "shadow PHASE[3][0] after a refused write");
-    reg_expect(shadow_reg(CM_CH, BANK_ENTRY + 4 * EP_RETRY_READ), reset_entry(EP_RETRY_READ), 32'h8000_013F,
+    reg_expect(shadow_reg(CM_CH, BANK_ENTRY + 4 * EP_RETRY_READ), reset_entry(EP_RETRY_READ), 32'h8000_017F,
                "shadow ENTRY[8] after a refused write");
     reg_expect(shadow_reg(CM_CH, BANK_SEQ + 4 * 63), reset_mi(63), '1, "shadow SEQ[63] after a refused write");
     reg_expect(shadow_reg(CM_CH, BANK_RETRY + 4), 0, '1, "shadow RETRY[0][1] after a refused write");

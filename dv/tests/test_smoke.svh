@@ -38,7 +38,7 @@
         reg_expect(base + BANK_TIMEOUT + 4 * c, reset_timeout(c), 32'hFF_FFFF, $sformatf("TIMEOUT[%0d]", c));
       end
       for (int ep = 0; ep < NUM_ENTRIES; ep++) begin
-        reg_expect(base + BANK_ENTRY + 4 * ep, reset_entry(ep), 32'h8000_013F, $sformatf("ENTRY[%0d]", ep));
+        reg_expect(base + BANK_ENTRY + 4 * ep, reset_entry(ep), 32'h8000_017F, $sformatf("ENTRY[%0d]", ep));
       end
       for (int pc = 0; pc < SEQ_DEPTH; pc++) begin
         reg_expect(base + BANK_SEQ + 4 * pc, reset_mi(pc), '1, $sformatf("SEQ[%0d]", pc));
