@@ -228,11 +228,6 @@ Weaknesses
        150 clocks. No completion is lost or duplicated in the rounds run.
        A program pair holds both buffers, so no read can suspend it, and
        that half of the case has not been run.
-   * - sequence table space with pairs
-     - The multi-plane code of the reset contents takes addresses 41 to 51,
-       which leaves 12 free words. Suspend, resume, retry and retry-restore
-       programs together with pairs may not fit, and software must then give
-       up pairing in that bank or shorten its programs.
    * - miscorrection at the top level
      - ``ecc_levels`` checks a slot that galois decodes past t against the
        bytes its flips change, but the error bits of the NAND model have never
@@ -315,6 +310,7 @@ Weaknesses
        is made in any layout. The release is taken to be synchronized
        outside each unit, but the reset synchronizer itself is not laid out.
    * - macro timing at the fast corner
-     - The platform gives ``fakeregfile_128x64`` and ``fakeram7_256x256`` one
-       liberty view each, which ``make pnr`` uses at both corners, so hold
-       at the fast corner is not checked against fast macro timing.
+     - The platform gives ``fakeregfile_128x64``, ``fakeram7_256x256`` and
+       ``fakeram7_256x32`` one liberty view each, which ``make pnr`` uses at
+       both corners, so hold at the fast corner is not checked against fast
+       macro timing.

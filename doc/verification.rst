@@ -87,9 +87,9 @@ Suspension
 
 The reset contents hold no suspend or resume program, so the tests that
 suspend load them through the shadow bank, commit it and load the other bank
-too, so that every later epoch of the channel has them. They sit at the end
-of the table, clear of the reset programs, and both act on the row of the
-suspended operation:
+too, so that every later epoch of the channel has them. They sit in the free
+range of the table, clear of the reset programs, and both act on the row of
+the suspended operation:
 
 =========  ====================================================================
 entry      program
@@ -139,6 +139,42 @@ and 30h must follow the 00h, and when the CE mate was busy at the end of the
 suspend busy time, the 78h poll that found the LUN ready must come directly
 before the confirming status read. A cycle of any other operation in between
 fails the round.
+
+Sequence table
+--------------
+
+The sequence table's port and reset contents are checked at unit level. The
+expected words of the reset contents are typed from the sequence table section
+in ``tb_pnf_cfg`` and in ``reset_mi`` of the top-level register package, and
+the programs' bus cycles are judged by the NAND model.
+
+================================  =======  ==================================================
+case                              suite    expected
+================================  =======  ==================================================
+reset load                        ``cfg``  ``cfg_init_done`` 256 to 300 clocks after reset
+                                           (258 measured); the words of the new format, the
+                                           retry programs and entries 8 and 14 read as typed,
+                                           and words 52 to 116 read as END in both banks
+table write and read under a      ``cfg``  64 writes and 64 reads of random ``SEQ`` words at
+fetch in every other clock                 random phases take at most one clock more than
+                                           with the sequencer idle, at least one of each
+                                           waits, and every fetch returns its word a clock
+                                           after the request
+copy under a fetch in every       ``cfg``  answered at most 256 clocks later than the same
+other clock                                copy with the sequencer idle, shadow bank equal to
+                                           the active bank, no fetch disturbed
+slave read with the sequencer     ``cfg``  the read returns the word within 200 clocks
+fetching the same bank as often
+as it can
+retry step and restore of the     ``seq``  as listed in the channel sequencer document
+reset contents
+read pair of the reset contents   ``seq``  as listed in the channel sequencer document,
+                                           through the 7-bit pair branch
+fetch gap                         every    ``a_fetch_gap`` in ``pnf_seq_chk`` and
+                                  build    ``pnf_cfg_epoch_chk``, ``a_retry_gap``,
+                                           ``a_table_wait`` and ``a_init_no_fetch`` in
+                                           ``pnf_cfg_epoch_chk``
+================================  =======  ==================================================
 
 Checkers
 --------
@@ -1029,9 +1065,11 @@ checked in every simulation by ``pnf_sched_order_chk``, which is bound to
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~
 
-The harness of ``pnf_cfg`` replaces the RAM wrapper with a model whose reads
-return free values (``dv/formal/pnf_ram_1r1w_free.sv``), so the sequence and
-retry table contents are not part of the proof. Their write enables are
+The harness of ``pnf_cfg`` replaces the RAM wrappers with models whose reads
+return free values (``dv/formal/pnf_ram_1p_free.sv`` and
+``dv/formal/pnf_ram_1r1w_free.sv``), so the sequence and retry table contents
+are not part of the proof. The write enables of the shared sequence RAM count
+against the bank in the top bit of their address. Their write enables are
 observed instead. The AXI4-Lite inputs, the sequencer's read ports and the
 scheduler's busy flags are free, with one assumption: a bank's busy flag rises
 only when that bank was the channel's active bank in the clock before, because

@@ -91,10 +91,9 @@ to ``CH_ABORT`` bit 0 aborts the channel's queue. ``CH_COMMIT`` with bit 0 set
 increments ``EPOCH`` by one (modulo 256) at once, which makes the shadow bank
 active. ``CH_COPY`` with bit 0 set copies the whole
 active bank into the shadow bank: the profile, the retry length, the entry
-table, the sequence table and the retry tables. A copy takes about 260 clocks
-while the sequencer leaves the bank alone and longer while it reads the active
-bank, because it gives way to the sequencer. A write of 0 to bit 0 of these
-three registers does nothing and responds OKAY.
+table, the sequence table and the retry tables. Its timing is given under
+table ports below. A write of 0 to bit 0 of these three registers does nothing
+and responds OKAY.
 
 Bank ``b`` is busy while any operation counted against it is on the channel.
 ``SHADOW_BUSY`` and ``ACTIVE_BUSY`` show this for the two banks, and
@@ -145,9 +144,9 @@ offset       name                   fields
 06Ch         ``SUSP_BIT``           2:0 status bit that reports "suspended"
 070h         ``RETRY_LEN``          3:0 last retry step of the bank's tables
 080h-09Ch    ``TIMEOUT[class]``     at 080h + 4 * class, 23:0 clocks
-100h-13Ch    ``ENTRY[ep]``          at 100h + 4 * ep, 5:0 program counter, 8 target
+100h-13Ch    ``ENTRY[ep]``          at 100h + 4 * ep, 6:0 program counter, 8 target
                                     scope, 31 valid
-200h-2FCh    ``SEQ[pc]``            at 200h + 4 * pc, one microinstruction
+200h-3FCh    ``SEQ[pc]``            at 200h + 4 * pc, one microinstruction
 800h-BFCh    ``RETRY[lun][step]``   at 800h + 40h * lun + 4 * step, one retry entry
 ===========  =====================  ====================================================
 
@@ -189,8 +188,38 @@ field                      reset value
 Loading them ends 258 clocks after ``rst_n``
 rises, and until then the slave accepts no address and no data.
 
-The sequencer reads the sequence and retry tables through ports of its own and
-always gets its word one clock after the request. A slave read of these tables
-waits for a clock in which the sequencer does not read the same bank, so such a
-read can take longer while the channel is busy. Reads of the profile and the
-entry table take no extra time.
+Table ports
+~~~~~~~~~~~
+
+Both banks of a channel's sequence table share one single-port RAM of 256
+words, with the bank in address bit 7. The sequencer's fetch has priority on
+this port and always gets its word one clock after the request. Slave reads
+and writes of ``SEQ``, the copy and the reset load use the clocks that the
+sequencer leaves free. Every fetch is followed by a decode clock in which the
+sequencer makes no request, so at least every other clock is free while the
+channel runs. No channel ever stalls for a configuration access, and every
+access that needs the port waits a bounded time:
+
+=========================  =========================================================
+access                     time
+=========================  =========================================================
+read or write of ``SEQ``   at most one clock longer than with the sequencer idle
+``CH_COPY``                at most 256 clocks longer than with the sequencer idle
+reset load                 256 clocks, which end before the sequencer starts
+=========================  =========================================================
+
+A copy moves each of the 128 sequence words with a read clock and a write
+clock of the port, and copies the retry tables through their own ports at the
+same time. It takes 257 clocks with the sequencer idle and at most 513 clocks
+while the sequencer fetches.
+
+A transfer that waits for the port holds its response until the access has
+been made and is never refused for waiting. The busy check of a shadow write
+is made in the clock of the write.
+
+The retry tables keep one RAM per bank with a read port and a write port. The
+sequencer reads a retry entry at most every other clock and always gets it one
+clock after the request. A slave read of a retry table waits for a clock in
+which the sequencer does not read the same bank, so it too waits at most one
+clock, and a write never waits. Reads of the profile and the entry table take
+no extra time.

@@ -2,7 +2,7 @@ Sequence table
 --------------
 
 Every NAND operation runs as a small program. Each bank of each channel holds
-a sequence table of 64 microinstructions and an entry-point table of 16
+a sequence table of 128 microinstructions and an entry-point table of 16
 entries. An operation starts at the program counter of its entry point in the
 bank of its epoch, and it runs until it reaches END. Every fetch, retry-table
 read and bus cycle of the operation uses that bank, including the reselection
@@ -12,7 +12,7 @@ epochs.
 Entry points
 ~~~~~~~~~~~~
 
-An entry holds a valid bit, a scope bit and a 6-bit program counter. An
+An entry holds a valid bit, a scope bit and a 7-bit program counter. An
 operation whose entry is not valid does nothing on the bus and ends with
 ``EVT_DONE`` and status ``INVALID``. A target-scope entry acts on both LUNs of
 its CE. The scheduler dispatches it only when both LUNs are idle, except a
@@ -29,13 +29,13 @@ number   entry point             reset program    scope   used for
 5        ``EP_RESET``            25               target  FFh reset, initialization
 6        ``EP_SUSPEND``          not valid        LUN     suspend of a program or erase
 7        ``EP_RESUME``           not valid        LUN     resume of a parked operation
-8        ``EP_RETRY_READ``       not valid        LUN     one read-retry step
+8        ``EP_RETRY_READ``       117              target  one read-retry step
 9        ``EP_MP_FIRST``         41               LUN     pairing enable, never run
 10       ``EP_MP_SECOND``        not valid        LUN     not used
 11       ``EP_FEATURE``          35               target  EFh set features
 12       ``EP_RESEL_DOUT``       28               LUN     preamble of a resumed data-out
 13       ``EP_RESEL_DIN``        32               LUN     preamble of a resumed data-in
-14       ``EP_RETRY_RESTORE``    not valid        LUN     default retry entry after a loop
+14       ``EP_RETRY_RESTORE``    125              target  default retry entry after a loop
 15       ``EP_LUN_RESET``        38               target  reset after a busy timeout
 =======  ======================  ===============  ======  ===========================
 
@@ -56,8 +56,8 @@ that the table does not list ends the operation with ``EVT_DONE`` and status
 opcode  name                argument
 ======  ==================  =========================================================
 0       ``END``             none
-1       ``CMD``             7:0 command byte, 15:8 pair byte, 21:16 pair program
-                            counter, 22 pair branch
+1       ``CMD``             7:0 command byte, 15:8 pair byte, 22:16 pair program
+                            counter, 23 pair branch
 2       ``ADDR``            13:12 plane, 9:8 mode (0 full, 1 row, 2 literal,
                             3 column), 7:0 literal
 3       ``DIN``             13:12 plane
@@ -74,7 +74,7 @@ opcode  name                argument
 Microinstructions
 ~~~~~~~~~~~~~~~~~
 
-``CMD`` sends one command cycle. When bit 22 is set and the operation is a
+``CMD`` sends one command cycle. When bit 23 is set and the operation is a
 multi-plane pair, it sends the pair byte instead and the operation continues at
 the pair program counter.
 
@@ -191,7 +191,7 @@ its own row address. The sequencer does not check the planes. The pair fields
 of any other entry are ignored.
 
 A pair runs the program of its kind, and two argument fields let one program
-serve single operations and pairs. The pair branch of ``CMD`` (bit 22) leads a
+serve single operations and pairs. The pair branch of ``CMD`` (bit 23) leads a
 pair into the code of its second plane. The plane field (bits 13:12) of
 ``ADDR``, ``DIN``, ``DOUT`` and ``STATUS_POLL`` selects the row, page buffer,
 tag and status register of a pair:
@@ -274,8 +274,36 @@ for a single operation.
 Reset contents
 ~~~~~~~~~~~~~~
 
-Both banks of every channel start with this table. Every other address holds
-END, and addresses 52 to 63 are free for the programs that software loads.
+Both banks of every channel start with the same table. It holds every program
+that the features use at once, so multi-plane pairs, read retry and software's
+suspend and resume programs fit together in one bank. Every word that no
+program uses holds END.
+
+===========  =========================================  ========================
+addresses    program                                    entry points
+===========  =========================================  ========================
+0 to 5       page read, 00h and 30h                     ``EP_READ``
+6 to 12      page program, 80h and 10h                  ``EP_PROGRAM``
+13 to 18     block erase, 60h and D0h                   ``EP_ERASE``
+19 to 22     read ID, 90h                               ``EP_READ_ID``
+23 to 24     read status, 78h                           ``EP_READ_STATUS``
+25 to 27     reset, FFh                                 ``EP_RESET``
+28 to 31     data-out reselect, 06h and E0h             ``EP_RESEL_DOUT``
+32 to 34     data-in reselect, 85h                      ``EP_RESEL_DIN``
+35 to 37     set features, EFh                          ``EP_FEATURE``
+38 to 40     die reset after a timeout, FFh             ``EP_LUN_RESET``
+41 to 51     second planes of read, program and erase   ``EP_MP_FIRST``
+             pairs
+52 to 116    free                                       none
+117 to 124   retry step, EFh and a read of the failed   ``EP_RETRY_READ``
+             slots
+125 to 127   restore of retry entry 0, EFh              ``EP_RETRY_RESTORE``
+===========  =========================================  ========================
+
+The retry programs are placed at the top of the table so that the 65 free words
+form one range. Suspend and resume have no reset program, because their
+commands are vendor specific, and software loads them into the free range with
+their entry points.
 
 ===  ==================================  ===  ==================================
 pc   microinstruction                    pc   microinstruction
@@ -308,7 +336,20 @@ pc   microinstruction                    pc   microinstruction
 23   STATUS_POLL 78h, record             49   CMD 10h, pair 10h to 10
 24   END                                 50   ADDR row, second plane
 25   CMD FFh                             51   CMD D0h, pair D0h to 16
+117  FEATURE_WRITE EFh, 89h, retry step  123  DOUT failed slots
+118  WAIT_READY ``TO_FEATURE``           124  END
+119  CMD 00h                             125  FEATURE_WRITE EFh, 89h, retry
+                                              entry 0
+120  ADDR full                           126  WAIT_READY ``TO_FEATURE``
+121  CMD 30h                             127  END
+122  WAIT_READY ``TO_READ``
 ===  ==================================  ===  ==================================
+
+The retry programs write feature address 89h, the read-offset feature of the
+testbench NAND model, with target scope. For a part that keeps its read offset
+elsewhere, or sets it per LUN with D5h, software rewrites words 117 and 125
+(bits 15:8 hold the feature address) or loads programs of its own and points
+``EP_RETRY_READ`` and ``EP_RETRY_RESTORE`` at them.
 
 The timeout classes are ``TO_READ`` 0, ``TO_PROGRAM`` 1, ``TO_ERASE`` 2,
 ``TO_RESET`` 3, ``TO_FEATURE`` 4, ``TO_SUSPEND`` 5, ``TO_RESUME`` 6 and

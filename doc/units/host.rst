@@ -30,18 +30,31 @@ Each ``pnf_cfg_chan`` holds:
 * the two profiles, entry tables and retry lengths in flops, reset directly to
   the contents of ``pnf_seq_default_pkg`` and driven on ``cfg_ch_profile``,
   ``cfg_ch_entries`` and ``cfg_ch_retry_len``;
-* one ``pnf_ram_1r1w`` per bank for the sequence table (64 x 32) and one per
-  bank for the retry tables (256 x 32, address ``{lun, step}``).
+* one ``pnf_ram_1p`` of 256 x 32 for the sequence tables of both banks,
+  address ``{bank, pc}``;
+* one ``pnf_ram_1r1w`` per bank for the retry tables (256 x 32, address
+  ``{lun, step}``).
 
-The sequencer's read ports drive the RAM read ports directly, so the data is
-valid in the clock after the request with no arbitration in the path. A slave
-read, and each read of a copy, uses a bank's read port only in a clock in
-which the sequencer does not request that bank. A copy reads one word of the
-active bank per free clock in each table and writes it to the shadow bank in
-the next clock. The write port is used only by the reset load, the copy and
-slave writes, which never overlap. The reset load writes address ``i`` of all
-four RAMs in clock ``i`` (sequence words for ``i`` < 64, zeros in the retry
-tables) for 256 clocks.
+The sequencer's fetch drives the sequence RAM whenever it requests, so its
+word is valid in the clock after the request. Every other user takes the port
+only in a clock without a fetch, in this order: the reset load, the copy's
+write, the copy's read, a slave write and a slave read. These never compete in
+practice, because the reset load, a copy and a slave access belong to
+different states of the channel unit. The executor never fetches in two
+clocks in a row (``a_fetch_gap``), so a slave access waits at most one clock
+(``a_table_wait``).
+
+A copy moves one sequence word in two free clocks: the read of the active
+bank, then the write of the shadow bank with the RAM output. When a fetch
+takes the clock after the read, the fetch replaces the RAM output, so the word
+is first kept in ``copy_seq_data_q`` and written in the next free clock. The
+retry tables are copied at the same time, one word per clock that the
+sequencer's retry read leaves free on the active bank.
+
+The reset load writes word ``i`` of the sequence RAM and of both retry RAMs in
+clock ``i`` for 256 clocks, the reset contents of ``pnf_seq_default_pkg`` for
+both banks and zeros in the retry tables. The sequencer starts only after
+``cfg_init_done``, so the load always has the port (``a_init_no_fetch``).
 
 Command front end
 -----------------
@@ -172,7 +185,10 @@ bench                  what it covers
                        to the command registers, 256 commits for the epoch wrap, a
                        read and a write waiting together (served alternately), the
                        sequencer ports at full load while the slave reads the same
-                       tables, reset under traffic and during a copy
+                       tables, table writes, reads and a copy against their idle
+                       times with a fetch in every other clock, the reset contents
+                       against words typed from the specification, reset under
+                       traffic and during a copy
 ``tb_pnf_fe``          every intake rule in order, disabled CEs and offline channels,
                        pool exhaustion and return, random traffic with
                        back-pressure, descriptor reads, the tag of every intake
@@ -198,9 +214,11 @@ gave these results.
 ========================  =======  ======  ================================================
 bench                     checks   failed  main figures
 ========================  =======  ======  ================================================
-``tb_pnf_cfg``            280      0       reset load 258 clocks, copy 631 clocks with the
-                                           sequencer reading 60% of clocks, 10,000 or more
-                                           sequencer reads checked
+``tb_pnf_cfg``            290      0       reset load 258 clocks; copy answered in 264 clocks
+                                           with the sequencer idle and 519 clocks with a fetch
+                                           in every other clock; table write 6 clocks idle
+                                           and at most 7 under fetches, read 7 and 8;
+                                           10,000 or more sequencer reads checked
 ``tb_pnf_fe`` (ring)      26       0       about 10,000 descriptors
 ``tb_pnf_fe`` (stream)    26       0       about 11,000 descriptors
 ``tb_pnf_ring_if``        24       0       400 commands, both rings wrapped
@@ -210,11 +228,6 @@ bench                     checks   failed  main figures
 
 Limitations
 -----------
-
-A slave read of a sequence or retry table waits for a clock in which the
-sequencer does not read that bank, and a copy gives way to the sequencer in
-the same way. A sequencer that reads one bank in every clock therefore holds
-off both until it pauses.
 
 The completion writer has one entry in flight, so the completion rate is one
 entry per write round trip to host memory.

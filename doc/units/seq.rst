@@ -144,7 +144,10 @@ Executor
 
 The executor fetches a microinstruction with ``seq_cfg_mi_req``, decodes it in
 the next clock and pushes the resulting bus cycles into a two-entry queue in
-front of ``pnf_phy_if``. Address bytes come from a shift register loaded at
+front of ``pnf_phy_if``. The decode clock never fetches, so the executor never
+requests the sequence table in two clocks in a row, and the configuration bank
+uses the clocks between fetches for table writes and copies. The retry-table
+read of a ``FEATURE_WRITE`` is made in the decode clock and keeps the same gap. Address bytes come from a shift register loaded at
 decode. A fetch of the next microinstruction takes one clock, which costs
 nothing beside the seven-clock command and address cycles of the reset profile.
 
@@ -360,7 +363,8 @@ scrambled data are checked against the keystream computed independently from
 the interface specification. The tests cover initialization with a disabled
 CE, scrambled program and read, two reads on one CE with commands of other
 CEs cutting their data-out, erase and program failure, write protection, read
-ID, read status, invalid entries, the 78h poll path, a retry read of three
+ID, read status, an invalid entry (the bench clears ``EP_RETRY_RESTORE``,
+which the reset contents make valid), the 78h poll path, a retry read of three
 slots, a busy timeout followed by the automatic die reset, a busy timeout of a
 read that waits by 78h polls beside an erasing CE mate, a target reset in mid
 data-out with a program on the other LUN, a suspend and resume around a read,
@@ -410,6 +414,21 @@ program pair whose first plane fails  ``PROGRAM_FAIL`` and ``SUCCESS``, only the
                                       second page written
 ====================================  ================================================
 
+The retry programs of the reset contents run on LUN 1 of CE 2, with a retry
+table model whose entry names its bank, LUN and step:
+
+====================================  ================================================
+case                                  expected
+====================================  ================================================
+``EP_RETRY_READ`` at step 3 with      ``EVT_DOUT_DONE``, slots 0 and 7 landed and equal
+slots 0 and 7 failed                  to the array page, the other 14 slots of the
+                                      buffer unchanged, one EFh and one 30h, feature
+                                      89h of both LUNs of the CE set to the step 3
+                                      entry
+``EP_RETRY_RESTORE``                  ``EVT_DONE`` with ``SUCCESS``, feature 89h of
+                                      both LUNs set to entry 0
+====================================  ================================================
+
 A last case erases both LUNs of CE 0, so that each waits by 78h polls every
 ``poll_interval`` (32 clocks in the reset profile), and reads a page on CE 1.
 From the read's first data-out cycle to its ``EVT_DOUT_DONE`` the 78h polls of
@@ -455,10 +474,6 @@ Known limitations
 ==============================================  ==========================================
 limitation                                      reason
 ==============================================  ==========================================
-The multi-plane code of the reset contents      a part that needs suspend, resume, retry
-fills addresses 41 to 51, leaving 12 free       and retry-restore programs together with
-words.                                          pairs may not fit, so software then gives
-                                                up pairing or shortens the programs
 The follow register holds one op per channel.   a second suspension on the channel waits
                                                 for the first read to be installed
 ==============================================  ==========================================

@@ -257,6 +257,13 @@ from flip-flops. In ``pnf_cfg`` the 16 retry tables are macros, while the 16
 sequence tables (64 x 32 bits, two banks in each of eight channels) are
 flip-flops and account for 32,768 of its 47,564 flip-flops.
 
+The ``pnf_cfg`` figures of this document were taken before the sequence
+tables grew to 128 words per bank. Both banks of a channel now sit in one
+256 x 32 ``pnf_ram_1p``, which ``make synth`` takes as ``pnf_ram_1p_256x32``
+and the layout flow builds from one ``fakeram7_256x32``. Synthesis and layout
+have not been run again since, so the flip-flop counts and the configuration
+bank's breakdown below describe the earlier flop tables.
+
 ================  ===========================  =====
 unit              macro                        count
 ================  ===========================  =====
@@ -483,6 +490,8 @@ wrapper           macro                     tiling
                                             (``pnf_ram_1r1w_macro``), write mask all ones
 ``pnf_ram_1p``    ``fakeram7_256x256``      rows of 256 words by columns of 256 bits
                                             (``pnf_ram_1p_macro``)
+``pnf_ram_1p``    ``fakeram7_256x32``       rows of 256 words by columns of 32 bits,
+                                            for RAMs of 32 bits or less
 ================  ========================  =====================================================
 
 A 1r1w RAM is not built from the one-port macros because the wrappers read
