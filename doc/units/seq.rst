@@ -458,11 +458,11 @@ the channel and the array alone.
 ======================================  =========  ===========
 measurement                             limit      result
 ======================================  =========  ===========
-suspend to read, reset profile          600        328 clocks
-suspend to read, two-clock data cycle   600        192 clocks
+suspend to read, reset profile          600        396 clocks
+suspend to read, two-clock data cycle   600        418 clocks
 data bus busy, sustained reads          90% min    96.1%
 program throughput, single plane        none       527 MB/s
-program throughput, plane pairs         none       774 MB/s
+program throughput, plane pairs         none       773 MB/s
 ======================================  =========  ===========
 
 The figures come from ``bash dv/unit/chan/run.sh <build>``, which prints them.
