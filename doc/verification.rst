@@ -185,8 +185,8 @@ At the top level ``smoke``, ``main_path``, ``commit_tables``, ``commit_cost``,
 machine with a load of about 36 for its 8 cores, every test but ``smoke``
 reached the 15-minute limit of ``run_one`` without a result, so those six were
 run again with the command line of ``run_one`` and no time limit.
-``main_path``, ``commit_tables``, ``commit_cost`` and ``recovery`` passed.
-``commit_cost`` gave a largest loss of 0.01% on channels 1 to 7 (mean 0.00%)
+All six passed. ``suspend`` gave a worst suspend latency of 196 clocks with
+the reset profile and 191 clocks with the slow profile, and ``commit_cost`` gave a largest loss of 0.01% on channels 1 to 7 (mean 0.00%)
 and 0.02% on channel 0, with 4 commits and 22 refused shadow writes.
 ``recovery`` still loads its own retry programs on every channel and, on
 channel 3, turns pairing off to place them in the words of the pair code, so
