@@ -64,6 +64,8 @@ module pnf_axi_mem_model
   bit early_last[$];
 
   longint unsigned cycle;
+  int unsigned read_latency = 0;
+  int unsigned write_latency = 0;
   bit read_active;
   burst_t read_burst;
   bit write_resp_active;
@@ -73,8 +75,17 @@ module pnf_axi_mem_model
     return pct != 0 && ($urandom_range(99) < pct);
   endfunction
 
-  function automatic longint unsigned due_time();
+  // A fixed latency per direction replaces the random one of host_mem while it is not zero. The
+  // setting survives a reset of the model.
+  function automatic void set_latency(int unsigned read_clocks, int unsigned write_clocks);
+    read_latency = read_clocks;
+    write_latency = write_clocks;
+  endfunction
+
+  function automatic longint unsigned due_time(bit is_read);
     int unsigned span;
+    int unsigned fixed = is_read ? read_latency : write_latency;
+    if (fixed != 0) return cycle + fixed;
     span = host_mem.latency_max > host_mem.latency_min ? host_mem.latency_max - host_mem.latency_min : 0;
     return cycle + host_mem.latency_min + $urandom_range(span);
   endfunction
@@ -129,7 +140,7 @@ module pnf_axi_mem_model
         $display("ERROR: axi wlast does not match awlen for burst at %h", write_queue[target].addr);
       end
       if (write_queue[target].data.size() == write_queue[target].beats) begin
-        write_queue[target].due = due_time();
+        write_queue[target].due = due_time(1'b0);
       end
     end
     while (write_queue.size() != 0 && write_queue[0].data.size() == write_queue[0].beats) begin
@@ -179,7 +190,7 @@ module pnf_axi_mem_model
         burst.addr = araddr;
         burst.beats = int'(arlen) + 1;
         burst.done = 0;
-        burst.due = due_time();
+        burst.due = due_time(1'b1);
         check_burst("read", araddr, burst.beats, arsize, arburst);
         burst.error = burst_error(araddr, burst.beats);
         if (burst.error) host_mem.error_bursts++;
