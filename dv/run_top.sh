@@ -35,6 +35,7 @@ suite=(
   "status 11 150000"
   "pairs 12 600000"
   "pair_faults 14 900000"
+  "throughput_latency 15 400000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -46,6 +47,7 @@ long=(
   "suspend_latency 21 4000000 +ROUNDS=8"
   "commit_cost_long 9 1500000"
   "pairs_throughput 13 1500000"
+  "commit_cost_programs 16 3000000"
 )
 
 [ "$mode" = long ] && suite=("${long[@]}")

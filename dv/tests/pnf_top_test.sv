@@ -31,6 +31,8 @@ module pnf_top_test;
 `include "test_status.svh"
 `include "test_pairs.svh"
 `include "test_pair_faults.svh"
+`include "test_throughput_latency.svh"
+`include "test_commit_cost_programs.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -76,6 +78,8 @@ module pnf_top_test;
         "pairs": test_pairs();
         "pairs_throughput": test_pairs_throughput();
         "pair_faults": test_pair_faults();
+        "throughput_latency": test_throughput_latency();
+        "commit_cost_programs": test_commit_cost_programs();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
