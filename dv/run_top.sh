@@ -36,6 +36,7 @@ suite=(
   "pairs 12 600000"
   "pair_faults 14 900000"
   "throughput_latency 15 400000"
+  "all_features 17 600000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -33,6 +33,7 @@ module pnf_top_test;
 `include "test_pair_faults.svh"
 `include "test_throughput_latency.svh"
 `include "test_commit_cost_programs.svh"
+`include "test_all_features.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -80,6 +81,7 @@ module pnf_top_test;
         "pair_faults": test_pair_faults();
         "throughput_latency": test_throughput_latency();
         "commit_cost_programs": test_commit_cost_programs();
+        "all_features": test_all_features();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
