@@ -294,15 +294,13 @@
     clear_errors(desc);
   endtask
 
-  // suspend and resume programs (56 to 63) and the retry programs in the pair code's words, with
-  // pairing turned off in both banks
+  // suspend and resume programs in the free range of both banks, beside the reset contents' retry
+  // programs and pair code
   static task recovery_setup_suspend(int unsigned ch);
     bit [7:0] offsets[$];
     load_suspend_programs(ch);
     read_epochs();
     for (int pass = 0; pass < 2; pass++) begin
-      load_retry_program(ch, 41);
-      reg_write(shadow_reg(ch, BANK_ENTRY + 20'(4 * 9)), 32'h0);
       for (int ce = 0; ce < 2; ce++) begin
         for (int lun = 0; lun < 2; lun++) begin
           ladder(offsets, 9, (ce == 0 && lun == 1) ? 8'h08 : 8'h00);
@@ -311,6 +309,18 @@
       end
       set_retry_length(ch, 9);
       if (pass == 0) commit_channel(ch);
+    end
+    recovery_reset_programs(ch);
+  endtask
+
+  static int unsigned recovery_entries [3] = '{EP_RETRY_READ_NUM, 9, EP_RETRY_RESTORE_NUM};
+
+  // the loops run the retry read, the restore and the pairing entry of the reset contents
+  static task recovery_reset_programs(int unsigned ch);
+    foreach (recovery_entries[i]) begin
+      int unsigned ep = recovery_entries[i];
+      reg_expect(active_reg(ch, BANK_ENTRY + 20'(4 * ep)), reset_entry(ep), '1,
+                 $sformatf("ch %0d active ENTRY[%0d]", ch, ep));
     end
   endtask
 
@@ -323,7 +333,6 @@
     tb_top.phy_times[2].t_r = 3000;
 
     for (int ch = 0; ch < 3; ch++) begin
-      load_retry_program(ch);
       for (int ce = 0; ce < 3; ce++) begin
         no_suspension(ch, ce);
         for (int lun = 0; lun < 2; lun++) begin
@@ -333,8 +342,7 @@
       end
       set_retry_length(ch, ch == 1 ? 9 : 7);
       commit_channel(ch);
-      // the next commit of channel 1 needs the retry program in the other bank too
-      if (ch == 1) load_retry_program(ch);
+      recovery_reset_programs(ch);
     end
     recovery_setup_suspend(3);
 
