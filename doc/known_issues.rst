@@ -196,8 +196,10 @@ Weaknesses
        on the LUN. Idle cycles (the profile's gaps)
        are not checked for their epoch either.
    * - commit cost on programs
-     - ``commit_cost`` measures the loss on sustained reads only. The other
-       channels' program throughput under commits is not measured.
+     - ``commit_cost_programs`` (``make test-long``) measures the other
+       channels' program rate with and without commits on channel 0. It has
+       been run only on the tree before the 128-word sequence table and the
+       completion bursts.
    * - retry length in the reference model
      - The reference model keeps one retry length per channel, not per epoch.
        ``commit_tables`` therefore sets the expected status and retry steps of

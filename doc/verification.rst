@@ -16,9 +16,10 @@ Testbench
 model                       role
 ==========================  ================================================================
 ``pnf_axi_mem_model``       sparse 256-bit AXI4 memory behind ``m_axi``, with random
-                            back-pressure on every channel, random response latency,
-                            reordering of responses between IDs and error responses on
-                            chosen address ranges or at a random rate
+                            back-pressure on every channel, random response latency or a
+                            fixed read and write latency (``set_latency``), reordering
+                            of responses between IDs and error responses on chosen
+                            address ranges or at a random rate
 ``pnf_axil_master``         task-based AXI4-Lite master on ``s_axil``
 ``pnf_phy_model``           one per channel, checks every phase count, control vector and
                             gap against the profile of the cycle's epoch, and drives the
@@ -430,9 +431,11 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
      - commit cost target
    * - ``recovery``
      - 7
-     - A retry program (target-scope EFh of feature 89h with entry k, read,
-       data-out of the failed slots, and a restore of entry 0) and retry
-       tables are committed on channels 0 to 2. Reads whose failed slots
+     - Retry tables are committed on channels 0 to 2, whose loops run the
+       retry read and the restore of the reset contents (target-scope EFh of
+       feature 89h with entry k, read, data-out of the failed slots, and a
+       restore of entry 0), and the active bank must show their entry points
+       and ``EP_MP_FIRST`` as reset. Reads whose failed slots
        decode only near the right read offset recover at step 3 with t = 72
        and t = 16, at step 1 with all sixteen slots failing, and at steps 5
        and 6 for one page read at t = 24 and t = 16. One loop reaches the end
@@ -453,9 +456,8 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        neither LUN reads the array inside the other's loop. A read that
        suspends an erase and then needs retries must see the erase resumed
        and finished before the first feature write. For these two cases
-       channel 3 holds the suspend programs and puts the retry programs in
-       the words of the pair code (41 to 51), with pairing turned off. At the
-       end ``ERR_COUNT`` of every LUN.
+       channel 3 also holds the suspend programs in the free range of both
+       banks, with pairing left on. At the end ``ERR_COUNT`` of every LUN.
      - read recovery, retry-table swap during step five, target-scope retry,
        R-1, per-die error counts
    * - ``ecc_levels``
@@ -601,6 +603,49 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
      - erase pair suspension and suspend limit, busy timeout and die reset
        of a pair, die reset in one half's retry loop, read meeting the
        terminal events of a pair
+   * - ``throughput_latency``
+     - 15
+     - The pages of ``throughput`` are programmed, then the AXI memory model
+       answers every read 300 clocks after its address and every write 300
+       clocks after its last data beat, with 5% random back-pressure on
+       every AXI channel. Sustained reads on four LUNs per channel on
+       separate CEs, three in flight per LUN, all eight channels. Busy is
+       measured as in ``throughput``, from each channel's 4th to its 20th
+       completed read. The release tail is printed but not checked, because
+       it ends at the metadata beat's write response and so holds one memory
+       latency. The test fails when a channel is below 90% busy.
+       ``+LATENCY`` and ``+STALL_PCT`` change the latency and the
+       back-pressure. The last run gave 93.0% on the lowest channel with
+       completion bursts, and 93.2% with the earlier writer of one entry at a
+       time, because eight channels at 90% complete only about 1.6 reads per
+       1,000 clocks.
+     - read throughput target under host memory latency, completion posting
+   * - ``all_features``
+     - 17
+     - Every feature at once on channel 5, while channels 0 to 4, 6 and 7
+       carry programs and read-backs on CEs 4 to 7. The suspend and resume
+       programs of the suspension tests, retry tables of seven steps
+       (offsets 10h apart) and ``RETRY_LEN`` are written to the shadow bank
+       of channel 5 and committed once. The active bank must then hold the
+       loaded entries, every other word of the reset contents and their
+       entry points for read, program, erase, retry read, pairing, both
+       reselects and retry restore. Four cases run together on CEs 0 to 3:
+       an erase pair of two programmed blocks queued behind an erase (bus
+       sequence, both blocks erased), an erase with a busy time of 40,000
+       clocks suspended by one read and then by two reads queued together
+       (the first read in suspension 1, the second in suspension 2, the third
+       in 2 or 3 because the other CEs can hold the second buffer, one resume
+       per suspension, the erase ended once after the reads), and two reads
+       that recover at step 3 (t = 72) and step 2 (t = 16, scrambled) with
+       the reset contents' retry read and restore. Each loop's feature writes
+       must be entries 1 to the predicted step then entry 0 in the read's
+       epoch, with one array read per step and a data-out of the page and
+       the re-read slots on its CE. Then a program pair and a read pair of
+       the same pages run alone on the channel, checked on the bus, in the
+       array and against the reference model. At the end ``ERR_COUNT`` of
+       every LUN.
+     - pairs, erase suspension and read retry in one bank of the reset
+       contents
 
 Cover points
 ------------
@@ -722,6 +767,18 @@ tests but have no SVA cover point, so no report checks them.
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
 sixteen reads per LUN, so that each channel's window runs from its fourth to
 its sixtieth completion instead of its eighth.
+
+``commit_cost_programs`` (seed 16) also runs in ``make test-long``. It
+measures the commit cost on sustained programs instead of reads. Every channel
+programs twelve pages on each of four LUNs on separate CEs (LUN 0 of CEs 0 to
+3), two in flight per LUN, each program to a page of its own, with tPROG =
+8,000 clocks and the memory free of back-pressure. The second run adds the bank
+changes of ``commit_cost`` on channel 0. A channel's program rate is 16,384
+bytes per completed program between its fourth and its last four completions,
+in MB/s at 320 MHz. The test prints both rates of every channel and fails if
+any of channels 1 to 7 loses 1% or more, or fewer than three commits land. The
+last page of every LUN is read back and compared at the end. ``+PROGRAMS``
+sets the programs per LUN.
 
 Multi-plane pairs are tested at the top level by ``pairs`` and
 ``pair_faults`` and at unit level
