@@ -16,3 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dmover/pnf_dmover_rd.sv" -match "*'head_
 
 // the ring build has no stream interface to read the stream address fields
 lint_off -rule UNUSEDPARAM -file "*pnf_dmover_pkg.sv" -match "*'STREAM_*"
+
+// the scheduler's tag count is a parameter that defaults to the package constant of the same name
+lint_off -rule VARHIDDEN -file "*rtl/sched/pnf_sched*.sv" -match "*'NUM_TAGS'*"

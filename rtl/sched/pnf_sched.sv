@@ -3,6 +3,7 @@ module pnf_sched
   import pnf_sched_pkg::*;
 #(
   parameter int unsigned NUM_CH = RING_NUM_CH,
+  parameter int unsigned NUM_TAGS = pnf_pkg::NUM_TAGS,
   parameter int unsigned NUM_CE = RING_NUM_CE,
   localparam int unsigned NUM_LUNS = NUM_CH * LUNS_PER_CH
 ) (
@@ -62,8 +63,14 @@ module pnf_sched
 );
 
   localparam int unsigned LUN_IDX_W = $clog2(NUM_LUNS);
+  localparam int unsigned TAG_IDX_W = $clog2(NUM_TAGS);
   localparam int unsigned CH_SHIFT = $clog2(LUNS_PER_CH);
   localparam int unsigned CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  // the zero bit keeps the shift inside its operand when there is one channel
+  function automatic logic [CH_IDX_W-1:0] channel_of(input logic [LUN_IDX_W-1:0] lun);
+    return CH_IDX_W'({1'b0, lun} >> CH_SHIFT);
+  endfunction
 
   logic [NUM_CH-1:0] mark_ch;
 
@@ -118,7 +125,8 @@ module pnf_sched
   assign enq_valid = fe_sched_valid & sched_fe_ready;
 
   pnf_sched_table #(
-    .NUM_CH(NUM_CH)
+    .NUM_CH  (NUM_CH),
+    .NUM_TAGS(NUM_TAGS)
   ) u_table (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -188,10 +196,10 @@ module pnf_sched
   ) u_payload (
     .clk      (clk),
     .ram_we   (enq_valid),
-    .ram_waddr(fe_sched_entry.tag),
+    .ram_waddr(fe_sched_entry.tag[TAG_IDX_W-1:0]),
     .ram_wdata(enq_payload),
     .ram_re   (payload_re),
-    .ram_raddr(payload_raddr),
+    .ram_raddr(payload_raddr[TAG_IDX_W-1:0]),
     .ram_rdata(pick_payload)
   );
 
@@ -209,10 +217,10 @@ module pnf_sched
     ) u_partner (
       .clk      (clk),
       .ram_we   (enq_valid),
-      .ram_waddr(fe_sched_entry.tag),
+      .ram_waddr(fe_sched_entry.tag[TAG_IDX_W-1:0]),
       .ram_wdata(enq_partner),
       .ram_re   (partner_re[p]),
-      .ram_raddr(partner_raddr[p]),
+      .ram_raddr(partner_raddr[p][TAG_IDX_W-1:0]),
       .ram_rdata(partner_payload[p])
     );
   end
@@ -237,7 +245,8 @@ module pnf_sched
   logic                 release_valid_q;
 
   pnf_sched_event #(
-    .NUM_CH(NUM_CH)
+    .NUM_CH  (NUM_CH),
+    .NUM_TAGS(NUM_TAGS)
   ) u_event (
     .clk                       (clk),
     .rst_n                     (rst_n),
@@ -290,7 +299,8 @@ module pnf_sched
   logic [1:0]        [TAG_W-1:0]    p3_pair_tag_q;
 
   pnf_sched_pick #(
-    .NUM_CH(NUM_CH)
+    .NUM_CH  (NUM_CH),
+    .NUM_TAGS(NUM_TAGS)
   ) u_pick (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -540,7 +550,7 @@ module pnf_sched
   logic [TAG_W-1:0]     pair_tag;
   logic                 pair_ok;
 
-  assign commit_ch = p3_lun_q[LUN_IDX_W-1:CH_SHIFT];
+  assign commit_ch = channel_of(p3_lun_q);
   assign commit_clun = p3_lun_q[CLUN_W-1:0];
   assign commit_epoch = cfg_ch_epoch[commit_ch];
   assign commit_entry = entry_of(p3_class_q);
@@ -683,7 +693,7 @@ module pnf_sched
 
   always_comb begin
     sweep_found = |sweep_candidates;
-    sweep_index = pnf_sched_pkg::first_set(sweep_candidates);
+    sweep_index = first_set(pnf_pkg::NUM_TAGS'(sweep_candidates));
     staged_drop_go = 1'b0;
     staged_drop_ch = '0;
     for (int c = NUM_CH - 1; c >= 0; c--) begin
@@ -788,7 +798,9 @@ module pnf_sched
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
     localparam int unsigned BASE = c * LUNS_PER_CH;
 
-    pnf_sched_chan u_chan (
+    pnf_sched_chan #(
+      .NUM_TAGS(NUM_TAGS)
+    ) u_chan (
       .clk                 (clk),
       .rst_n               (rst_n),
       .sched_seq_valid     (sched_seq_valid[c]),

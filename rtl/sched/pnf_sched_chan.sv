@@ -1,7 +1,9 @@
 module pnf_sched_chan
   import pnf_pkg::*;
   import pnf_sched_pkg::*;
-(
+#(
+  parameter int unsigned NUM_TAGS = pnf_pkg::NUM_TAGS
+) (
   input  logic clk,
   input  logic rst_n,
 

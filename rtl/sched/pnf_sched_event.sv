@@ -3,6 +3,7 @@ module pnf_sched_event
   import pnf_sched_pkg::*;
 #(
   parameter int unsigned NUM_CH = RING_NUM_CH,
+  parameter int unsigned NUM_TAGS = pnf_pkg::NUM_TAGS,
   localparam int unsigned NUM_LUNS = NUM_CH * LUNS_PER_CH,
   localparam int unsigned LUN_IDX_W = $clog2(NUM_LUNS)
 ) (

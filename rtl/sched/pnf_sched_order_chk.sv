@@ -3,6 +3,7 @@ module pnf_sched_order_chk
   import pnf_sched_pkg::*;
 #(
   parameter int unsigned NUM_CH = RING_NUM_CH,
+  parameter int unsigned NUM_TAGS = pnf_pkg::NUM_TAGS,
   localparam int unsigned NUM_LUNS = NUM_CH * LUNS_PER_CH
 ) (
   input logic clk,
@@ -187,7 +188,8 @@ module pnf_sched_order_chk
 endmodule
 
 bind pnf_sched pnf_sched_order_chk #(
-  .NUM_CH(NUM_CH)
+  .NUM_CH  (NUM_CH),
+  .NUM_TAGS(NUM_TAGS)
 ) u_order_chk (
   .clk                 (clk),
   .rst_n               (rst_n),

@@ -3,6 +3,7 @@ module pnf_sched_pick
   import pnf_sched_pkg::*;
 #(
   parameter int unsigned NUM_CH = RING_NUM_CH,
+  parameter int unsigned NUM_TAGS = pnf_pkg::NUM_TAGS,
   localparam int unsigned NUM_LUNS = NUM_CH * LUNS_PER_CH,
   localparam int unsigned LUN_IDX_W = $clog2(NUM_LUNS)
 ) (
@@ -48,6 +49,11 @@ module pnf_sched_pick
   localparam int unsigned CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam int unsigned CH_SHIFT = $clog2(LUNS_PER_CH);
 
+  // the zero bit keeps the shift inside its operand when there is one channel
+  function automatic logic [CH_IDX_W-1:0] channel_of(input logic [LUN_IDX_W-1:0] lun);
+    return CH_IDX_W'({1'b0, lun} >> CH_SHIFT);
+  endfunction
+
   logic [NUM_CH-1:0]    ch_in_flight;
   logic                 p1_valid_q;
   logic [LUN_IDX_W-1:0] p1_lun_q;
@@ -59,9 +65,9 @@ module pnf_sched_pick
   // at most one pick per channel in flight
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      ch_in_flight[c] = (p1_valid_q && (p1_lun_q[LUN_IDX_W-1:CH_SHIFT] == CH_IDX_W'(c)))
-                     || (p2_valid_q && (p2_lun_q[LUN_IDX_W-1:CH_SHIFT] == CH_IDX_W'(c)))
-                     || (p3_valid_q && (p3_lun_q[LUN_IDX_W-1:CH_SHIFT] == CH_IDX_W'(c)));
+      ch_in_flight[c] = (p1_valid_q && (channel_of(p1_lun_q) == CH_IDX_W'(c)))
+                     || (p2_valid_q && (channel_of(p2_lun_q) == CH_IDX_W'(c)))
+                     || (p3_valid_q && (channel_of(p3_lun_q) == CH_IDX_W'(c)));
     end
   end
 
@@ -161,8 +167,8 @@ module pnf_sched_pick
 
   assign match_found = |query_match;
   assign upper_found = |query_upper;
-  assign lowest_tag = pnf_sched_pkg::first_set(query_match);
-  assign upper_tag = pnf_sched_pkg::first_set(query_upper);
+  assign lowest_tag = first_set(pnf_pkg::NUM_TAGS'(query_match));
+  assign upper_tag = first_set(pnf_pkg::NUM_TAGS'(query_upper));
 
   assign match_tag = upper_found ? upper_tag : lowest_tag;
 
@@ -173,7 +179,7 @@ module pnf_sched_pick
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       pair_found[p] = |query_pair[p];
-      pair_tag[p] = pnf_sched_pkg::first_set(query_pair[p]);
+      pair_tag[p] = first_set(pnf_pkg::NUM_TAGS'(query_pair[p]));
     end
   end
 

@@ -165,7 +165,8 @@ package pnf_sched_pkg;
     logic [BLOCK_W-1:0]  pair_block;
   } pnf_sched_staged_t;
 
-  // lowest set bit of a tag vector, as a tree of 16 groups of 16
+  // Lowest set bit of a tag vector, as a tree of 16 groups of 16. A table with fewer tags passes its
+  // vector zero-extended.
   function automatic logic [TAG_W-1:0] first_set(input logic [NUM_TAGS-1:0] bits);
     logic [15:0]      group_any;
     logic [15:0][3:0] group_index;
