@@ -361,11 +361,11 @@ module pnf_seq
 
     // An armed suspend touches the bus only once its op sits in the busy wait
     // after t_wb, so its cycles never land inside the op's own sequence. An op
-    // that ends first answers the suspend without any bus cycle.
+    // that ends first, or has already reported its end, answers the suspend
+    // without any bus cycle.
     assign ctx_armed[c] = (ctx_state[c] == CTX_ARMED);
-    assign ctx_arm_go[c] = ctx_armed[c] && modify_ok
-                           && ((ctx_state[c^1] == CTX_WAIT_RDY) || (ctx_state[c^1] == CTX_FREE));
-    assign ctx_arm_end[c] = ctx_armed[c] && (ctx_state[c^1] == CTX_DONE);
+    assign ctx_arm_go[c] = ctx_armed[c] && modify_ok && (ctx_state[c^1] == CTX_WAIT_RDY);
+    assign ctx_arm_end[c] = ctx_armed[c] && ((ctx_state[c^1] == CTX_DONE) || (ctx_state[c^1] == CTX_FREE));
     assign ctx_hold_set[c] = ctx_arm_go[c^1] && (ctx_state[c] == CTX_WAIT_RDY);
 
     // the suspend reports before the op it names

@@ -1339,6 +1339,44 @@ module tb_pnf_seq;
       check(ok, "program still completes once");
     end
 
+    // suspend that reaches the sequencer after the op's last status read, with a read behind it
+    begin
+      pnf_seq_op_t op;
+      int unsigned erase_tag;
+      int unsigned read_tag;
+      int unsigned suspends_before;
+      op = make_op(tag_next, EP_ERASE, 0, 0, 52, 0);
+      erase_tag = tag_next;
+      tag_next++;
+      send_op(op);
+      while (!evt_count.exists(erase_tag)) begin
+        @(posedge clk);
+      end
+      suspends_before = suspends_seen;
+      op = make_op(erase_tag, EP_SUSPEND, 0, 0, 52, 0);
+      send_op(op);
+      preload_page(0, row_of(0, 3, 1), 13100);
+      clear_buffer(0);
+      op = make_op(tag_next, EP_READ, 0, 0, 3, 1);
+      op.buf_id = 1'b0;
+      read_tag = tag_next;
+      tag_next++;
+      send_op(op);
+      wait_evt(read_tag, evt);
+      check(evt.kind == EVT_DOUT_DONE, "read behind a late suspend runs");
+      check(compare_page(0, 0, row_of(0, 3, 1), 1'b0, 16'hFFFF) == 0, "read data behind a late suspend");
+      check(evt_count[erase_tag] == 2, "late suspend reports once");
+      ok = 1'b0;
+      foreach (evt_log[i]) begin
+        if ((evt_log[i].tag == TAG_W'(erase_tag)) && (evt_log[i].entry == EP_SUSPEND)
+            && (evt_log[i].kind == EVT_NOT_SUSPENDED)) begin
+          ok = 1'b1;
+        end
+      end
+      check(ok, "suspend after the last status read reports not suspended");
+      check(suspends_seen == suspends_before, "suspend after the last status read sent a bus cycle");
+    end
+
     repeat (2000) @(posedge clk);
     check(nand_errors == 0, $sformatf("nand responder saw no protocol error (%0d)", nand_errors));
     check(dm_errors == 0, "slots land only after their words are written");
