@@ -121,7 +121,7 @@ module pnf_sched
   // unit may already have returned that tag.
   logic final_held;
 
-  assign sched_fe_ready = ~event_pending & ~final_held;
+  assign sched_fe_ready = ~event_pending & ~final_held & ~retire_valid;
   assign enq_valid = fe_sched_valid & sched_fe_ready;
 
   pnf_sched_table #(
@@ -227,6 +227,7 @@ module pnf_sched
 
   // event stage
   logic                 cmpl_valid_q;
+  logic                 retire_cmpl_q;
   logic                 staged_entering;
   logic                 ev_seq_q;
   logic                 ev_final_q;
@@ -266,7 +267,7 @@ module pnf_sched
     .sched_dmover_release_ready(sched_dmover_release_ready),
     .dmover_sched_release      (dmover_sched_release),
     .entry_lun                 (entry_lun),
-    .cmpl_busy                 (cmpl_valid_q),
+    .cmpl_busy                 (cmpl_valid_q | retire_cmpl_q),
     .pending                   (event_pending),
     .staged_entering           (staged_entering),
     .ev_seq_q                  (ev_seq_q),
@@ -289,6 +290,11 @@ module pnf_sched
   pnf_sched_action_e [NUM_LUNS-1:0] pick_action;
   logic              [NUM_CH-1:0]   ch_ready;
   logic                             commit_ok;
+  logic                             commit_valid_q;
+  logic              [LUN_IDX_W-1:0] commit_lun_q;
+  pnf_sched_commit_t                commit_q;
+  logic                             p2_valid_q;
+  logic              [LUN_IDX_W-1:0] p2_lun_q;
   logic                             p3_valid_q;
   logic              [LUN_IDX_W-1:0] p3_lun_q;
   pnf_sched_action_e                p3_action_q;
@@ -307,7 +313,10 @@ module pnf_sched
     .pick_request (pick_request),
     .pick_action  (pick_action),
     .ch_ready     (ch_ready),
-    .pick_commit  (commit_ok),
+    .commit_valid_q(commit_valid_q),
+    .commit_lun_q (commit_lun_q),
+    .commit_action_q(commit_q.grant.action),
+    .commit_tag_q (commit_q.grant.tag),
     .query_valid  (query_valid),
     .query_lun    (query_lun),
     .query_groups (query_groups),
@@ -321,6 +330,8 @@ module pnf_sched
     .partner_raddr(partner_raddr),
     .entry_class  (entry_class),
     .entry_block  (entry_block),
+    .p2_valid_q   (p2_valid_q),
+    .p2_lun_q     (p2_lun_q),
     .p3_valid_q   (p3_valid_q),
     .p3_lun_q     (p3_lun_q),
     .p3_action_q  (p3_action_q),
@@ -349,6 +360,7 @@ module pnf_sched
   logic [NUM_CH-1:0][EPOCH_W-1:0] direct_epoch;
   logic              [NUM_CH-1:0][1:0] suspend_ok;
   logic                           assign_valid_q;
+  logic                           assign_busy;
   pnf_buf_assign_t                assign_q;
 
   always_comb begin
@@ -389,30 +401,35 @@ module pnf_sched
   logic              [NUM_LUNS-1:0]   bank_release_id;
   logic              [NUM_LUNS/2-1:0] recovery_q;
   logic              [NUM_LUNS/2-1:0] recovery_lun_q;
+  logic              [NUM_LUNS/2-1:0] recovery_set;
+  logic              [CH_IDX_W-1:0]   staged_drop_ch;
 
-  pnf_sched_grant_t     commit_grant;
   logic                 staged_set;
   logic [CH_IDX_W-1:0]  staged_set_ch;
-  pnf_sched_grant_t     staged_grant;
+  pnf_sched_grant_t [NUM_CH-1:0] staged_grant;
   logic [LUN_IDX_W-1:0] retry_lun;
 
   assign retry_lun = LUN_IDX_W'({retry_q.ch, retry_q.lun});
 
+  // Each LUN takes the grant of its own channel's staged record, so the choice among the channels
+  // reaches the LUNs only as their one-bit hit.
   always_comb begin
-    staged_grant = '0;
-    staged_grant.action = ACT_OTHER;
-    staged_grant.tag = staged_q[staged_set_ch].tag;
-    staged_grant.opclass = CLS_PROGRAM;
-    staged_grant.scope = staged_scope[staged_set_ch];
-    staged_grant.epoch = staged_q[staged_set_ch].epoch;
-    staged_grant.buf_id = staged_q[staged_set_ch].buf_id;
-    staged_grant.block = staged_q[staged_set_ch].block;
-    staged_grant.page = staged_q[staged_set_ch].page;
-    staged_grant.scramble = staged_q[staged_set_ch].scramble;
-    staged_grant.pair_valid = staged_q[staged_set_ch].pair_valid;
-    staged_grant.pair_tag = staged_q[staged_set_ch].pair_tag;
-    staged_grant.pair_buf = !staged_q[staged_set_ch].buf_id;
-    staged_grant.pair_block = staged_q[staged_set_ch].pair_block;
+    for (int c = 0; c < NUM_CH; c++) begin
+      staged_grant[c] = '0;
+      staged_grant[c].action = ACT_OTHER;
+      staged_grant[c].tag = staged_q[c].tag;
+      staged_grant[c].opclass = CLS_PROGRAM;
+      staged_grant[c].scope = staged_scope[c];
+      staged_grant[c].epoch = staged_q[c].epoch;
+      staged_grant[c].buf_id = staged_q[c].buf_id;
+      staged_grant[c].block = staged_q[c].block;
+      staged_grant[c].page = staged_q[c].page;
+      staged_grant[c].scramble = staged_q[c].scramble;
+      staged_grant[c].pair_valid = staged_q[c].pair_valid;
+      staged_grant[c].pair_tag = staged_q[c].pair_tag;
+      staged_grant[c].pair_buf = !staged_q[c].buf_id;
+      staged_grant[c].pair_block = staged_q[c].pair_block;
+    end
   end
 
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_lun
@@ -428,9 +445,9 @@ module pnf_sched
       .cfg_suspend_ok  (suspend_ok[C]),
       .has_work        (lun_has_work[l]),
       .ch_buf_available(buf_available[C]),
-      .ch_read_ready   (buf_available[C] && !assign_valid_q),
+      .ch_read_ready   (buf_available[C] && !assign_busy),
       .ch_new_read_buffer(new_read_buffer[C]),
-      .ch_stage_ready  (!staged_q[C].valid && new_read_buffer[C] && !assign_valid_q),
+      .ch_stage_ready  (!staged_q[C].valid && new_read_buffer[C] && !assign_busy),
       .ch_staged_here  (staged_q[C].valid && staged_q[C].ready && (staged_q[C].lun == CLUN_W'(K))),
       .ch_staged_scope (staged_scope[C]),
       .ce_recovery     (recovery_q[l / 2]),
@@ -449,10 +466,10 @@ module pnf_sched
       .ev_tag          (ev_q.tag),
       .final_hit       (ev_final_q && (ev_lun_q == LUN_IDX_W'(l))),
       .final_tag       (ev_final_tag_q),
-      .commit_hit      (commit_ok && (p3_lun_q == LUN_IDX_W'(l))),
-      .commit_grant    (commit_grant),
+      .commit_hit      (commit_valid_q && (commit_lun_q == LUN_IDX_W'(l))),
+      .commit_grant    (commit_q.grant),
       .staged_hit      (staged_set && (staged_set_ch == CH_IDX_W'(C)) && (staged_q[C].lun == CLUN_W'(K))),
-      .staged_grant    (staged_grant),
+      .staged_grant    (staged_grant[C]),
       .direct_hit      (direct_valid[C] && (direct_clun[C] == CLUN_W'(K))),
       .direct_kind     (direct_kind[C]),
       .direct_epoch    (direct_epoch[C]),
@@ -516,6 +533,8 @@ module pnf_sched
 
   // one recovery per CE, granted once the request is seen
   for (genvar e = 0; e < NUM_LUNS / 2; e++) begin : g_ce
+    assign recovery_set[e] = !recovery_q[e] && (lun_q[2 * e].retry_pending || lun_q[2 * e + 1].retry_pending);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         recovery_q[e] <= 1'b0;
@@ -534,32 +553,165 @@ module pnf_sched
     end
   end
 
-  // pick stage 3: check again against this clock's state, then commit
+  // configuration epoch, registered before any use
+  logic [NUM_CH-1:0][EPOCH_W-1:0] epoch_q;
+  logic [NUM_CH-1:0]              old_bank_q;
+  logic [NUM_CH-1:0]              moved;
+  logic [NUM_CH-1:0]              moved_q;
+  logic [NUM_CH-1:0][1:0]         count_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+      old_bank_q <= '0;
+      moved_q <= '0;
+    end else begin
+      epoch_q <= cfg_ch_epoch;
+      moved_q <= moved;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (moved[c]) begin
+          old_bank_q[c] <= epoch_q[c][0];
+        end
+      end
+    end
+  end
+
+  // A commit that checked the old epoch counts on its bank a clock after the epoch register moves, so
+  // the old bank reads busy in that clock and the configuration bank refuses its shadow writes.
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      moved[c] = epoch_q[c] != cfg_ch_epoch[c];
+      for (int b = 0; b < 2; b++) begin
+        sched_cfg_bank_busy[c][b] = count_busy[c][b] || (moved_q[c] && (old_bank_q[c] == 1'(b)));
+      end
+    end
+  end
+
+  // change marks of this clock, per CE and per channel
+  localparam int unsigned NUM_CES = NUM_LUNS / 2;
+
+  logic [NUM_CES-1:0] ce_changed;
+  logic [NUM_CH-1:0]  ch_changed;
+  logic               staged_drop_load;
+
+  always_comb begin
+    ce_changed = '0;
+    ch_changed = '0;
+    if (ev_seq_q || ev_final_q) begin
+      ce_changed[ev_lun_q[LUN_IDX_W-1:1]] = 1'b1;
+    end
+    if (retry_valid_q) begin
+      ce_changed[retry_lun[LUN_IDX_W-1:1]] = 1'b1;
+    end
+    for (int e = 0; e < NUM_CES; e++) begin
+      ce_changed[e] |= recovery_set[e] | (|cfg_lun_clear_failed[2*e+:2]);
+    end
+    if (ev_staged_q) begin
+      ch_changed[ev_ch_q[CH_IDX_W-1:0]] = 1'b1;
+    end
+    if (release_valid_q) begin
+      ch_changed[release_q.ch[CH_IDX_W-1:0]] = 1'b1;
+    end
+    if (staged_drop_load) begin
+      ch_changed[staged_drop_ch] = 1'b1;
+    end
+    if (commit_valid_q) begin
+      ch_changed[channel_of(commit_lun_q)] = 1'b1;
+    end
+  end
+
+  // Direct and staged loads wait while a pick of the channel is between its copy and its write, so
+  // the op register and the LUN states that the copy saw change only through that pick.
+  logic [NUM_CH-1:0] pick_here;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      pick_here[c] = (p2_valid_q && (channel_of(p2_lun_q) == CH_IDX_W'(c)))
+                  || (p3_valid_q && (channel_of(p3_lun_q) == CH_IDX_W'(c)))
+                  || (commit_valid_q && (channel_of(commit_lun_q) == CH_IDX_W'(c)));
+    end
+  end
+
+  // pick stage 2: copy what the commit reads
+  logic [CH_IDX_W-1:0] copy_ch;
+  logic [EPOCH_W-1:0]  copy_epoch;
+  pnf_sched_copy_t     copy_d;
+  pnf_sched_copy_t     copy_q;
+  logic                copy_stale_q;
+
+  assign copy_ch = channel_of(p2_lun_q);
+  assign copy_epoch = epoch_q[copy_ch];
+
+  always_comb begin
+    copy_d = '{
+      free: lun_free[p2_lun_q],
+      read_ok: lun_read_ok[p2_lun_q],
+      parked_read: lun_parked_read[p2_lun_q],
+      suspend_ok: lun_suspend_ok[p2_lun_q],
+      stageable: lun_stageable[p2_lun_q],
+      reset_idle: lun_reset_idle[p2_lun_q],
+      mate_reset_idle: lun_reset_idle[p2_lun_q ^ LUN_IDX_W'(1)],
+      reset_hold: lun_reset_hold[p2_lun_q],
+      scope_free: lun_scope_free[p2_lun_q],
+      failed: lun_q[p2_lun_q].failed,
+      buf_available: buf_available[copy_ch],
+      buf_idle: buf_idle[copy_ch],
+      new_read_buffer: new_read_buffer[copy_ch],
+      first_free_buf: first_free_buf[copy_ch],
+      staged_valid: staged_q[copy_ch].valid,
+      ch_busy: ch_busy[copy_ch],
+      suspend_wait: suspend_wait_q[copy_ch],
+      epoch: copy_epoch,
+      entry_valid: '0,
+      entry_scope: '0
+    };
+    for (int k = 0; k < NUM_ENTRIES; k++) begin
+      copy_d.entry_valid[k] = cfg_ch_entries[copy_ch][copy_epoch[0]][k].valid;
+      copy_d.entry_scope[k] = cfg_ch_entries[copy_ch][copy_epoch[0]][k].target_scope;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid_q) begin
+      copy_q <= copy_d;
+      copy_stale_q <= ce_changed[p2_lun_q[LUN_IDX_W-1:1]] || ch_changed[copy_ch];
+    end
+  end
+
+  // pick stage 3: check the copy and the marks since, then commit
   logic [CH_IDX_W-1:0]  commit_ch;
   logic [CLUN_W-1:0]    commit_clun;
   logic [EPOCH_W-1:0]   commit_epoch;
   pnf_entry_e           commit_entry;
   logic                 commit_scope;
   logic                 commit_scope_ok;
+  logic                 commit_stale;
   logic                 commit_entry_ok;
   logic                 commit_fail;
   logic                 commit_buf;
   logic                 secondary_free;
-  pnf_seq_op_t          commit_op;
+  pnf_sched_commit_t    commit_d;
   logic                 pair_plane;
   logic [TAG_W-1:0]     pair_tag;
   logic                 pair_ok;
 
   assign commit_ch = channel_of(p3_lun_q);
   assign commit_clun = p3_lun_q[CLUN_W-1:0];
-  assign commit_epoch = cfg_ch_epoch[commit_ch];
+  assign commit_epoch = copy_q.epoch;
   assign commit_entry = entry_of(p3_class_q);
-  assign commit_scope = cfg_ch_entries[commit_ch][commit_epoch[0]][commit_entry].target_scope;
-  assign commit_scope_ok = !commit_scope || lun_scope_free[p3_lun_q];
-  assign commit_buf = first_free_buf[commit_ch];
-  assign commit_entry_ok = p3_valid_q && entry_valid[p3_tag_q] && entry_head[p3_tag_q]
+  assign commit_scope = copy_q.entry_scope[commit_entry];
+  assign commit_scope_ok = !commit_scope || copy_q.scope_free;
+  assign commit_buf = copy_q.first_free_buf;
+
+  // an event, final, retry request, release, commit, reset or epoch change since the copy cancels
+  assign commit_stale = copy_stale_q || ce_changed[p3_lun_q[LUN_IDX_W-1:1]] || ch_changed[commit_ch]
+                      || (epoch_q[commit_ch] != copy_q.epoch);
+  assign assign_busy = assign_valid_q
+                     || (commit_valid_q && (commit_q.grant.action inside {ACT_READ, ACT_SUSPEND, ACT_STAGE}));
+  assign commit_entry_ok = p3_valid_q && !commit_stale && entry_valid[p3_tag_q] && entry_head[p3_tag_q]
                          && !entry_marked[p3_tag_q] && (entry_phase[p3_tag_q] == PH_QUEUED)
-                         && (entry_lun[p3_tag_q] == GLUN_W'(p3_lun_q)) && !mark_ch[commit_ch];
+                         && (entry_lun[p3_tag_q] == GLUN_W'(p3_lun_q)) && !mark_ch[commit_ch]
+                         && !(retire_valid && (retire_tag == p3_tag_q));
 
   // pairs: the partner of the other plane must still be an unmarked queued head of the LUN, and a read
   // or program partner must have the same page and scramble flag and find both buffers free
@@ -574,11 +726,11 @@ module pnf_sched
   always_comb begin
     unique case (p3_class_q)
       CLS_ERASE: pair_kind_ok = p3_action_q == ACT_OTHER;
-      CLS_READ: pair_kind_ok = (p3_action_q == ACT_READ) && lun_free[p3_lun_q] && buf_idle[commit_ch]
-                             && !suspend_wait_q[commit_ch]
+      CLS_READ: pair_kind_ok = (p3_action_q == ACT_READ) && copy_q.free && copy_q.buf_idle
+                             && !copy_q.suspend_wait
                              && (pair_payload.page == pick_payload.page)
                              && (pair_payload.scramble == pick_payload.scramble);
-      CLS_PROGRAM: pair_kind_ok = (p3_action_q == ACT_STAGE) && buf_idle[commit_ch] && !suspend_wait_q[commit_ch]
+      CLS_PROGRAM: pair_kind_ok = (p3_action_q == ACT_STAGE) && copy_q.buf_idle && !copy_q.suspend_wait
                                 && (pair_payload.page == pick_payload.page)
                                 && (pair_payload.scramble == pick_payload.scramble);
       default: pair_kind_ok = 1'b0;
@@ -587,32 +739,34 @@ module pnf_sched
 
   assign pair_entry_ok = entry_valid[pair_tag] && entry_head[pair_tag] && !entry_marked[pair_tag]
                        && (entry_phase[pair_tag] == PH_QUEUED) && (entry_class[pair_tag] == p3_class_q)
-                       && (entry_lun[pair_tag] == GLUN_W'(p3_lun_q)) && (entry_block[pair_tag][0] == pair_plane);
+                       && (entry_lun[pair_tag] == GLUN_W'(p3_lun_q)) && (entry_block[pair_tag][0] == pair_plane)
+                       && !(retire_valid && (retire_tag == pair_tag));
   assign pair_ok = pair_kind_ok && pair_entry_ok && entry_multi_plane[p3_tag_q] && p3_pair_found_q[pair_plane]
-                 && cfg_ch_entries[commit_ch][commit_epoch[0]][EP_MP_FIRST].valid;
+                 && copy_q.entry_valid[EP_MP_FIRST];
 
   always_comb begin
     commit_ok = 1'b0;
     commit_fail = 1'b0;
     if (commit_entry_ok) begin
       unique case (p3_action_q)
-        ACT_READ: commit_ok = lun_read_ok[p3_lun_q] && commit_scope_ok
-                            && (lun_parked_read[p3_lun_q] ? buf_available[commit_ch] : new_read_buffer[commit_ch])
-                            && !assign_valid_q && !ch_busy[commit_ch];
-        ACT_SUSPEND: commit_ok = lun_suspend_ok[p3_lun_q] && commit_scope_ok && buf_available[commit_ch]
-                               && !assign_valid_q && !ch_busy[commit_ch];
-        ACT_OTHER: commit_ok = lun_free[p3_lun_q] && commit_scope_ok && !ch_busy[commit_ch];
-        ACT_STAGE: commit_ok = lun_stageable[p3_lun_q] && !staged_q[commit_ch].valid
-                             && new_read_buffer[commit_ch] && !assign_valid_q;
-        ACT_RESET: commit_ok = lun_reset_idle[p3_lun_q] && lun_reset_idle[p3_lun_q ^ LUN_IDX_W'(1)]
-                             && !lun_reset_hold[p3_lun_q] && !ch_busy[commit_ch];
-        default: commit_fail = lun_q[p3_lun_q].failed && secondary_free;
+        ACT_READ: commit_ok = copy_q.read_ok && commit_scope_ok
+                            && (copy_q.parked_read ? copy_q.buf_available : copy_q.new_read_buffer)
+                            && !assign_busy && !copy_q.ch_busy;
+        ACT_SUSPEND: commit_ok = copy_q.suspend_ok && commit_scope_ok && copy_q.buf_available
+                               && !assign_busy && !copy_q.ch_busy;
+        ACT_OTHER: commit_ok = copy_q.free && commit_scope_ok && !copy_q.ch_busy;
+        ACT_STAGE: commit_ok = copy_q.stageable && !copy_q.staged_valid && copy_q.new_read_buffer && !assign_busy;
+        ACT_RESET: commit_ok = copy_q.reset_idle && copy_q.mate_reset_idle && !copy_q.reset_hold
+                             && !copy_q.ch_busy;
+        default: commit_fail = copy_q.failed && secondary_free;
       endcase
     end
   end
 
   always_comb begin
-    commit_grant = '{
+    commit_d.t_level = pick_payload.t_level;
+    commit_d.pair_t_level = pair_payload.t_level;
+    commit_d.grant = '{
       action: p3_action_q,
       tag: p3_tag_q,
       opclass: p3_class_q,
@@ -627,21 +781,37 @@ module pnf_sched
       pair_buf: !commit_buf,
       pair_block: entry_block[pair_tag]
     };
-    commit_op = '0;
-    commit_op.tag = p3_tag_q;
-    commit_op.entry = commit_entry;
-    commit_op.lun = commit_clun;
-    commit_op.block = p3_block_q;
-    commit_op.page = pick_payload.page;
-    commit_op.epoch = commit_epoch;
-    commit_op.buf_id = commit_buf;
-    commit_op.scramble = pick_payload.scramble;
-    commit_op.feat_addr = pick_payload.feat_addr;
-    commit_op.feat_param = pick_payload.feat_param;
-    commit_op.pair_valid = pair_ok;
-    commit_op.pair_tag = pair_tag;
-    commit_op.pair_block = entry_block[pair_tag];
-    commit_op.pair_buf_id = !commit_buf;
+    commit_d.op = '0;
+    commit_d.op.tag = p3_tag_q;
+    commit_d.op.entry = commit_entry;
+    commit_d.op.lun = commit_clun;
+    commit_d.op.block = p3_block_q;
+    commit_d.op.page = pick_payload.page;
+    commit_d.op.epoch = commit_epoch;
+    commit_d.op.buf_id = commit_buf;
+    commit_d.op.scramble = pick_payload.scramble;
+    commit_d.op.feat_addr = pick_payload.feat_addr;
+    commit_d.op.feat_param = pick_payload.feat_param;
+    commit_d.op.pair_valid = pair_ok;
+    commit_d.op.pair_tag = pair_tag;
+    commit_d.op.pair_block = entry_block[pair_tag];
+    commit_d.op.pair_buf_id = !commit_buf;
+  end
+
+  // commit register: the table, LUN, channel and assign writes of a commit land one clock later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_valid_q <= 1'b0;
+    end else begin
+      commit_valid_q <= commit_ok;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_ok) begin
+      commit_lun_q <= p3_lun_q;
+      commit_q <= commit_d;
+    end
   end
 
   // event decode: a read ends with rrm's final, or earlier when the sequencer stops it
@@ -689,7 +859,6 @@ module pnf_sched
   logic [TAG_W-1:0] sweep_index;
   logic             sweep_go;
   logic             staged_drop_go;
-  logic [CH_IDX_W-1:0] staged_drop_ch;
 
   always_comb begin
     sweep_found = |sweep_candidates;
@@ -706,44 +875,77 @@ module pnf_sched
 
   // Secondary retires wait for a clock with the event stage empty, so that they need nothing from the
   // LUNs' event decode, and keep the completion register free for a staged notice entering the stage.
-  assign secondary_free = !ev_seq_q && !ev_final_q && !ev_staged_q && !cmpl_valid_q && !staged_entering;
+  // They also skip a clock with a retire in the retire register, whose entry still looks swept.
+  assign secondary_free = !ev_seq_q && !ev_final_q && !ev_staged_q && !cmpl_valid_q && !staged_entering
+                        && !retire_valid;
   assign sweep_go = secondary_free && !staged_drop_go && sweep_found && entry_valid[sweep_index]
                   && entry_head[sweep_index] && entry_marked[sweep_index]
                   && (entry_phase[sweep_index] == PH_QUEUED);
 
-  logic      cmpl_load;
-  pnf_done_t cmpl_next;
-  logic      drop_load;
+  logic              retire_next_valid;
+  logic [TAG_W-1:0]  retire_next_tag;
+  logic              retire_next_cmpl;
+  pnf_status_e       retire_next_status;
+  pnf_status_e       retire_status_q;
+  logic              drop_load;
 
   assign drop_load = secondary_free && staged_drop_go;
+  assign staged_drop_load = drop_load && !ev_retire;
 
   always_comb begin
-    retire_valid = 1'b0;
-    retire_tag = '0;
-    cmpl_load = 1'b0;
-    cmpl_next = '0;
+    retire_next_valid = 1'b0;
+    retire_next_tag = '0;
+    retire_next_cmpl = 1'b0;
+    retire_next_status = ST_ABORTED;
     if (ev_retire) begin
-      retire_valid = 1'b1;
-      retire_tag = ev_retire_tag;
-      cmpl_load = ev_cmpl;
-      cmpl_next.status = ev_cmpl_status;
+      retire_next_valid = 1'b1;
+      retire_next_tag = ev_retire_tag;
+      retire_next_cmpl = ev_cmpl;
+      retire_next_status = ev_cmpl_status;
     end else if (drop_load) begin
-      retire_valid = 1'b1;
-      retire_tag = staged_q[staged_drop_ch].tag;
-      cmpl_load = 1'b1;
-      cmpl_next.status = entry_marked[staged_q[staged_drop_ch].tag] ? ST_ABORTED : ST_LUN_FAILED;
+      retire_next_valid = 1'b1;
+      retire_next_tag = staged_q[staged_drop_ch].tag;
+      retire_next_cmpl = 1'b1;
+      retire_next_status = entry_marked[staged_q[staged_drop_ch].tag] ? ST_ABORTED : ST_LUN_FAILED;
     end else if (sweep_go) begin
-      retire_valid = 1'b1;
-      retire_tag = sweep_index;
-      cmpl_load = 1'b1;
-      cmpl_next.status = ST_ABORTED;
+      retire_next_valid = 1'b1;
+      retire_next_tag = sweep_index;
+      retire_next_cmpl = 1'b1;
     end else if (commit_fail && !staged_drop_go) begin
-      retire_valid = 1'b1;
-      retire_tag = p3_tag_q;
-      cmpl_load = 1'b1;
-      cmpl_next.status = ST_LUN_FAILED;
+      retire_next_valid = 1'b1;
+      retire_next_tag = p3_tag_q;
+      retire_next_cmpl = 1'b1;
+      retire_next_status = ST_LUN_FAILED;
     end
+  end
+
+  // retire register: the table, bank count and completion updates follow the decision by a clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_valid <= 1'b0;
+      retire_cmpl_q <= 1'b0;
+    end else begin
+      retire_valid <= retire_next_valid;
+      retire_cmpl_q <= retire_next_valid && retire_next_cmpl;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_next_valid) begin
+      retire_tag <= retire_next_tag;
+      retire_status_q <= retire_next_status;
+    end
+  end
+
+  logic      cmpl_load;
+  pnf_done_t cmpl_next;
+
+  assign cmpl_load = retire_cmpl_q;
+
+  always_comb begin
+    cmpl_next = '0;
     cmpl_next.tag = retire_tag;
+    cmpl_next.status = retire_status_q;
     cmpl_next.lun_valid = 1'b1;
     cmpl_next.glun = entry_lun[retire_tag];
   end
@@ -761,22 +963,22 @@ module pnf_sched
   end
 
   // table ports: eligible counts and staged runs
-  assign take_valid = commit_ok;
-  assign take_pair = commit_ok && pair_ok;
-  assign take_lun = GLUN_W'(p3_lun_q);
-  assign take_group = group_of(p3_class_q);
+  assign take_valid = commit_valid_q;
+  assign take_pair = commit_valid_q && commit_q.grant.pair_valid;
+  assign take_lun = GLUN_W'(commit_lun_q);
+  assign take_group = group_of(commit_q.grant.opclass);
   assign run_valid = staged_set;
   assign run_tag = staged_q[staged_set_ch].tag;
   assign run_pair_valid = staged_set && staged_q[staged_set_ch].pair_valid;
   assign run_pair_tag = staged_q[staged_set_ch].pair_tag;
 
   // table phase port of the pick commit
-  assign set_valid = commit_ok;
-  assign set_tag = p3_tag_q;
-  assign set_phase = (p3_action_q == ACT_STAGE) ? PH_STAGED : PH_RUNNING;
-  assign set_bank = commit_epoch[0];
-  assign pair_set_valid = commit_ok && pair_ok;
-  assign pair_set_tag = pair_tag;
+  assign set_valid = commit_valid_q;
+  assign set_tag = commit_q.grant.tag;
+  assign set_phase = (commit_q.grant.action == ACT_STAGE) ? PH_STAGED : PH_RUNNING;
+  assign set_bank = commit_q.grant.epoch[0];
+  assign pair_set_valid = commit_valid_q && commit_q.grant.pair_valid;
+  assign pair_set_tag = commit_q.grant.pair_tag;
   assign pair_set_phase = set_phase;
 
   // channels
@@ -807,7 +1009,7 @@ module pnf_sched
       .seq_sched_ready     (seq_sched_ready[c]),
       .sched_seq_op        (sched_seq_op[c]),
       .seq_sched_init_done (seq_sched_init_done[c]),
-      .cfg_epoch           (cfg_ch_epoch[c]),
+      .cfg_epoch           (epoch_q[c]),
       .cfg_entries         (cfg_ch_entries[c]),
       .mark                (mark_ch[c]),
       .lun_state           (lun_q[BASE +: LUNS_PER_CH]),
@@ -825,16 +1027,16 @@ module pnf_sched
       .buf_free_id         (buf_free_id[BASE +: LUNS_PER_CH]),
       .bank_release        (bank_release[BASE +: LUNS_PER_CH]),
       .bank_release_id     (bank_release_id[BASE +: LUNS_PER_CH]),
-      .commit_here         (commit_ok && (commit_ch == CH_IDX_W'(c))),
-      .pick_here           (p3_valid_q && (commit_ch == CH_IDX_W'(c))),
-      .commit_grant        (commit_grant),
-      .commit_clun         (commit_clun),
-      .commit_op           (commit_op),
+      .commit_here         (commit_valid_q && (channel_of(commit_lun_q) == CH_IDX_W'(c))),
+      .pick_here           (pick_here[c]),
+      .commit_grant        (commit_q.grant),
+      .commit_clun         (commit_q.op.lun),
+      .commit_op           (commit_q.op),
       .entry_marked        (entry_marked),
       .staged_notice       (ev_staged_q && (ev_ch_q == CH_W'(c)) && !ev_staged_retire),
       .staged_notice_retire(ev_staged_retire && (ev_ch_q == CH_W'(c))),
       .staged_notice_buf   (ev_staged_buf_q),
-      .staged_drop_go      (!ev_retire && drop_load && (staged_drop_ch == CH_IDX_W'(c))),
+      .staged_drop_go      (staged_drop_load && (staged_drop_ch == CH_IDX_W'(c))),
       .staged_set          (staged_set && (staged_set_ch == CH_IDX_W'(c))),
       .staged_q            (staged_q[c]),
       .staged_scope        (staged_scope[c]),
@@ -850,7 +1052,7 @@ module pnf_sched
       .first_free_buf      (first_free_buf[c]),
       .buf_busy_q          (buf_busy_q[c]),
       .bank_count_q        (bank_count_q[c]),
-      .bank_busy           (sched_cfg_bank_busy[c]),
+      .bank_busy           (count_busy[c]),
       .busy                (ch_busy[c]),
       .direct_valid        (direct_valid[c]),
       .direct_kind         (direct_kind[c]),
@@ -864,8 +1066,8 @@ module pnf_sched
   logic assign_load;
   logic assign_pair_load;
 
-  assign assign_load = commit_ok && (p3_action_q inside {ACT_READ, ACT_SUSPEND, ACT_STAGE});
-  assign assign_pair_load = assign_load && pair_ok;
+  assign assign_load = commit_valid_q && (commit_q.grant.action inside {ACT_READ, ACT_SUSPEND, ACT_STAGE});
+  assign assign_pair_load = assign_load && commit_q.grant.pair_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -883,13 +1085,13 @@ module pnf_sched
   always_ff @(posedge clk) begin
     if (assign_load) begin
       assign_q <= '{
-        ch: CH_W'(commit_ch),
-        buf_id: commit_buf,
-        tag: p3_tag_q,
-        is_program: p3_action_q == ACT_STAGE,
-        t_level: pick_payload.t_level,
-        lun: commit_clun,
-        epoch: commit_epoch
+        ch: CH_W'(channel_of(commit_lun_q)),
+        buf_id: commit_q.grant.buf_id,
+        tag: commit_q.grant.tag,
+        is_program: commit_q.grant.action == ACT_STAGE,
+        t_level: commit_q.t_level,
+        lun: commit_q.op.lun,
+        epoch: commit_q.grant.epoch
       };
     end else if (assign_taken && assign_pair_valid_q) begin
       assign_q <= assign_pair_q;
@@ -899,13 +1101,13 @@ module pnf_sched
   always_ff @(posedge clk) begin
     if (assign_pair_load) begin
       assign_pair_q <= '{
-        ch: CH_W'(commit_ch),
-        buf_id: !commit_buf,
-        tag: pair_tag,
-        is_program: p3_action_q == ACT_STAGE,
-        t_level: pair_payload.t_level,
-        lun: commit_clun,
-        epoch: commit_epoch
+        ch: CH_W'(channel_of(commit_lun_q)),
+        buf_id: commit_q.grant.pair_buf,
+        tag: commit_q.grant.pair_tag,
+        is_program: commit_q.grant.action == ACT_STAGE,
+        t_level: commit_q.pair_t_level,
+        lun: commit_q.op.lun,
+        epoch: commit_q.grant.epoch
       };
     end
   end

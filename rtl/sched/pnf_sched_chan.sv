@@ -35,7 +35,7 @@ module pnf_sched_chan
   input  logic [LUNS_PER_CH-1:0]           bank_release,
   input  logic [LUNS_PER_CH-1:0]           bank_release_id,
 
-  // pick commit on this channel, and a pick of it in the last stage
+  // commit write on this channel, and a pick of it between its copy and its write
   input  logic              commit_here,
   input  logic              pick_here,
   // the class is already in the op
@@ -94,8 +94,8 @@ module pnf_sched_chan
   logic [CLUN_W-1:0]      want_index;
   logic                   open;
 
-  // the op register is left to P3 whenever it holds a pick of this channel, committed or not,
-  // so that no direct load waits on the commit decision
+  // the op register is left to the pick pipeline from the copy stage of a pick of this channel until its
+  // write, committed or not, so that no direct load waits on the commit decision
   assign open = seq_sched_init_done & ~busy & ~pick_here;
 
   always_comb begin

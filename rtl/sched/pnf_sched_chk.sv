@@ -40,6 +40,9 @@ module pnf_sched_chk
   input pnf_sched_phase_e [NUM_TAGS-1:0]  entry_phase,
   input logic                         set_valid,
   input logic [TAG_W-1:0]             set_tag,
+  input logic                         take_valid,
+  input logic [GLUN_W-1:0]            take_lun,
+  input pnf_sched_group_e             take_group,
   input logic                         retire_valid,
   input logic [TAG_W-1:0]             retire_tag,
   input pnf_sched_lun_t [NUM_LUNS-1:0] lun_q,
@@ -107,6 +110,42 @@ module pnf_sched_chk
         end
       end
     end
+  end
+
+  // Wait bound: a head that stays eligible is passed over by at most 255 commits of other tags of its
+  // LUN and rotated group. Cancelled picks commit nothing and are not counted. A commit that lands
+  // within three clocks of the head becoming eligible was picked before it and is not counted either.
+  localparam int unsigned WAIT_BOUND = 255;
+
+  for (genvar i = 0; i < NUM_TAGS; i++) begin : g_wait
+    logic       waiting;
+    logic [1:0] age_q;
+    logic [8:0] passed_q;
+
+    assign waiting = entry_valid[i] && entry_head[i] && !entry_marked[i] && (entry_phase[i] == PH_QUEUED)
+                   && (group_of(entry_class[i]) != GRP_RESET);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q <= '0;
+        passed_q <= '0;
+      end else if (!waiting) begin
+        age_q <= '0;
+        passed_q <= '0;
+      end else begin
+        if (age_q != 2'd3) begin
+          age_q <= age_q + 2'd1;
+        end
+        if (take_valid && (take_lun == entry_lun[i]) && (take_group == group_of(entry_class[i]))
+            && (set_tag != TAG_W'(i)) && (age_q == 2'd3) && (passed_q != '1)) begin
+          passed_q <= passed_q + 9'd1;
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      passed_q <= 9'(WAIT_BOUND))
+      else $error("head %0d passed over by more than %0d commits", i, WAIT_BOUND);
   end
 
   // no array op to a LUN that is held
@@ -214,6 +253,9 @@ bind pnf_sched pnf_sched_chk #(
   .entry_phase               (entry_phase),
   .set_valid                 (set_valid),
   .set_tag                   (set_tag),
+  .take_valid                (take_valid),
+  .take_lun                  (take_lun),
+  .take_group                (take_group),
   .retire_valid              (retire_valid),
   .retire_tag                (retire_tag),
   .lun_q                     (lun_q),

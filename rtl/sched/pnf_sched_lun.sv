@@ -144,8 +144,7 @@ module pnf_sched_lun
   assign suspend_page = lun_q.park_valid ? lun_q.park_page : lun_q.own_page;
   assign suspend_room = op_running && quiet && (lun_q.suspend_count < cfg_limits.suspend_limit)
                       && (cfg_limits.reads_per_suspend != '0) && cfg_suspend_ok[running_epoch[0]];
-  // an op whose terminal event lands in this clock is not parked, or its park would never end
-  assign lun_suspend_ok = suspend_room && !(ev_hit && ev_terminal);
+  assign lun_suspend_ok = suspend_room;
   assign lun_suspend_wait = suspend_room && read_wanted;
 
   // pick request, registered
@@ -400,17 +399,19 @@ module pnf_sched_lun
     if (commit_hit) begin
       unique case (commit_grant.action)
         ACT_READ, ACT_OTHER, ACT_SUSPEND: begin
-          if ((commit_grant.action == ACT_SUSPEND) && !lun_q.park_valid) begin
+          // The commit lands a clock after its decision, so the op it parks is taken after this
+          // clock's events. An op that has just ended is not parked, or its park would never end.
+          if ((commit_grant.action == ACT_SUSPEND) && !lun_q.park_valid && lun_d.own_valid) begin
             lun_d.park_valid = 1'b1;
-            lun_d.park_tag = lun_q.own_tag;
-            lun_d.park_pair_valid = lun_q.own_pair_valid;
-            lun_d.park_pair_tag = lun_q.own_pair_tag;
-            lun_d.park_class = lun_q.own_class;
-            lun_d.park_scope = lun_q.own_scope;
-            lun_d.park_epoch = lun_q.own_epoch;
-            lun_d.park_buf = lun_q.own_buf;
-            lun_d.park_block = lun_q.own_block;
-            lun_d.park_page = lun_q.own_page;
+            lun_d.park_tag = lun_d.own_tag;
+            lun_d.park_pair_valid = lun_d.own_pair_valid;
+            lun_d.park_pair_tag = lun_d.own_pair_tag;
+            lun_d.park_class = lun_d.own_class;
+            lun_d.park_scope = lun_d.own_scope;
+            lun_d.park_epoch = lun_d.own_epoch;
+            lun_d.park_buf = lun_d.own_buf;
+            lun_d.park_block = lun_d.own_block;
+            lun_d.park_page = lun_d.own_page;
           end
           lun_d.own_valid = 1'b1;
           lun_d.own_tag = commit_grant.tag;

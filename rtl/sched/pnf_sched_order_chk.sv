@@ -41,7 +41,8 @@ module pnf_sched_order_chk
   input logic [NUM_LUNS-1:0][3:0]           lun_has_work,
   input logic             [NUM_CH-1:0]      sched_cfg_sweep_busy,
 
-  input logic [NUM_CH-1:0][EPOCH_W-1:0] cfg_ch_epoch,
+  input logic [NUM_CH-1:0][EPOCH_W-1:0] epoch_q,
+  input logic [NUM_CH-1:0][1:0][TAG_W+1:0] bank_count_q,
   input logic [NUM_CH-1:0][1:0]         sched_cfg_bank_busy
 );
 
@@ -175,13 +176,17 @@ module pnf_sched_order_chk
   a_sweep_exact: assert property (@(posedge clk) disable iff (!rst_n)
     sched_cfg_sweep_busy == expected_sweep);
 
-  // a bank becomes busy only for the epoch its channel had a clock earlier, so a commit never finds
-  // a shadow bank that an op is about to use
+  // A bank's count rises only for the epoch that the channel's epoch register held one or two clocks
+  // earlier, and the bank reads busy from the clock that register moves, so a commit never finds a
+  // shadow bank that an op is about to use.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_bank
     for (genvar b = 0; b < 2; b++) begin : g_one
       a_busy_rises_active: assert property (@(posedge clk) disable iff (!rst_n)
-        $rose(sched_cfg_bank_busy[c][b]) |-> $past(cfg_ch_epoch[c][0]) == 1'(b))
-        else $error("bank %0d of channel %0d became busy while it was the shadow bank", b, c);
+        $rose(|bank_count_q[c][b]) |-> $past(epoch_q[c][0]) == 1'(b) || $past(epoch_q[c][0], 2) == 1'(b))
+        else $error("bank %0d of channel %0d counted while it was the shadow bank", b, c);
+      a_old_bank_busy: assert property (@(posedge clk) disable iff (!rst_n)
+        $past(epoch_q[c][0]) == 1'(b) && epoch_q[c][0] != 1'(b) |-> sched_cfg_bank_busy[c][b])
+        else $error("bank %0d of channel %0d read free in the clock its epoch moved away", b, c);
     end
   end
 
@@ -217,6 +222,7 @@ bind pnf_sched pnf_sched_order_chk #(
   .entry_lun           (entry_lun),
   .lun_has_work        (lun_has_work),
   .sched_cfg_sweep_busy(sched_cfg_sweep_busy),
-  .cfg_ch_epoch        (cfg_ch_epoch),
+  .epoch_q             (epoch_q),
+  .bank_count_q        (bank_count_q),
   .sched_cfg_bank_busy (sched_cfg_bank_busy)
 );

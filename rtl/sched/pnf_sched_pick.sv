@@ -14,7 +14,12 @@ module pnf_sched_pick
   input  logic              [NUM_LUNS-1:0] pick_request,
   input  pnf_sched_action_e [NUM_LUNS-1:0] pick_action,
   input  logic              [NUM_CH-1:0]   ch_ready,
-  input  logic                             pick_commit,
+
+  // commit register, whose writes land in this clock
+  input  logic                    commit_valid_q,
+  input  logic [LUN_IDX_W-1:0]    commit_lun_q,
+  input  pnf_sched_action_e       commit_action_q,
+  input  logic [TAG_W-1:0]        commit_tag_q,
 
   // lun cam of the table
   output logic                query_valid,
@@ -35,7 +40,9 @@ module pnf_sched_pick
   input  pnf_opclass_e [NUM_TAGS-1:0]       entry_class,
   input  logic [NUM_TAGS-1:0][BLOCK_W-1:0]  entry_block,
 
-  // last stage
+  // copy stage and last stage
+  output logic                 p2_valid_q,
+  output logic [LUN_IDX_W-1:0] p2_lun_q,
   output logic                 p3_valid_q,
   output logic [LUN_IDX_W-1:0] p3_lun_q,
   output pnf_sched_action_e    p3_action_q,
@@ -58,16 +65,15 @@ module pnf_sched_pick
   logic                 p1_valid_q;
   logic [LUN_IDX_W-1:0] p1_lun_q;
   pnf_sched_action_e    p1_action_q;
-  logic                 p2_valid_q;
-  logic [LUN_IDX_W-1:0] p2_lun_q;
   pnf_sched_action_e    p2_action_q;
 
-  // at most one pick per channel in flight
+  // at most one pick per channel in flight, counting a commit whose writes have not landed
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       ch_in_flight[c] = (p1_valid_q && (channel_of(p1_lun_q) == CH_IDX_W'(c)))
                      || (p2_valid_q && (channel_of(p2_lun_q) == CH_IDX_W'(c)))
-                     || (p3_valid_q && (channel_of(p3_lun_q) == CH_IDX_W'(c)));
+                     || (p3_valid_q && (channel_of(p3_lun_q) == CH_IDX_W'(c)))
+                     || (commit_valid_q && (channel_of(commit_lun_q) == CH_IDX_W'(c)));
     end
   end
 
@@ -140,10 +146,10 @@ module pnf_sched_pick
 
   logic [NUM_LUNS-1:0][NUM_ROTATED-1:0][TAG_W-1:0] pointer_q;
   logic [1:0]                                      p1_rotation;
-  logic [1:0]                                      p3_rotation;
+  logic [1:0]                                      commit_rotation;
 
   assign p1_rotation = rotation_of(p1_action_q);
-  assign p3_rotation = rotation_of(p3_action_q);
+  assign commit_rotation = rotation_of(commit_action_q);
   assign query_pointer = (p1_rotation == 2'd3) ? '0 : pointer_q[p1_lun_q][p1_rotation];
 
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_pointer
@@ -151,8 +157,8 @@ module pnf_sched_pick
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pointer_q[l][g] <= '0;
-        end else if (pick_commit && (p3_lun_q == LUN_IDX_W'(l)) && (p3_rotation == 2'(g))) begin
-          pointer_q[l][g] <= p3_tag_q + TAG_W'(1);
+        end else if (commit_valid_q && (commit_lun_q == LUN_IDX_W'(l)) && (commit_rotation == 2'(g))) begin
+          pointer_q[l][g] <= (commit_tag_q == TAG_W'(NUM_TAGS - 1)) ? '0 : commit_tag_q + TAG_W'(1);
         end
       end
     end

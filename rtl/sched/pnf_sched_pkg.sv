@@ -149,6 +149,39 @@ package pnf_sched_pkg;
     logic [BLOCK_W-1:0] pair_block;
   } pnf_sched_grant_t;
 
+  // the picked LUN, its CE mate, its channel and the channel's configuration, copied one stage
+  // before the commit
+  typedef struct packed {
+    logic                   free;
+    logic                   read_ok;
+    logic                   parked_read;
+    logic                   suspend_ok;
+    logic                   stageable;
+    logic                   reset_idle;
+    logic                   mate_reset_idle;
+    logic                   reset_hold;
+    logic                   scope_free;
+    logic                   failed;
+    logic                   buf_available;
+    logic                   buf_idle;
+    logic                   new_read_buffer;
+    logic                   first_free_buf;
+    logic                   staged_valid;
+    logic                   ch_busy;
+    logic                   suspend_wait;
+    logic [EPOCH_W-1:0]     epoch;
+    logic [NUM_ENTRIES-1:0] entry_valid;
+    logic [NUM_ENTRIES-1:0] entry_scope;
+  } pnf_sched_copy_t;
+
+  // a commit, written to the table, the LUN and the channel one clock later
+  typedef struct packed {
+    logic [T_LEVEL_W-1:0] t_level;
+    logic [T_LEVEL_W-1:0] pair_t_level;
+    pnf_sched_grant_t     grant;
+    pnf_seq_op_t          op;
+  } pnf_sched_commit_t;
+
   typedef struct packed {
     logic                valid;
     logic                ready;

@@ -137,7 +137,8 @@ module pnf_sched_table
     assign pair_set_onehot[i] = pair_set_valid & (pair_set_tag == TAG_W'(i));
     assign run_onehot[i] = (run_valid & (run_tag == TAG_W'(i))) | (run_pair_valid & (run_pair_tag == TAG_W'(i)));
     assign release_onehot[i] = retire_releases & (retire_next == TAG_W'(i));
-    assign entry_mark = entry_valid[i] & (entry_phase[i] != PH_RUNNING)
+    // an entry whose take is being written counts as dispatched
+    assign entry_mark = entry_valid[i] & (entry_phase[i] != PH_RUNNING) & ~set_onehot[i] & ~pair_set_onehot[i]
                       & mark_any_ch[entry_lun[i][GLUN_W-1-:CH_W]];
     assign marked_next[i] = enq_onehot[i] ? enq_marked
                           : (entry_valid[i] & ~retire_onehot[i] & (entry_marked[i] | entry_mark));
@@ -216,9 +217,11 @@ module pnf_sched_table
     logic query_above;
     logic query_pairable;
 
+    // an entry with a take or a retire being written is in flight and never matches
     assign query_hit = query_valid & entry_valid[i] & entry_head[i] & ~entry_marked[i]
                      & (entry_phase[i] == PH_QUEUED) & (entry_lun[i] == query_lun)
-                     & query_groups[group_of(entry_class[i])];
+                     & query_groups[group_of(entry_class[i])]
+                     & ~retire_onehot[i] & ~set_onehot[i] & ~pair_set_onehot[i];
 
     // a group holds one pairable class, so the group filter of the hit already matches the kind
     assign query_pairable = query_hit & entry_multi_plane[i]
@@ -252,7 +255,7 @@ module pnf_sched_table
         sweep_candidates[i] <= 1'b0;
       end else begin
         sweep_candidates[i] <= entry_valid[i] & entry_head[i] & entry_marked[i] & ~retire_onehot[i]
-                             & (entry_phase[i] == PH_QUEUED);
+                             & ~set_onehot[i] & ~pair_set_onehot[i] & (entry_phase[i] == PH_QUEUED);
       end
     end
   end
