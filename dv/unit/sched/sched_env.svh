@@ -460,6 +460,22 @@
     end
   end
 
+  // A pick checks the epoch of its copy stage, so an assign may still carry the epoch that the channel
+  // left up to four clocks earlier.
+  int unsigned        epoch_moved[NUM_CH];
+  logic [EPOCH_W-1:0] epoch_before[NUM_CH];
+  logic [EPOCH_W-1:0] epoch_seen[NUM_CH];
+
+  always @(negedge clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (cfg_ch_epoch[c] != epoch_seen[c]) begin
+        epoch_before[c] = epoch_seen[c];
+        epoch_moved[c] = cycle;
+      end
+      epoch_seen[c] = cfg_ch_epoch[c];
+    end
+  end
+
   // data mover stub
   always @(negedge clk) dmover_sched_assign_ready <= rst_n && assign_ready_force;
 
@@ -473,7 +489,7 @@
       end
       buf_owner[a.ch][a.buf_id] = int'(a.tag);
       cmds[a.tag].buf_id = int'(a.buf_id);
-      if (a.epoch != cfg_ch_epoch[a.ch]) begin
+      if (a.epoch != cfg_ch_epoch[a.ch] && !(a.epoch == epoch_before[a.ch] && cycle - epoch_moved[a.ch] <= 4)) begin
         fail($sformatf("assign of tag %0d carries epoch %0d, channel is at %0d", a.tag, a.epoch,
                        cfg_ch_epoch[a.ch]));
       end

@@ -28,14 +28,22 @@
     check(cmds[4].dispatch_cycle > cmds[3].final_cycle, "read passed the program of its block");
   endtask
 
-  // an enqueue in the clock its tail retires links to nothing and becomes a head
+  // Intake is closed while a retire is in the retire register, so the earliest enqueue behind a
+  // retiring tail comes in the clock after its write; it links to nothing and becomes a head.
   int same_clock_hits;
+  bit retired_last;
+  int retired_tag_last;
 
   always @(posedge clk) begin
-    if (rst_n && dut.enq_valid && dut.retire_valid
-        && dut.u_table.tail_match[dut.retire_tag] && fe_sched_entry.block == 16'd7) begin
+    if (rst_n && dut.enq_valid && dut.retire_valid) begin
+      fail($sformatf("enqueue of tag %0d while tag %0d retires", fe_sched_entry.tag, dut.retire_tag));
+    end
+    if (rst_n && dut.enq_valid && retired_last && cmds[retired_tag_last].block == 7
+        && fe_sched_entry.block == 16'd7) begin
       same_clock_hits++;
     end
+    retired_last = rst_n && dut.retire_valid;
+    retired_tag_last = int'(dut.retire_tag);
   end
 
   task automatic test_dr1_retire_same_clock();
@@ -60,7 +68,7 @@
     end
     release_lun(0);
     wait_idle();
-    check(same_clock_hits > 0, "no enqueue met the retire of its tail");
+    check(same_clock_hits > 0, "no enqueue came in the clock after the retire of its tail");
     check(cmds[19].dispatch_cycle > 0, "last read never ran");
   endtask
 
@@ -986,6 +994,7 @@
     seq_ready_force[0] = 1'b1;
     wait_idle();
     for (int n = 0; n < 2000 && dut.lun_q[0].own_valid; n++) @(posedge clk);
+    wait_cycles(2);
     restore_at = first_op(EP_RETRY_RESTORE, 1);
     check(restore_at > 0, "restore never dispatched");
     check(retire_cycle[1] > restore_at, "read retired before its restore");
@@ -1010,6 +1019,7 @@
       rrm_manual = 1'b0;
       wait_idle();
       for (int n = 0; n < 2000 && dut.lun_q[0].own_valid; n++) @(posedge clk);
+      wait_cycles(2);
       restore_at = first_op(EP_RETRY_RESTORE, 5);
       check(restore_at > 0, "restore lost when its final overtook the step's event");
       check(retire_cycle[5] > restore_at, "read retired before its restore");
@@ -1038,8 +1048,10 @@
     release_lun(0);
     wait_idle();
 
-    // a read's final record reaches the stub before the restore that ends its loop
+    // a read's final record reaches the stub before the restore that ends its loop, and the retire
+    // follows the LUN's release by a clock
     for (int n = 0; n < 2000 && dut.lun_q[0].own_valid; n++) @(posedge clk);
+    wait_cycles(2);
   endtask
 
   task automatic test_mp_read_pair();
@@ -1267,6 +1279,247 @@
     wait_idle(50_000);
   endtask
 
+  // commit and retire pipeline
+
+  task automatic push_final(input int tag);
+    final_q.push_back('{due: cycle, final_rec: '{ch: 3'd0, buf_id: cmds[tag].buf_id[0], tag: TAG_W'(tag),
+                                                 retry_steps: '0, fail_map: '0}});
+  endtask
+
+  task automatic wait_gone(input int tag, input int limit = 2000);
+    int n;
+    n = 0;
+    while ((!cmds[tag].final_seen || dut.entry_valid[tag]) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n >= limit) fail($sformatf("tag %0d never left the table", tag));
+  endtask
+
+  // commits on the two LUNs of a CE in consecutive picks, then on a channel's last buffer
+  task automatic test_cr1_mate_commits();
+    int first;
+    for (int d = 0; d < 8; d++) begin
+      enqueue(1, CLS_ERASE, 0, 3, 0, 4);
+      wait_cycles(d);
+      enqueue(2, CLS_READ_ID, 0, 3, 1, 0);
+      wait_idle();
+      check(cmds[2].dispatch_cycle > cmds[1].final_cycle || cmds[1].dispatch_cycle > cmds[2].final_cycle,
+            $sformatf("offset %0d: read ID and erase of one CE overlapped", d));
+      enqueue(3, CLS_READ_ID, 0, 3, 1, 0);
+      wait_cycles(d);
+      enqueue(4, CLS_ERASE, 0, 3, 0, 4);
+      wait_idle();
+      check(cmds[4].dispatch_cycle > cmds[3].final_cycle || cmds[3].dispatch_cycle > cmds[4].final_cycle,
+            $sformatf("offset %0d: erase and read ID of one CE overlapped", d));
+    end
+
+    // one buffer stays with a read whose final is held back
+    rrm_manual = 1'b1;
+    enqueue(10, CLS_READ, 0, 0, 0, 1);
+    wait_dispatch(10);
+    for (int d = 0; d < 4; d++) begin
+      enqueue(11, CLS_READ, 0, 1, 0, 2);
+      wait_cycles(d);
+      enqueue(12, CLS_READ, 0, 2, 0, 2);
+      wait_cycles(80);
+      check((cmds[11].dispatch_cycle > 0) != (cmds[12].dispatch_cycle > 0),
+            $sformatf("offset %0d: not exactly one read took the last buffer", d));
+      first = (cmds[11].dispatch_cycle > 0) ? 11 : 12;
+      push_final(first);
+      wait_dispatch(23 - first);
+      wait_cycles(60);
+      push_final(23 - first);
+      wait_gone(11);
+      wait_gone(12);
+    end
+    push_final(10);
+    rrm_manual = 1'b0;
+    wait_idle();
+  endtask
+
+  // the erase's terminal event lands in the clock that a suspend's commit is written
+  int suspend_write_meets_end;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.commit_valid_q && dut.commit_q.grant.action == pnf_sched_pkg::ACT_SUSPEND && dut.ev_seq_q
+        && dut.ev_lun_q == dut.commit_lun_q && dut.ev_q.kind == EVT_DONE) begin
+      suspend_write_meets_end++;
+    end
+  end
+
+  task automatic test_cr2_suspend_write();
+    enable_suspend(0);
+    erase_latency = 100;
+    for (int d = 0; d < 32; d++) begin
+      enqueue(1, CLS_ERASE, 0, 0, 0, 1);
+      wait_dispatch(1);
+      wait_cycles(80 + d);
+      enqueue(2, CLS_READ, 0, 0, 0, 5);
+      wait_idle();
+      check(retire_count[1] == d + 1, $sformatf("offset %0d: erase retired %0d times", d, retire_count[1] - d));
+      check(retire_count[2] == d + 1, $sformatf("offset %0d: read retired %0d times", d, retire_count[2] - d));
+      check(!dut.lun_q[0].park_valid && !dut.lun_q[0].own_valid, $sformatf("offset %0d: LUN left held", d));
+      check(buf_owner[0][0] == -1 && buf_owner[0][1] == -1, $sformatf("offset %0d: buffer left owned", d));
+    end
+    check(suspend_write_meets_end > 0, "no erase ended in the clock of a suspend's write");
+  endtask
+
+  // a read's final, which releases its chain successor, lands in the clock that a program stage of
+  // the same LUN is written
+  int final_meets_stage;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.commit_valid_q && dut.commit_q.grant.action == pnf_sched_pkg::ACT_STAGE && dut.ev_final_q
+        && dut.ev_lun_q == dut.commit_lun_q) begin
+      final_meets_stage++;
+    end
+  end
+
+  task automatic test_cr2_final_write();
+    rrm_manual = 1'b1;
+    for (int d = 0; d < 16; d++) begin
+      enqueue(1, CLS_READ, 0, 0, 0, 5);
+      enqueue(2, CLS_READ, 0, 0, 0, 5);
+      wait_dispatch(1);
+      wait_cycles(op_latency + 10);
+      enqueue(3, CLS_PROGRAM, 0, 0, 0, 9);
+      wait_cycles(d);
+      push_final(1);
+      wait_dispatch(2);
+      check(cmds[2].dispatch_cycle > cmds[1].final_cycle, $sformatf("offset %0d: successor ran before the final", d));
+      wait_cycles(op_latency + 10);
+      push_final(2);
+      wait_idle();
+      for (int t = 1; t <= 3; t++) begin
+        check(retire_count[t] == d + 1, $sformatf("offset %0d: tag %0d retired %0d times", d, t, retire_count[t] - d));
+      end
+      check(count_ops(EP_PROGRAM, 3) == d + 1, $sformatf("offset %0d: program not run once", d));
+    end
+    rrm_manual = 1'b0;
+    check(final_meets_stage > 0, "no final landed in the clock of a stage's write");
+  endtask
+
+  // offline with 40 queued while picks commit on the channel: every tag retires once
+  task automatic test_cr3_offline_sweep();
+    int posted[NUM_TAGS];
+    for (int d = 0; d < 12; d++) begin
+      int first_log;
+      first_log = cmpl_log.size();
+      for (int t = 0; t < 40; t++) begin
+        pnf_opclass_e opclass;
+        opclass = (t % 5 == 3) ? CLS_ERASE : ((t % 5 == 4) ? CLS_PROGRAM : CLS_READ);
+        enqueue(t, opclass, 0, t % 8, (t / 8) % 2, t % 3);
+        if (t == 20 + d) cfg_ch_offline[0] <= 1'b1;
+      end
+      wait_idle();
+      cfg_ch_offline[0] <= 1'b0;
+      for (int t = 0; t < 40; t++) posted[t] = 0;
+      for (int i = first_log; i < cmpl_log.size(); i++) posted[cmpl_log[i].tag]++;
+      for (int t = 0; t < 40; t++) begin
+        check(retire_count[t] == d + 1, $sformatf("offset %0d: tag %0d retired %0d times", d, t, retire_count[t] - d));
+        check(posted[t] <= 1, $sformatf("offset %0d: tag %0d completed %0d times", d, t, posted[t]));
+      end
+      wait_cycles(5);
+    end
+  endtask
+
+  // commits between a pick and the sequencer's first fetch, with scopes and suspend entries that differ
+  // between the banks
+  task automatic test_cr5_epoch_between();
+    int even;
+    int ran_old;
+    int waited_new;
+    cfg_ch_entries[0][0][EP_READ_ID].target_scope = 1'b0;
+    cfg_ch_entries[0][1][EP_READ_ID].target_scope = 1'b1;
+    cfg_ch_entries[0][1][EP_SUSPEND] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd60};
+    cfg_ch_entries[0][1][EP_RESUME] = '{valid: 1'b1, target_scope: 1'b0, pc: 6'd62};
+    cfg_ch_entries[0][0][EP_SUSPEND].valid = 1'b0;
+    cfg_ch_entries[0][0][EP_RESUME].valid = 1'b0;
+    ran_old = 0;
+    waited_new = 0;
+    for (int d = 0; d < 10; d++) begin
+      even = 2 * d;
+      cfg_ch_epoch[0] <= 8'(even);
+      wait_cycles(3);
+      hold_lun[1] = 1'b1;
+      enqueue(1, CLS_ERASE, 0, 0, 1, 3);
+      wait_dispatch(1);
+      seq_ready_force[0] = 1'b0;
+      enqueue(2, CLS_READ_ID, 0, 0, 0, 0);
+      wait_cycles(d);
+      cfg_ch_epoch[0] <= 8'(even + 1);
+      wait_cycles(20);
+      seq_ready_force[0] = 1'b1;
+      wait_cycles(60);
+      if (cmds[2].dispatch_cycle > 0) begin
+        ran_old++;
+        check(cmds[2].epoch == even, $sformatf("offset %0d: read ID ran with epoch %0d while the mate erased", d,
+                                               cmds[2].epoch));
+        check(sched_cfg_bank_busy[0][0], $sformatf("offset %0d: read ID not counted on its bank", d));
+      end else begin
+        waited_new++;
+      end
+      release_lun(1);
+      wait_idle();
+    end
+    check(ran_old > 0 && waited_new > 0, $sformatf("epoch moves gave %0d old-bank and %0d new-bank picks", ran_old,
+                                                   waited_new));
+
+    // an erase of the bank without a suspend entry is not suspended after the epoch moves
+    erase_latency = 300;
+    cfg_ch_epoch[0] <= 8'd40;
+    wait_cycles(3);
+    enqueue(3, CLS_ERASE, 0, 1, 0, 2);
+    wait_dispatch(3);
+    cfg_ch_epoch[0] <= 8'd41;
+    wait_cycles(3);
+    enqueue(4, CLS_READ, 0, 1, 0, 7);
+    wait_idle();
+    check(count_ops(EP_SUSPEND, 3) == 0, "erase suspended although its own bank has no suspend entry");
+    check(cmds[4].dispatch_cycle > cmds[3].final_cycle, "read ran before the erase ended");
+
+    // an erase of the bank with the suspend entry is suspended after the epoch moves away
+    enqueue(5, CLS_ERASE, 0, 1, 0, 2);
+    wait_dispatch(5);
+    cfg_ch_epoch[0] <= 8'd42;
+    wait_cycles(3);
+    enqueue(6, CLS_READ, 0, 1, 0, 7);
+    wait_idle();
+    check(count_ops(EP_SUSPEND, 5) == 1, "erase not suspended with its own bank's entry");
+    check(cmds[6].final_cycle < cmds[5].final_cycle, "read did not run inside the suspension");
+  endtask
+
+  // a pick cancelled by an event of its CE changes nothing and is picked again
+  int cancelled_picks;
+  int cancelled_tag = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cancelled_tag >= 0 && dut.commit_valid_q && int'(dut.commit_q.grant.tag) == cancelled_tag) begin
+        fail($sformatf("cancelled pick of tag %0d was written", cancelled_tag));
+      end
+      cancelled_tag = -1;
+      if (dut.p3_valid_q && dut.commit_stale) begin
+        cancelled_picks++;
+        cancelled_tag = int'(dut.p3_tag_q);
+      end
+    end
+  end
+
+  task automatic test_cancelled_pick();
+    for (int d = 0; d < 16; d++) begin
+      enqueue(1, CLS_ERASE, 0, 0, 1, 2);
+      wait_dispatch(1);
+      wait_cycles(op_latency - 8 + d);
+      enqueue(2, CLS_READ, 0, 0, 0, 3);
+      wait_idle();
+      check(retire_count[2] == d + 1 && count_ops(EP_READ, 2) == d + 1,
+            $sformatf("offset %0d: read not dispatched and retired once", d));
+    end
+    check(cancelled_picks > 0, "no pick was cancelled");
+  endtask
+
   initial begin
     string name;
     int seed;
@@ -1323,6 +1576,12 @@
       "mp_pair_half_fails": test_mp_pair_half_fails();
       "mp_pair_staged_abort": test_mp_pair_staged_abort();
       "mp_pair_one_buffer": test_mp_pair_one_buffer();
+      "cr1_mate_commits": test_cr1_mate_commits();
+      "cr2_suspend_write": test_cr2_suspend_write();
+      "cr2_final_write": test_cr2_final_write();
+      "cr3_offline_sweep": test_cr3_offline_sweep();
+      "cr5_epoch_between": test_cr5_epoch_between();
+      "cancelled_pick": test_cancelled_pick();
       "random": test_random(seed, 1'b0);
       "random_suspend": test_random(seed, 1'b1);
       default: fail({"unknown test ", name});
