@@ -25,5 +25,6 @@ run() {
 status=0
 run msg_faults sched_msg ''
 run msg_three sched_msg 's/^  BUDGET: 2;/  BUDGET: 3;/; s/^  TIMEOUTS: true;/  TIMEOUTS: false;/; s/^  HOST_ERRORS: true;/  HOST_ERRORS: false;/'
-run pipe sched_pipe ''
+run pipe sched_pipe 's/^  BUDGET: 4;/  BUDGET: 3;/'
+run pipe_fair sched_pipe 's/^  TARGET: true;/  TARGET: false;/; s/^  ABORTS: true;/  ABORTS: false;/'
 exit $status

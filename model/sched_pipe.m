@@ -1,10 +1,13 @@
--- command table and pick pipeline, one rule firing per clock
+-- command table, pick pipeline with its copy stage, and the deferred commit and retire writes, one
+-- rule firing per clock
 
 const
   NTAG: 3;
   NLUN: 2;
   NBLK: 2;
   BUDGET: 4;
+  TARGET: true;
+  ABORTS: true;
 
 type
   tag_t: 0..NTAG-1;
@@ -15,6 +18,7 @@ type
   ret_t: 0..NTAG;
   count_t: 0..NTAG;
 
+  -- with TARGET, class 1 has target scope: it needs both LUNs of the CE free and holds both
   entry_t: record
     valid: boolean;
     lun: lun_t;
@@ -37,6 +41,20 @@ type
     gen: boolean;
     match: array [tag_t] of boolean;
     upper: array [tag_t] of boolean;
+    free: boolean;
+    stale: boolean;
+  end;
+
+  write_t: record
+    valid: boolean;
+    lun: lun_t;
+    cls: cls_t;
+    tag: tag_t;
+  end;
+
+  retire_t: record
+    valid: boolean;
+    tag: tag_t;
   end;
 
 var
@@ -46,6 +64,8 @@ var
   p1: stage_t;
   p2: stage_t;
   p3: stage_t;
+  wr: write_t;
+  rr: retire_t;
   budget: 0..BUDGET;
   before: array [tag_t] of array [tag_t] of boolean;
   pointer: array [lun_t] of array [cls_t] of tag_t;
@@ -53,12 +73,28 @@ var
 
 function in_pipe(l: lun_t): boolean;
 begin
-  return (p1.valid & p1.lun = l) | (p2.valid & p2.lun = l) | (p3.valid & p3.lun = l);
+  return (p1.valid & p1.lun = l) | (p2.valid & p2.lun = l) | (p3.valid & p3.lun = l) | (wr.valid & wr.lun = l);
 end;
 
 function eligible(t: tag_t): boolean;
 begin
   return table[t].valid & table[t].head & !table[t].dispatched & !table[t].marked;
+end;
+
+-- an entry whose take or retire is being written is in flight
+function in_flight(t: tag_t): boolean;
+begin
+  return (wr.valid & wr.tag = t) | (rr.valid & rr.tag = t);
+end;
+
+function holds(t: tag_t; l: lun_t): boolean;
+begin
+  return table[t].valid & table[t].dispatched & (table[t].lun = l | (TARGET & table[t].cls = 1));
+end;
+
+function lun_free(l: lun_t; c: cls_t): boolean;
+begin
+  return !lun_busy[l] & (c = 0 | !TARGET | !lun_busy[1 - l]);
 end;
 
 procedure clear_stage(var s: stage_t);
@@ -90,6 +126,10 @@ begin
   clear_stage(p1);
   clear_stage(p2);
   clear_stage(p3);
+  undefine wr;
+  wr.valid := false;
+  undefine rr;
+  rr.valid := false;
   budget := BUDGET;
 end;
 
@@ -98,15 +138,17 @@ begin
   init();
 end;
 
--- one clock: an optional enqueue, an optional retire, an optional abort, the
--- pick pipeline and the round robin choice of one LUN; every read below sees
--- the state of the previous clock
+-- One clock: an optional enqueue, an optional retire decision, an optional abort, the pick pipeline
+-- and the round robin choice of one LUN. Every read below sees the state of the previous clock. The
+-- two LUNs share a CE, so a change to either marks both.
 ruleset enq: enq_t; el: lun_t; eb: blk_t; ec: cls_t; ret: ret_t; abort: boolean; pick: lun_t do
   rule "clock"
-    (enq = NTAG | (budget > 0 & !table[enq].valid))
-    & (ret = NTAG | (table[ret].valid & (table[ret].dispatched | (table[ret].marked & table[ret].head))))
+    (ABORTS | !abort)
+    & (enq = NTAG | (budget > 0 & !table[enq].valid & !rr.valid))
+    & (ret = NTAG | (table[ret].valid & !in_flight(ret)
+                     & (table[ret].dispatched | (table[ret].marked & table[ret].head))))
     & (enq = NTAG -> (el = 0 & eb = 0 & ec = 0))
-    & (pick = 0 | (!lun_busy[pick] & !in_pipe(pick) & (elig[pick][0] > 0 | elig[pick][1] > 0)))
+    & (pick = 0 | (!in_pipe(pick) & (elig[pick][0] > 0 | elig[pick][1] > 0)))
   ==>
   var nt: array [tag_t] of entry_t;
   var ne: array [lun_t] of array [cls_t] of count_t;
@@ -114,36 +156,54 @@ ruleset enq: enq_t; el: lun_t; eb: blk_t; ec: cls_t; ret: ret_t; abort: boolean;
   var n1: stage_t;
   var n2: stage_t;
   var n3: stage_t;
+  var nw: write_t;
+  var nr: retire_t;
   var found: boolean;
+  var changed: boolean;
   var t: tag_t;
+  var r: tag_t;
   var ok: boolean;
   begin
     nt := table;
     ne := elig;
     nb := lun_busy;
+    changed := abort | wr.valid | (rr.valid & table[rr.tag].dispatched);
 
-    -- retire: the successor becomes a head
-    if ret != NTAG then
-      if table[ret].has_next then
-        nt[table[ret].next].head := true;
-        if !table[table[ret].next].marked & !abort then
-          ne[table[ret].lun][table[table[ret].next].cls] := ne[table[ret].lun][table[table[ret].next].cls] + 1;
+    -- retire write: the successor becomes a head
+    if rr.valid then
+      r := rr.tag;
+      assert table[r].valid "retire of a free tag";
+      if table[r].has_next then
+        nt[table[r].next].head := true;
+        if !table[table[r].next].marked & !abort then
+          ne[table[r].lun][table[table[r].next].cls] := ne[table[r].lun][table[table[r].next].cls] + 1;
         end;
       end;
-      if table[ret].dispatched then
-        nb[table[ret].lun] := false;
+      if table[r].dispatched then
+        nb[table[r].lun] := false;
+        if TARGET & table[r].cls = 1 then
+          nb[1 - table[r].lun] := false;
+        end;
       end;
       for u: tag_t do
-        before[u][ret] := false;
+        before[u][r] := false;
       end;
-      if ret = NTAG - 1 then
+      if r = NTAG - 1 then
         for u: tag_t do
           passed[u] := false;
         end;
       end;
-      undefine nt[ret];
-      nt[ret].valid := false;
-      nt[ret].gen := table[ret].gen;
+      undefine nt[r];
+      nt[r].valid := false;
+      nt[r].gen := table[r].gen;
+    end;
+
+    -- retire decision, written a clock later
+    undefine nr;
+    nr.valid := false;
+    if ret != NTAG then
+      nr.valid := true;
+      nr.tag := ret;
     end;
 
     -- enqueue: the CAM finds the tail, a tail retiring now is forwarded
@@ -160,9 +220,9 @@ ruleset enq: enq_t; el: lun_t; eb: blk_t; ec: cls_t; ret: ret_t; abort: boolean;
       nt[enq].gen := !table[enq].gen;
       nt[enq].head := true;
       for u: tag_t do
-        before[enq][u] := table[u].valid & table[u].lun = el & table[u].blk = eb & u != ret;
+        before[enq][u] := table[u].valid & table[u].lun = el & table[u].blk = eb & !(rr.valid & u = rr.tag);
         if table[u].valid & table[u].tail & table[u].lun = el & table[u].blk = eb then
-          if u != ret then
+          if !(rr.valid & u = rr.tag) then
             nt[u].tail := false;
             nt[u].has_next := true;
             nt[u].next := enq;
@@ -175,72 +235,89 @@ ruleset enq: enq_t; el: lun_t; eb: blk_t; ec: cls_t; ret: ret_t; abort: boolean;
       end;
     end;
 
-    -- commit: the picked entry is checked again against this clock's state
-    clear_stage(n1);
-    clear_stage(n2);
-    clear_stage(n3);
-    if p3.valid then
-      t := p3.tag;
-      ok := eligible(t) & table[t].lun = p3.lun & !lun_busy[p3.lun] & ret != t & !abort;
-      if ok then
-        assert table[t].gen = p3.gen "payload read for another command";
+    -- commit write: the take lands a clock after the decision, merged with this clock's retire
+    if wr.valid then
+      t := wr.tag;
+      assert table[t].valid & !table[t].dispatched "take of an entry that is not queued";
+      assert lun_free(wr.lun, wr.cls) "commit onto a busy LUN";
+      for u: tag_t do
+        assert !before[t][u] "entry dispatched ahead of an older entry on its block";
+      end;
+      nt[t].dispatched := true;
+      nb[wr.lun] := true;
+      if TARGET & wr.cls = 1 then
+        nb[1 - wr.lun] := true;
+      end;
+      ne[wr.lun][wr.cls] := ne[wr.lun][wr.cls] - 1;
+      pointer[wr.lun][wr.cls] := (t = NTAG - 1 ? 0 : t + 1);
+      -- the highest tag, the one that waits longest under a lowest-first pick, is watched
+      if t = NTAG - 1 then
         for u: tag_t do
-          assert !before[t][u] "entry dispatched ahead of an older entry on its block";
+          passed[u] := false;
         end;
-        nt[t].dispatched := true;
-        nb[p3.lun] := true;
-        ne[p3.lun][table[t].cls] := ne[p3.lun][table[t].cls] - 1;
-        pointer[p3.lun][p3.cls] := (t = NTAG - 1 ? 0 : t + 1);
-        -- the highest tag, the one that waits longest under a lowest-first pick, is watched
-        if t = NTAG - 1 then
-          for u: tag_t do
-            passed[u] := false;
-          end;
-        elsif eligible(NTAG - 1) & table[NTAG - 1].lun = p3.lun & table[NTAG - 1].cls = p3.cls then
-          assert !passed[t] "a waiting entry passed twice by the same tag";
-          passed[t] := true;
-        end;
+      elsif eligible(NTAG - 1) & table[NTAG - 1].lun = wr.lun & table[NTAG - 1].cls = wr.cls then
+        assert !passed[t] "a waiting entry passed twice by the same tag";
+        passed[t] := true;
       end;
     end;
 
-    -- rotating priority encode, payload read
+    -- commit decision from the copy and the marks since
+    clear_stage(n1);
+    clear_stage(n2);
+    clear_stage(n3);
+    undefine nw;
+    nw.valid := false;
+    if p3.valid then
+      t := p3.tag;
+      ok := !p3.stale & !changed & p3.free & eligible(t) & !in_flight(t) & table[t].lun = p3.lun & !abort;
+      if ok then
+        assert table[t].gen = p3.gen "payload read for another command";
+        nw.valid := true;
+        nw.lun := p3.lun;
+        nw.cls := p3.cls;
+        nw.tag := t;
+      end;
+    end;
+
+    -- rotating priority encode, payload read, copy of the LUN flags
     if p2.valid then
       found := false;
       for u: tag_t do
         if p2.upper[u] & !found then
           found := true;
           n3.valid := true;
-          n3.lun := p2.lun;
-          n3.cls := p2.cls;
           n3.tag := u;
-          n3.gen := table[u].gen;
         end;
       end;
       for u: tag_t do
         if p2.match[u] & !found then
           found := true;
           n3.valid := true;
-          n3.lun := p2.lun;
-          n3.cls := p2.cls;
           n3.tag := u;
-          n3.gen := table[u].gen;
         end;
+      end;
+      if found then
+        n3.lun := p2.lun;
+        n3.cls := p2.cls;
+        n3.gen := table[n3.tag].gen;
+        n3.free := lun_free(p2.lun, p2.cls);
+        n3.stale := changed;
       end;
     end;
 
-    -- LUN CAM
+    -- LUN CAM, which never matches an entry in flight
     if p1.valid then
       n2.valid := true;
       n2.lun := p1.lun;
       n2.cls := p1.cls;
       for u: tag_t do
-        n2.match[u] := eligible(u) & table[u].lun = p1.lun & table[u].cls = p1.cls;
+        n2.match[u] := eligible(u) & !in_flight(u) & table[u].lun = p1.lun & table[u].cls = p1.cls;
         n2.upper[u] := n2.match[u] & u >= pointer[p1.lun][p1.cls];
       end;
     end;
 
-    -- round robin over free LUNs with eligible work
-    if !lun_busy[pick] & !in_pipe(pick) & (elig[pick][0] > 0 | elig[pick][1] > 0) then
+    -- round robin over LUNs with eligible work
+    if !in_pipe(pick) & (elig[pick][0] > 0 | elig[pick][1] > 0) then
       n1.valid := true;
       n1.lun := pick;
       n1.cls := (elig[pick][0] > 0 ? 0 : 1);
@@ -266,12 +343,14 @@ ruleset enq: enq_t; el: lun_t; eb: blk_t; ec: cls_t; ret: ret_t; abort: boolean;
     p1 := n1;
     p2 := n2;
     p3 := n3;
+    wr := nw;
+    rr := nr;
   end;
 end;
 
 rule "all done"
   budget = 0 & (forall t: tag_t do !table[t].valid endforall)
-  & !p1.valid & !p2.valid & !p3.valid
+  & !p1.valid & !p2.valid & !p3.valid & !wr.valid & !rr.valid
 ==>
 begin
   init();
@@ -296,8 +375,12 @@ invariant "one tail per block"
       -> !(table[t].lun = table[u].lun & table[t].blk = table[u].blk)
   endforall endforall;
 
-invariant "one entry running per LUN"
-  forall t: tag_t do forall u: tag_t do
-    (t != u & table[t].valid & table[u].valid & table[t].dispatched & table[u].dispatched)
-      -> table[t].lun != table[u].lun
-  endforall endforall;
+invariant "a LUN is held by at most one entry"
+  forall t: tag_t do forall u: tag_t do forall l: lun_t do
+    (t != u & holds(t, l)) -> !holds(u, l)
+  endforall endforall endforall;
+
+invariant "busy flags follow the running entries"
+  forall l: lun_t do
+    lun_busy[l] = exists t: tag_t do holds(t, l) endexists
+  endforall;
