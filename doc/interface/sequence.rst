@@ -115,7 +115,11 @@ limited. Its program starts only
 after the operation it suspends has sent its last cycle before the busy wait
 and its ``t_wb`` gap has passed. If that operation ends first, the suspend sends
 no cycle and ends with ``EVT_NOT_SUSPENDED`` and the operation's own status,
-ahead of the operation's own event. An operation for a LUN whose suspend is
+ahead of the operation's own event. A suspend that reaches the sequencer after
+the operation's last status read, when the operation's event has already been
+sent, also sends no cycle and ends with ``EVT_NOT_SUSPENDED`` and status
+SUCCESS, after the operation's event. An operation behind it then starts as if
+no suspend had been sent. An operation for a LUN whose suspend is
 still running is held until the suspend ends. When the suspend reports the
 operation suspended, the held operation starts in the same bus hold as the
 suspend's last status read, ahead of every other waiting operation.

@@ -366,6 +366,11 @@ module pnf_seq
     assign ctx_armed[c] = (ctx_state[c] == CTX_ARMED);
     assign ctx_arm_go[c] = ctx_armed[c] && modify_ok && (ctx_state[c^1] == CTX_WAIT_RDY);
     assign ctx_arm_end[c] = ctx_armed[c] && ((ctx_state[c^1] == CTX_DONE) || (ctx_state[c^1] == CTX_FREE));
+
+    // a free context still holds the status of whatever op it ran last
+    pnf_status_e arm_status;
+
+    assign arm_status = ctx_free[c^1] ? ST_SUCCESS : ctx_evt_status[c^1];
     assign ctx_hold_set[c] = ctx_arm_go[c^1] && (ctx_state[c] == CTX_WAIT_RDY);
 
     // the suspend reports before the op it names
@@ -384,7 +389,7 @@ module pnf_seq
       .ctx_wake_set        (ctx_wake_set[c]),
       .ctx_arm_go          (ctx_arm_go[c]),
       .ctx_arm_end         (ctx_arm_end[c]),
-      .ctx_arm_status      (ctx_evt_status[c^1]),
+      .ctx_arm_status      (arm_status),
       .ctx_arm_nand_status (ctx_dyn[c^1].nand_status),
       .ctx_grant           (ctx_grant[c]),
       .exec_wb_valid       (ctx_wb[c]),

@@ -1369,11 +1369,11 @@ module tb_pnf_seq;
       ok = 1'b0;
       foreach (evt_log[i]) begin
         if ((evt_log[i].tag == TAG_W'(erase_tag)) && (evt_log[i].entry == EP_SUSPEND)
-            && (evt_log[i].kind == EVT_NOT_SUSPENDED)) begin
+            && (evt_log[i].kind == EVT_NOT_SUSPENDED) && (evt_log[i].status == ST_SUCCESS)) begin
           ok = 1'b1;
         end
       end
-      check(ok, "suspend after the last status read reports not suspended");
+      check(ok, "suspend after the last status read reports not suspended with SUCCESS");
       check(suspends_seen == suspends_before, "suspend after the last status read sent a bus cycle");
     end
 
