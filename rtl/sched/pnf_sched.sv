@@ -363,7 +363,6 @@ module pnf_sched
   logic              [NUM_LUNS-1:0]   lun_parked_read;
   logic              [NUM_LUNS-1:0]   lun_scope_free;
   logic              [NUM_LUNS-1:0]   want_reset;
-  logic              [NUM_LUNS-1:0]   want_restore;
   logic              [NUM_LUNS-1:0]   want_resume;
   logic              [NUM_LUNS-1:0]   want_retry;
   logic              [NUM_LUNS-1:0]   want_staged;
@@ -377,6 +376,12 @@ module pnf_sched
   logic              [NUM_LUNS-1:0]   buf_free_id;
   logic              [NUM_LUNS-1:0]   bank_release;
   logic              [NUM_LUNS-1:0]   bank_release_id;
+  logic              [NUM_LUNS-1:0]   restore_owe;
+  logic              [NUM_LUNS-1:0]   restore_end;
+  logic              [NUM_LUNS-1:0]   restore_stopped;
+  logic              [NUM_LUNS-1:0]   restore_hold;
+  logic              [NUM_LUNS-1:0]   restore_ce;
+  logic              [NUM_LUNS-1:0]   restore_running;
   logic              [NUM_LUNS/2-1:0] recovery_q;
   logic              [NUM_LUNS/2-1:0] recovery_lun_q;
 
@@ -425,6 +430,9 @@ module pnf_sched
       .ch_staged_scope (staged_scope[C]),
       .ce_recovery     (recovery_q[l / 2]),
       .ce_recovery_mine(recovery_q[l / 2] && (recovery_lun_q[l / 2] == 1'(l % 2))),
+      .restore_hold    (restore_hold[l]),
+      .restore_ce      (restore_ce[l]),
+      .restore_running (restore_running[l]),
       .mate_in         (mate[l ^ 1]),
       .mate_out        (mate[l]),
       .clear_failed    (cfg_lun_clear_failed[l]),
@@ -460,7 +468,6 @@ module pnf_sched
       .pick_request_q  (pick_request[l]),
       .pick_action_q   (pick_action[l]),
       .want_reset      (want_reset[l]),
-      .want_restore    (want_restore[l]),
       .want_resume     (want_resume[l]),
       .want_retry      (want_retry[l]),
       .want_staged     (want_staged[l]),
@@ -473,7 +480,10 @@ module pnf_sched
       .buf_free        (buf_free[l]),
       .buf_free_id     (buf_free_id[l]),
       .bank_release    (bank_release[l]),
-      .bank_release_id (bank_release_id[l])
+      .bank_release_id (bank_release_id[l]),
+      .restore_owe     (restore_owe[l]),
+      .restore_end     (restore_end[l]),
+      .restore_stopped (restore_stopped[l])
     );
 
     assign sched_cfg_lun_failed[l] = lun_q[l].failed;
@@ -800,7 +810,6 @@ module pnf_sched
       .mark                (mark_ch[c]),
       .lun_state           (lun_q[BASE +: LUNS_PER_CH]),
       .want_reset          (want_reset[BASE +: LUNS_PER_CH]),
-      .want_restore        (want_restore[BASE +: LUNS_PER_CH]),
       .want_resume         (want_resume[BASE +: LUNS_PER_CH]),
       .want_retry          (want_retry[BASE +: LUNS_PER_CH]),
       .want_staged         (want_staged[BASE +: LUNS_PER_CH]),
@@ -813,6 +822,12 @@ module pnf_sched
       .buf_free_id         (buf_free_id[BASE +: LUNS_PER_CH]),
       .bank_release        (bank_release[BASE +: LUNS_PER_CH]),
       .bank_release_id     (bank_release_id[BASE +: LUNS_PER_CH]),
+      .restore_owe         (restore_owe[BASE +: LUNS_PER_CH]),
+      .restore_end         (restore_end[BASE +: LUNS_PER_CH]),
+      .restore_stopped     (restore_stopped[BASE +: LUNS_PER_CH]),
+      .restore_hold        (restore_hold[BASE +: LUNS_PER_CH]),
+      .restore_ce          (restore_ce[BASE +: LUNS_PER_CH]),
+      .restore_running     (restore_running[BASE +: LUNS_PER_CH]),
       .commit_here         (commit_ok && (commit_ch == CH_IDX_W'(c))),
       .pick_here           (p3_valid_q && (commit_ch == CH_IDX_W'(c))),
       .commit_grant        (commit_grant),

@@ -19,7 +19,6 @@ module pnf_sched_chan
   // LUNs of the channel
   input  pnf_sched_lun_t [LUNS_PER_CH-1:0] lun_state,
   input  logic [LUNS_PER_CH-1:0]           want_reset,
-  input  logic [LUNS_PER_CH-1:0]           want_restore,
   input  logic [LUNS_PER_CH-1:0]           want_resume,
   input  logic [LUNS_PER_CH-1:0]           want_retry,
   input  logic [LUNS_PER_CH-1:0]           want_staged,
@@ -32,6 +31,12 @@ module pnf_sched_chan
   input  logic [LUNS_PER_CH-1:0]           buf_free_id,
   input  logic [LUNS_PER_CH-1:0]           bank_release,
   input  logic [LUNS_PER_CH-1:0]           bank_release_id,
+  input  logic [LUNS_PER_CH-1:0]           restore_owe,
+  input  logic [LUNS_PER_CH-1:0]           restore_end,
+  input  logic [LUNS_PER_CH-1:0]           restore_stopped,
+  output logic [LUNS_PER_CH-1:0]           restore_hold,
+  output logic [LUNS_PER_CH-1:0]           restore_ce,
+  output logic [LUNS_PER_CH-1:0]           restore_running,
 
   // pick commit on this channel, and a pick of it in the last stage
   input  logic              commit_here,
@@ -84,8 +89,17 @@ module pnf_sched_chan
   pnf_seq_op_t follow_q;
   logic        op_taken;
 
+  localparam int unsigned CES = LUNS_PER_CH / LUNS_PER_CE;
+
   assign busy = op_valid_q | follow_valid_q;
   assign op_taken = sched_seq_valid & seq_sched_ready;
+
+  // owed restores, one record per CE
+  pnf_sched_restore_t [CES-1:0]         restore_q;
+  logic               [LUNS_PER_CH-1:0] want_restore;
+  logic               [CES-1:0]         restore_taken;
+  logic               [CES-1:0]         restore_owed;
+  logic               [CES-1:0]         restore_release;
 
   // direct dispatch: die reset, restore, resume, then retry steps
   logic [LUNS_PER_CH-1:0] want;
@@ -122,6 +136,76 @@ module pnf_sched_chan
   assign direct_epoch = cfg_epoch;
   assign direct_scope = cfg_entries[cfg_epoch[0]][EP_LUN_RESET].target_scope;
 
+  for (genvar e = 0; e < CES; e++) begin : g_restore
+    pnf_sched_restore_t restore_d;
+    pnf_sched_lun_t     owner;
+    pnf_sched_lun_t     mate;
+    logic               owe_lun;
+    logic               owner_busy;
+    logic               mate_busy;
+
+    assign owe_lun = restore_owe[2*e+1];
+    assign owner = lun_state[2*e+int'(restore_q[e].lun)];
+    assign mate = lun_state[2*e+int'(!restore_q[e].lun)];
+    assign owner_busy = owner.seq_busy || (owner.park_valid && (owner.park_state != PARK_PARKED));
+    assign mate_busy = mate.seq_busy || (mate.park_valid && (mate.park_state != PARK_PARKED));
+    assign restore_owed[e] = restore_owe[2*e] || restore_owe[2*e+1];
+    assign restore_taken[e] = direct_valid && (direct_kind == DIR_RESTORE) && (want_index[CLUN_W-1:1] == CE_W'(e));
+
+    // A target-scope restore waits until the mate has no suspend, suspension read or resumed op in the
+    // sequencer, and the mate takes no new step of its suspension while the restore holds it.
+    for (genvar i = 0; i < LUNS_PER_CE; i++) begin : g_lun
+      assign want_restore[2*e+i] = restore_q[e].valid && !restore_q[e].busy && (restore_q[e].lun == 1'(i))
+                                 && !owner.failed && !owner_busy && (!restore_q[e].scope || !mate_busy)
+                                 && !lun_state[2*e].resetting && !lun_state[2*e].reset_pending
+                                 && !lun_state[2*e+1].resetting && !lun_state[2*e+1].reset_pending;
+      assign restore_hold[2*e+i] = restore_q[e].valid && ((restore_q[e].lun == 1'(i)) || restore_q[e].scope);
+      assign restore_ce[2*e+i] = restore_q[e].valid;
+      assign restore_running[2*e+i] = restore_q[e].busy;
+    end
+
+    // the restore runs on the read's epoch and holds both LUNs when either retry entry has target scope
+    always_comb begin
+      pnf_sched_lun_t source;
+      source = lun_state[2*e+int'(owe_lun)];
+      restore_d = restore_q[e];
+      restore_release[e] = 1'b0;
+      if (restore_owed[e]) begin
+        restore_d = '{
+          valid: 1'b1,
+          busy: 1'b0,
+          lun: owe_lun,
+          scope: cfg_entries[source.own_epoch[0]][EP_RETRY_READ].target_scope
+                 || cfg_entries[source.own_epoch[0]][EP_RETRY_RESTORE].target_scope,
+          tag: source.own_tag,
+          epoch: source.own_epoch,
+          block: source.own_block,
+          page: source.own_page
+        };
+      end else if (restore_q[e].valid) begin
+        if (restore_taken[e]) begin
+          restore_d.busy = 1'b1;
+        end
+        if (restore_stopped[2*e+int'(restore_q[e].lun)]) begin
+          restore_d.busy = 1'b0;
+        end
+        if (restore_end[2*e+int'(restore_q[e].lun)] || owner.failed) begin
+          restore_d.valid = 1'b0;
+          restore_d.busy = 1'b0;
+          restore_release[e] = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        restore_q[e] <= '0;
+      end else begin
+        restore_q[e] <= restore_d;
+      end
+    end
+  end
+
   // staged program goes when its LUN is free and reads are not due first
   assign staged_scope = cfg_entries[staged_q.epoch[0]][EP_PROGRAM].target_scope;
   assign staged_drop = staged_q.valid & staged_q.ready & (entry_marked[staged_q.tag] | lun_failed[staged_q.lun]);
@@ -133,12 +217,14 @@ module pnf_sched_chan
   /* verilator lint_off UNUSEDSIGNAL */
   pnf_sched_lun_t direct_lun;
   /* verilator lint_on UNUSEDSIGNAL */
+  pnf_sched_restore_t direct_restore;
   pnf_seq_op_t    direct_op;
   pnf_seq_op_t    staged_op;
   pnf_seq_op_t    suspend_op;
   logic           load;
 
   assign direct_lun = lun_state[want_index];
+  assign direct_restore = restore_q[want_index[CLUN_W-1:1]];
 
   always_comb begin
     direct_op = '0;
@@ -150,11 +236,11 @@ module pnf_sched_chan
         direct_op.epoch = cfg_epoch;
       end
       DIR_RESTORE: begin
-        direct_op.tag = direct_lun.restore_tag;
+        direct_op.tag = direct_restore.tag;
         direct_op.entry = EP_RETRY_RESTORE;
-        direct_op.block = direct_lun.own_block;
-        direct_op.page = direct_lun.own_page;
-        direct_op.epoch = direct_lun.restore_epoch;
+        direct_op.block = direct_restore.block;
+        direct_op.page = direct_restore.page;
+        direct_op.epoch = direct_restore.epoch;
       end
       DIR_RESUME: begin
         direct_op.tag = direct_lun.park_tag;
@@ -165,7 +251,7 @@ module pnf_sched_chan
       end
       default: begin
         direct_op.tag = direct_lun.own_tag;
-        direct_op.entry = direct_lun.retry_restore ? EP_RETRY_RESTORE : EP_RETRY_READ;
+        direct_op.entry = EP_RETRY_READ;
         direct_op.block = direct_lun.own_block;
         direct_op.page = direct_lun.own_page;
         direct_op.epoch = direct_lun.own_epoch;
@@ -351,11 +437,14 @@ module pnf_sched_chan
   assign buf_idle = ~|buf_busy_q;
   assign first_free_buf = buf_busy_q[0];
 
-  // bank counts: an op counts from dispatch, or staging, until it is final
+  // bank counts: an op counts from dispatch, or staging, until it is final, and an owed restore from the
+  // clock it is owed until its terminal event
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic [1:0] add;
-    logic       sub_retire;
-    logic       sub_lun;
+    logic [1:0]              add;
+    logic                    sub_retire;
+    logic                    sub_lun;
+    logic [BANK_COUNT_W-1:0] restore_add;
+    logic [BANK_COUNT_W-1:0] restore_sub;
 
     always_comb begin
       add = '0;
@@ -365,13 +454,20 @@ module pnf_sched_chan
       if (direct_valid && (direct_kind == DIR_RESET) && (cfg_epoch[0] == b[0])) begin
         add = 2'd1;
       end
-      if (direct_valid && (direct_kind == DIR_RESTORE) && (direct_lun.restore_epoch[0] == b[0])) begin
-        add = 2'd1;
-      end
       sub_lun = 1'b0;
       for (int k = 0; k < LUNS_PER_CH; k++) begin
         if (bank_release[k] && (bank_release_id[k] == b[0])) begin
           sub_lun = 1'b1;
+        end
+      end
+      restore_add = '0;
+      restore_sub = '0;
+      for (int e = 0; e < CES; e++) begin
+        if (restore_owed[e] && (lun_state[2*e+int'(restore_owe[2*e+1])].own_epoch[0] == b[0])) begin
+          restore_add = restore_add + 1'b1;
+        end
+        if (restore_release[e] && (restore_q[e].epoch[0] == b[0])) begin
+          restore_sub = restore_sub + 1'b1;
         end
       end
     end
@@ -381,9 +477,9 @@ module pnf_sched_chan
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bank_count_q[b] <= '0;
-      end else if ((add != '0) || sub_retire || sub_lun) begin
-        bank_count_q[b] <= bank_count_q[b] + BANK_COUNT_W'(add)
-                         - BANK_COUNT_W'(sub_retire) - BANK_COUNT_W'(sub_lun);
+      end else if ((add != '0) || sub_retire || sub_lun || (restore_add != '0) || (restore_sub != '0)) begin
+        bank_count_q[b] <= bank_count_q[b] + BANK_COUNT_W'(add) + restore_add
+                         - BANK_COUNT_W'(sub_retire) - BANK_COUNT_W'(sub_lun) - restore_sub;
       end
     end
 

@@ -42,6 +42,8 @@ module pnf_sched_chk
   input logic                         retire_valid,
   input logic [TAG_W-1:0]             retire_tag,
   input pnf_sched_lun_t [NUM_LUNS-1:0] lun_q,
+  input logic [NUM_LUNS-1:0]          restore_owe,
+  input logic [NUM_LUNS-1:0]          restore_ce,
   input logic [NUM_CH-1:0][BUFS_PER_CH-1:0] buf_busy_q,
   input logic [NUM_CH-1:0][1:0][TAG_W+1:0] bank_count_q,
   input logic [NUM_CH-1:0]            sched_cfg_sweep_busy
@@ -152,6 +154,14 @@ module pnf_sched_chk
       else $error("resume of tag %0d that is not parked on LUN %0d", sched_seq_op[c].tag, glun);
   end
 
+  // a CE owes at most one restore, so a record is never overwritten and its bank count never leaks
+  for (genvar e = 0; e < NUM_LUNS / 2; e++) begin : g_restore
+    a_restore_single: assert property (@(posedge clk) disable iff (!rst_n)
+      restore_owe[2*e] || restore_owe[2*e+1]
+      |-> !restore_ce[2*e] && !(restore_owe[2*e] && restore_owe[2*e+1]))
+      else $error("second restore owed on CE %0d", e);
+  end
+
   // only reads run beside a parked op
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_parked
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -215,6 +225,8 @@ bind pnf_sched pnf_sched_chk #(
   .retire_valid              (retire_valid),
   .retire_tag                (retire_tag),
   .lun_q                     (lun_q),
+  .restore_owe               (restore_owe),
+  .restore_ce                (restore_ce),
   .buf_busy_q                (buf_busy_q),
   .bank_count_q              (bank_count_q),
   .sched_cfg_sweep_busy      (sched_cfg_sweep_busy)

@@ -19,6 +19,9 @@ module pnf_sched_lun
   input  logic            ch_staged_scope,
   input  logic            ce_recovery,
   input  logic            ce_recovery_mine,
+  input  logic            restore_hold,
+  input  logic            restore_ce,
+  input  logic            restore_running,
 
   // CE mate
   input  pnf_sched_mate_t mate_in,
@@ -63,7 +66,6 @@ module pnf_sched_lun
   output logic              pick_request_q,
   output pnf_sched_action_e pick_action_q,
   output logic              want_reset,
-  output logic              want_restore,
   output logic              want_resume,
   output logic              want_retry,
   output logic              want_staged,
@@ -76,7 +78,10 @@ module pnf_sched_lun
   output logic              buf_free,
   output logic              buf_free_id,
   output logic              bank_release,
-  output logic              bank_release_id
+  output logic              bank_release_id,
+  output logic              restore_owe,
+  output logic              restore_end,
+  output logic              restore_stopped
 );
 
   pnf_sched_lun_t lun_d;
@@ -88,7 +93,6 @@ module pnf_sched_lun
   logic reset_work;
   logic bypass_due;
   logic read_wanted;
-  logic restore_any;
   logic quiet;
   logic suspension_read;
   logic op_running;
@@ -105,7 +109,6 @@ module pnf_sched_lun
   assign bypass_due = (lun_q.consecutive_reads >= cfg_limits.bypass_limit)
                     && (program_work || other_work || ch_staged_here);
   assign read_wanted = read_work && !bypass_due;
-  assign restore_any = lun_q.restore_pending || lun_q.restore_busy;
 
   assign lun_reset_idle = !lun_q.resetting && !lun_q.reset_pending;
 
@@ -114,11 +117,12 @@ module pnf_sched_lun
   // the sequencer, so the read ends ABORTED_BY_RESET and owes its restore.
   assign held_read = lun_q.own_valid && (lun_q.own_class == CLS_READ) && lun_q.own_retried
                    && !lun_q.seq_busy;
-  assign lun_reset_hold = held_read || mate_in.held_read;
-  assign quiet = !lun_q.mate_hold && lun_reset_idle && !lun_q.failed && !restore_any && !mate_in.restore
-               && !ce_recovery;
+  // A die reset also waits while the CE's restore is in the sequencer, so that the restore is not
+  // stopped and owed a second time.
+  assign lun_reset_hold = held_read || mate_in.held_read || restore_running;
+  assign quiet = !lun_q.mate_hold && lun_reset_idle && !lun_q.failed && !restore_hold && !ce_recovery;
   assign lun_free = quiet && !lun_q.own_valid && !lun_q.park_valid;
-  assign lun_stageable = !lun_q.failed && lun_reset_idle && !lun_q.park_valid && !restore_any
+  assign lun_stageable = !lun_q.failed && lun_reset_idle && !lun_q.park_valid && !restore_hold
                        && (!lun_q.own_valid || (lun_q.own_class == CLS_READ));
   assign lun_scope_free = mate_in.free || mate_in.failed;
 
@@ -187,17 +191,15 @@ module pnf_sched_lun
 
   // ops that the channel loads directly
   assign want_reset = lun_q.reset_pending && !lun_q.resetting && mate_in.reset_idle && !lun_reset_hold;
-  assign want_restore = lun_q.restore_pending && lun_reset_idle && mate_in.reset_idle && !lun_q.failed
-                      && !lun_q.seq_busy && !mate_in.seq_busy;
   assign want_resume = lun_q.park_valid && (lun_q.park_state == PARK_PARKED) && lun_reset_idle
-                     && !lun_q.failed && !(lun_q.own_valid && lun_q.seq_busy)
+                     && !lun_q.failed && !(lun_q.own_valid && lun_q.seq_busy) && !restore_hold
                      && (ce_recovery
                          || (!lun_q.own_valid
                              && ((lun_q.reads_served >= cfg_limits.reads_per_suspend) || !read_wanted)));
   assign want_retry = lun_q.retry_pending && lun_q.own_valid && !lun_q.seq_busy && ce_recovery_mine
                     && !mate_in.seq_busy && !lun_q.resetting && !mate_in.resetting
                     && ((lun_reset_idle && mate_in.reset_idle) || held_read)
-                    && !lun_q.park_valid && !mate_in.park_valid && !restore_any && !mate_in.restore;
+                    && !lun_q.park_valid && !mate_in.park_valid && !restore_ce;
   assign want_staged = lun_free && (!ch_staged_scope || lun_scope_free)
                      && (!read_work || !read_buffer
                          || (lun_q.consecutive_reads >= cfg_limits.bypass_limit));
@@ -208,7 +210,7 @@ module pnf_sched_lun
   logic ev_read_normal;
   logic own_match;
   logic park_match;
-  logic restore_end;
+  logic restore_event;
   logic final_match;
   logic pair_match;
   logic pair_final_match;
@@ -217,12 +219,15 @@ module pnf_sched_lun
 
   assign ev_terminal = ev_kind inside {EVT_DONE, EVT_TIMEOUT, EVT_RESET_ABORT};
   assign ev_stopped = ev_kind inside {EVT_TIMEOUT, EVT_RESET_ABORT};
-  assign ev_read_family = ev_entry inside {EP_READ, EP_RETRY_READ, EP_RETRY_RESTORE};
-  assign ev_read_normal = (ev_entry == EP_RETRY_RESTORE) ? (ev_kind == EVT_DONE) : (ev_kind == EVT_DOUT_DONE);
+  assign ev_read_family = ev_entry inside {EP_READ, EP_RETRY_READ};
+  assign ev_read_normal = ev_kind == EVT_DOUT_DONE;
   assign own_match = lun_q.own_valid && (lun_q.own_tag == ev_tag);
   assign park_match = lun_q.park_valid && (lun_q.park_tag == ev_tag);
-  assign restore_end = ev_hit && lun_q.restore_busy && (ev_entry == EP_RETRY_RESTORE)
-                     && (lun_q.restore_tag == ev_tag) && ev_terminal;
+
+  // only the CE's restore record sends EP_RETRY_RESTORE
+  assign restore_event = ev_hit && (ev_entry == EP_RETRY_RESTORE) && ev_terminal;
+  assign restore_end = restore_event && (ev_kind != EVT_RESET_ABORT);
+  assign restore_stopped = restore_event && (ev_kind == EVT_RESET_ABORT);
   assign final_match = final_hit && lun_q.own_valid && (lun_q.own_tag == final_tag);
 
   // read pair: the first event leaves the pair in the sequencer until the second
@@ -235,7 +240,7 @@ module pnf_sched_lun
   always_comb begin
     finalize = 1'b0;
     pair_finalize = 1'b0;
-    if (ev_hit && ev_read_family && !restore_end) begin
+    if (ev_hit && ev_read_family) begin
       finalize = own_match && (ev_stopped || (ev_read_normal && lun_q.final_early && !lun_q.retry_pending));
       pair_finalize = !own_match && pair_match && lun_q.pair_running
                     && (ev_stopped || lun_q.pair_final_early);
@@ -264,25 +269,21 @@ module pnf_sched_lun
       lun_d.failed = 1'b0;
     end
 
-    // a request for the second half of a read pair waits until that half holds the LUN
+    // A request for the second half of a read pair waits until that half holds the LUN. That half has
+    // run no retry step yet, so its request is never a restore.
     if (retry_hit && retry_pair) begin
       lun_d.pair_retry_pending = 1'b1;
-      lun_d.pair_retry_restore = retry_restore;
       lun_d.pair_retry_step = retry_step;
       lun_d.pair_retry_mask = retry_mask;
-    end else if (retry_hit) begin
+    end else if (retry_hit && !retry_restore) begin
       lun_d.retry_pending = 1'b1;
-      lun_d.retry_restore = retry_restore;
       lun_d.retry_step = retry_step;
       lun_d.retry_mask = retry_mask;
     end
 
     // sequencer events
     if (ev_hit) begin
-      if (restore_end) begin
-        lun_d.restore_busy = 1'b0;
-        bank_release = 1'b1;
-        bank_release_id = lun_q.restore_epoch[0];
+      if (ev_entry == EP_RETRY_RESTORE) begin
         if (ev_kind == EVT_TIMEOUT) begin
           lun_d.reset_pending = 1'b1;
           lun_d.reset_tag = ev_tag;
@@ -295,11 +296,6 @@ module pnf_sched_lun
         if (!own_match && pair_match && lun_q.pair_running) begin
           lun_d.seq_busy = 1'b0;
           lun_d.pair_running = 1'b0;
-        end
-        if (own_match && ev_stopped && lun_q.own_retried) begin
-          lun_d.restore_pending = 1'b1;
-          lun_d.restore_tag = lun_q.own_tag;
-          lun_d.restore_epoch = lun_q.own_epoch;
         end
         // a pair asks for one die reset, at its last event
         if ((ev_kind == EVT_TIMEOUT) && !pair_first) begin
@@ -358,7 +354,7 @@ module pnf_sched_lun
       end
     end
 
-    // rrm final that overtook the read's last event, or the dispatch of the restore that it follows
+    // rrm final that overtook the read's last event or a waiting retry step
     if (final_match && (lun_q.seq_busy || lun_q.retry_pending)) begin
       lun_d.final_early = 1'b1;
     end
@@ -382,7 +378,6 @@ module pnf_sched_lun
       lun_d.final_early = lun_d.pair_final_early;
       lun_d.own_retried = 1'b0;
       lun_d.retry_pending = lun_d.pair_retry_pending;
-      lun_d.retry_restore = lun_d.pair_retry_restore;
       lun_d.retry_step = lun_d.pair_retry_step;
       lun_d.retry_mask = lun_d.pair_retry_mask;
       lun_d.pair_final_early = 1'b0;
@@ -489,18 +484,15 @@ module pnf_sched_lun
           lun_d.reset_scope = direct_scope;
           mate_out.reset_set = direct_scope;
         end
-        DIR_RESTORE: begin
-          lun_d.restore_pending = 1'b0;
-          lun_d.restore_busy = 1'b1;
-        end
         DIR_RESUME: begin
           lun_d.park_state = PARK_RESUMING;
         end
-        default: begin
+        DIR_RETRY: begin
           lun_d.retry_pending = 1'b0;
           lun_d.seq_busy = 1'b1;
           lun_d.own_retried = 1'b1;
         end
+        default: ;
       endcase
     end
 
@@ -517,12 +509,14 @@ module pnf_sched_lun
     if (mate_in.reset_set) begin
       lun_d.resetting = 1'b1;
     end
-
-    // a failed LUN never gets its restore
-    if (lun_d.failed) begin
-      lun_d.restore_pending = 1'b0;
-    end
   end
+
+  // The restore that ends a retry loop, or that a stopped retry step leaves behind, is owed from this
+  // clock and handed to the CE's restore record. A reset can stop a step whose slots have all been
+  // decoded, after pnf_rrm has already asked for the restore, and then no second one is owed.
+  assign restore_owe = lun_q.own_valid && (lun_q.own_class == CLS_READ) && !restore_ce
+                     && ((retry_hit && retry_restore && !retry_pair && (lun_q.own_tag == retry_tag))
+                         || (ev_hit && ev_read_family && own_match && ev_stopped && lun_q.own_retried));
 
   assign mate_out.free = lun_free;
   assign mate_out.failed = lun_q.failed;
@@ -530,7 +524,6 @@ module pnf_sched_lun
   assign mate_out.park_valid = lun_q.park_valid;
   assign mate_out.reset_idle = lun_reset_idle;
   assign mate_out.resetting = lun_q.resetting;
-  assign mate_out.restore = restore_any;
   assign mate_out.held_read = held_read;
 
   always_ff @(posedge clk or negedge rst_n) begin

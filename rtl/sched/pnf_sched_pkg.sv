@@ -72,7 +72,6 @@ package pnf_sched_pkg;
     logic                      pair_running;
     logic                      pair_final_early;
     logic                      pair_retry_pending;
-    logic                      pair_retry_restore;
     logic [RETRY_STEP_W-1:0]   pair_retry_step;
     logic [SLOTS_PER_PAGE-1:0] pair_retry_mask;
     pnf_opclass_e              own_class;
@@ -94,7 +93,6 @@ package pnf_sched_pkg;
     logic                      failed;
     logic [3:0]                consecutive_reads;
     logic                      retry_pending;
-    logic                      retry_restore;
     logic [RETRY_STEP_W-1:0]   retry_step;
     logic [SLOTS_PER_PAGE-1:0] retry_mask;
     logic                      park_valid;
@@ -110,11 +108,19 @@ package pnf_sched_pkg;
     logic [PAGE_W-1:0]         park_page;
     logic [2:0]                suspend_count;
     logic [2:0]                reads_served;
-    logic                      restore_pending;
-    logic                      restore_busy;
-    logic [TAG_W-1:0]          restore_tag;
-    logic [EPOCH_W-1:0]        restore_epoch;
   } pnf_sched_lun_t;
+
+  // default-offset restore owed on a CE, held from the moment it is owed to its terminal event
+  typedef struct packed {
+    logic               valid;
+    logic               busy;
+    logic               lun;
+    logic               scope;
+    logic [TAG_W-1:0]   tag;
+    logic [EPOCH_W-1:0] epoch;
+    logic [BLOCK_W-1:0] block;
+    logic [PAGE_W-1:0]  page;
+  } pnf_sched_restore_t;
 
   // what one LUN tells its CE mate
   typedef struct packed {
@@ -128,7 +134,6 @@ package pnf_sched_pkg;
     logic park_valid;
     logic reset_idle;
     logic resetting;
-    logic restore;
     logic held_read;
   } pnf_sched_mate_t;
 

@@ -53,6 +53,7 @@
   int           read_held[NUM_LUNS];
   int           op_latency = 20;
   int           erase_latency = 20;
+  int           restore_latency = 0;
 
   // suspension in the sequencer stub
   ctx_t         park[NUM_LUNS];
@@ -272,7 +273,8 @@
               fail($sformatf("target-scope op tag %0d while LUN %0d is busy", op.tag, l ^ 1));
             end
             ctx[l] = '{busy: 1'b1, tag: int'(op.tag), entry: op.entry,
-                       left: (op.entry == EP_ERASE) ? erase_latency : op_latency,
+                       left: (op.entry == EP_ERASE) ? erase_latency
+                             : (op.entry == EP_RETRY_RESTORE && restore_latency > 0) ? restore_latency : op_latency,
                        pair: op.pair_valid ? int'(op.pair_tag) : -1};
             if (op.pair_valid) begin
               pair_ops++;
@@ -367,7 +369,7 @@
             ctx[l].left--;
           end else begin
             pnf_seq_evt_e kind;
-            if (timeout_lun[l] && ctx[l].entry inside {EP_READ, EP_PROGRAM, EP_ERASE}) begin
+            if (timeout_lun[l] && ctx[l].entry inside {EP_READ, EP_RETRY_READ, EP_PROGRAM, EP_ERASE}) begin
               kind = EVT_TIMEOUT;
               timeout_lun[l] = 1'b0;
             end else if (ctx[l].entry inside {EP_READ, EP_RETRY_READ}) begin
@@ -427,7 +429,7 @@
             if (ev.entry == EP_PROGRAM) begin
               buf_owner[c][cmds[t].buf_id] = -1;
             end
-          end else if (ev.entry inside {EP_READ, EP_RETRY_READ, EP_RETRY_RESTORE}) begin
+          end else if (ev.entry inside {EP_READ, EP_RETRY_READ}) begin
             if (ev.kind inside {EVT_TIMEOUT, EVT_RESET_ABORT}) begin
               mark_final(t);
               if (read_held[l] > 0) read_held[l]--;
@@ -599,7 +601,9 @@
   task automatic wait_idle(input int limit = 20_000);
     int n;
     n = 0;
-    while ((!all_final() || release_q.size() > 0 || final_q.size() > 0 || retry_fifo.size() > 0) && n < limit) begin
+    // an owed restore outlives its read
+    while ((!all_final() || release_q.size() > 0 || final_q.size() > 0 || retry_fifo.size() > 0
+            || (|dut.restore_ce)) && n < limit) begin
       @(posedge clk);
       n++;
     end

@@ -959,7 +959,7 @@
     check(!dut.lun_q[0].park_valid && !dut.lun_q[0].own_valid, "LUN not released after the pair");
   endtask
 
-  // rrm's final follows the restore request, and can reach the LUN before the restore is dispatched
+  // rrm's final follows the restore request and retires the read, while the owed restore keeps the LUN
   int retire_cycle[NUM_TAGS];
 
   always @(posedge clk) begin
@@ -982,13 +982,13 @@
     while (final_q.size() == 0 && !cmds[1].final_seen) @(posedge clk);
     wait_cycles(40);
     check(count_ops(EP_RETRY_RESTORE, 1) == 0, "restore dispatched with the sequencer stalled");
-    check(dut.lun_q[0].own_valid, "LUN released before its restore was dispatched");
+    check(retire_cycle[1] > 0, "read not retired at its final");
+    check(dut.restore_hold[0], "LUN released before its restore was dispatched");
     seq_ready_force[0] = 1'b1;
     wait_idle();
-    for (int n = 0; n < 2000 && dut.lun_q[0].own_valid; n++) @(posedge clk);
+    for (int n = 0; n < 2000 && dut.restore_hold[0]; n++) @(posedge clk);
     restore_at = first_op(EP_RETRY_RESTORE, 1);
     check(restore_at > 0, "restore never dispatched");
-    check(retire_cycle[1] > restore_at, "read retired before its restore");
     check(cmds[3].dispatch_cycle > restore_at, "target-scope op ran before the restore");
 
     // the restore request and the final overtake the last retry step's own event
@@ -1009,11 +1009,166 @@
       wait_cycles(10);
       rrm_manual = 1'b0;
       wait_idle();
-      for (int n = 0; n < 2000 && dut.lun_q[0].own_valid; n++) @(posedge clk);
+      for (int n = 0; n < 2000 && dut.restore_hold[0]; n++) @(posedge clk);
       restore_at = first_op(EP_RETRY_RESTORE, 5);
       check(restore_at > 0, "restore lost when its final overtook the step's event");
-      check(retire_cycle[5] > restore_at, "read retired before its restore");
+      check(retire_count[5] == 1, "read not retired exactly once");
     end
+  endtask
+
+  // owed restores
+  int restore_end_cycle[NUM_TAGS];
+  bit watch_bank0;
+  int bank0_gaps;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_sched_evt_valid[0] && sched_seq_evt_ready[0] && seq_sched_evt[0].entry == EP_RETRY_RESTORE
+        && seq_sched_evt[0].kind != EVT_RESET_ABORT) begin
+      restore_end_cycle[seq_sched_evt[0].tag] = cycle;
+    end
+    if (rst_n && watch_bank0 && !sched_cfg_bank_busy[0][0]) bank0_gaps++;
+  end
+
+  function automatic int restore_epoch(input int tag);
+    foreach (op_log[i]) begin
+      if (op_log[i].entry == EP_RETRY_RESTORE && op_log[i].tag == tag) return op_log[i].epoch;
+    end
+    return -1;
+  endfunction
+
+  // a die reset stops a retry step and the channel commits during the reset: bank 0 stays busy until
+  // the restore of epoch 4 has ended
+  task automatic test_restore_reset_commit();
+    int restore_at;
+    enable_retry(0, 1'b0);
+    retry_plan[1] = 4;
+    restore_latency = 300;
+    cfg_ch_epoch[0] <= 8'd4;
+    enqueue(1, CLS_READ, 0, 0, 0, 3);
+    wait_dispatch(1);
+    while (retry_seen[1] < 2) @(posedge clk);
+    hold_lun[0] = 1'b1;
+    wait_cycles(5);
+    enqueue(2, CLS_RESET, 0, 0, 1, 0);
+    enqueue(3, CLS_READ, 0, 0, 0, 8);
+    wait_dispatch(2);
+    hold_lun[0] = 1'b0;
+    watch_bank0 = 1'b1;
+    wait_cycles(3);
+    cfg_ch_epoch[0] <= 8'd5;
+    for (int n = 0; n < 5000 && restore_end_cycle[1] == 0; n++) @(posedge clk);
+    watch_bank0 = 1'b0;
+    wait_idle();
+    restore_at = first_op(EP_RETRY_RESTORE, 1);
+    check(reset_abort_seen[1] == 1 && cmds[1].final_cycle <= cmds[2].final_cycle, "read not stopped by the reset");
+    check(restore_at > cmds[2].final_cycle && restore_end_cycle[1] > restore_at, "no restore after the reset");
+    check(restore_epoch(1) == 4, $sformatf("restore on epoch %0d, read had 4", restore_epoch(1)));
+    check(bank0_gaps == 0, $sformatf("bank 0 free for %0d clocks while its restore was owed", bank0_gaps));
+    check(cmds[3].dispatch_cycle > restore_end_cycle[1], "new read went before the restore ended");
+    check(cmds[3].epoch == 5, "new read not on the committed epoch");
+    check(sched_cfg_bank_busy[0] == 2'b00, "bank still busy after the restore");
+  endtask
+
+  // a retry step times out: the read ends, the automatic die reset runs, then the restore on the read's epoch
+  task automatic test_restore_after_timeout();
+    int reset_at;
+    int restore_at;
+    enable_retry(0, 1'b0);
+    retry_plan[1] = 4;
+    cfg_ch_epoch[0] <= 8'd4;
+    enqueue(1, CLS_READ, 0, 0, 0, 3);
+    wait_dispatch(1);
+    while (!(ctx[0].busy && ctx[0].entry == EP_RETRY_READ)) @(posedge clk);
+    timeout_lun[0] = 1'b1;
+    enqueue(3, CLS_READ, 0, 0, 0, 8);
+    while (!cmds[1].final_seen) @(posedge clk);
+    watch_bank0 = 1'b1;
+    cfg_ch_epoch[0] <= 8'd5;
+    for (int n = 0; n < 5000 && restore_end_cycle[1] == 0; n++) @(posedge clk);
+    watch_bank0 = 1'b0;
+    wait_idle();
+    reset_at = first_op(EP_LUN_RESET, 1);
+    restore_at = first_op(EP_RETRY_RESTORE, 1);
+    check(count_ops(EP_LUN_RESET) == 1 && reset_at > 0, "no single automatic die reset after the timeout");
+    check(restore_at > reset_at && restore_end_cycle[1] > restore_at, "no restore after the automatic reset");
+    check(restore_epoch(1) == 4, $sformatf("restore on epoch %0d, read had 4", restore_epoch(1)));
+    check(bank0_gaps == 0, $sformatf("bank 0 free for %0d clocks while its restore was owed", bank0_gaps));
+    check(cmds[3].dispatch_cycle > restore_end_cycle[1], "new read went before the restore ended");
+    check(sched_cfg_bank_busy[0] == 2'b00, "bank still busy after the restore");
+  endtask
+
+  // a LUN-scope restore leaves the mate free to suspend its erase, and a target-scope restore holds the
+  // mate, whose suspension read ends before the loop starts
+  task automatic test_restore_mate_suspension();
+    int suspend_at;
+    enable_suspend(0);
+    enable_retry(0, 1'b0);
+    retry_plan[1] = 1;
+    restore_latency = 600;
+    erase_latency = 2000;
+    enqueue(1, CLS_READ, 0, 0, 0, 3);
+    while (first_op(EP_RETRY_RESTORE, 1) < 0) @(posedge clk);
+    enqueue(2, CLS_ERASE, 0, 0, 1, 5);
+    wait_dispatch(2);
+    wait_cycles(20);
+    enqueue(3, CLS_READ, 0, 0, 1, 6);
+    wait_dispatch(3);
+    wait_idle();
+    suspend_at = first_op(EP_SUSPEND, 2);
+    check(cmds[2].dispatch_cycle < restore_end_cycle[1], "mate's erase waited for a LUN-scope restore");
+    check(suspend_at > 0 && cmds[3].dispatch_cycle < restore_end_cycle[1],
+          "mate's suspension waited for a LUN-scope restore");
+
+    // target scope: the mate is inside a suspension when the read asks for its first step
+    enable_retry(0, 1'b1);
+    restore_end_cycle[11] = 0;
+    retry_plan[11] = 1;
+    erase_latency = 1500;
+    enqueue(10, CLS_ERASE, 0, 0, 1, 5);
+    wait_dispatch(10);
+    wait_cycles(20);
+    hold_lun[1] = 1'b1;
+    enqueue(12, CLS_READ, 0, 0, 1, 6);
+    while (!(park[1].busy && ctx[1].busy)) @(posedge clk);
+    enqueue(11, CLS_READ, 0, 0, 0, 3);
+    wait_cycles(300);
+    enqueue(13, CLS_ERASE, 0, 0, 1, 7);
+    release_lun(1);
+    wait_idle();
+    check(first_op(EP_RETRY_READ, 11) > cmds[12].final_cycle && first_op(EP_RETRY_READ, 11) > cmds[10].final_cycle,
+          "retry step went while the mate was inside its suspension");
+    check(first_op(EP_RETRY_RESTORE, 11) > 0 && restore_epoch(11) == 0, "no target-scope restore");
+    check(cmds[13].dispatch_cycle > restore_end_cycle[11], "mate took an erase while a target-scope restore held it");
+  endtask
+
+  // the read retires at its final, so intake stays open while its restore is owed or running
+  task automatic test_intake_during_restore();
+    int sent;
+    int closed;
+    enable_retry(0, 1'b0);
+    retry_plan[1] = 1;
+    restore_latency = 500;
+    enqueue(1, CLS_READ, 0, 0, 0, 3);
+    while (first_op(EP_RETRY_RESTORE, 1) < 0) @(posedge clk);
+    wait_cycles(20);
+    check(retire_cycle[1] > 0 && restore_end_cycle[1] == 0, "read not retired while its restore ran");
+    closed = 0;
+    for (int n = 0; n < 100; n++) begin
+      @(posedge clk);
+      if (!sched_fe_ready) closed++;
+    end
+    check(closed == 0, $sformatf("intake closed for %0d clocks during the restore", closed));
+    sent = cycle;
+    retry_plan[1] = 0;
+    enqueue(4, CLS_READ, 0, 1, 0, 7);
+    enqueue(5, CLS_READ, 0, 0, 0, 9);
+    enqueue(1, CLS_READ, 0, 2, 0, 11);
+    check(cycle - sent < 10, $sformatf("three descriptors took %0d clocks", cycle - sent));
+    wait_dispatch(4);
+    wait_dispatch(1);
+    check(restore_end_cycle[1] == 0, "reads of other CEs waited for the restore");
+    wait_idle();
+    check(cmds[5].dispatch_cycle > restore_end_cycle[1], "read of the restoring LUN went before the restore ended");
   endtask
 
   // read and program pairs
@@ -1318,6 +1473,10 @@
         check(pair_ops_of[EP_READ] + pair_ops_of[EP_PROGRAM] > 0, "no read or program pair formed");
       end
       "final_before_restore": test_final_before_restore();
+      "restore_reset_commit": test_restore_reset_commit();
+      "restore_after_timeout": test_restore_after_timeout();
+      "restore_mate_suspension": test_restore_mate_suspension();
+      "intake_during_restore": test_intake_during_restore();
       "mp_read_pair": test_mp_read_pair();
       "mp_program_pair": test_mp_program_pair();
       "mp_pair_half_fails": test_mp_pair_half_fails();
