@@ -138,14 +138,17 @@ module pnf_sched_chk
                   sched_seq_op[c].pair_tag, glun);
   end
 
-  // suspend and resume act on the LUN's own parked op, unless it ended while they were queued
+  // Suspend and resume act on the LUN's own parked op, unless it ended while they were queued. A suspend
+  // committed as the first half of a pair ended names that half, while the park record has moved on to
+  // the second.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_park
     logic [GLUN_W-1:0] glun;
     assign glun = GLUN_W'(c * LUNS_PER_CH) + GLUN_W'(sched_seq_op[c].lun);
     assert property (@(posedge clk) disable iff (!rst_n)
       sched_seq_valid[c] && seq_sched_ready[c] && sched_seq_op[c].entry == EP_SUSPEND
       && lun_q[glun].park_valid
-      |-> lun_q[glun].park_tag == sched_seq_op[c].tag && lun_q[glun].park_state == PARK_SUSPENDING)
+      |-> (lun_q[glun].park_tag == sched_seq_op[c].tag || lun_q[glun].half_ended)
+          && lun_q[glun].park_state == PARK_SUSPENDING)
       else $error("suspend of tag %0d that is not the op of LUN %0d", sched_seq_op[c].tag, glun);
     assert property (@(posedge clk) disable iff (!rst_n)
       sched_seq_valid[c] && seq_sched_ready[c] && sched_seq_op[c].entry == EP_RESUME

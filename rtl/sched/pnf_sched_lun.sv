@@ -136,11 +136,12 @@ module pnf_sched_lun
   // the buffer kept for a waiting suspend goes to it or to a read inside a suspension
   assign read_buffer = suspension_read ? ch_buf_available : ch_new_read_buffer;
 
-  // an erase or program in the array that a read may suspend
-  assign op_running = lun_q.park_valid
-                    ? ((lun_q.park_state == PARK_RUNNING) && !lun_q.own_valid)
-                    : (lun_q.own_valid && lun_q.seq_busy
-                       && ((lun_q.own_class == CLS_PROGRAM) || (lun_q.own_class == CLS_ERASE)));
+  // an erase or program in the array that a read may suspend, while neither half of a pair has ended
+  assign op_running = !lun_q.half_ended
+                    && (lun_q.park_valid
+                        ? ((lun_q.park_state == PARK_RUNNING) && !lun_q.own_valid)
+                        : (lun_q.own_valid && lun_q.seq_busy
+                           && ((lun_q.own_class == CLS_PROGRAM) || (lun_q.own_class == CLS_ERASE))));
   assign running_epoch = lun_q.park_valid ? lun_q.park_epoch : lun_q.own_epoch;
   assign suspend_tag = lun_q.park_valid ? lun_q.park_tag : lun_q.own_tag;
   assign suspend_epoch = running_epoch;
@@ -330,6 +331,7 @@ module pnf_sched_lun
           lun_d.own_buf = lun_q.own_pair_buf;
           lun_d.own_block = lun_q.own_pair_block;
           lun_d.own_pair_valid = 1'b0;
+          lun_d.half_ended = 1'b1;
           buf_free = lun_q.own_class == CLS_PROGRAM;
         end else if (own_match) begin
           lun_d.own_valid = 1'b0;
@@ -340,6 +342,7 @@ module pnf_sched_lun
         if (park_match && lun_q.park_pair_valid) begin
           lun_d.park_tag = lun_q.park_pair_tag;
           lun_d.park_pair_valid = 1'b0;
+          lun_d.half_ended = 1'b1;
         end else if (park_match) begin
           lun_d.park_valid = 1'b0;
           mate_out.hold_release = lun_q.park_scope;
@@ -430,6 +433,7 @@ module pnf_sched_lun
           if (commit_grant.action == ACT_OTHER) begin
             lun_d.consecutive_reads = '0;
             lun_d.suspend_count = '0;
+            lun_d.half_ended = 1'b0;
           end else if (lun_q.consecutive_reads != 4'hf) begin
             lun_d.consecutive_reads = lun_q.consecutive_reads + 4'd1;
           end
@@ -471,6 +475,7 @@ module pnf_sched_lun
       lun_d.final_early = 1'b0;
       lun_d.consecutive_reads = '0;
       lun_d.suspend_count = '0;
+      lun_d.half_ended = 1'b0;
       mate_out.hold_set = staged_grant.scope;
     end
 

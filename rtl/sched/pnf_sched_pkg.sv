@@ -108,6 +108,7 @@ package pnf_sched_pkg;
     logic [PAGE_W-1:0]         park_page;
     logic [2:0]                suspend_count;
     logic [2:0]                reads_served;
+    logic                      half_ended;
   } pnf_sched_lun_t;
 
   // default-offset restore owed on a CE, held from the moment it is owed to its terminal event

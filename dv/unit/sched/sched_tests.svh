@@ -1171,6 +1171,132 @@
     check(cmds[5].dispatch_cycle > restore_end_cycle[1], "read of the restoring LUN went before the restore ended");
   endtask
 
+  // a suspend pick against the first terminal event of an erase pair, whose second event is held back
+  bit pair_watch;
+  bit first_half_sent;
+  int half_event_cycle;
+  int suspend_commit_cycle;
+  int pair_meets_half;
+  int pair_after_half;
+
+  always @(posedge clk) begin
+    if (rst_n && pair_watch) begin
+      if (seq_sched_evt_valid[0] && sched_seq_evt_ready[0] && seq_sched_evt[0].entry == EP_ERASE
+          && seq_sched_evt[0].kind == EVT_DONE && !first_half_sent) begin
+        first_half_sent = 1'b1;
+        evt_stall[0] <= 1'b1;
+        fork
+          begin
+            repeat (30) @(posedge clk);
+            evt_stall[0] <= 1'b0;
+          end
+        join_none
+      end
+      if (dut.ev_seq_q && dut.ev_lun_q == 0 && dut.ev_q.kind == EVT_DONE && dut.ev_q.entry == EP_ERASE
+          && half_event_cycle < 0) begin
+        half_event_cycle = cycle;
+      end
+      if (dut.p3_valid_q && dut.p3_action_q == pnf_sched_pkg::ACT_SUSPEND && dut.p3_lun_q == 0) begin
+        if (half_event_cycle == int'(cycle)) pair_meets_half++;
+        if (dut.lun_q[0].half_ended) pair_after_half++;
+        if (dut.commit_ok) suspend_commit_cycle = cycle;
+      end
+    end
+  end
+
+  task automatic test_pair_suspend_meets_end();
+    enable_mp(0);
+    enable_suspend(0);
+    erase_latency = 100;
+    pair_watch = 1'b1;
+    for (int d = 0; d < 24; d++) begin
+      first_half_sent = 1'b0;
+      half_event_cycle = -1;
+      suspend_commit_cycle = -1;
+      hold_lun[0] = 1'b1;
+      enqueue(1, CLS_READ, 0, 0, 0, 40);
+      wait_dispatch(1);
+      enqueue(2, CLS_ERASE, 0, 0, 0, 2, 0, 1'b1);
+      enqueue(3, CLS_ERASE, 0, 0, 0, 3, 0, 1'b1);
+      wait_cycles(20);
+      release_lun(0);
+      wait_dispatch(2);
+      wait_cycles(90 + d);
+      enqueue(4, CLS_READ, 0, 0, 0, 5);
+      wait_idle();
+      check(retire_count[2] == d + 1 && retire_count[3] == d + 1,
+            $sformatf("offset %0d: a half of the pair retired other than once", d));
+      check(half_event_cycle > 0 && (suspend_commit_cycle < 0 || suspend_commit_cycle < half_event_cycle),
+            $sformatf("offset %0d: suspend committed at %0d after the first half ended at %0d", d,
+                      suspend_commit_cycle, half_event_cycle));
+      check(!dut.lun_q[0].park_valid && !dut.lun_q[0].own_valid, $sformatf("offset %0d: LUN left held", d));
+      check(cmds[4].final_seen, $sformatf("offset %0d: read not final", d));
+    end
+    $display("suspend picks: %0d in the clock of the first half's event, %0d after it", pair_meets_half,
+             pair_after_half);
+    pair_watch = 1'b0;
+    check(pair_meets_half > 0 && pair_after_half > 0, "no suspend pick met the first half's event");
+  endtask
+
+  // an event in the clock after a commit on the same LUN: the erase ends after its suspend commit, and a
+  // read's final that releases its chain successor comes after a program is staged on the LUN
+  int end_after_suspend;
+  int final_after_stage;
+  bit suspend_commit_q;
+  bit stage_commit_q;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.ev_seq_q && dut.ev_lun_q == 0 && dut.ev_q.kind == EVT_DONE && dut.ev_q.entry == EP_ERASE
+        && suspend_commit_q) begin
+      end_after_suspend++;
+    end
+    if (rst_n && dut.ev_final_q && dut.ev_lun_q == 0 && stage_commit_q) begin
+      final_after_stage++;
+    end
+    suspend_commit_q <= dut.commit_ok && dut.p3_lun_q == 0 && dut.p3_action_q == pnf_sched_pkg::ACT_SUSPEND;
+    stage_commit_q <= dut.commit_ok && dut.p3_lun_q == 0 && dut.p3_action_q == pnf_sched_pkg::ACT_STAGE;
+  end
+
+  task automatic test_cr2_event_after_commit();
+    enable_suspend(0);
+    erase_latency = 100;
+    for (int d = 0; d < 24; d++) begin
+      enqueue(1, CLS_ERASE, 0, 0, 0, 1);
+      wait_dispatch(1);
+      wait_cycles(88 + d);
+      enqueue(2, CLS_READ, 0, 0, 0, 5);
+      wait_idle();
+      check(retire_count[1] == d + 1, $sformatf("offset %0d: erase retired %0d times", d, retire_count[1] - d));
+      check(!dut.lun_q[0].park_valid && !dut.lun_q[0].own_valid, $sformatf("offset %0d: LUN left held", d));
+      check(cmds[2].final_seen, $sformatf("offset %0d: read not final", d));
+    end
+    check(end_after_suspend > 0, "no erase ended in the clock after its suspend commit");
+
+    rrm_manual = 1'b1;
+    for (int d = 0; d < 16; d++) begin
+      int staged_at;
+      enqueue(10, CLS_READ, 0, 0, 0, 6);
+      enqueue(11, CLS_READ, 0, 0, 0, 6);
+      wait_dispatch(10);
+      while (ctx[0].busy) @(posedge clk);
+      wait_cycles(5);
+      enqueue(12, CLS_PROGRAM, 0, 0, 0, 9);
+      final_q.push_back('{due: cycle + d, final_rec: '{ch: 3'd0, buf_id: cmds[10].buf_id[0], tag: 8'd10,
+                                                    retry_steps: '0, fail_map: '0}});
+      wait_dispatch(11);
+      while (ctx[0].busy) @(posedge clk);
+      wait_cycles(5);
+      final_q.push_back('{due: cycle, final_rec: '{ch: 3'd0, buf_id: cmds[11].buf_id[0], tag: 8'd11,
+                                                 retry_steps: '0, fail_map: '0}});
+      wait_idle();
+      check(retire_count[10] == d + 1 && retire_count[11] == d + 1 && retire_count[12] == d + 1,
+            $sformatf("offset %0d: a command retired other than once", d));
+      check(cmds[11].dispatch_cycle > cmds[10].final_cycle, $sformatf("offset %0d: successor before the final", d));
+    end
+    rrm_manual = 1'b0;
+    check(final_after_stage > 0, "no final came in the clock after a stage commit on its LUN");
+  endtask
+
   // read and program pairs
   int program_status_tag[NUM_TAGS];
 
@@ -1477,6 +1603,8 @@
       "restore_after_timeout": test_restore_after_timeout();
       "restore_mate_suspension": test_restore_mate_suspension();
       "intake_during_restore": test_intake_during_restore();
+      "pair_suspend_meets_end": test_pair_suspend_meets_end();
+      "cr2_event_after_commit": test_cr2_event_after_commit();
       "mp_read_pair": test_mp_read_pair();
       "mp_program_pair": test_mp_program_pair();
       "mp_pair_half_fails": test_mp_pair_half_fails();
