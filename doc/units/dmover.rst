@@ -42,7 +42,10 @@ so an assignment waits while the previous descriptor has not returned (four
 clocks or more). Sequencer events are taken one per clock round robin over the
 channels. A ``DM_SLOT_LANDED`` event whose tag matches the context queues a
 decoder job in a 16-entry FIFO, so jobs reach the decoder pool oldest first.
-Events for a tag that no context runs are accepted and dropped.
+Events for a tag that no context runs are accepted and dropped. The scheduler
+hands a read to the sequencer only after the assignment has been taken, so a
+landed slot always finds its context, and ``a_landed_known`` of
+``pnf_dmover_chk`` asserts it.
 
 Host memory is reached through the hmem client port. Each context offers one
 burst at a time. A round-robin arbiter grants host reads and an oldest-first
@@ -402,9 +405,12 @@ testbench          what it covers
                    encoder jobs at once. The decoder stall run is a random
                    run in which the decoders take no job for 3,000 of every
                    5,000 clocks, so the 16-entry decoder queue fills and holds
-                   off the sequencer events. The sequencer model starts a
-                   read's data-out only after the assignment has been taken,
-                   because an event for a tag that no context runs is dropped.
+                   off the sequencer events. The assign wait run is a random
+                   run in which descriptor fetches stall for 400 of every
+                   1,400 clocks, so that assignments wait over 200 clocks,
+                   longer than a read's command and address cycles. The
+                   sequencer model starts a read's data-out only after the
+                   assignment has been taken, as the scheduler does.
 ``rrm``            3,000 reads over 16 buffers with random fail maps, retry
                    table lengths that change under traffic and random ready on
                    all three outputs. Every retry, restore and final is checked

@@ -48,6 +48,10 @@ module pnf_dmover_chk
   input logic             hmem_dmover_w_ready,
   input pnf_hmem_wdata_t  dmover_hmem_w,
 
+  input logic            evt_stage_q,
+  input pnf_seq_dm_evt_t evt_q,
+  input logic            evt_match,
+
   input logic enc_push_valid,
   input logic enc_push_ready,
   input logic [NUM_CH-1:0] data_push,
@@ -102,6 +106,12 @@ module pnf_dmover_chk
   a_assign_hold: assert property (@(posedge clk) disable iff (!rst_n)
     sched_dmover_assign_valid && !dmover_sched_assign_ready
     |=> sched_dmover_assign_valid && $stable(sched_dmover_assign));
+
+  // The scheduler shows a read to the sequencer only after its assign has been taken here, so a landed
+  // slot always finds its tag on the buffer and is never dropped.
+  a_landed_known: assert property (@(posedge clk) disable iff (!rst_n)
+    evt_stage_q && (evt_q.kind == DM_SLOT_LANDED) |-> evt_match)
+    else $error("slot landed for tag %0d, which buffer %0d does not run", evt_q.tag, evt_q.buf_id);
 
   // one sequencer event per clock
   a_one_event: assert property (@(posedge clk) disable iff (!rst_n)

@@ -138,6 +138,45 @@ module pnf_sched_chk
                   sched_seq_op[c].pair_tag, glun);
   end
 
+  // a read or program reaches the sequencer only after the data mover has taken its buffer assignment
+  logic [NUM_CH-1:0][BUFS_PER_CH-1:0]            assigned_q;
+  logic [NUM_CH-1:0][BUFS_PER_CH-1:0][TAG_W-1:0] assigned_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assigned_q <= '0;
+      assigned_tag_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (sched_seq_valid[c] && seq_sched_ready[c] && (sched_seq_op[c].entry inside {EP_READ, EP_PROGRAM})) begin
+          assigned_q[c][sched_seq_op[c].buf_id] <= 1'b0;
+          if (sched_seq_op[c].pair_valid) begin
+            assigned_q[c][sched_seq_op[c].pair_buf_id] <= 1'b0;
+          end
+        end
+      end
+      if (sched_dmover_assign_valid && dmover_sched_assign_ready) begin
+        assigned_q[sched_dmover_assign.ch][sched_dmover_assign.buf_id] <= 1'b1;
+        assigned_tag_q[sched_dmover_assign.ch][sched_dmover_assign.buf_id] <= sched_dmover_assign.tag;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_assign_order
+    logic own_assigned;
+    logic pair_assigned;
+
+    assign own_assigned = assigned_q[c][sched_seq_op[c].buf_id]
+                        && (assigned_tag_q[c][sched_seq_op[c].buf_id] == sched_seq_op[c].tag);
+    assign pair_assigned = assigned_q[c][sched_seq_op[c].pair_buf_id]
+                         && (assigned_tag_q[c][sched_seq_op[c].pair_buf_id] == sched_seq_op[c].pair_tag);
+
+    a_assign_before_op: assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid[c] && seq_sched_ready[c] && (sched_seq_op[c].entry inside {EP_READ, EP_PROGRAM})
+      |-> own_assigned && (!sched_seq_op[c].pair_valid || pair_assigned))
+      else $error("op of tag %0d reached the sequencer before its buffer assignment", sched_seq_op[c].tag);
+  end
+
   // Suspend and resume act on the LUN's own parked op, unless it ended while they were queued. A suspend
   // committed as the first half of a pair ended names that half, while the park record has moved on to
   // the second.

@@ -25,7 +25,7 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno
 passed=0
 failed=0
 for run in "+seed=1" "+seed=2" "+seed=3" "+seed=4 +throughput" "+seed=5 +capacity" "+seed=6 +reset" \
-    "+seed=7 +directed" "+seed=8 +decoder_stall"; do
+    "+seed=7 +directed" "+seed=8 +decoder_stall" "+seed=9 +assign_wait"; do
   name=$(echo "$run" | tr -c 'a-z0-9\n' '_')
   "$build/obj/tb" $run +verilator+coverage+file+"$build/$name.dat" > "$build/$name.log" 2>&1 || true
   grep -E "^(PASS|FAIL)|write beats" "$build/$name.log" || true

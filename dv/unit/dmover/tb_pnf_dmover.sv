@@ -220,6 +220,9 @@ module tb_pnf_dmover;
   int unsigned dec_read_percent;
   logic        dec_stall;
   int unsigned dec_queue_full;
+  logic        desc_stall;
+  int unsigned assign_wait;
+  int unsigned assign_wait_max;
   logic        throughput_mode;
   logic        capacity_mode;
   logic        release_now;
@@ -366,6 +369,12 @@ module tb_pnf_dmover;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && !dut.dec_push_ready) dec_queue_full++;
+    if (rst_n && sched_dmover_assign_valid && !dmover_sched_assign_ready) begin
+      assign_wait <= assign_wait + 1;
+      if (assign_wait + 1 > assign_wait_max) assign_wait_max <= assign_wait + 1;
+    end else begin
+      assign_wait <= 0;
+    end
   end
 
   // one pass of a read landing its slots
@@ -431,7 +440,7 @@ module tb_pnf_dmover;
       fe_dmover_desc_rvalid <= 1'b0;
       desc_pipe <= '0;
     end else begin
-      fe_dmover_desc_ready <= ($urandom_range(99) < 60);
+      fe_dmover_desc_ready <= !desc_stall && ($urandom_range(99) < 60);
       desc_pipe <= {desc_pipe[0], dmover_fe_desc_valid && fe_dmover_desc_ready};
       desc_tag_pipe[0] <= dmover_fe_desc_tag;
       desc_tag_pipe[1] <= desc_tag_pipe[0];
@@ -1595,6 +1604,9 @@ module tb_pnf_dmover;
     enc_queued_max = 0;
     dec_stall = 1'b0;
     dec_queue_full = 0;
+    desc_stall = 1'b0;
+    assign_wait = 0;
+    assign_wait_max = 0;
     void'($urandom(seed));
     passed = 0;
     failed = 0;
@@ -1674,6 +1686,21 @@ module tb_pnf_dmover;
       disable fork;
       check(dec_queue_full > 0, "decoder queue never full");
       $display("decoder queue full in %0d clocks", dec_queue_full);
+    end else if ($test$plusargs("assign_wait")) begin
+      // descriptor fetches stall for 400 of every 1,400 clocks, so an assign waits far longer than a
+      // read's command and address cycles, and its read lands only once the assign is taken
+      fork
+        forever begin
+          repeat (1000) @(posedge clk);
+          desc_stall = 1'b1;
+          repeat (400) @(posedge clk);
+          desc_stall = 1'b0;
+        end
+      join_none
+      run_plan(watchdog, "plan");
+      disable fork;
+      check(assign_wait_max > 200, $sformatf("longest assign wait %0d clocks", assign_wait_max));
+      $display("longest assign wait %0d clocks", assign_wait_max);
     end else begin
       run_plan(watchdog, "plan");
     end
@@ -1692,7 +1719,8 @@ module tb_pnf_dmover;
       end
     end
     mode = capacity_mode ? " capacity" : throughput_mode ? " throughput" : $test$plusargs("reset") ? " reset"
-         : $test$plusargs("directed") ? " directed" : $test$plusargs("decoder_stall") ? " decoder_stall" : "";
+         : $test$plusargs("directed") ? " directed" : $test$plusargs("decoder_stall") ? " decoder_stall"
+         : $test$plusargs("assign_wait") ? " assign_wait" : "";
     if (failed == 0) begin
       $display("PASS tb_pnf_dmover seed %0d%s", seed, mode);
     end else begin

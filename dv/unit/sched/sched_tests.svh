@@ -1297,6 +1297,35 @@
     check(final_after_stage > 0, "no final came in the clock after a stage commit on its LUN");
   endtask
 
+  // the read's op waits for an assignment held back far longer than its command cycles, and costs one
+  // clock when the data mover is ready
+  int assign_cycle[NUM_TAGS];
+
+  always @(posedge clk) begin
+    if (rst_n && sched_dmover_assign_valid && dmover_sched_assign_ready) assign_cycle[sched_dmover_assign.tag] = cycle;
+  end
+
+  task automatic test_assign_wait_long();
+    int shown;
+    assign_ready_force = 1'b0;
+    enqueue(1, CLS_READ, 0, 0, 0, 2);
+    shown = 0;
+    for (int n = 0; n < 300; n++) begin
+      @(posedge clk);
+      if (sched_seq_valid[0]) shown++;
+    end
+    check(shown == 0, $sformatf("read op shown for %0d clocks before its assign was taken", shown));
+    assign_ready_force = 1'b1;
+    wait_dispatch(1);
+    check(cmds[1].dispatch_cycle == assign_cycle[1] + 1,
+          $sformatf("read dispatched %0d clocks after its assign", cmds[1].dispatch_cycle - assign_cycle[1]));
+    enqueue(2, CLS_READ, 0, 1, 0, 3);
+    wait_dispatch(2);
+    check(cmds[2].dispatch_cycle == assign_cycle[2] + 1,
+          $sformatf("read dispatched %0d clocks after a ready assign", cmds[2].dispatch_cycle - assign_cycle[2]));
+    wait_idle();
+  endtask
+
   // read and program pairs
   int program_status_tag[NUM_TAGS];
 
@@ -1605,6 +1634,7 @@
       "intake_during_restore": test_intake_during_restore();
       "pair_suspend_meets_end": test_pair_suspend_meets_end();
       "cr2_event_after_commit": test_cr2_event_after_commit();
+      "assign_wait_long": test_assign_wait_long();
       "mp_read_pair": test_mp_read_pair();
       "mp_program_pair": test_mp_program_pair();
       "mp_pair_half_fails": test_mp_pair_half_fails();
