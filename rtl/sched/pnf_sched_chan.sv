@@ -138,13 +138,18 @@ module pnf_sched_chan
 
   for (genvar e = 0; e < CES; e++) begin : g_restore
     pnf_sched_restore_t restore_d;
+    // only the busy, park, failed and read fields of the LUNs are read
+    /* verilator lint_off UNUSEDSIGNAL */
     pnf_sched_lun_t     owner;
     pnf_sched_lun_t     mate;
+    pnf_sched_lun_t     source;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic               owe_lun;
     logic               owner_busy;
     logic               mate_busy;
 
     assign owe_lun = restore_owe[2*e+1];
+    assign source = lun_state[2*e+int'(owe_lun)];
     assign owner = lun_state[2*e+int'(restore_q[e].lun)];
     assign mate = lun_state[2*e+int'(!restore_q[e].lun)];
     assign owner_busy = owner.seq_busy || (owner.park_valid && (owner.park_state != PARK_PARKED));
@@ -166,8 +171,6 @@ module pnf_sched_chan
 
     // the restore runs on the read's epoch and holds both LUNs when either retry entry has target scope
     always_comb begin
-      pnf_sched_lun_t source;
-      source = lun_state[2*e+int'(owe_lun)];
       restore_d = restore_q[e];
       restore_release[e] = 1'b0;
       if (restore_owed[e]) begin
@@ -216,8 +219,8 @@ module pnf_sched_chan
   // only the fields of the chosen op are read
   /* verilator lint_off UNUSEDSIGNAL */
   pnf_sched_lun_t direct_lun;
-  /* verilator lint_on UNUSEDSIGNAL */
   pnf_sched_restore_t direct_restore;
+  /* verilator lint_on UNUSEDSIGNAL */
   pnf_seq_op_t    direct_op;
   pnf_seq_op_t    staged_op;
   pnf_seq_op_t    suspend_op;
