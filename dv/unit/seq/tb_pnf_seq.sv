@@ -1374,7 +1374,7 @@ module tb_pnf_seq;
         end
       end
       check(ok, "suspend after the last status read reports not suspended with SUCCESS");
-      check(suspends_seen == suspends_before, "suspend after the last status read sent a bus cycle");
+      check(suspends_seen == suspends_before, "suspend after the last status read sends no bus cycle");
     end
 
     repeat (2000) @(posedge clk);
