@@ -31,7 +31,7 @@ retry_steps r1_parked_retry r1_both_luns_fail r5_reset_in_retry r6_epoch_scope
 sweep_offline_clear fair_pick suspend_next_buffer reads_beside_erase reset_between_steps suspend_meets_end
 mp_erase_pair mp_pair_abort mp_pair_timeout mp_pair_suspend mp_read_pair mp_program_pair mp_pair_half_fails
 mp_pair_staged_abort mp_pair_one_buffer final_before_restore restore_reset_commit restore_after_timeout
-restore_mate_suspension intake_during_restore pair_suspend_meets_end cr2_event_after_commit assign_wait_long"
+restore_mate_suspend intake_during_restore pair_suspend_meets_end cr2_event_after_commit assign_wait_long"
 
 # name, log suffix and plusargs of every run; four runs at a time
 runs=$(for t in $tests; do echo "$t - -"; done

@@ -1099,7 +1099,7 @@
 
   // a LUN-scope restore leaves the mate free to suspend its erase, and a target-scope restore holds the
   // mate, whose suspension read ends before the loop starts
-  task automatic test_restore_mate_suspension();
+  task automatic test_restore_mate_suspend();
     int suspend_at;
     enable_suspend(0);
     enable_retry(0, 1'b0);
@@ -1630,7 +1630,7 @@
       "final_before_restore": test_final_before_restore();
       "restore_reset_commit": test_restore_reset_commit();
       "restore_after_timeout": test_restore_after_timeout();
-      "restore_mate_suspension": test_restore_mate_suspension();
+      "restore_mate_suspend": test_restore_mate_suspend();
       "intake_during_restore": test_intake_during_restore();
       "pair_suspend_meets_end": test_pair_suspend_meets_end();
       "cr2_event_after_commit": test_cr2_event_after_commit();
