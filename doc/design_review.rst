@@ -137,7 +137,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - medium
      - After a die reset that interrupts a recovery, entry 0 of the read's
        epoch is written to the LUN before it takes new work.
-     - ``sched`` suite: ``r5_reset_in_retry`` (reset of a step in the sequencer), ``reset_between_steps`` (reset between two steps); top-level ``die_reset`` (reset after the second retry step's data-out, and reset during the restore)
+     - ``sched`` suite: ``r5_reset_in_retry`` (reset of a step in the sequencer), ``reset_between_steps`` (reset between two steps), ``restore_reset_commit`` (commit during the reset), ``restore_after_timeout`` (timeout of a step); top-level ``die_reset`` (reset after the second retry step's data-out, and reset during the restore)
    * - R-6
      - A commit lands between the scheduler's scope check and the sequencer's
        first fetch, so the operation runs with the scope of the other bank and

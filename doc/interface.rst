@@ -392,6 +392,11 @@ dispatch it, and every bus cycle of the operation, including its suspend,
 resume, reselection and retry steps, uses that epoch's bank and carries that
 epoch on ``phy_epoch``. A bank is busy while any operation that took an epoch
 selecting it is still on the channel (a read until its retry loop has ended).
+A read that ran retry steps owes a write of retry entry 0 of its epoch's bank
+to its LUN, and the bank is also busy from the moment that restore is owed
+(the end of the retry loop, or the die reset or busy timeout that stopped one
+of its retry steps) until the restore has ended, even after the read has
+completed.
 While the shadow bank is busy, a commit, a copy and any write to the shadow
 bank respond SLVERR and change nothing. Software polls ``CH_STATUS`` for the
 shadow bank to become free. A commit on one channel changes nothing on the
@@ -413,12 +418,13 @@ LUN may both go, the read goes first while a page buffer of the channel is free,
 until ``BYPASS_LIMIT`` reads have gone in a row on the LUN. A queued non-read
 then goes next.
 
-A program is staged (its page buffer reserved and its data fetched) before it
-goes to the NAND. It is staged when no other program of its channel is staged, a
-buffer of the channel is free, and its LUN is idle or runs a read. A program is
-never staged while its LUN runs an erase or program or has one suspended. A
-staged program goes to the NAND when its LUN is idle and no read of the LUN may
-go first.
+Every read and program has its page buffer reserved and assigned to it before
+its first bus cycle. A program is staged (its page buffer reserved and its data
+fetched) before it goes to the NAND. It is staged when no other program of its
+channel is staged, a buffer of the channel is free, and its LUN is idle or runs
+a read. A program is never staged while its LUN runs an erase or program or has
+one suspended. A staged program goes to the NAND when its LUN is idle and no
+read of the LUN may go first.
 
 Among the commands of one LUN that may go next, each kind (reads, programs and
 other operations) is taken in rotation by tag. A dispatch moves the LUN's
@@ -459,11 +465,15 @@ this wait a running erase or program does not hold a buffer back, so reads of
 other LUNs use both buffers.
 
 When the suspend finds that the operation had already finished, the operation
-completes with the status of that status read (ERASE_FAIL for a failing
-erase), nothing is parked, no resume is sent, and the read runs after the
-status read. The busy timeout of a parked operation counts only the time in
-which it is not parked. A die reset of the LUN ends a parked operation with
-ABORTED_BY_RESET, and nothing is resumed.
+completes with the status of that status read (ERASE_FAIL for a failing erase),
+nothing is parked, no resume is sent, and the read runs after the status read.
+No suspend cycle is ever sent after the last status read of the operation it
+names. For an erase or program pair that is the status read of either plane:
+once either half has ended, the pair is not suspended, and a suspend already on
+its way sends no cycle. The read then runs after the pair. The busy timeout of
+a parked operation counts only the time in which it is not parked. A die reset
+of the LUN ends a parked operation with ABORTED_BY_RESET, and nothing is
+resumed.
 
 Multi-plane operations
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -551,10 +561,25 @@ retry step or between two steps                the read's epoch is written to th
                                                between two steps the reset waits until the read's next step has
                                                been sent to the sequencer, which it then stops
 die reset when the read's last retry step has  the read completes with its decoded status; entry 0 is written
-decoded and only its restore is left           again before the LUN takes new work; once ``pnf_rrm`` has sent
-                                               the read's final record, intake takes no descriptor until the
-                                               restore has ended, so a RESET_LUN descriptor submitted then
-                                               finds the restore done and the read final, and rewrites nothing
+decoded and only its restore is left           again before the LUN takes new work; intake stays open; a
+                                               RESET_LUN descriptor submitted while the restore's cycles or
+                                               busy time are under way goes to the bus only after the restore
+                                               has ended, finds the read final and rewrites nothing; one
+                                               submitted while the restore still waits goes first, and the
+                                               restore follows it
+busy timeout of a read's retry step            the read completes TIMEOUT; one automatic die reset follows; entry
+                                               0 of the read's epoch is then written before the LUN takes new
+                                               work
+COMMIT while a read's restore of entry 0 is    the restore writes entry 0 of the read's epoch; that bank stays
+owed or under way                              busy, so COPY, shadow writes and a further COMMIT respond SLVERR,
+                                               until the restore has ended
+CE mate busy when a restore of entry 0 is      with LUN-scope retry entries the mate's operations other than
+owed                                           retry steps, suspensions included, go on while the restore waits
+                                               or runs; with a target-scope entry a suspend, a read inside its
+                                               suspension or a resume on the mate finishes first, and the mate
+                                               takes no new work until the restore has ended
+a read to a LUN whose erase or program pair    no suspend cycle follows either half's status read; the read runs
+ends                                           after the pair
 a read with a high tag while lower-tag reads   the read is dispatched after at most one read of every other tag
 keep arriving for other blocks of its LUN      of the LUN (see Scheduling)
 abort or offline of a channel                  ``SWEEP_BUSY`` is set while any aborted command of the channel is

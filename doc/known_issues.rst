@@ -43,16 +43,6 @@ has passed on the merged tree.
        plusargs ``+PAIRS_CH=7 +SWEEP_FROM=110 +SWEEP_ROUNDS=1`` give the
        failure in one round of about 29,000 clocks.
 
-   * - ``sched`` suite: ``r5_reset_in_retry`` and ``reset_between_steps``
-     - Both fail on the bound assertion ``a_busy_rises_active``. The read
-       runs on epoch 4 (bank 0), the channel commits to epoch 5, and a die
-       reset stops a retry step. The read then retires and its count on bank
-       0 is released, so bank 0, now the shadow bank, is free until the owed
-       restore is dispatched and counted against it. A copy or a shadow
-       write in that gap would be accepted while the read's retry loop has
-       not ended (see "owed restore and bank busy" below). While the suite
-       has failing tests, CI does not run the scheduler's mutants.
-
 Gate-level checks
 -----------------
 
@@ -143,38 +133,6 @@ Weaknesses
 
    * - item
      - reason
-   * - owed restore and bank busy
-     - Found by reading the design, then seen in the ``sched`` suite (above).
-       A read whose retry step is
-       stopped by a die reset retires and releases its bank count, and the
-       restore that its LUN then owes is counted against the read's bank only
-       when it is dispatched. If software commits while the reset runs, the
-       read's bank is the shadow bank and can be free for a while before the
-       restore goes, so a copy or a shadow write in that gap is accepted and
-       the restore runs on changed tables. The bound assertion
-       ``a_busy_rises_active`` of ``pnf_sched_order_chk`` fires when this
-       happens, and the configuration proof assumes that it never does.
-   * - intake closed during a read's restore
-     - The completion unit posts a read from the data mover's copy of
-       ``pnf_rrm``'s final record, which ``pnf_rrm`` sends once the restore
-       request has been taken. The scheduler holds that final until the
-       restore has ended, and closes intake meanwhile so that a returned tag
-       never lands on a live entry. Intake for the whole block therefore
-       stops for the restore's busy time whenever a read ends a retry loop.
-       Retiring the entry at the final and tracking the restore as an owed
-       restore with its own bank count would remove the stall. Seen in the
-       top-level ``die_reset`` case of a reset during a restore, whose
-       descriptor waited at intake; the stall has not been measured.
-   * - bank count of an owed restore
-     - A read whose retry step is stopped by a die reset or a timeout retires
-       and releases its bank count, and the restore it owes counts against
-       the read's bank only from its dispatch. If software commits while the
-       reset runs, the read's bank becomes the shadow bank and can be free in
-       the clocks between the end of the reset and the restore's dispatch. A
-       copy or a shadow write accepted then would change the tables that the
-       restore runs on. Keeping the count from the moment the restore is owed
-       until its terminal event would close the gap. Found by reading the
-       design, not run.
    * - aborted programs in the stream build
      - A program that was asked for its data still needs its whole page on
        ``s_wdata`` after an abort or an offline, because its buffer is held
@@ -211,6 +169,31 @@ Weaknesses
        case of an operation that ends while its suspend waits to start, where
        the suspend sends no cycle at all, is covered by the ``sched`` and
        ``seq`` suites only.
+   * - suspend against events still in the scheduler's input stage
+     - The scheduler stops committing a suspend once the operation's terminal
+       event, or that of either half of a pair, has reached the LUN. An event
+       spends two clocks in the input register and the event stage before
+       that, so a suspend can still be committed in those clocks. The
+       sequencer then answers it with ``EVT_NOT_SUSPENDED`` and no bus
+       cycle, so the LUN and the buffer are released, but the read waits for
+       the suspend's turn in the channel's op register. Looking into the
+       input stage from the commit was left out because the commit is the
+       scheduler's failing timing path.
+   * - retry loop with LUN-scope entries
+     - The restore that ends a loop holds only the read's LUN when the retry
+       entries have LUN scope, but the recovery grant still keeps both LUNs
+       of the CE quiet for the whole loop, whatever the scope. A CE mate's
+       suspend, status read and read therefore wait for the mate's running
+       erase or program to end and for the whole loop, which can take the
+       mate's suspend latency far past 600 clocks. No test measures it.
+   * - tag of an owed restore
+     - The read retires at its final record while its restore may still be
+       owed or running with the read's tag, so intake can give the tag to a
+       new command meanwhile. The scheduler tells the restore's events apart
+       by their entry point, and the completion unit, the data mover and
+       ``pnf_rrm`` ignore ``EP_RETRY_RESTORE`` events. A checker that follows
+       a command into the sequencer's ops and events by its tag must leave
+       ``EP_RETRY_RESTORE`` aside.
    * - read chained behind a read of the same suspension
      - A read that becomes a chain head only when the read before it on the
        same block is final may lose the race against the resume, which is
@@ -219,15 +202,6 @@ Weaknesses
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.
-   * - suspend between the two events of a pair
-     - Between the two terminal events of a program or erase pair a suspend
-       can be committed for a waiting read. ``pair_faults`` reaches it at the
-       top level with a swept read against an erase pair: the suspend sends
-       a 61h to the LUN after the pair's last status read, which the
-       sequence table section rules out, and the read is delayed by about
-       150 clocks. No completion is lost or duplicated in the rounds run.
-       A program pair holds both buffers, so no read can suspend it, and
-       that half of the case has not been run.
    * - sequence table space with pairs
      - The multi-plane code of the reset contents takes addresses 41 to 51,
        which leaves 12 free words. Suspend, resume, retry and retry-restore
@@ -239,17 +213,6 @@ Weaknesses
        given such a slot. Every one of its 81 slots with t + 1 to t + 8 errors
        failed in galois and in the decoder, so that branch of the check has
        not run.
-   * - data mover events before the assignment
-     - The data mover accepts and drops a sequencer event whose tag no
-       context runs. A read's first event must therefore come after the data
-       mover has taken the read's assignment. The scheduler may offer the
-       assignment in the clock it dispatches the read, and the assignment can
-       wait a few clocks for an earlier descriptor fetch, while the read's
-       command and address cycles take tens of clocks, so the order holds in
-       practice. No assertion checks it. The ``dmover`` unit bench hung when
-       its sequencer model aborted a read 32 clocks after its start and 13
-       clocks before the assignment was taken, so the model now starts a read
-       only after the assignment.
    * - ring interface throughput
      - One submission burst and one completion write are in flight at a time,
        so completions are posted at one per host-memory round trip.

@@ -779,6 +779,22 @@ The unit documents give what each suite checks. The ``ram`` suite compares the
 macro tilings that the layout flow uses for large RAMs with the wrappers'
 arrays, as the synthesis document describes.
 
+The owed restore of a read's retry loop, the suspend decision at the end of an
+erase or program pair and the order of a read's buffer assignment and dispatch
+are checked at unit level. The ``sched`` suite runs ``restore_reset_commit``,
+``restore_after_timeout``, ``restore_mate_suspend``,
+``intake_during_restore``, ``pair_suspend_meets_end``,
+``cr2_event_after_commit`` and ``assign_wait_long``, described in the
+scheduler's unit document, with ``a_assign_before_op`` and
+``a_busy_rises_active`` bound. The ``seq`` suite sends a suspend after its
+erase's last status read, with a read behind it, and checks that no 61h reaches
+the NAND model and that the read runs. The ``dmover`` suite's ``assign_wait``
+run stalls descriptor fetches for 400 of every 1,400 clocks, so that
+assignments wait over 200 clocks, while ``a_landed_known`` of
+``pnf_dmover_chk`` checks that no landed slot meets a buffer without its tag.
+At the top level, ``die_reset`` submits a die reset during a restore and
+``pair_faults`` sends reads against the end of an erase pair.
+
 ``dv/mutants.csv`` holds 34 one-line RTL faults drawn with ``shuf`` from the
 units' files (``dv/mutant_units.txt``). The first draw gave 30 rows across the
 ring build's units. The stream interface (``pnf_stream_if``,

@@ -17,7 +17,8 @@ module                 contents
 ``pnf_sched_pick``     request round robin and pick stages P1 to P3
 ``pnf_sched_lun``      state of one LUN, its next-state logic and its pick request
 ``pnf_sched_chan``     op and follow registers, staged program, buffers and bank
-                       counts of one channel, direct dispatch
+                       counts of one channel, owed restores of its CEs, direct
+                       dispatch
 ``pnf_sched_rr``       round-robin arbiter
 ``pnf_sched_chk``      bound assertions
 =====================  ==============================================================
@@ -68,8 +69,9 @@ holds a final record in ``final_early`` or ``pair_final_early``. The
 completion unit posts a read from the data mover's copy of the final record,
 so a held final would otherwise let the tag come back while its entry is
 still in the table. A tag therefore always leaves the table before the
-completion unit can return it to the front end. Intake can stay closed for as
-long as a read's restore takes, which happens only in read recovery.
+completion unit can return it to the front end. A final record is held only
+until the read's last sequencer event, so intake stays open while a restore is
+owed or running.
 
 Per-LUN state
 -------------
@@ -100,12 +102,12 @@ field                    meaning
                          class, epoch, buffer, block, page and ``park_state``
 ``suspend_count``        suspensions of the current erase or program
 ``reads_served``         reads dispatched in the current suspension
-``restore_*``            a default-offset restore owed after a die reset
+``half_ended``           the first half of the erase or program pair has ended
 =======================  =======================================================
 
 A LUN is free when no op holds it, nothing is parked on it, it is not held by
-its mate, no reset is pending or running, it has not failed, no restore is owed
-on either LUN of its CE and its CE is not granted to a read recovery. A read
+its mate, no reset is pending or running, it has not failed, no owed restore of
+its CE holds it and its CE is not granted to a read recovery. A read
 holds its LUN from dispatch until it is final, including the decode and retry
 time after ``EVT_DOUT_DONE``.
 
@@ -137,7 +139,7 @@ For its request a LUN takes the first action that applies:
 5. other op (erase, read ID, status, feature) when the LUN is free,
 6. stage a program when the channel has no staged program, a buffer is free
    (both while ``suspend_wait_q`` is set) and the LUN is idle or busy with a
-   read, with nothing parked and no restore owed.
+   read, with nothing parked and no owed restore holding it.
 
 A read or suspend request is held back while the assign register is busy, and
 the LUN then requests nothing rather than a later action, so that a non-read
@@ -181,10 +183,10 @@ order of priority:
 op                      when
 ======================  ============================================================
 ``EP_LUN_RESET``        after a busy timeout, as soon as no reset covers the CE
-owed restore            no reset covers the CE and neither LUN of the CE has an op
-                        in the sequencer
+owed restore            no reset covers the CE and the LUNs that the restore holds
+                        are quiet (see Owed restore)
 ``EP_RESUME``           the parked op's suspension has ended (see below)
-retry step or restore   a retry request waits and its LUN holds the CE's recovery
+retry step              a retry request waits and its LUN holds the CE's recovery
                         grant with the CE quiet
 staged program          the LUN is free and no read of that LUN can go first
 ======================  ============================================================
@@ -234,7 +236,13 @@ Buffers
 Each channel has two buffers. A read reserves the first free buffer when it
 commits. The assign record goes out first and the read's op is held in the op
 register, invisible to the sequencer, until the data mover has taken the
-assign. A read's buffer returns with ``dmover_sched_release``.
+assign. The data mover loads the buffer's tag in the clock it takes the assign,
+so no sequencer event of the read can come before it, however long the assign
+waits. With the data mover ready the hold costs one clock: the assign is
+offered in the clock after the commit, and the op is shown in the clock after
+the assign is taken. The same holds for a suspend and the read behind it, and a
+pair's op waits for both assigns. A read's buffer returns with
+``dmover_sched_release``.
 
 A LUN signals ``lun_suspend_wait`` while it has an eligible read and its erase
 or program may be suspended (the conditions of the next section). The OR of
@@ -266,12 +274,13 @@ A LUN may suspend its erase or program for a read when all of the following
 hold:
 
 * the op is in the sequencer, or has been resumed and the LUN holds no read,
+* neither half of an erase or program pair has ended (``half_ended`` clear),
 * an eligible read waits for the LUN (it is to another block, because a read
   to the op's block is chained behind it),
 * ``suspend_count`` is below ``cfg_lun_limits[lun].suspend_limit`` and
   ``reads_per_suspend`` is not zero,
 * ``EP_SUSPEND`` and ``EP_RESUME`` are valid in the bank of the op's epoch,
-* the LUN is not resetting, failed, in recovery or owed a restore.
+* the LUN is not resetting, failed, in recovery or held by an owed restore.
 
 The commit reserves the read's buffer and loads the assign register, moves the
 op into the LUN's park record, increments ``suspend_count``, sets
@@ -309,6 +318,18 @@ event only. No resume is sent, and the read runs after the op's status read.
 A suspend is not committed in a clock in which a terminal event reaches the
 LUN, because the event ends the op in the same clock and its park record
 would then never be cleared.
+
+The first terminal event of an erase or program pair sets ``half_ended``, and
+from the next clock no suspend is committed for the pair. Together with the
+rule above, no suspend is committed once either half's event has reached the
+LUN. The flag is cleared when the next erase or program takes the LUN. An event
+still in its input register or in the event stage has not reached the LUN, so a
+suspend can commit in the two clocks after the sequencer has sent the op's
+last event. The sequencer answers such a suspend with ``EVT_NOT_SUSPENDED`` and
+no bus cycle, because the op's context has ended or is already free (interface
+specification, "Sequence table", under ``WAIT_READY``). The op's own event has
+then already cleared the park record, so the late ``EVT_NOT_SUSPENDED`` changes
+nothing, and the read runs next.
 
 The op leaves the park record at its terminal event (``EVT_DONE``,
 ``EVT_TIMEOUT`` or ``EVT_RESET_ABORT``) in any park state. A die reset of the
@@ -398,8 +419,9 @@ its channel until it retires. A program latches its epoch when it is staged and
 keeps it until it runs, so a commit between staging and dispatch does not move
 it to the new bank. Retry steps, suspend and resume use the epoch of the op
 they belong to. An automatic die reset counts against the bank of the epoch
-current at its dispatch, and an owed restore against the bank of its read's
-epoch, until their terminal events. ``sched_cfg_bank_busy[ch][b]`` is high
+current at its dispatch until its terminal event. An owed restore counts
+against the bank of its read's epoch from the clock in which it is owed until
+its terminal event (see Owed restore). ``sched_cfg_bank_busy[ch][b]`` is high
 while the count of bank ``b`` is not zero.
 
 Target scope, die reset and failed LUNs
@@ -419,24 +441,88 @@ timed-out op's tag as soon as no reset covers the CE. When a reset ends with
 command to it, staged programs included, completes with ``LUN_FAILED`` until
 ``cfg_lun_clear_failed``.
 
-A read whose retry step or restore is stopped by a reset or a timeout, after at
-least one retry step was dispatched, leaves the die at a retry offset. Its LUN
-then owes a restore. Once no reset covers the CE and neither LUN has an op in
-the sequencer, ``EP_RETRY_RESTORE`` is dispatched with the read's tag and
-epoch, and neither LUN of the CE takes new work before its terminal event. A
-restore that times out is not repeated, and a failed LUN owes none.
-
 A read that has dispatched a retry step and now waits for the next one, with
 nothing in the sequencer, has no context that a reset could stop. While such a
 read holds either LUN of a CE, a die reset of that CE (descriptor or
-automatic) is held back. The read's next step or restore is dispatched as soon
-as ``pnf_rrm`` asks for it, even while a reset is pending on the CE, and the
-reset follows in the next free slot of the op register. The reset then stops
-that op in the sequencer. A stopped retry step ends the read with
-``ABORTED_BY_RESET`` (the sequencer's abort reaches the data mover), a stopped
-restore leaves the read with its decoded status, and in both cases the LUN owes
-the restore described above. The hold lasts at most the decode of the last
-step's slots and the rest of any op of the CE mate already in the sequencer.
+automatic) is held back. The read's next step is dispatched as soon as
+``pnf_rrm`` asks for it, even while a reset is pending on the CE, and the reset
+follows in the next free slot of the op register. The reset then stops that
+step in the sequencer, which ends the read with ``ABORTED_BY_RESET`` (the
+sequencer's abort reaches the data mover) and leaves a restore owed. The hold
+lasts at most the decode of the last step's slots and the rest of any op of the
+CE mate already in the sequencer. A die reset is also held back while the CE's
+owed restore is in the sequencer, and goes at the restore's terminal event.
+
+Owed restore
+------------
+
+A read that has run a retry step leaves the die at a retry offset, and entry 0
+of the retry table in the bank of the read's epoch must be written back before
+the LUN takes new work. This restore is a record of its own, one per CE in
+``pnf_sched_chan``, and not part of the read. It is owed from the clock in
+which ``pnf_rrm``'s request with ``restore`` set reaches the read's LUN, or in
+which a die reset or a busy timeout stops a retry step of the read
+(``EVT_RESET_ABORT`` or ``EVT_TIMEOUT`` after ``own_retried`` was set). A reset
+can stop a step whose slots have all decoded after ``pnf_rrm`` has asked for
+the restore, and no second restore is then owed.
+
+=========================  =======================================================
+field                      meaning
+=========================  =======================================================
+``valid``                  a restore is owed on the CE
+``busy``                   its ``EP_RETRY_RESTORE`` is in the sequencer
+``lun``                    LUN of the read within the CE
+``scope``                  the restore also holds the CE mate
+``tag``, ``epoch``,        taken from the read when the restore is owed
+``block``, ``page``
+=========================  =======================================================
+
+The record holds the read's LUN, and also the CE mate when ``EP_RETRY_READ`` or
+``EP_RETRY_RESTORE`` has target scope in the bank of the read's epoch. A held
+LUN is not free, stages no program, serves no further read of a suspension and
+resumes no parked op. While the record is valid no retry step of either LUN of
+the CE is dispatched, so a CE owes at most one restore.
+
+The record counts against the bank of the read's epoch from the clock in which
+it is owed. When a reset or a timeout stops a retry step, the read retires and
+releases its own count in that same clock, so the bank never goes free in
+between. A commit while the restore is owed or running moves only the epoch.
+The restore runs with the read's epoch, so with entry 0 of the old bank, and
+that bank stays busy, with copies and shadow writes refused, until the
+restore's terminal event.
+
+The read itself retires at its final record, as a read without retries does,
+so intake does not close for the restore. The tag can come back through intake
+while the restore still carries it. The restore's events are told apart by
+their entry point, and no other unit acts on them.
+
+``EP_RETRY_RESTORE`` is dispatched with the record's tag, epoch, block and page
+when the channel's op register is free and all of the following hold:
+
+* no reset is pending or running on either LUN of the CE,
+* the read's LUN has not failed,
+* the read's LUN has no op in the sequencer and no suspend, resume or resumed
+  op,
+* for a target-scope restore, the CE mate has none of these either.
+
+A CE mate inside a suspension (suspend sent and its status not yet read, or a
+read of the suspension dispatched) therefore finishes that step before a
+target-scope restore starts, and takes no further step while the restore holds
+it. A LUN-scope restore leaves the mate free, so the mate's suspend, status
+read and read go on while the restore waits or runs. Note that the recovery
+grant already keeps both LUNs of the CE quiet for the whole retry loop, so a
+target-scope restore that is owed at the end of a loop finds the mate quiet.
+
+=====================  ==========================================================
+terminal event         record
+=====================  ==========================================================
+``EVT_DONE``           ends, count released
+``EVT_TIMEOUT``        ends, count released, automatic die reset requested; the
+                       restore is not repeated
+``EVT_RESET_ABORT``    stays owed and is dispatched again
+=====================  ==========================================================
+
+The record is dropped, and its count released, when its LUN fails.
 
 Abort and offline
 -----------------
@@ -461,18 +547,16 @@ Read recovery
 A retry request from ``pnf_rrm`` is stored on its LUN. Its CE is granted to one
 recovery at a time, and while the grant stands no new op is picked for either
 LUN of the CE. Parked ops of the CE are resumed and run to their end. The retry
-step (``EP_RETRY_READ`` with ``retry_step`` and ``slot_mask``, or
-``EP_RETRY_RESTORE`` when ``restore`` is set) is dispatched once neither LUN of
-the CE has an op in the sequencer or a parked op, and no reset is pending or
-restore owed. The grant ends when the read is final. A final record that
-arrives while the read or a retry step is still in the sequencer, or while the
-restore that it follows waits for dispatch, is held in ``final_early`` and
-takes effect at that op's last event. ``pnf_rrm`` sends the final once the
-restore request has been taken, and the restore can wait behind another op in
-the channel's op register, so without the hold the LUN would be released with
-the die still at a retry offset and the restore would never be sent. When both LUNs of a
-CE need recovery, the second waits for the first read to be final, which needs
-only the first LUN's own steps.
+step (``EP_RETRY_READ`` with ``retry_step`` and ``slot_mask``) is dispatched
+once neither LUN of the CE has an op in the sequencer or a parked op, no reset
+is pending and no restore is owed on the CE. A request with ``restore`` set
+creates the CE's owed restore instead (see Owed restore). A request of the
+second half of a read pair is never a restore, because that half runs its
+steps only after the handover. The grant ends when the read is final. A final
+record that arrives while the read or a retry step is still in the sequencer
+is held in ``final_early`` and takes effect at that op's last event. When both
+LUNs of a CE need recovery, the second waits for the first read to be final
+and for the first read's restore to end.
 
 Not implemented
 ---------------
@@ -514,13 +598,14 @@ deadlock. ``msg_faults`` allows one busy timeout, reset timeouts, host errors,
 one abort and one retry loop. ``msg_three`` has three commands and leaves out
 timeouts and host errors, which would take it past five minutes. The model
 makes the suspend and resume programs atomic, so a reset that lands during a
-suspend program is not covered. Its recovery manager sends a read's final
-record after the restore has ended, while ``pnf_rrm`` sends it once the restore
-request has been taken, so a final record that overtakes the restore's dispatch
-is covered by the unit test ``final_before_restore`` only. It does not contain
-multi-plane pairs, and its
-die reset still goes at once when a read waits between two retry steps, so the
-hold described under die reset is covered by the unit tests only.
+suspend program is not covered. Its restore is part of the read, and its
+recovery manager sends a read's final record after the restore has ended. The
+owed restore as a record of its own, with its own bank count and the read
+retired at its final, is covered by the unit tests ``final_before_restore``,
+``restore_reset_commit``, ``restore_after_timeout``, ``restore_mate_suspend``
+and ``intake_during_restore`` only. It does not contain multi-plane pairs, and
+its die reset still goes at once when a read waits between two retry steps, so
+the hold described under die reset is covered by the unit tests only.
 
 The pipeline model has three tags, two LUNs and two blocks and fires one rule
 per clock, with an optional enqueue, retire and abort and a free choice of the
@@ -599,11 +684,12 @@ test                        checks
 ``op_waits_assign``         model case above
 ``final_before_dout``       model case above
 ``final_before_restore``    the final reaches the LUN while its restore waits
-                            behind another LUN's op: the restore is still sent,
-                            the read retires after it, and a target-scope op of
-                            the CE mate waits for it; then the restore request
-                            and the final overtake the last step's own event,
-                            and the restore is still sent
+                            behind another LUN's op: the read retires, the
+                            restore still holds the LUN and is sent, and a
+                            target-scope op of the CE mate waits for it; then
+                            the restore request and the final overtake the last
+                            step's own event, the restore is still sent and the
+                            read retires once
 ``scope_failed_mate``       model case above
 ``staged_failed_lun``       model case above
 ``host_error``              staging error completes the program, chain goes on
@@ -625,8 +711,9 @@ test                        checks
                             nothing else runs during the loop
 ``r1_both_luns_fail``       both LUNs of a CE need retries: the loops do not
                             overlap and both finish
-``r5_reset_in_retry``       target reset stops a retry step: restore of the
-                            read's epoch goes before the LUN's next read
+``r5_reset_in_retry``       target reset stops a retry step after a commit:
+                            restore of the read's epoch goes before the LUN's
+                            next read, with ``a_busy_rises_active`` bound
 ``r6_epoch_scope``          commit while a feature op waits for the sequencer:
                             its epoch and scope stay, the next op takes the new
                             bank's target scope
@@ -693,15 +780,52 @@ test                        checks
 (seeds 1 to 3)              and erase flagged, half of them followed at once by
                             a partner, some reads retried; at least one read
                             or program pair must form
+``restore_reset_commit``    a target reset stops retry step 2 of a read on
+                            epoch 4 and the channel commits to epoch 5 during
+                            the reset: bank 0 is busy in every clock until the
+                            restore's terminal event and free after it, the
+                            restore runs on epoch 4, and the LUN's next read
+                            goes after it on epoch 5
+``restore_after_timeout``   a retry step times out: one automatic die reset,
+                            then the restore on the read's epoch across a
+                            commit, bank 0 busy until it ends, the LUN's next
+                            read after it
+``restore_mate_suspend``    a LUN-scope restore held 600 clocks in the
+                            sequencer: the CE mate's erase, suspend and read go
+                            meanwhile; then a target-scope loop starts while the
+                            mate is inside a suspension: the mate's read, resume
+                            and erase end first, and a mate erase queued later
+                            waits for the restore's end
+``intake_during_restore``   ``sched_fe_ready`` stays high while the restore
+                            runs, three descriptors (one reusing the read's
+                            tag) enter at once, reads of other CEs run during
+                            the restore and the LUN's own read after it
+``pair_suspend_meets_end``  a read enqueued at 24 offsets around the first
+                            terminal event of an erase pair, whose second event
+                            is held 30 clocks: suspend picks reach P3 in the
+                            clock of the first event and after it, no suspend
+                            commits from that clock on, each half retires once
+``cr2_event_after_commit``  an erase's terminal event in the clock after its
+                            suspend commit, and a read's final that releases its
+                            chain successor in the clock after a program stage
+                            on the same LUN (16 offsets): nothing is lost and
+                            every command retires once
+``assign_wait_long``        the data mover takes no assign for 300 clocks: the
+                            read's op is not shown until the clock after the
+                            assign is taken, and a read with a ready data mover
+                            reaches the sequencer one clock after its assign
 ==========================  ===================================================
 
 The bound checker ``pnf_sched_chk`` asserts the held payloads of the op, assign
-and completion outputs, intake onto a free entry only, that only unmarked heads
-leave the queue, that a marked entry retires only as a head, per-block order,
-that array ops go only to a LUN held by that op, that
-``sched_cfg_sweep_busy`` equals the presence of marked entries of its channel, that suspend and resume name
-the LUN's parked op in the matching park state, that only a read runs beside a
-parked op, buffer reservation and release, and the range of the bank counts.
+and completion outputs, that a read or program reaches the sequencer only after
+the data mover has taken the assign of its buffer with its tag
+(``a_assign_before_op``, pair halves included), intake onto a free entry only,
+that only unmarked heads leave the queue, that a marked entry retires only as a
+head, per-block order, that array ops go only to a LUN held by that op, that
+``sched_cfg_sweep_busy`` equals the presence of marked entries of its channel,
+that suspend and resume name the LUN's parked op in the matching park state,
+that only a read runs beside a parked op, buffer reservation and release, and
+the range of the bank counts.
 
 Elaboration of ``pnf_sched`` alone at eight channels of eight CEs takes under
 a minute in Yosys (``scripts/elab.sh``) and reports no latch or driver
