@@ -46,6 +46,8 @@ module pnf_sched_chk
   input logic                         retire_valid,
   input logic [TAG_W-1:0]             retire_tag,
   input pnf_sched_lun_t [NUM_LUNS-1:0] lun_q,
+  input logic [NUM_LUNS-1:0]          restore_owe,
+  input logic [NUM_LUNS-1:0]          restore_ce,
   input logic [NUM_CH-1:0][BUFS_PER_CH-1:0] buf_busy_q,
   input logic [NUM_CH-1:0][1:0][TAG_W+1:0] bank_count_q,
   input logic [NUM_CH-1:0]            sched_cfg_sweep_busy
@@ -176,20 +178,70 @@ module pnf_sched_chk
                   sched_seq_op[c].pair_tag, glun);
   end
 
-  // suspend and resume act on the LUN's own parked op, unless it ended while they were queued
+  // a read or program reaches the sequencer only after the data mover has taken its buffer assignment
+  logic [NUM_CH-1:0][BUFS_PER_CH-1:0]            assigned_q;
+  logic [NUM_CH-1:0][BUFS_PER_CH-1:0][TAG_W-1:0] assigned_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assigned_q <= '0;
+      assigned_tag_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (sched_seq_valid[c] && seq_sched_ready[c] && (sched_seq_op[c].entry inside {EP_READ, EP_PROGRAM})) begin
+          assigned_q[c][sched_seq_op[c].buf_id] <= 1'b0;
+          if (sched_seq_op[c].pair_valid) begin
+            assigned_q[c][sched_seq_op[c].pair_buf_id] <= 1'b0;
+          end
+        end
+      end
+      if (sched_dmover_assign_valid && dmover_sched_assign_ready) begin
+        assigned_q[sched_dmover_assign.ch][sched_dmover_assign.buf_id] <= 1'b1;
+        assigned_tag_q[sched_dmover_assign.ch][sched_dmover_assign.buf_id] <= sched_dmover_assign.tag;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_assign_order
+    logic own_assigned;
+    logic pair_assigned;
+
+    assign own_assigned = assigned_q[c][sched_seq_op[c].buf_id]
+                        && (assigned_tag_q[c][sched_seq_op[c].buf_id] == sched_seq_op[c].tag);
+    assign pair_assigned = assigned_q[c][sched_seq_op[c].pair_buf_id]
+                         && (assigned_tag_q[c][sched_seq_op[c].pair_buf_id] == sched_seq_op[c].pair_tag);
+
+    a_assign_before_op: assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid[c] && seq_sched_ready[c] && (sched_seq_op[c].entry inside {EP_READ, EP_PROGRAM})
+      |-> own_assigned && (!sched_seq_op[c].pair_valid || pair_assigned))
+      else $error("op of tag %0d reached the sequencer before its buffer assignment", sched_seq_op[c].tag);
+  end
+
+  // Suspend and resume act on the LUN's own parked op, unless it ended while they were queued. A suspend
+  // committed as the first half of a pair ended names that half, while the park record has moved on to
+  // the second.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_park
     logic [GLUN_W-1:0] glun;
     assign glun = GLUN_W'(c * LUNS_PER_CH) + GLUN_W'(sched_seq_op[c].lun);
     assert property (@(posedge clk) disable iff (!rst_n)
       sched_seq_valid[c] && seq_sched_ready[c] && sched_seq_op[c].entry == EP_SUSPEND
       && lun_q[glun].park_valid
-      |-> lun_q[glun].park_tag == sched_seq_op[c].tag && lun_q[glun].park_state == PARK_SUSPENDING)
+      |-> (lun_q[glun].park_tag == sched_seq_op[c].tag || lun_q[glun].half_ended)
+          && lun_q[glun].park_state == PARK_SUSPENDING)
       else $error("suspend of tag %0d that is not the op of LUN %0d", sched_seq_op[c].tag, glun);
     assert property (@(posedge clk) disable iff (!rst_n)
       sched_seq_valid[c] && seq_sched_ready[c] && sched_seq_op[c].entry == EP_RESUME
       && lun_q[glun].park_valid
       |-> lun_q[glun].park_tag == sched_seq_op[c].tag && lun_q[glun].park_state == PARK_RESUMING)
       else $error("resume of tag %0d that is not parked on LUN %0d", sched_seq_op[c].tag, glun);
+  end
+
+  // a CE owes at most one restore, so a record is never overwritten and its bank count never leaks
+  for (genvar e = 0; e < NUM_LUNS / 2; e++) begin : g_restore
+    a_restore_single: assert property (@(posedge clk) disable iff (!rst_n)
+      restore_owe[2*e] || restore_owe[2*e+1]
+      |-> !restore_ce[2*e] && !(restore_owe[2*e] && restore_owe[2*e+1]))
+      else $error("second restore owed on CE %0d", e);
   end
 
   // only reads run beside a parked op
@@ -259,6 +311,8 @@ bind pnf_sched pnf_sched_chk #(
   .retire_valid              (retire_valid),
   .retire_tag                (retire_tag),
   .lun_q                     (lun_q),
+  .restore_owe               (restore_owe),
+  .restore_ce                (restore_ce),
   .buf_busy_q                (buf_busy_q),
   .bank_count_q              (bank_count_q),
   .sched_cfg_sweep_busy      (sched_cfg_sweep_busy)
