@@ -430,9 +430,14 @@ Among the commands of one LUN that may go next, each kind (reads, programs and
 other operations) is taken in rotation by tag. A dispatch moves the LUN's
 pointer for that kind to the tag after the dispatched one, and the next
 dispatch of the kind takes the first waiting tag at or above the pointer,
-wrapping from 255 to 0. A command that may go is therefore passed over at most
-once by every other tag of its LUN and kind, at most 255 times in all, whatever
-tags the later commands carry.
+wrapping from 255 to 0. A pick can be cancelled after it has chosen its tag,
+when the state of its LUN, its CE or its channel changed while it was checked.
+A cancelled pick dispatches nothing and leaves the pointer where it was. A
+command that may go is therefore passed over at most once by every other tag of
+its LUN and kind, at most 255 dispatches in all, whatever tags the later
+commands carry. Cancelled picks, of the waiting command or of any other, are
+not counted, so the bound limits how many commands go first and not the time
+the command waits.
 
 Suspension
 ~~~~~~~~~~

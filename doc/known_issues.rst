@@ -222,33 +222,15 @@ Weaknesses
        part of the design or testbench that dominates. A top-level test of
        200,000 to 300,000 clocks takes two to four CPU minutes, so long runs
        are kept in ``make test-long``.
-   * - scheduler at 320 MHz
-     - ``pnf_sched`` fails 3,125 ps before placement after two attempts.
-       The best figure is from the second, after the counter update was
-       taken from the pick registers and the staged dispatch was given its
-       own table port: -831 ps between flops, from the event register
-       through the LUN flags and ``commit_ok`` to the table's LUN counters,
-       and -1,123 ps from ``cfg_ch_epoch`` with the 938 ps input budget
-       (``syn/syn_top.sh build/synth_sched2 rtl/pnf_ring.f pnf_sched``).
-       The first attempt gave -918 ps (``make synth``). In both, the parts
-       meet timing alone and the tree encoders are on no failing path. In
-       the first, every failing path starts at the event register
-       (``u_event/ev_q``), passes the event bypass into a LUN's flags and the
-       128-to-1 selection of the committing LUN, and ends in the entry table.
-       The worst continued through ``commit_ok``, a channel's staged-dispatch
-       request, the table's phase-port tag and the table's lookups at that
-       tag to the LUN counters (-918 ps, all 4,608 counter bits). A second family
-       goes through ``commit_fail`` and the retire port to the table's sweep
-       flags (-457 ps), entry state (-392 ps to -159 ps) and the channels'
-       bank counters (-104 ps). The pipelining proposed for them registers
-       the committing LUN's flags one stage early, takes the counter update
-       from the pick registers instead of the phase-port tag, and takes the
-       staged dispatch off the commit decision. The last two were built
-       before the second attempt. The first, which removes the event bypass
-       and the 128-to-1 LUN selection from the head of every failing path,
-       was not. The ring build's ``make synth`` figures include the first
-       attempt's scheduler, while the stream build meets 3,125 ps by 13 ps
-       with it (``make synth-stream``).
+   * - scheduler at 320 MHz in the whole chip
+     - ``pnf_sched`` alone now meets 3,125 ps with the port budgets
+       (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched``, given
+       in the synthesis document under Scheduler at 320 MHz). The ring
+       build's ``make synth`` and the stream build's
+       ``make synth-stream`` were not run again, so their figures still show
+       the scheduler's first attempt (-918 ps in the ring build), and the
+       paths from ``pnf_cfg`` into the new scheduler have been timed only
+       with the input budget.
    * - cover points without SVA
      - Some rows of the test plan's cover points have no SVA cover point
        (``doc/verification.rst``, "Cover points"): retries on both LUNs of a

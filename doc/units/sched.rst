@@ -10,8 +10,9 @@ aborted channels. Its types are in ``pnf_sched_pkg``.
 =====================  ==============================================================
 module                 contents
 =====================  ==============================================================
-``pnf_sched``          payload memory, pick commit, event decode, retire and
-                       completion registers, buffer assign register, CE recovery grants
+``pnf_sched``          payload memory, pick copy and commit, commit register, event
+                       decode, retire and completion registers, buffer assign
+                       register, CE recovery grants, epoch registers
 ``pnf_sched_table``    command table, enqueue CAM, eligible counters, pick CAM, sweep
 ``pnf_sched_event``    input registers, event arbitration and the event stage register
 ``pnf_sched_pick``     request round robin and pick stages P1 to P3
@@ -64,7 +65,8 @@ loaded. At most one entry retires per clock, and a retiring entry makes its
 successor a head.
 
 ``sched_fe_ready`` is low while a sequencer event, a final record or a staged
-notice waits in its input register or in the event stage, and while any LUN
+notice waits in its input register or in the event stage, while the retire
+register holds a retire, and while any LUN
 holds a final record in ``final_early`` or ``pair_final_early``. The
 completion unit posts a read from the data mover's copy of the final record,
 so a held final would otherwise let the tag come back while its entry is
@@ -147,21 +149,64 @@ never passes a read only because another channel's assign was in flight.
 
 P1 compares the LUN with every table entry in the groups of the chosen action,
 P2 encodes the first matching tag in rotation order, reads the payload memory
-and takes the entry's class and block, and P3 checks every condition again on
-the state of its own clock before it commits. A pick whose conditions no longer hold is
-dropped and the LUN comes round again. Retires need no bypass into the
-pipeline, because an entry in the match vector was eligible and cannot retire
-before P3 reads the table again.
+and takes the entry's class and block, and P3 decides the commit. The
+committed pick's writes land one clock later, in W. Retires need no bypass into
+the pipeline, because an entry in the match vector was eligible and cannot
+retire before P3 reads the table again.
+
+Commit
+~~~~~~
+
+In P2 the flags that P3 tests are copied into the pick registers
+(``copy_q``): the LUN's free, read, suspend, stage and reset flags, its CE
+mate's reset state, whether a target-scope op would find the mate free, the
+channel's buffers, op register and staged record, ``suspend_wait_q``, the
+channel's registered epoch and the valid and scope bits of every entry point in
+that epoch's bank. The LUN limits enter through the copied flags.
+
+P3 commits when the copied flags allow the action, the entry at ``p3_tag_q`` is
+still a valid, unmarked, queued head of the LUN, and nothing changed since the
+copy. A change is any of the following in the P2 clock or the P3 clock:
+
+* a sequencer event or final record of either LUN of the CE, a retry request of
+  either LUN, a recovery grant of the CE or ``cfg_lun_clear_failed`` of either
+  LUN,
+* a staged notice, a staged drop or a buffer release of the channel,
+* a commit write (W) on the channel,
+* a move of the channel's registered epoch away from the copied one.
+
+A pick that fails any check is cancelled. It writes nothing, leaves the
+rotation pointer alone and the LUN is picked again later. A read, suspend or
+stage is also cancelled while the assign register is full or another of them
+is in W, and any pick when its entry is in the retire register. A pair partner
+that fails its checks, or is in the retire register, leaves the picked entry
+to go alone.
+
+The commit register (``commit_q``) holds the grant and the op. In W it drives
+the table's phase and take ports, the LUN's commit update, the channel's op,
+follow, staged, buffer and bank registers, the assign register and the rotation
+pointer. Each of these registers has one process that merges the write with
+the events, finals and releases of the same clock, and no record is written
+whole. A LUN applies the clock's events first and the commit after them, so a
+suspend parks the op that is still running after that clock's events and parks
+nothing when the op has just ended. A channel counts as having a pick in flight
+from P1 until W, so commits of one channel are at least five clocks apart,
+and its direct and staged loads wait from P2 to W. A commit therefore
+marks its LUN, its CE mate and its channel from its own clock until its write
+has landed.
 
 Each LUN has a rotation pointer for each of three groups: reads (actions 3 and
 4), staged programs (action 6) and other ops (action 5). P1 registers, beside
 the match vector, the matches whose tag is at or above the pointer of the
 action's group. P2 takes the lowest of those, or the lowest match when there
 is none, and a commit sets the pointer to the committed tag plus one, modulo
-256. Resets and refusals use no pointer and take the lowest tag. A head that
-stays eligible is therefore passed over by at most one commit of every other
-tag of its LUN and group, at most 255 commits, however its tag compares with
-the tags that keep arriving.
+``NUM_TAGS``. Resets and refusals use no pointer and take the lowest tag. A
+head that stays eligible is therefore passed over by at most one commit of
+every other tag of its LUN and group, at most 255 commits, however its tag
+compares with the tags that keep arriving. Cancelled picks commit nothing and
+are not counted, so the bound counts commits and not clocks. A commit that was
+picked before the head became eligible and lands in the next three clocks is
+not counted either.
 
 The bypass limit is reached when ``consecutive_reads`` is at least
 ``cfg_lun_limits[lun].bypass_limit`` and the LUN has an eligible non-read op or
@@ -175,9 +220,9 @@ Direct dispatch
 ~~~~~~~~~~~~~~~
 
 Some ops are loaded into a channel's op register without the pick pipeline,
-when the register is empty and P3 holds no pick of that channel, whether or not
-that pick commits, so that no direct load depends on the commit decision. In
-order of priority:
+when the register is empty and no pick of that channel is in P2, P3 or W,
+whether or not that pick commits, so that no direct load depends on the commit
+decision or changes the state that a copy has taken. In order of priority:
 
 ======================  ============================================================
 op                      when
@@ -194,9 +239,9 @@ staged program          the LUN is free and no read of that LUN can go first
 Within one kind the lowest LUN of the channel goes first. At most one staged
 program is dispatched per clock over all channels, because the table has one
 run port, which moves a staged entry and its pair partner to ``PH_RUNNING``.
-The P3 commit has its own phase port, and the eligible counters take a
-commit's decrement from the LUN and class registers of P3 rather than through
-the phase port's lookups.
+The commit write has its own phase port, and the eligible counters take a
+commit's decrement from the LUN and class of the commit register rather than
+through the phase port's lookups.
 
 Stages
 ~~~~~~
@@ -211,15 +256,19 @@ input       one register per event source (sequencer events of each channel,
             rrm final, staged notice), retry requests and buffer releases
 E0          round robin over the event sources, LUN index of the event (for a
             final, from the table entry of its tag) into the event stage register
-E1          LUN update from the decoded LUN strobe, read finalize, retire and
-            completion register load
+E1          LUN update from the decoded LUN strobe, read finalize, retire
+            decision into the retire register
+E2          table retire, bank count and completion register load from the
+            retire register
 R           per-LUN pick request and action registers
 P0          round robin over 16 LUNs per channel, then over channels
 P1          LUN CAM over the 256 table entries, registered match vector
 P2          256-input priority encoders for the matches at or above the
             pointer, all matches and the two partner vectors, payload read,
-            class and block of the found entry
-P3          recheck against current state, commit, op and assign registers
+            class and block of the found entry, copy of the LUN, channel and
+            configuration flags
+P3          check of the copy, the change marks and the entry, commit register
+W           table, LUN, channel, assign and pointer writes of the commit
 ==========  ===================================================================
 
 Every 256-input priority encoder (P2 and the sweep) is a tree of 16 groups
@@ -228,7 +277,15 @@ that its depth is that of two 16-input encoders and a 16-to-1 mux.
 
 An event reaches the LUN state one clock later than it would without E0, and a
 pick request is one clock old when it is granted. Neither changes a decision,
-because E1 and P3 read the state of their own clock.
+because E1 reads the state of its own clock and P3 cancels a pick whose copy
+has gone stale.
+
+An entry whose take (in W) or retire (in E2) is being written counts as in
+flight. The pick CAM, the sweep candidates and the abort and offline marks all
+skip it in that clock, so a query of its LUN finds it one clock later in its new
+state, the sweep never selects it twice and a mark never lands on an entry that
+is being dispatched. The sweep and the other secondary retires also skip every
+clock in which the retire register is full.
 
 Buffers
 -------
@@ -315,9 +372,11 @@ status travels on the op's own ``EVT_DONE``, which the sequencer sends after
 it and which the completion unit posts, so the scheduler retires the op at that
 event only. No resume is sent, and the read runs after the op's status read.
 
-A suspend is not committed in a clock in which a terminal event reaches the
-LUN, because the event ends the op in the same clock and its park record
-would then never be cleared.
+A terminal event of the op in the P2 or P3 clock of a suspend pick cancels
+it. When the event lands in the suspend's W clock, the LUN ends the op first
+and the suspend then parks nothing, so no park record is left that would never
+be cleared. The sequencer still receives the suspend and reports the op as not
+suspended.
 
 The first terminal event of an erase or program pair sets ``half_ended``, and
 from the next clock no suspend is committed for the pair. Together with the
@@ -412,17 +471,27 @@ recovery grant ends with the half that held it.
 Epochs and bank counts
 ----------------------
 
-At P3 the scheduler reads the entry point's scope from bank
-``cfg_ch_epoch[ch][0]`` and latches ``cfg_ch_epoch[ch]`` into the op and the
-assign record in the same clock. The entry then counts against that bank of
-its channel until it retires. A program latches its epoch when it is staged and
-keeps it until it runs, so a commit between staging and dispatch does not move
-it to the new bank. Retry steps, suspend and resume use the epoch of the op
-they belong to. An automatic die reset counts against the bank of the epoch
-current at its dispatch until its terminal event. An owed restore counts
-against the bank of its read's epoch from the clock in which it is owed until
-its terminal event (see Owed restore). ``sched_cfg_bank_busy[ch][b]`` is high
-while the count of bank ``b`` is not zero.
+``cfg_ch_epoch`` is registered in ``epoch_q`` before any use. P2 copies the
+channel's ``epoch_q`` with the valid and scope bits of that epoch's bank, and P3
+checks the pick against them. The op and the assign record carry this checked
+epoch, and the entry counts against its bank from the commit's write until it
+retires, so an op always runs with the epoch under which its scope and
+validity were checked, even when a commit moves the channel between the pick
+and the sequencer's first fetch. A program latches its epoch when it is staged
+and keeps it until it runs. Retry steps, suspend and resume use the epoch of
+the op they belong to, and a suspend is allowed only when ``EP_SUSPEND`` and
+``EP_RESUME`` are valid in the bank of the running op's own epoch. An automatic
+die reset counts against the bank of ``epoch_q`` at its dispatch until its
+terminal event. An owed restore counts against the bank of its read's epoch
+from the clock in which it is owed until its terminal event (see Owed
+restore).
+
+``sched_cfg_bank_busy[ch][b]`` is high while the count of bank ``b`` is not
+zero. It is also high for bank ``b`` in the first clock in which
+``epoch_q[ch]`` holds a new epoch of the other bank, because a commit decided
+on the old epoch in the clock before writes its count only then. The
+configuration bank therefore refuses shadow writes to the old bank until the
+count has taken over.
 
 Target scope, die reset and failed LUNs
 ---------------------------------------
@@ -568,21 +637,9 @@ for ready.
 Models
 ------
 
-Two Murphi models in ``model/`` are run by ``model/run.sh`` (``make model``).
-Each run must end without error, and each takes well under five minutes with
-eight threads.
-
-=================  ==================================================  ===========
-run                contents                                            states
-=================  ==================================================  ===========
-``msg_faults``     message model, two commands, every fault            461,214
-``msg_three``      message model, three commands, aborts and retries   4,134,998
-``pipe``           table and pick pipeline, clock by clock             1,745,532
-=================  ==================================================  ===========
-
-The ``pipe`` run with the rotation pointers took 276 seconds on two threads of
-a loaded machine. With the rotation removed from P1 it fails the passed-twice
-check after 189,272 states, which is the starvation of the lowest-first pick.
+Two Murphi models in ``model/`` are run by ``model/run.sh`` (``make model``) in
+four runs. Each run must end without error within five minutes. Their state
+counts and times are given in the Verification document, section Murphi models.
 
 The message model has two tags, one CE with two LUNs, two blocks, two buffers,
 two epochs and two banks. The front end, scheduler, sequencer (active and
@@ -607,15 +664,31 @@ and ``intake_during_restore`` only. It does not contain multi-plane pairs, and
 its die reset still goes at once when a read waits between two retry steps, so
 the hold described under die reset is covered by the unit tests only.
 
-The pipeline model has three tags, two LUNs and two blocks and fires one rule
-per clock, with an optional enqueue, retire and abort and a free choice of the
-round-robin grant. P1 and P2 follow the rotation pointers of the RTL, which
-start at 0 whenever the model has drained. It checks the eligible counters
+The pipeline model has three tags, two LUNs of one CE and two blocks and fires
+one rule per clock, with an optional enqueue, retire decision and abort and a
+free choice of the round-robin grant. It holds the stages of the RTL: P1 with
+its CAM, P2 with the rotating encode and the copy of the LUN flags, P3 with the
+commit decision, the commit register (W) and the retire register. A change of
+either LUN (a commit write, a retire that frees a LUN, an abort) in the copy
+clock or the P3 clock cancels the pick, and entries with a write in flight are
+neither matched nor retired. Class 1 has target scope when ``TARGET`` is set,
+so it needs both LUNs free and holds both. Picks of the two LUNs can be in
+flight at once, which is more than the RTL allows on one channel, so the marks
+alone must keep the commits apart. The model checks the eligible counters
 against the table, that every waiting entry is named by a predecessor, that a
-block has one tail, that a LUN runs one entry, per-block order, that a
-committed pick reads the payload of the entry it dispatches, and that no tag
-passes over a waiting entry of tag 2 (the one a lowest-first pick would starve)
-twice. To keep the state count down only tag 2 is watched.
+block has one tail, that a LUN is held by at most one entry and its busy flag
+follows the entries that hold it, that no commit is written onto a busy LUN,
+that no take or retire is written for an entry in the wrong state, per-block
+order, that a committed pick reads the payload of the entry it dispatches, and
+that no tag passes over a waiting entry of tag 2 (the one a lowest-first pick
+would starve) twice. To keep the state count down only tag 2 is watched.
+
+The full model, four commands with target scope and aborts, runs past five
+minutes, so it is cut in two runs. ``pipe`` has three commands, which is too
+few for any tag to pass tag 2 twice, so it checks everything but the pass
+rule. ``pipe_fair`` has four commands without target scope and without
+aborts, so the pass rule is checked with the deferred pointer update, but
+target-scope holds and aborts are not combined with a fourth command.
 
 Decisions
 ~~~~~~~~~
@@ -643,7 +716,10 @@ the suspended op completes with                        a later ``EVT_DONE`` or t
 =====================================================  ===============================================  ==========================
 
 The pipeline model also showed that no retire needs to be forwarded into the
-pick stages, because P3 reads the table again.
+pick stages, because P3 reads the table again. Since intake is closed while
+the retire register is full, the table's same-clock forward is no longer
+reached in the scheduler. It stays in the table, where the formal proof
+drives an enqueue and a retire in one clock.
 
 The sequencer always sends the finished op's own ``EVT_DONE`` after
 ``EVT_NOT_SUSPENDED``, so the RTL ends the op only at that event, which
@@ -672,7 +748,8 @@ buffer.
 test                        checks
 ==========================  ===================================================
 ``dr1_back_to_back``        same-block commands entered in consecutive clocks
-``dr1_retire_same_clock``   enqueue in the clock its tail is swept
+``dr1_retire_same_clock``   enqueue in the first clock after its tail's sweep
+                            retire is written, never in that clock
 ``read_bypass``             a read passes a queued program to another block
 ``no_bypass_same_block``    a read waits for the program of its block
 ``bypass_limit``            reads first, at most ``bypass_limit`` pass a program
@@ -814,6 +891,39 @@ test                        checks
                             read's op is not shown until the clock after the
                             assign is taken, and a read with a ready data mover
                             reaches the sequencer one clock after its assign
+``cr1_mate_commits``        an erase and a target-scope read ID of one CE
+                            enqueued 0 to 7 clocks apart, in both orders: they
+                            never overlap; then two reads of other LUNs
+                            enqueued 0 to 3 clocks apart while one buffer is
+                            held: exactly one takes the last buffer
+``cr2_suspend_write``       a read enqueued at 32 offsets around the end of an
+                            erase, so that the erase's ``EVT_DONE`` lands in
+                            the clock of a suspend's write at least once: the
+                            erase and the read retire once, no park record,
+                            hold or buffer is left
+``cr2_final_write``         a read's final, which releases a read chained
+                            behind it, lands at 16 offsets around the write of
+                            a program stage of the same LUN, at least once in
+                            that clock: every tag retires once, the successor
+                            runs after the final and the program runs once
+``cr3_offline_sweep``       40 commands on one channel, offline raised at 12
+                            points while the first ones are picked and
+                            committed: every tag retires once and completes at
+                            most once
+``cr5_epoch_between``       the epoch moves 0 to 9 clocks after a read ID is
+                            enqueued, with its entry LUN scope in one bank and
+                            target scope in the other and the mate erasing: a
+                            read ID checked in the old bank runs with that
+                            epoch and counts on that bank, one checked in the
+                            new bank waits for the mate, and both cases occur;
+                            an erase of a bank without ``EP_SUSPEND`` is not
+                            suspended after the epoch moves to a bank with it,
+                            and one of a bank with it is suspended after the
+                            epoch moves away
+``cancelled_pick``          a read of LUN 0 picked at 16 offsets around the
+                            end of an erase of its CE mate: some picks are
+                            cancelled, no cancelled pick is written, the read
+                            is dispatched and retires once
 ==========================  ===================================================
 
 The bound checker ``pnf_sched_chk`` asserts the held payloads of the op, assign
@@ -824,8 +934,12 @@ that only unmarked heads leave the queue, that a marked entry retires only as a
 head, per-block order, that array ops go only to a LUN held by that op, that
 ``sched_cfg_sweep_busy`` equals the presence of marked entries of its channel,
 that suspend and resume name the LUN's parked op in the matching park state,
-that only a read runs beside a parked op, buffer reservation and release, and
-the range of the bank counts.
+that only a read runs beside a parked op, buffer reservation and release, the
+range of the bank counts, and the wait bound of a head (at most 255 commits of
+other tags of its LUN and group, counted as described under the pick
+pipeline). ``pnf_sched_order_chk`` also asserts that a bank's count rises only
+for an epoch that ``epoch_q`` held one or two clocks earlier, and that the old
+bank reads busy in the clock the epoch moves.
 
 Elaboration of ``pnf_sched`` alone at eight channels of eight CEs takes under
 a minute in Yosys (``scripts/elab.sh``) and reports no latch or driver
