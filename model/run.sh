@@ -26,5 +26,5 @@ status=0
 run msg_faults sched_msg ''
 run msg_three sched_msg 's/^  BUDGET: 2;/  BUDGET: 3;/; s/^  TIMEOUTS: true;/  TIMEOUTS: false;/; s/^  HOST_ERRORS: true;/  HOST_ERRORS: false;/'
 run pipe sched_pipe 's/^  BUDGET: 4;/  BUDGET: 3;/'
-run pipe_fair sched_pipe 's/^  TARGET: true;/  TARGET: false;/; s/^  ABORTS: true;/  ABORTS: false;/'
+run pipe_fair sched_pipe 's/^  NLUN: 2;/  NLUN: 1;/; s/^  TARGET: true;/  TARGET: false;/; s/^  ABORTS: true;/  ABORTS: false;/'
 exit $status
