@@ -959,6 +959,28 @@ suites, the longest path stays below 2,600 s, under 45 minutes, so every chip
 build and every top-level test collects coverage and no subset is taken.
 The first ``.ci/run`` with coverage took 2,292 s (see the CI section).
 
+Murphi models
+-------------
+
+``make model`` runs the two Murphi models of the scheduler (``model/``,
+described in the scheduler's unit document, section Models) with rumur. Every
+run must end without error within five minutes.
+
+=================  ==================================================  ===========  ==================
+run                contents                                            states       result
+=================  ==================================================  ===========  ==================
+``msg_faults``     message model, two commands, every fault            461,214      no error
+``msg_three``      message model, three commands, aborts and retries   4,134,998    no error
+``pipe``           pick pipeline with copy, commit and retire          578,476      no error, 240 s
+                   registers, three commands, target scope, aborts
+``pipe_fair``      the same, four commands, one LUN, LUN scope only,   49,393       no error, 19 s
+                   no aborts
+=================  ==================================================  ===========  ==================
+
+The two ``pipe`` runs are from this version of the pipeline model, each on two
+threads of a loaded machine. The ``msg_*`` figures are from the last run of the
+message model, which this version does not change, and were not run again.
+
 Formal proofs
 -------------
 

@@ -686,9 +686,10 @@ would starve) twice. To keep the state count down only tag 2 is watched.
 The full model, four commands with target scope and aborts, runs past five
 minutes, so it is cut in two runs. ``pipe`` has three commands, which is too
 few for any tag to pass tag 2 twice, so it checks everything but the pass
-rule. ``pipe_fair`` has four commands without target scope and without
-aborts, so the pass rule is checked with the deferred pointer update, but
-target-scope holds and aborts are not combined with a fourth command.
+rule. ``pipe_fair`` has four commands on one LUN, without target scope and
+without aborts, so the pass rule is checked with the deferred pointer update,
+but the CE mate's marks, target-scope holds and aborts are not combined with a
+fourth command.
 
 Decisions
 ~~~~~~~~~

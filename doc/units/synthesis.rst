@@ -357,8 +357,7 @@ Stream build
 CEs, two decoders) in the same way, with every unit at the stream top's
 parameters. ``pnf_bch_dec`` and ``pnf_sched_chan`` have no parameters and
 were taken from the ring build's run (``SYN_REUSE=1``). The figures come from
-the RTL before the scheduler's commit-path change described under failing
-paths.
+the scheduler's RTL of its first attempt at 320 MHz.
 
 ======================  =========  ==========  ===========  ==============
 part                    instances  cells each  flip-flops   area (um^2)
@@ -385,65 +384,64 @@ which is shorter here because the scheduler holds half as many LUNs. The
 scheduler alone fails by 573 ps, because the input budget of 938 ps applies to
 its ports from ``pnf_cfg``. The worst hold slack is 35 ps.
 
-Failing paths
--------------
+Scheduler at 320 MHz
+--------------------
 
-The scheduler was synthesized twice from its parts. In the second run, after
-its counter update was taken from the pick registers and the staged dispatch
-was given its own table port, it still fails 3,125 ps by 831 ps between
-flops (53 cells, from ``u_event/ev_q`` through the LUN flags and
-``commit_ok`` to the table's LUN counters) and by 1,123 ps from
-``cfg_ch_epoch`` with the 938 ps input budget, with 6,480 failing endpoints,
-477,438 cells and 60,204 um^2 (``syn/syn_top.sh build/synth_sched2
-rtl/pnf_ring.f pnf_sched``). The registered LUN flags proposed below were not
-built, so the head of the path is unchanged. The rest of this section and the
-tables above give the first run, which ``make synth`` and
-``make synth-stream`` used.
+The scheduler now copies the picked LUN's flags one stage before the commit,
+writes its commits and retires a clock after the decision and registers
+``cfg_ch_epoch``, as the die scheduler's unit document describes under Commit
+and Stages.
+It meets 3,125 ps with the port budgets of ``syn/pnf.sdc`` in
+``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched``, at the ring
+build's eight channels of eight CEs. The parts were synthesized alone, and the
+scheduler with them as black boxes, and timed together.
 
-In the first run the scheduler fails 3,125 ps by 918 ps. Its pick and sweep encoders are
-16 x 16 trees and the pick compares against a rotation pointer, and every
-part of it meets timing alone, so what fails is the chain of parts in one
-clock. Every failing path starts at the event register of ``pnf_sched_event``
-(``u_event/ev_q``), which reaches the LUN flags of ``pnf_sched_lun`` through
-their event bypass, then the 128-to-1 selection of the committing LUN at
-``p3_lun_q`` in ``pnf_sched``, and ends in the entry table or a channel.
+=====================  =========  ==========  ==========  ==========  ==========  ==========
+part                   instances  cells each  flip-flops  area        setup       hold
+                                              each        (um^2)      slack (ps)  slack (ps)
+=====================  =========  ==========  ==========  ==========  ==========  ==========
+``pnf_sched_table``    1          132,099     17,159      17,893      653.4       80.0
+``pnf_sched_lun``      128        1,529       230         202         790.5       46.5
+``pnf_sched_chan``     8          7,953       811         1,032       323.6       63.4
+``pnf_sched_pick``     1          29,259      3,185       3,539       327.9       80.5
+``pnf_sched_event``    1          5,670       661         715         885.3       81.6
+``pnf_sched``          1          458,546     57,418      59,408      385.0       15.1
+=====================  =========  ==========  ==========  ==========  ==========  ==========
 
-=========================  ==========  ==========  ==========================================
-endpoints                  slack (ps)  endpoints   logic after the LUN selection
-                                       failing
-=========================  ==========  ==========  ==========================================
-table LUN counters         -918        4,608       ``commit_ok``, the channel's
-(``count_q``)                                      ``commit_here`` and ``staged_want``, the
-                                                   staged-dispatch choice, ``set_tag``
-                                                   (fanout 129), the table's ``entry_lun``,
-                                                   ``entry_class`` and ``entry_phase``
-                                                   lookups at ``set_tag``, the counter adder,
-                                                   65 cells in all
-table sweep flags          -457        8           ``commit_fail``, ``retire_valid`` and
-(``sweep_busy``)                                   ``retire_tag``, the table's retire decode
-table entry state          -392 to     1,280       the same retire or phase port into the
-(``entry_head``,           -159                    entry's flops
-``entry_phase``,
-``entry_counted``,
-``entry_bank``)
-channel bank counters      -104        104         ``commit_fail`` and the retire port into
-(``u_chan.bank_count_q``)                          the bank count adder
-=========================  ==========  ==========  ==========================================
+The ``pnf_sched`` row sums its parts over their instances with its own 32,321
+cells. A part's slack is its own timing with the port budget, and the
+scheduler's row is the slack of the whole. No endpoint fails.
 
-The same endpoints fail from ``cfg_lun_limits`` by at most 828 ps, but that
-figure includes the 938 ps input budget while ``pnf_cfg`` drives the port
-from flops. The proposed pipelining, left to the scheduler's RTL, is to
-register the flags of the LUN that stage 3 will test one stage early and hold
-a commit whose LUN receives an event in that clock, to take the counter
-update from the pick registers (``p3_lun_q``, the class, and the entry phase
-at ``p3_tag_q``) rather than from ``set_tag``, since a staged dispatch never
-changes the counters, and to decide a staged dispatch from registered
-requests rather than from ``commit_ok``. The scheduler figures come from
-``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched``, and the list of
-every failing endpoint from its ``failing.txt``.
+==========  ==========  ======================================================================
+group       slack (ps)  worst path
+==========  ==========  ======================================================================
+reg2reg     385.0       event register (``u_event/ev_q[48]``) to a channel's bank count
+                        (``g_ch[0].u_chan/bank_count_q[19]``), 28 stages
+in2reg      674.3       ``cfg_lun_limits[841]`` to a table entry's phase
+                        (``u_table/entry_phase[6]``), 38 stages
+reg2out     1,672.6     event input register (``u_event/evt_valid_q[6]``) to
+                        ``sched_fe_ready``, 10 stages
+in2out      none        no path runs from an input to an output
+==========  ==========  ======================================================================
 
-No other unit has a negative setup slack at 3,125 ps. The tightest reg-to-reg
-paths of the other units are these:
+Two earlier versions, which decided the commit from the LUN flags of the
+commit clock, failed by 918 ps and 831 ps between flops, on paths from the
+event register through the LUN flags' event bypass and the 128-to-1 selection
+of the committing LUN. The first run of the present RTL failed by 188 ps from ``cfg_lun_limits`` with
+the input budget (128 endpoints). The path went through a LUN's
+``want_resume``, its channel's direct and staged requests and the choice of
+the one staged dispatch among the channels, and then broadcast the chosen
+channel's staged record to all 128 LUNs (fanout 129, 1,100 ps of buffering)
+into their own-op fields. Each LUN now takes the staged record of its own
+channel, and the choice reaches it only as its one-bit hit. The figures above
+are from a later run, after the owed restore became a record of its own in the
+channels, which re-synthesized ``pnf_sched_lun``, ``pnf_sched_chan`` and the
+scheduler and kept the other parts (``SYN_REUSE=1``). The tables under
+Results and the ring and stream builds were not synthesized again and still
+show the scheduler before this change, with -918 ps inside it.
+
+Outside the scheduler no unit has a negative setup slack at 3,125 ps. The
+tightest reg-to-reg paths of the other units are these:
 
 ==================  ==========  ====================================================
 unit                slack (ps)  path

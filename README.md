@@ -171,11 +171,12 @@ against its configuration bank only from its dispatch.
 | layout at 320 MHz, slow and fast corners, `pnf_sched_lun` and `pnf_sched_event` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +770 and +758 ps (slow), hold +3.2 and +6.9 ps (slow); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
-| scheduler pick order | no tag passes a waiting entry twice | 1,745,532 states, no error | `make model` (`pipe` model) |
+| scheduler pick order | no tag passes a waiting entry twice | 49,393 states, no error | `make model` (`pipe_fair` run) |
+| scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 29 of the 29 run in CI killed, none waived; the five of the `sched` suite are not run while that suite has listed failures (all 34 were killed before the scheduler's order checker was bound) | `make mutants` |
 | RTL line and branch coverage, every suite | 90% of lines and branches | 99.4% of lines, 98.3% of branches, every SVA cover point hit | `make coverage` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build | 0 ps or more | -918 ps inside `pnf_sched` (event register, LUN flags, commit, table LUN counters); +1,081 ps worst outside the scheduler | `make synth` |
-| setup slack, scheduler after its second attempt | 0 ps or more | -831 ps between flops | `syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched` |
+| setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +385 ps (between flops), +674 ps from inputs, hold +15 ps | `syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched` |
 | hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
 | standard cells of the ring build | none set | 3.05 million cells, 309,714 flip-flops, 431,359 um² | `make synth` |
 | setup and hold slack, stream build, same conditions | 0 ps or more | +13 ps setup, +35 ps hold (scheduler before its second attempt) | `make synth-stream` |
