@@ -999,10 +999,10 @@ and are removed.
 =======================  ============================  ============  ==================  =====  ======
 task                     design and size               engine        result              CPU s  wall s
 =======================  ============================  ============  ==================  =====  ======
-``sched_table prove``    ``pnf_sched_table``, one      smtbmc yices  unbounded,          117    284
+``sched_table prove``    ``pnf_sched_table``, one      smtbmc yices  unbounded,          134    927
                          channel, tags 0 to 3, LUNs 0                k-induction, k = 3
                          and 1, blocks 0 and 1
-``sched_table cover``    same                          smtbmc yices  every cover hit     26     55
+``sched_table cover``    same                          smtbmc yices  every cover hit     29     179
                                                                      within 12 clocks
 ``cfg_epoch banks``      ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
                          one CE                                      k-induction, k = 3
@@ -1011,9 +1011,12 @@ task                     design and size               engine        result     
                                                                      within 280 clocks
 =======================  ============================  ============  ==================  =====  ======
 
-The figures are from one ``make formal`` run with two tasks at a time on a
-machine loaded by other builds (9 minutes 55 seconds of wall-clock time for
-the whole target). Wall-clock times of the same tasks varied by more than a
+The ``sched_table`` figures are from a run of its two tasks alone, one at a
+time, after the table's pick CAM, sweep candidates and marks learned to skip
+an entry with a write in flight, on a machine loaded by other builds. The
+``cfg_epoch`` figures are from the last whole ``make formal`` run (9 minutes 55
+seconds of wall-clock time), and those tasks were not run again because their
+design did not change. Wall-clock times of the same tasks varied by more than a
 factor of two between runs.
 
 Scheduler table
