@@ -35,8 +35,11 @@ has passed on the merged tree.
        clocks late. The sequence table section sends no suspend cycle once
        the operation has ended. Both halves complete SUCCESS, the read
        returns its data and every tag completes once. The timing fits a
-       suspend committed between the pair's two terminal events (the
-       weakness "suspend between the two events of a pair"). The busy
+       suspend committed between the pair's two terminal events. The
+       scheduler no longer commits a suspend once either half's event has
+       reached the LUN, and the sequencer now answers a suspend that arrives
+       after the operation has reported its end without any bus cycle, but
+       the test has not been run again since. The busy
        timeout of a read, program and erase pair, which sent two automatic
        die resets before the scheduler asked for one reset at the pair's
        last event, passes in the same run, as do the other cases. The
