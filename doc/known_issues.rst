@@ -225,12 +225,6 @@ Weaknesses
        part of the design or testbench that dominates. A top-level test of
        200,000 to 300,000 clocks takes two to four CPU minutes, so long runs
        are kept in ``make test-long``.
-   * - top-level tests with the deferred commit
-     - The scheduler with the copy stage, the cancels and the deferred
-       commit and retire writes has passed its own ``sched`` suite, but no
-       top-level test had finished on it when this entry was written, so
-       the bus busy, suspend latency and commit cost figures of the README
-       are from the scheduler before this change.
    * - scheduler at 320 MHz in the whole chip
      - ``pnf_sched`` alone now meets 3,125 ps with the port budgets
        (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched``, given
