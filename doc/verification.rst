@@ -907,6 +907,22 @@ describes with the completion rate that ``latency`` measures. The ``ram``
 suite compares the macro tilings that the layout flow uses for large RAMs with
 the wrappers' arrays, as the synthesis document describes.
 
+The owed restore of a read's retry loop, the suspend decision at the end of an
+erase or program pair and the order of a read's buffer assignment and dispatch
+are checked at unit level. The ``sched`` suite runs ``restore_reset_commit``,
+``restore_after_timeout``, ``restore_mate_suspend``,
+``intake_during_restore``, ``pair_suspend_meets_end``,
+``cr2_event_after_commit`` and ``assign_wait_long``, described in the
+scheduler's unit document, with ``a_assign_before_op`` and
+``a_busy_rises_active`` bound. The ``seq`` suite sends a suspend after its
+erase's last status read, with a read behind it, and checks that no 61h reaches
+the NAND model and that the read runs. The ``dmover`` suite's ``assign_wait``
+run stalls descriptor fetches for 400 of every 1,400 clocks, so that
+assignments wait over 200 clocks, while ``a_landed_known`` of
+``pnf_dmover_chk`` checks that no landed slot meets a buffer without its tag.
+At the top level, ``die_reset`` submits a die reset during a restore and
+``pair_faults`` sends reads against the end of an erase pair.
+
 ``dv/mutants.csv`` holds 34 one-line RTL faults drawn with ``shuf`` from the
 units' files (``dv/mutant_units.txt``). The first draw gave 30 rows across the
 ring build's units. The stream interface (``pnf_stream_if``,
@@ -1071,6 +1087,28 @@ suites, the longest path stays below 2,600 s, under 45 minutes, so every chip
 build and every top-level test collects coverage and no subset is taken.
 The first ``.ci/run`` with coverage took 2,292 s (see the CI section).
 
+Murphi models
+-------------
+
+``make model`` runs the two Murphi models of the scheduler (``model/``,
+described in the scheduler's unit document, section Models) with rumur. Every
+run must end without error within five minutes.
+
+=================  ==================================================  ===========  ==================
+run                contents                                            states       result
+=================  ==================================================  ===========  ==================
+``msg_faults``     message model, two commands, every fault            461,214      no error
+``msg_three``      message model, three commands, aborts and retries   4,134,998    no error
+``pipe``           pick pipeline with copy, commit and retire          578,476      no error, 240 s
+                   registers, three commands, target scope, aborts
+``pipe_fair``      the same, four commands, one LUN, LUN scope only,   49,393       no error, 19 s
+                   no aborts
+=================  ==================================================  ===========  ==================
+
+The two ``pipe`` runs are from this version of the pipeline model, each on two
+threads of a loaded machine. The ``msg_*`` figures are from the last run of the
+message model, which this version does not change, and were not run again.
+
 Formal proofs
 -------------
 
@@ -1089,10 +1127,10 @@ and are removed.
 =======================  ============================  ============  ==================  =====  ======
 task                     design and size               engine        result              CPU s  wall s
 =======================  ============================  ============  ==================  =====  ======
-``sched_table prove``    ``pnf_sched_table``, one      smtbmc yices  unbounded,          117    284
+``sched_table prove``    ``pnf_sched_table``, one      smtbmc yices  unbounded,          134    927
                          channel, tags 0 to 3, LUNs 0                k-induction, k = 3
                          and 1, blocks 0 and 1
-``sched_table cover``    same                          smtbmc yices  every cover hit     26     55
+``sched_table cover``    same                          smtbmc yices  every cover hit     29     179
                                                                      within 12 clocks
 ``cfg_epoch banks``      ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
                          one CE                                      k-induction, k = 3
@@ -1101,9 +1139,12 @@ task                     design and size               engine        result     
                                                                      within 280 clocks
 =======================  ============================  ============  ==================  =====  ======
 
-The figures are from one ``make formal`` run with two tasks at a time on a
-machine loaded by other builds (9 minutes 55 seconds of wall-clock time for
-the whole target). Wall-clock times of the same tasks varied by more than a
+The ``sched_table`` figures are from a run of its two tasks alone, one at a
+time, after the table's pick CAM, sweep candidates and marks learned to skip
+an entry with a write in flight, on a machine loaded by other builds. The
+``cfg_epoch`` figures are from the last whole ``make formal`` run (9 minutes 55
+seconds of wall-clock time), and those tasks were not run again because their
+design did not change. Wall-clock times of the same tasks varied by more than a
 factor of two between runs.
 
 Scheduler table

@@ -3,6 +3,7 @@ module pnf_sched_pick
   import pnf_sched_pkg::*;
 #(
   parameter int unsigned NUM_CH = RING_NUM_CH,
+  parameter int unsigned NUM_TAGS = pnf_pkg::NUM_TAGS,
   localparam int unsigned NUM_LUNS = NUM_CH * LUNS_PER_CH,
   localparam int unsigned LUN_IDX_W = $clog2(NUM_LUNS)
 ) (
@@ -13,7 +14,12 @@ module pnf_sched_pick
   input  logic              [NUM_LUNS-1:0] pick_request,
   input  pnf_sched_action_e [NUM_LUNS-1:0] pick_action,
   input  logic              [NUM_CH-1:0]   ch_ready,
-  input  logic                             pick_commit,
+
+  // commit register, whose writes land in this clock
+  input  logic                    commit_valid_q,
+  input  logic [LUN_IDX_W-1:0]    commit_lun_q,
+  input  pnf_sched_action_e       commit_action_q,
+  input  logic [TAG_W-1:0]        commit_tag_q,
 
   // lun cam of the table
   output logic                query_valid,
@@ -34,7 +40,9 @@ module pnf_sched_pick
   input  pnf_opclass_e [NUM_TAGS-1:0]       entry_class,
   input  logic [NUM_TAGS-1:0][BLOCK_W-1:0]  entry_block,
 
-  // last stage
+  // copy stage and last stage
+  output logic                 p2_valid_q,
+  output logic [LUN_IDX_W-1:0] p2_lun_q,
   output logic                 p3_valid_q,
   output logic [LUN_IDX_W-1:0] p3_lun_q,
   output pnf_sched_action_e    p3_action_q,
@@ -48,20 +56,24 @@ module pnf_sched_pick
   localparam int unsigned CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam int unsigned CH_SHIFT = $clog2(LUNS_PER_CH);
 
+  // the zero bit keeps the shift inside its operand when there is one channel
+  function automatic logic [CH_IDX_W-1:0] channel_of(input logic [LUN_IDX_W-1:0] lun);
+    return CH_IDX_W'({1'b0, lun} >> CH_SHIFT);
+  endfunction
+
   logic [NUM_CH-1:0]    ch_in_flight;
   logic                 p1_valid_q;
   logic [LUN_IDX_W-1:0] p1_lun_q;
   pnf_sched_action_e    p1_action_q;
-  logic                 p2_valid_q;
-  logic [LUN_IDX_W-1:0] p2_lun_q;
   pnf_sched_action_e    p2_action_q;
 
-  // at most one pick per channel in flight
+  // at most one pick per channel in flight, counting a commit whose writes have not landed
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      ch_in_flight[c] = (p1_valid_q && (p1_lun_q[LUN_IDX_W-1:CH_SHIFT] == CH_IDX_W'(c)))
-                     || (p2_valid_q && (p2_lun_q[LUN_IDX_W-1:CH_SHIFT] == CH_IDX_W'(c)))
-                     || (p3_valid_q && (p3_lun_q[LUN_IDX_W-1:CH_SHIFT] == CH_IDX_W'(c)));
+      ch_in_flight[c] = (p1_valid_q && (channel_of(p1_lun_q) == CH_IDX_W'(c)))
+                     || (p2_valid_q && (channel_of(p2_lun_q) == CH_IDX_W'(c)))
+                     || (p3_valid_q && (channel_of(p3_lun_q) == CH_IDX_W'(c)))
+                     || (commit_valid_q && (channel_of(commit_lun_q) == CH_IDX_W'(c)));
     end
   end
 
@@ -134,10 +146,10 @@ module pnf_sched_pick
 
   logic [NUM_LUNS-1:0][NUM_ROTATED-1:0][TAG_W-1:0] pointer_q;
   logic [1:0]                                      p1_rotation;
-  logic [1:0]                                      p3_rotation;
+  logic [1:0]                                      commit_rotation;
 
   assign p1_rotation = rotation_of(p1_action_q);
-  assign p3_rotation = rotation_of(p3_action_q);
+  assign commit_rotation = rotation_of(commit_action_q);
   assign query_pointer = (p1_rotation == 2'd3) ? '0 : pointer_q[p1_lun_q][p1_rotation];
 
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_pointer
@@ -145,8 +157,8 @@ module pnf_sched_pick
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pointer_q[l][g] <= '0;
-        end else if (pick_commit && (p3_lun_q == LUN_IDX_W'(l)) && (p3_rotation == 2'(g))) begin
-          pointer_q[l][g] <= p3_tag_q + TAG_W'(1);
+        end else if (commit_valid_q && (commit_lun_q == LUN_IDX_W'(l)) && (commit_rotation == 2'(g))) begin
+          pointer_q[l][g] <= (commit_tag_q == TAG_W'(NUM_TAGS - 1)) ? '0 : commit_tag_q + TAG_W'(1);
         end
       end
     end
@@ -161,8 +173,8 @@ module pnf_sched_pick
 
   assign match_found = |query_match;
   assign upper_found = |query_upper;
-  assign lowest_tag = pnf_sched_pkg::first_set(query_match);
-  assign upper_tag = pnf_sched_pkg::first_set(query_upper);
+  assign lowest_tag = first_set(pnf_pkg::NUM_TAGS'(query_match));
+  assign upper_tag = first_set(pnf_pkg::NUM_TAGS'(query_upper));
 
   assign match_tag = upper_found ? upper_tag : lowest_tag;
 
@@ -173,7 +185,7 @@ module pnf_sched_pick
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       pair_found[p] = |query_pair[p];
-      pair_tag[p] = pnf_sched_pkg::first_set(query_pair[p]);
+      pair_tag[p] = first_set(pnf_pkg::NUM_TAGS'(query_pair[p]));
     end
   end
 

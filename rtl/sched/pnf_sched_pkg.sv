@@ -72,7 +72,6 @@ package pnf_sched_pkg;
     logic                      pair_running;
     logic                      pair_final_early;
     logic                      pair_retry_pending;
-    logic                      pair_retry_restore;
     logic [RETRY_STEP_W-1:0]   pair_retry_step;
     logic [SLOTS_PER_PAGE-1:0] pair_retry_mask;
     pnf_opclass_e              own_class;
@@ -94,7 +93,6 @@ package pnf_sched_pkg;
     logic                      failed;
     logic [3:0]                consecutive_reads;
     logic                      retry_pending;
-    logic                      retry_restore;
     logic [RETRY_STEP_W-1:0]   retry_step;
     logic [SLOTS_PER_PAGE-1:0] retry_mask;
     logic                      park_valid;
@@ -110,11 +108,20 @@ package pnf_sched_pkg;
     logic [PAGE_W-1:0]         park_page;
     logic [2:0]                suspend_count;
     logic [2:0]                reads_served;
-    logic                      restore_pending;
-    logic                      restore_busy;
-    logic [TAG_W-1:0]          restore_tag;
-    logic [EPOCH_W-1:0]        restore_epoch;
+    logic                      half_ended;
   } pnf_sched_lun_t;
+
+  // default-offset restore owed on a CE, held from the moment it is owed to its terminal event
+  typedef struct packed {
+    logic               valid;
+    logic               busy;
+    logic               lun;
+    logic               scope;
+    logic [TAG_W-1:0]   tag;
+    logic [EPOCH_W-1:0] epoch;
+    logic [BLOCK_W-1:0] block;
+    logic [PAGE_W-1:0]  page;
+  } pnf_sched_restore_t;
 
   // what one LUN tells its CE mate
   typedef struct packed {
@@ -128,7 +135,6 @@ package pnf_sched_pkg;
     logic park_valid;
     logic reset_idle;
     logic resetting;
-    logic restore;
     logic held_read;
   } pnf_sched_mate_t;
 
@@ -149,6 +155,39 @@ package pnf_sched_pkg;
     logic [BLOCK_W-1:0] pair_block;
   } pnf_sched_grant_t;
 
+  // the picked LUN, its CE mate, its channel and the channel's configuration, copied one stage
+  // before the commit
+  typedef struct packed {
+    logic                   free;
+    logic                   read_ok;
+    logic                   parked_read;
+    logic                   suspend_ok;
+    logic                   stageable;
+    logic                   reset_idle;
+    logic                   mate_reset_idle;
+    logic                   reset_hold;
+    logic                   scope_free;
+    logic                   failed;
+    logic                   buf_available;
+    logic                   buf_idle;
+    logic                   new_read_buffer;
+    logic                   first_free_buf;
+    logic                   staged_valid;
+    logic                   ch_busy;
+    logic                   suspend_wait;
+    logic [EPOCH_W-1:0]     epoch;
+    logic [NUM_ENTRIES-1:0] entry_valid;
+    logic [NUM_ENTRIES-1:0] entry_scope;
+  } pnf_sched_copy_t;
+
+  // a commit, written to the table, the LUN and the channel one clock later
+  typedef struct packed {
+    logic [T_LEVEL_W-1:0] t_level;
+    logic [T_LEVEL_W-1:0] pair_t_level;
+    pnf_sched_grant_t     grant;
+    pnf_seq_op_t          op;
+  } pnf_sched_commit_t;
+
   typedef struct packed {
     logic                valid;
     logic                ready;
@@ -165,7 +204,8 @@ package pnf_sched_pkg;
     logic [BLOCK_W-1:0]  pair_block;
   } pnf_sched_staged_t;
 
-  // lowest set bit of a tag vector, as a tree of 16 groups of 16
+  // Lowest set bit of a tag vector, as a tree of 16 groups of 16. A table with fewer tags passes its
+  // vector zero-extended.
   function automatic logic [TAG_W-1:0] first_set(input logic [NUM_TAGS-1:0] bits);
     logic [15:0]      group_any;
     logic [15:0][3:0] group_index;
