@@ -107,6 +107,7 @@ else
     "$root/dv/tb/pnf_core_cover.sv" \
     "$root/dv/tb/pnf_cfg_chan_cover.sv" \
     "$root/dv/tb/pnf_sched_lun_cover.sv" \
+    "$root/dv/tb/pnf_sched_cover.sv" \
     "$root/dv/tb/pnf_ring_if_cover.sv" \
     "$root/dv/tests/pnf_top_test.sv" \
     "$root/dv/tb/tb_top.sv" > "$log" 2>&1

@@ -31,6 +31,10 @@ module pnf_core_cover
   input logic         [NUM_CH-1:0] seq_evt_ready,
   input pnf_seq_evt_t [NUM_CH-1:0] seq_evt,
 
+  input logic            [NUM_CH-1:0] seq_dmover_evt_valid,
+  input logic            [NUM_CH-1:0] dmover_seq_evt_ready,
+  input pnf_seq_dm_evt_t [NUM_CH-1:0] seq_dmover_evt,
+
   input logic            rrm_sched_retry_valid,
   input logic            sched_rrm_retry_ready,
   input pnf_retry_req_t  rrm_sched_retry,
@@ -136,6 +140,27 @@ module pnf_core_cover
   cover_first_clock_access: cover property (@(posedge clk)
     !rst_n ##1 rst_n && (s_axil_awvalid || s_axil_arvalid));
 
+  // reads with a slot landed and no data-out end yet
+  logic [NUM_TAGS-1:0] landed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (sched_seq_valid[c] && seq_sched_ready[c]) begin
+          landed_q[sched_seq_op[c].tag] <= 1'b0;
+        end
+        if (seq_evt_valid[c] && seq_evt_ready[c] && (seq_evt[c].kind == EVT_DOUT_DONE)) begin
+          landed_q[seq_evt[c].tag] <= 1'b0;
+        end
+        if (seq_dmover_evt_valid[c] && dmover_seq_evt_ready[c] && (seq_dmover_evt[c].kind == DM_SLOT_LANDED)) begin
+          landed_q[seq_dmover_evt[c].tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // per channel, merged over the channels
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : gen_ch
     logic                    dispatch;
@@ -181,6 +206,9 @@ module pnf_core_cover
 
     cover_busy_timeout: cover property (@(posedge clk) event_taken && seq_evt[ch].kind == EVT_TIMEOUT);
     cover_reset_abort: cover property (@(posedge clk) event_taken && seq_evt[ch].kind == EVT_RESET_ABORT);
+    cover_reset_in_data_out: cover property (@(posedge clk)
+      event_taken && seq_evt[ch].kind == EVT_RESET_ABORT
+      && (seq_evt[ch].entry inside {EP_READ, EP_RETRY_READ}) && landed_q[seq_evt[ch].tag]);
     cover_suspended: cover property (@(posedge clk) event_taken && seq_evt[ch].kind == EVT_SUSPENDED);
     cover_not_suspended: cover property (@(posedge clk) event_taken && seq_evt[ch].kind == EVT_NOT_SUSPENDED);
     cover_resumed: cover property (@(posedge clk) event_taken && seq_evt[ch].kind == EVT_RESUMED);
@@ -222,6 +250,9 @@ bind pnf_core pnf_core_cover #(
   .seq_evt_valid          (seq_evt_valid),
   .seq_evt_ready          (seq_evt_ready),
   .seq_evt                (seq_evt),
+  .seq_dmover_evt_valid   (seq_dmover_evt_valid),
+  .dmover_seq_evt_ready   (dmover_seq_evt_ready),
+  .seq_dmover_evt         (seq_dmover_evt),
   .rrm_sched_retry_valid  (rrm_sched_retry_valid),
   .sched_rrm_retry_ready  (sched_rrm_retry_ready),
   .rrm_sched_retry        (rrm_sched_retry),
