@@ -51,7 +51,7 @@ planted:
 model:
 	bash model/run.sh $(BUILD)/model
 
-# scheduler table and configuration epochs, proved at small sizes
+# scheduler and configuration epochs, proved at small sizes
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
 

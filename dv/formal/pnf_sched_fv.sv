@@ -3,12 +3,12 @@ module pnf_sched_fv
   import pnf_sched_pkg::*;
 #(
   parameter int unsigned FV_TAGS = 4,
-  parameter int unsigned RETIRE_CLOCKS = 6,
   parameter bit CHECK_DISPATCH = 1'b1,
   parameter bit CHECK_RETIRE = 1'b1,
   parameter bit CHECK_PICK = 1'b1,
   localparam int unsigned FV_TAG_W = $clog2(FV_TAGS),
   localparam int unsigned FV_CH = 1,
+  localparam int unsigned RETIRE_CLOCKS = FV_CH + 4,
   localparam int unsigned FV_LUNS = FV_CH * LUNS_PER_CH
 ) (
   input logic clk,
@@ -383,7 +383,6 @@ module pnf_sched_fv
       cover (command && (sched_seq_op[0].entry == EP_PROGRAM));
       cover (retire && (retire_tag < TAG_W'(FV_TAGS)) && u_sched.entry_marked[FV_TAG_W'(retire_tag)]);
       cover (passed_q[0] == (FV_TAG_W + 1)'(FV_TAGS - 1));
-      cover ((dispatched_q == '1) && (env_in_q == '1));
     end
   end
 

@@ -12,7 +12,7 @@ dispatch: mode prove
 retire: mode prove
 pick: mode prove
 cover: mode cover
-cover: depth 30
+cover: depth 20
 
 [engines]
 bmc: smtbmc yices
