@@ -7,6 +7,7 @@ rtl/fe/pnf_fe_chk.sv
 rtl/fe/pnf_stream_if_chk.sv
 rtl/sched/pnf_sched_chk.sv
 rtl/sched/pnf_sched_order_chk.sv
+rtl/sched/pnf_sched_progress_chk.sv
 rtl/dmover/pnf_dmover_chk.sv
 rtl/rrm/pnf_rrm_chk.sv
 rtl/cmpl/pnf_cmpl_chk.sv

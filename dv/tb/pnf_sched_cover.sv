@@ -3,6 +3,7 @@ module pnf_sched_cover
   import pnf_sched_pkg::*;
 #(
   parameter int unsigned NUM_CH = RING_NUM_CH,
+  parameter int unsigned NUM_TAGS = pnf_pkg::NUM_TAGS,
   localparam int unsigned NUM_LUNS = NUM_CH * LUNS_PER_CH
 ) (
   input logic clk,
@@ -275,7 +276,8 @@ module pnf_sched_cover
 endmodule
 
 bind pnf_sched pnf_sched_cover #(
-  .NUM_CH(NUM_CH)
+  .NUM_CH  (NUM_CH),
+  .NUM_TAGS(NUM_TAGS)
 ) u_cover (
   .clk                  (clk),
   .rst_n                (rst_n),

@@ -21,6 +21,7 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno
   "$root/rtl/sched/pnf_sched.sv" \
   "$root/rtl/sched/pnf_sched_chk.sv" \
   "$root/rtl/sched/pnf_sched_order_chk.sv" \
+  "$root/rtl/sched/pnf_sched_progress_chk.sv" \
   "$here/tb_sched.sv" > "$out/build.log" 2>&1 || { cat "$out/build.log"; echo "build failed"; exit 2; }
 
 tests="dr1_back_to_back dr1_retire_same_clock read_bypass no_bypass_same_block bypass_limit
