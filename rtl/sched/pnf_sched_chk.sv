@@ -43,6 +43,8 @@ module pnf_sched_chk
   input logic                         retire_valid,
   input logic [TAG_W-1:0]             retire_tag,
   input pnf_sched_lun_t [NUM_LUNS-1:0] lun_q,
+  input logic [NUM_LUNS-1:0]          restore_owe,
+  input logic [NUM_LUNS-1:0]          restore_ce,
   input logic [NUM_CH-1:0][BUFS_PER_CH-1:0] buf_busy_q,
   input logic [NUM_CH-1:0][1:0][TAG_W+1:0] bank_count_q,
   input logic [NUM_CH-1:0]            sched_cfg_sweep_busy
@@ -137,20 +139,31 @@ module pnf_sched_chk
                   sched_seq_op[c].pair_tag, glun);
   end
 
-  // suspend and resume act on the LUN's own parked op, unless it ended while they were queued
+  // Suspend and resume act on the LUN's own parked op, unless it ended while they were queued. A suspend
+  // committed as the first half of a pair ended names that half, while the park record has moved on to
+  // the second.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_park
     logic [GLUN_W-1:0] glun;
     assign glun = GLUN_W'(c * LUNS_PER_CH) + GLUN_W'(sched_seq_op[c].lun);
     assert property (@(posedge clk) disable iff (!rst_n)
       sched_seq_valid[c] && seq_sched_ready[c] && sched_seq_op[c].entry == EP_SUSPEND
       && lun_q[glun].park_valid
-      |-> lun_q[glun].park_tag == sched_seq_op[c].tag && lun_q[glun].park_state == PARK_SUSPENDING)
+      |-> (lun_q[glun].park_tag == sched_seq_op[c].tag || lun_q[glun].half_ended)
+          && lun_q[glun].park_state == PARK_SUSPENDING)
       else $error("suspend of tag %0d that is not the op of LUN %0d", sched_seq_op[c].tag, glun);
     assert property (@(posedge clk) disable iff (!rst_n)
       sched_seq_valid[c] && seq_sched_ready[c] && sched_seq_op[c].entry == EP_RESUME
       && lun_q[glun].park_valid
       |-> lun_q[glun].park_tag == sched_seq_op[c].tag && lun_q[glun].park_state == PARK_RESUMING)
       else $error("resume of tag %0d that is not parked on LUN %0d", sched_seq_op[c].tag, glun);
+  end
+
+  // a CE owes at most one restore, so a record is never overwritten and its bank count never leaks
+  for (genvar e = 0; e < NUM_LUNS / 2; e++) begin : g_restore
+    a_restore_single: assert property (@(posedge clk) disable iff (!rst_n)
+      restore_owe[2*e] || restore_owe[2*e+1]
+      |-> !restore_ce[2*e] && !(restore_owe[2*e] && restore_owe[2*e+1]))
+      else $error("second restore owed on CE %0d", e);
   end
 
   // only reads run beside a parked op
@@ -217,6 +230,8 @@ bind pnf_sched pnf_sched_chk #(
   .retire_valid              (retire_valid),
   .retire_tag                (retire_tag),
   .lun_q                     (lun_q),
+  .restore_owe               (restore_owe),
+  .restore_ce                (restore_ce),
   .buf_busy_q                (buf_busy_q),
   .bank_count_q              (bank_count_q),
   .sched_cfg_sweep_busy      (sched_cfg_sweep_busy)
