@@ -40,6 +40,7 @@ module pnf_sched_cover
   input logic             [NUM_TAGS-1:0][GLUN_W-1:0]  entry_lun,
   input logic             [NUM_TAGS-1:0][BLOCK_W-1:0] entry_block,
   input logic             [NUM_LUNS-1:0][3:0]         lun_has_work,
+  input logic             [NUM_LUNS-1:0]              restore_running,
 
   input pnf_sched_lun_t    [NUM_LUNS-1:0]   lun_q,
   input logic              [NUM_LUNS/2-1:0] recovery_q,
@@ -66,11 +67,6 @@ module pnf_sched_cover
 
   function automatic int unsigned glun_of(input int unsigned ch, input logic [CLUN_W-1:0] clun);
     return ch * LUNS_PER_CH + int'(clun);
-  endfunction
-
-  function automatic logic restore_running(input pnf_sched_lun_t lun);
-    return lun.restore_busy
-        || (lun.own_valid && lun.own_retried && lun.retry_restore && lun.seq_busy);
   endfunction
 
   // tags sent as halves of a pair, with their partner and their retry requests
@@ -169,7 +165,7 @@ module pnf_sched_cover
       base = glun_of(c, {fe_sched_entry.lun.ce, 1'b0});
       reset_in_restore = fe_sched_valid && (fe_sched_entry.lun.ch == CH_W'(c))
                        && (fe_sched_entry.opclass == CLS_RESET)
-                       && (restore_running(lun_q[base]) || restore_running(lun_q[base + 1]));
+                       && (restore_running[base] || restore_running[base + 1]);
     end
 
     // entries of the channel in the table when it goes offline
@@ -308,6 +304,7 @@ bind pnf_sched pnf_sched_cover #(
   .entry_lun            (entry_lun),
   .entry_block          (entry_block),
   .lun_has_work         (lun_has_work),
+  .restore_running      (restore_running),
   .lun_q                (lun_q),
   .recovery_q           (recovery_q),
   .recovery_lun_q       (recovery_lun_q),
