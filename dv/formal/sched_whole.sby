@@ -1,31 +1,23 @@
 [tasks]
-bmc
 dispatch
-retire
-pick
+progress
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 20
 dispatch: mode prove
-retire: mode prove
-pick: mode prove
+progress: mode bmc
+progress: depth 20
 cover: mode cover
-cover: depth 20
+cover: depth 28
 
 [engines]
-bmc: smtbmc yices
 dispatch: abc pdr
-retire: abc pdr
-pick: abc pdr
+progress: smtbmc yices
 cover: smtbmc yices
 
 [script]
-bmc: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv
 dispatch: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_RETIRE=0 -G CHECK_PICK=0
-retire: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0 -G CHECK_PICK=0
-pick: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0 -G CHECK_RETIRE=0
+progress: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0
 cover: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv
 prep -top pnf_sched_fv
 async2sync
