@@ -90,13 +90,17 @@ Features not built
    * - item
      - reason
    * - formal proof of dispatch and progress
-     - ``make formal`` proves the per-block order, the eligible counts and the
-       marks on the scheduler's command table, and the epoch commit on the
-       configuration bank (``doc/verification.rst``, "Formal proofs"). The
-       whole scheduler is too large to prove, so that a committed entry is
-       dispatched exactly once, that an eligible head is eventually picked,
-       and that every accepted entry retires within a bound are not proved.
-       They are checked in simulation only.
+     - ``make formal`` proves on the whole scheduler, at one channel with
+       four tags, that a command goes to the sequencer once and only after
+       its commit, with no bound. That a tag retires once and within five
+       clocks of its end, and the pick bound, are proved to a depth of 20
+       clocks only. abc pdr ran for 15 minutes on the pick bound (frame 19)
+       and for 7 minutes on the retire bound (frame 14) without a result, on
+       the scheduler before the owed restore became a record of its own.
+       The proof's environment sends no suspension, pair, retry step, die
+       reset or timeout, so those paths are checked in simulation only, by
+       ``pnf_sched_progress_chk``. That an eligible head is picked at all is
+       not proved.
    * - layout (``make pnr``)
      - Partly run. ``make pnr`` lists 14 units (``syn/pnr/units.txt``), of
        which only those in the layout results of
@@ -286,15 +290,11 @@ Weaknesses
        was not. The ring build's ``make synth`` figures include the first
        attempt's scheduler, while the stream build meets 3,125 ps by 13 ps
        with it (``make synth-stream``).
-   * - cover points without SVA
-     - Some rows of the test plan's cover points have no SVA cover point
-       (``doc/verification.rst``, "Cover points"): retries on both LUNs of a
-       CE, the retry of a read that suspended an erase, FFh with both LUNs
-       programming, the place of a die reset in a read, offline with exactly
-       40 commands queued, the failing half, retries and aborts of pairs,
-       pairing refused and the fair pick. Their tests print them as
-       ``COVER`` lines and check most of them themselves, but ``make
-       coverage`` does not. The stream build has no SVA cover point.
+   * - stream cover point of an abort with data owed
+     - No test of the stream build aborts a program, or takes its channel
+       offline, after the program's data request, so the cover point
+       ``abort_with_data_owed`` of ``pnf_stream_cover`` is never hit. It is
+       listed in ``dv/known_issues.txt`` as a known miss.
    * - what line coverage counts
      - Verilator puts line points only in procedural code of modules, so
        continuous assignments and the functions of packages (``pnf_pkg``,

@@ -676,12 +676,76 @@ SVA cover point                     hit when
 ``cq_full``                         wraps, or a completion waits on a full ring
 ==================================  ============================================================
 
-The rows of the test plan on retries of both LUNs of a CE, the retry of a
-read that suspended an erase, FFh with both LUNs programming, the place of a
-die reset in a read, offline with exactly 40 commands queued, the suspend
-latency, the failing half and the retries of a pair, the aborts of pairs,
-pairing refused, the pair throughput and the fair pick are printed by their
-tests but have no SVA cover point, so no report checks them.
+The rows of the test plan on recovery, die reset, offline, pairs and the fair
+pick have cover points of their own in ``pnf_sched_cover``, which is bound to
+``pnf_sched``, and one in ``pnf_core_cover``. Each is hit by the test that
+the test plan names for its row.
+
+==================================  ============================================================  ==============
+SVA cover point                     hit when                                                      test
+==================================  ============================================================  ==============
+``retry_both_luns``                 a retry request waits on one LUN while its CE mate holds the  ``recovery``
+                                    CE's recovery grant
+``retry_parked_erase``              a retry request waits on a LUN whose erase is parked          ``recovery``
+``reset_both_programming``          a die reset goes to the sequencer while both LUNs of its CE   ``die_reset``
+                                    run a program
+``reset_in_data_out``               a die reset stops a read or retry step after a slot of it     ``die_reset``
+                                    has landed and before its data-out ended
+``reset_between_steps``             a die reset waits while a read of its CE is between two       ``die_reset``
+                                    retry steps
+``reset_in_retry_step``             a die reset stops a retry step                                ``die_reset``
+``reset_in_restore``                a die reset descriptor is offered while a restore of its CE   ``die_reset``
+                                    runs
+``offline_40_queued``               a channel goes offline with 40 or more of its entries in the  ``abort``
+                                    command table
+``pair_erase_fail_half``,           one half of an erase or program pair ends with                ``pairs``
+``pair_program_fail_half``          ``ERASE_FAIL`` or ``PROGRAM_FAIL``
+``pair_read_fail_half``             the final record of one half of a read pair has failed slots  ``pairs``
+``pair_retry_both``                 both halves of one read pair have asked for a retry step      ``pairs``
+``pair_abort_staged``               a channel is aborted or taken offline with a program pair     ``pairs``
+                                    staged
+``pair_abort_running``              a channel is aborted while a pair runs on one of its LUNs     ``pairs``
+``no_pair_same_plane``              a flagged read, program or erase goes alone while a flagged   ``pairs``
+                                    head of the same LUN and class waits on the same plane
+``no_pair_flag_off``                a read, program or erase goes alone while a head of the same  ``pairs``
+                                    LUN and class waits on the other plane, with the flag on one
+                                    of the two only
+``no_pair_page``                    a flagged read or program goes alone while a flagged head of  ``pairs``
+                                    the other plane waits with another page
+``no_pair_not_head``                a flagged command goes alone while a flagged entry of the     ``pairs``
+                                    other plane and the same page waits behind an older entry
+``no_pair_mp_first_invalid``        a flagged command goes alone with a flagged partner waiting,  ``pairs``
+                                    in an epoch whose ``EP_MP_FIRST`` is invalid
+``fair_pick_passed_over``           a read goes to the sequencer while the read with tag 255      ``fair_pick``
+                                    waits as an eligible head of the same LUN
+==================================  ============================================================  ==============
+
+The suspend latency and the pair throughput rows are measurements that their
+tests print, and have no cover point.
+
+The stream build binds ``pnf_stream_cover`` to ``pnf_stream_top``. Its cover
+points see only the stream ports and ``rst_n``.
+
+==================================  ============================================================  ==================
+SVA cover point                     hit when                                                      test
+==================================  ============================================================  ==================
+``cmd_transfer``,                   a transfer on ``s_cmd``, ``s_wdata`` and ``m_rdata``, the     ``stream_main_path``
+``wdata_transfer``,                 metadata beat on ``s_wdata``, and a completion entry on
+``wdata_page_end``,                 ``m_cmpl``
+``rdata_transfer``,
+``cmpl_transfer``
+``data_request``                    a data request on ``m_cmpl``                                  ``stream_main_path``
+``slot_packet``,                    the last beat of a slot packet or of a metadata packet on     ``stream_main_path``
+``metadata_packet``                 ``m_rdata``
+``cmd_backpressure``,               ``tvalid`` high and ``tready`` low on that port               ``stream_reset``,
+``wdata_backpressure``,                                                                           ``stream_random``
+``rdata_backpressure``,
+``cmpl_backpressure``
+``stream_reset_in_traffic``         ``rst_n`` falls with commands accepted and not completed      ``stream_reset``
+``stream_first_clock_offer``        a descriptor or a page beat is offered in the first clock     ``stream_reset``
+                                    after reset
+``abort_with_data_owed``            a program that had a data request completes ``ABORTED``       none
+==================================  ============================================================  ==================
 
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with
 sixteen reads per LUN, so that each channel's window runs from its fourth to
@@ -958,34 +1022,41 @@ state after that clock as its initial state (``sim -w`` in the Yosys script)
 before the proof, so that flops which the small size never uses become constant
 and are removed.
 
-=======================  ============================  ============  ==================  =====  ======
-task                     design and size               engine        result              CPU s  wall s
-=======================  ============================  ============  ==================  =====  ======
-``sched_table prove``    ``pnf_sched_table``, one      smtbmc yices  unbounded,          117    284
-                         channel, tags 0 to 3, LUNs 0                k-induction, k = 3
-                         and 1, blocks 0 and 1
-``sched_table cover``    same                          smtbmc yices  every cover hit     26     55
-                                                                     within 12 clocks
-``cfg_epoch banks``      ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
-                         one CE                                      k-induction, k = 3
-``cfg_epoch transfers``  same                          abc pdr       unbounded           70     146
-``cfg_epoch cover``      same                          smtbmc yices  every cover hit     149    201
-                                                                     within 280 clocks
-=======================  ============================  ============  ==================  =====  ======
+=========================  ============================  ============  ==================  =====  ======
+task                       design and size               engine        result              CPU s  wall s
+=========================  ============================  ============  ==================  =====  ======
+``sched_table prove``      ``pnf_sched_table``, one      smtbmc yices  unbounded,          117    284
+                           channel, tags 0 to 3, LUNs 0                k-induction, k = 3
+                           and 1, blocks 0 and 1
+``sched_table cover``      same                          smtbmc yices  every cover hit     26     55
+                                                                       within 12 clocks
+``sched_whole dispatch``   ``pnf_sched``, one channel,   abc pdr       unbounded           236    364
+                           one CE, ``NUM_TAGS`` = 4,
+                           blocks 0 and 1
+``sched_whole progress``   same                          smtbmc yices  bounded, 20 clocks  105    164
+``sched_whole cover``      same                          smtbmc yices  every cover hit     163    243
+                                                                       within 26 clocks
+``cfg_epoch banks``        ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
+                           one CE                                      k-induction, k = 3
+``cfg_epoch transfers``    same                          abc pdr       unbounded           70     146
+``cfg_epoch cover``        same                          smtbmc yices  every cover hit     149    201
+                                                                       within 280 clocks
+=========================  ============================  ============  ==================  =====  ======
 
-The figures are from one ``make formal`` run with two tasks at a time on a
-machine loaded by other builds (9 minutes 55 seconds of wall-clock time for
-the whole target). Wall-clock times of the same tasks varied by more than a
+The figures of the ``sched_table`` and ``cfg_epoch`` tasks are from one
+``make formal`` run with two tasks at a time on a machine loaded by other
+builds (9 minutes 55 seconds of wall-clock time for the whole target). Those of
+the ``sched_whole`` tasks are from runs of their own, two at a time, on the
+same machine under a heavier load, and ``make formal`` has not been timed as a
+whole with them. Wall-clock times of the same tasks varied by more than a
 factor of two between runs.
 
 Scheduler table
 ~~~~~~~~~~~~~~~
 
 The per-block order lives in the command table, so the proof is made on
-``pnf_sched_table`` alone. The rest of ``pnf_sched`` is far too large to prove
-at its smallest size, which is two channels, because the table keeps all 256
-entries whatever the channel count. Tag inputs are folded onto tags 0 to 3, so
-the other 252 entries are never written. Arrival order comes from a model in
+``pnf_sched_table`` alone, at the full 256 entries. Tag inputs are folded onto
+tags 0 to 3, so the other 252 entries are never written. Arrival order comes from a model in
 the harness that keeps, for every tag in the table, the number of older
 entries of the same (LUN, block). The harness assumes what the rest of the
 scheduler does at the table's ports:
@@ -1017,14 +1088,91 @@ entry is in the table
 
 Further assertions in the harness tie the chain links (tail flag, successor
 pointer) to the model, which makes the properties inductive. The table proof
-does not cover the pick pipeline, the LUN state or the channels: that a
-committed entry is dispatched once, that a head is eventually picked, and that
-an op retires within a bound are not proved. The assumptions above are
+does not cover the pick pipeline, the LUN state or the channels, which the
+whole-scheduler proof below takes in. The assumptions above are
 checked in every simulation by ``pnf_sched_order_chk``, which is bound to
 ``pnf_sched`` (``a_enq_free``, ``a_retire_head``, ``a_dispatch_once``,
 ``a_take_commit``, ``a_take_only_commit``, ``a_pair_partner``,
 ``a_run_staged``), and the
 ``sched`` suite's own record of arrival order checks every dispatch.
+
+Whole scheduler
+~~~~~~~~~~~~~~~
+
+``pnf_sched_fv`` proves the whole ``pnf_sched`` at one channel of one CE
+(LUNs 0 and 1) with ``NUM_TAGS`` = 4, so the command table has four entries.
+Blocks are 0 and 1. The payload and partner memories are replaced by the
+free-read model, so pages, t and the feature fields take any value. The
+harness keeps its own record of every tag (in the scheduler or not, class,
+LUN, entry point sent, final record owed, buffer) and of each buffer (staged
+notice owed, release owed), and it builds the sequencer events and the final
+records from that record, so an event always names an op that the sequencer
+holds. The environment is restricted to the scheduler's normal operation:
+
+* a tag enters only when the harness has nothing of it outstanding: it is not
+  in the scheduler, has no op in the sequencer and no final record owed;
+* descriptors are reads, programs, erases, read IDs, read statuses and set
+  features; die-reset descriptors are not offered;
+* the sequencer has finished its initialization and takes ops freely; it sends
+  an event only for a command that it holds, with that command's tag, LUN and
+  entry point, ``EVT_DOUT_DONE`` for a read and ``EVT_DONE`` with a free status
+  for every other command; no timeout, reset abort, suspend or resume event is
+  sent;
+* the data mover takes assigns freely, sends a staged notice (with a free
+  host-error flag) only for a buffer assigned to a program that has had none,
+  and releases a buffer only after the data-out of the read assigned to it;
+* the recovery manager sends no retry request and one final record for each
+  read after the read's dispatch, before or after its data-out ends;
+* ``EP_SUSPEND`` and ``EP_MP_FIRST`` are invalid in both banks, so nothing is
+  suspended and nothing pairs;
+* the epoch, the validity and scope of every other entry point, the LUN limits,
+  abort, offline and the completion unit's ready are free in every clock.
+
+Suspension, pairs, read recovery, die resets, busy timeouts and failed LUNs are
+therefore outside the proof.
+
+=====================================================  ==================================
+property                                               twin in
+                                                       ``pnf_sched_progress_chk``
+=====================================================  ==================================
+a command (read, program, erase, read ID, status,      ``a_command_once``
+feature or die reset) goes to the sequencer only
+after its commit, which is a pick committed to run
+or a staged program's dispatch, and only once
+an entry committed to run has gone to the sequencer    ``a_committed_sent``
+before it retires
+a tag retires only while it is in the scheduler, so    ``a_retire_once``
+never twice
+a tag retires within 5 clocks (``NUM_CH`` + 4) after   ``a_retire_soon``
+its end, which is its terminal event, or for a read
+both its final record and the end of its last read
+op in the sequencer
+an unmarked queued head is passed over by at most 3    ``a_pick_bound``
+commits (``NUM_TAGS`` - 1) of other entries of its
+LUN and group while it stays one
+=====================================================  ==================================
+
+The task ``dispatch`` proves the first two properties with no bound. The task
+``progress`` checks the other three to a depth of 20 clocks. The first read
+reaches the sequencer at clock 9 and the first program at clock 13. abc pdr,
+run on these two properties before the owed restore became a record of its
+own, ran for 7 minutes (retire bound, frame 14) and 15 minutes (pick bound,
+frame 19) without a result. The cover task reaches a read and a program
+in the sequencer, the sweep of a marked entry, and a head passed over by
+exactly three commits (at clock 26), so the pick bound is reached.
+
+The last property is the pick bound of the specification at the small size.
+It counts the picks that another entry takes, so it holds however many picks
+of the head's own LUN are cancelled or dropped. That the head is picked at all
+depends on its LUN being free and its channel taking a pick, which is a
+liveness property and is not proved.
+
+``pnf_sched_progress_chk`` is bound to ``pnf_sched`` in every build and in the
+``sched`` suite's bench. It keeps the same record for all 256 tags and takes
+every event of the sequencers and the recovery manager, including retry steps,
+restores, stopped reads and pairs. A read's end there waits for each of its
+read ops in the sequencer (the read, every retry step and restore, and the
+other half of a pair) and for each retry request not yet sent.
 
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~

@@ -62,7 +62,7 @@ ports.
 | `make synth-stream` | the same for the stream build, every unit at the stream top's parameters |
 | `make coverage` | builds and runs every suite (or `SUITES=...`) with Verilator line and user coverage and reports the line and branch coverage of the RTL per unit and in total, with the SVA cover points of the top-level tests |
 | `make coverage-report` | the same report on the coverage files of the last run (`make test COVERAGE=1`) |
-| `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the configuration epochs) and fails on any task that does not end PASS |
+| `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the whole scheduler at one channel, the configuration epochs) and fails on any task that does not end PASS |
 | `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one), whole under 40,000 cells, at reduced sizes (`pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs) or as parts (`pnf_sched`, `pnf_bch_dec`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack are non-negative at the slow and fast corners |
 | `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then runs `smoke` with the units of `GLS_TOP_UNITS` as netlists, outside CI |
 | `make planted` | applies each deliberate test bug of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
@@ -167,13 +167,15 @@ against its configuration bank only from its dispatch.
 | decoder against galois, 0 to t+8 errors | same correction or failure | every case of t = 8, 40, 72 (all t with `long`) | `bch_dec` suite |
 | encoder against galois | same parity | every t | `bch_enc` suite |
 | per-block order, table contents and eligible counts of the scheduler's command table, one channel, four tags, two LUNs, two blocks | proved at a small size | unbounded, k-induction (k = 3) | `make formal` (`sched_table prove`) |
+| whole scheduler, one channel, one CE, four tags, no suspension, pairs, recovery or resets: a command goes to the sequencer once and only after its commit | proved at a small size | unbounded, abc pdr | `make formal` (`sched_whole dispatch`) |
+| same size: a tag retires once and within 5 clocks of its end, and an eligible head is passed over by at most 3 commits of other tags | proved at a small size | bounded, 20 clocks | `make formal` (`sched_whole progress`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
 | layout at 320 MHz, slow and fast corners, `pnf_sched_lun` and `pnf_sched_event` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +770 and +758 ps (slow), hold +3.2 and +6.9 ps (slow); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
 | scheduler pick order | no tag passes a waiting entry twice | 1,745,532 states, no error | `make model` (`pipe` model) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 29 of the 29 run in CI killed, none waived; the five of the `sched` suite are not run while that suite has listed failures (all 34 were killed before the scheduler's order checker was bound) | `make mutants` |
-| RTL line and branch coverage, every suite | 90% of lines and branches | 99.4% of lines, 98.3% of branches, every SVA cover point hit | `make coverage` |
+| RTL line and branch coverage, every suite | 90% of lines and branches | 99.4% of lines, 98.3% of branches, every SVA cover point hit; the scheduler's and the stream build's cover points were added later and checked on their own tests only | `make coverage` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build | 0 ps or more | -918 ps inside `pnf_sched` (event register, LUN flags, commit, table LUN counters); +1,081 ps worst outside the scheduler | `make synth` |
 | setup slack, scheduler after its second attempt | 0 ps or more | -831 ps between flops | `syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched` |
 | hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
