@@ -294,7 +294,8 @@ Weaknesses
      - No test of the stream build aborts a program, or takes its channel
        offline, after the program's data request, so the cover point
        ``abort_with_data_owed`` of ``pnf_stream_cover`` is never hit. It is
-       listed in ``dv/known_issues.txt`` as a known miss.
+       listed in ``dv/known_issues.txt`` as
+       ``coverage:cover_abort_with_data_owed``.
    * - what line coverage counts
      - Verilator puts line points only in procedural code of modules, so
        continuous assignments and the functions of packages (``pnf_pkg``,
