@@ -290,12 +290,15 @@ Weaknesses
        was not. The ring build's ``make synth`` figures include the first
        attempt's scheduler, while the stream build meets 3,125 ps by 13 ps
        with it (``make synth-stream``).
-   * - stream cover point of an abort with data owed
+   * - stream cover points never hit
      - No test of the stream build aborts a program, or takes its channel
        offline, after the program's data request, so the cover point
-       ``abort_with_data_owed`` of ``pnf_stream_cover`` is never hit. It is
-       listed in ``dv/known_issues.txt`` as
-       ``coverage:cover_abort_with_data_owed``.
+       ``abort_with_data_owed`` of ``pnf_stream_cover`` is never hit. The
+       drivers of ``stream_reset`` see ``rst_n`` high one clock before they
+       raise ``tvalid``, so the descriptor and page beat meant for the first
+       clock after reset come in the second, and ``stream_first_clock_offer``
+       is never hit. Both are listed in ``dv/known_issues.txt`` as known
+       misses.
    * - what line coverage counts
      - Verilator puts line points only in procedural code of modules, so
        continuous assignments and the functions of packages (``pnf_pkg``,

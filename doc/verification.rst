@@ -724,7 +724,8 @@ The suspend latency and the pair throughput rows are measurements that their
 tests print, and have no cover point.
 
 The stream build binds ``pnf_stream_cover`` to ``pnf_stream_top``. Its cover
-points see only the stream ports and ``rst_n``.
+points see only the stream ports and ``rst_n``. Two of them are not hit by any
+test and are listed in ``dv/known_issues.txt``.
 
 ==================================  ============================================================  ==================
 SVA cover point                     hit when                                                      test
@@ -737,12 +738,12 @@ SVA cover point                     hit when                                    
 ``data_request``                    a data request on ``m_cmpl``                                  ``stream_main_path``
 ``slot_packet``,                    the last beat of a slot packet or of a metadata packet on     ``stream_main_path``
 ``metadata_packet``                 ``m_rdata``
-``cmd_backpressure``,               ``tvalid`` high and ``tready`` low on that port               ``stream_reset``,
-``wdata_backpressure``,                                                                           ``stream_random``
+``wdata_backpressure``,             ``tvalid`` high and ``tready`` low on that port               ``stream_main_path``
 ``rdata_backpressure``,
 ``cmpl_backpressure``
+``cmd_backpressure``                ``s_cmd_tvalid`` high and ``s_cmd_tready`` low                ``stream_reset``
 ``stream_reset_in_traffic``         ``rst_n`` falls with commands accepted and not completed      ``stream_reset``
-``stream_first_clock_offer``        a descriptor or a page beat is offered in the first clock     ``stream_reset``
+``stream_first_clock_offer``        a descriptor or a page beat is offered in the first clock     none
                                     after reset
 ``abort_with_data_owed``            a program that had a data request completes ``ABORTED``       none
 ==================================  ============================================================  ==================
