@@ -678,8 +678,10 @@ SVA cover point                     hit when
 
 The rows of the test plan on recovery, die reset, offline, pairs and the fair
 pick have cover points of their own in ``pnf_sched_cover``, which is bound to
-``pnf_sched``, and one in ``pnf_core_cover``. Each is hit by the test that
-the test plan names for its row.
+``pnf_sched``, and one in ``pnf_core_cover``. Each was hit by the test named
+below, run alone with coverage, on the scheduler before the owed restore became
+a record of its own. ``reset_in_restore`` was then rewritten to take the
+restore from that record and has not run since.
 
 ==================================  ============================================================  ==============
 SVA cover point                     hit when                                                      test
@@ -1173,7 +1175,10 @@ liveness property and is not proved.
 every event of the sequencers and the recovery manager, including retry steps,
 restores, stopped reads and pairs. A read's end there waits for each of its
 read ops in the sequencer (the read, every retry step and restore, and the
-other half of a pair) and for each retry request not yet sent.
+other half of a pair) and for each retry request not yet sent. It passed every
+test of the ``sched`` suite and the ``stream_main_path``, ``stream_reset`` and
+``stream_random`` runs of the stream build. The ring build's top-level tests
+have not run with it.
 
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~
