@@ -40,7 +40,7 @@ module pnf_sched_chan
   output logic [LUNS_PER_CH-1:0]           restore_ce,
   output logic [LUNS_PER_CH-1:0]           restore_running,
 
-  // pick commit on this channel, and a pick of it in the last stage
+  // commit write on this channel, and a pick of it between its copy and its write
   input  logic              commit_here,
   input  logic              pick_here,
   // the class is already in the op
@@ -108,8 +108,8 @@ module pnf_sched_chan
   logic [CLUN_W-1:0]      want_index;
   logic                   open;
 
-  // the op register is left to P3 whenever it holds a pick of this channel, committed or not,
-  // so that no direct load waits on the commit decision
+  // the op register is left to the pick pipeline from the copy stage of a pick of this channel until its
+  // write, committed or not, so that no direct load waits on the commit decision
   assign open = seq_sched_init_done & ~busy & ~pick_here;
 
   always_comb begin
@@ -140,13 +140,18 @@ module pnf_sched_chan
 
   for (genvar e = 0; e < CES; e++) begin : g_restore
     pnf_sched_restore_t restore_d;
+    // only the busy, park, failed and read fields of the LUNs are read
+    /* verilator lint_off UNUSEDSIGNAL */
     pnf_sched_lun_t     owner;
     pnf_sched_lun_t     mate;
+    pnf_sched_lun_t     source;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic               owe_lun;
     logic               owner_busy;
     logic               mate_busy;
 
     assign owe_lun = restore_owe[2*e+1];
+    assign source = lun_state[2*e+int'(owe_lun)];
     assign owner = lun_state[2*e+int'(restore_q[e].lun)];
     assign mate = lun_state[2*e+int'(!restore_q[e].lun)];
     assign owner_busy = owner.seq_busy || (owner.park_valid && (owner.park_state != PARK_PARKED));
@@ -168,8 +173,6 @@ module pnf_sched_chan
 
     // the restore runs on the read's epoch and holds both LUNs when either retry entry has target scope
     always_comb begin
-      pnf_sched_lun_t source;
-      source = lun_state[2*e+int'(owe_lun)];
       restore_d = restore_q[e];
       restore_release[e] = 1'b0;
       if (restore_owed[e]) begin
@@ -218,8 +221,8 @@ module pnf_sched_chan
   // only the fields of the chosen op are read
   /* verilator lint_off UNUSEDSIGNAL */
   pnf_sched_lun_t direct_lun;
-  /* verilator lint_on UNUSEDSIGNAL */
   pnf_sched_restore_t direct_restore;
+  /* verilator lint_on UNUSEDSIGNAL */
   pnf_seq_op_t    direct_op;
   pnf_seq_op_t    staged_op;
   pnf_seq_op_t    suspend_op;

@@ -40,6 +40,9 @@ module pnf_sched_chk
   input pnf_sched_phase_e [NUM_TAGS-1:0]  entry_phase,
   input logic                         set_valid,
   input logic [TAG_W-1:0]             set_tag,
+  input logic                         take_valid,
+  input logic [GLUN_W-1:0]            take_lun,
+  input pnf_sched_group_e             take_group,
   input logic                         retire_valid,
   input logic [TAG_W-1:0]             retire_tag,
   input pnf_sched_lun_t [NUM_LUNS-1:0] lun_q,
@@ -111,6 +114,42 @@ module pnf_sched_chk
     end
   end
 
+  // Wait bound: a head that stays eligible is passed over by at most 255 commits of other tags of its
+  // LUN and rotated group. Cancelled picks commit nothing and are not counted. A commit that lands
+  // within three clocks of the head becoming eligible was picked before it and is not counted either.
+  localparam int unsigned WAIT_BOUND = 255;
+
+  for (genvar i = 0; i < NUM_TAGS; i++) begin : g_wait
+    logic       waiting;
+    logic [1:0] age_q;
+    logic [8:0] passed_q;
+
+    assign waiting = entry_valid[i] && entry_head[i] && !entry_marked[i] && (entry_phase[i] == PH_QUEUED)
+                   && (group_of(entry_class[i]) != GRP_RESET);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q <= '0;
+        passed_q <= '0;
+      end else if (!waiting) begin
+        age_q <= '0;
+        passed_q <= '0;
+      end else begin
+        if (age_q != 2'd3) begin
+          age_q <= age_q + 2'd1;
+        end
+        if (take_valid && (take_lun == entry_lun[i]) && (take_group == group_of(entry_class[i]))
+            && (set_tag != TAG_W'(i)) && (age_q == 2'd3) && (passed_q != '1)) begin
+          passed_q <= passed_q + 9'd1;
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      passed_q <= 9'(WAIT_BOUND))
+      else $error("head %0d passed over by more than %0d commits", i, WAIT_BOUND);
+  end
+
   // no array op to a LUN that is held
   for (genvar c = 0; c < NUM_CH; c++) begin : g_busy
     logic [GLUN_W-1:0] glun;
@@ -137,6 +176,45 @@ module pnf_sched_chk
                   && lun_q[glun].own_pair_buf == sched_seq_op[c].pair_buf_id)))
       else $error("pair op of tags %0d and %0d does not match LUN %0d", sched_seq_op[c].tag,
                   sched_seq_op[c].pair_tag, glun);
+  end
+
+  // a read or program reaches the sequencer only after the data mover has taken its buffer assignment
+  logic [NUM_CH-1:0][BUFS_PER_CH-1:0]            assigned_q;
+  logic [NUM_CH-1:0][BUFS_PER_CH-1:0][TAG_W-1:0] assigned_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assigned_q <= '0;
+      assigned_tag_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (sched_seq_valid[c] && seq_sched_ready[c] && (sched_seq_op[c].entry inside {EP_READ, EP_PROGRAM})) begin
+          assigned_q[c][sched_seq_op[c].buf_id] <= 1'b0;
+          if (sched_seq_op[c].pair_valid) begin
+            assigned_q[c][sched_seq_op[c].pair_buf_id] <= 1'b0;
+          end
+        end
+      end
+      if (sched_dmover_assign_valid && dmover_sched_assign_ready) begin
+        assigned_q[sched_dmover_assign.ch][sched_dmover_assign.buf_id] <= 1'b1;
+        assigned_tag_q[sched_dmover_assign.ch][sched_dmover_assign.buf_id] <= sched_dmover_assign.tag;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_assign_order
+    logic own_assigned;
+    logic pair_assigned;
+
+    assign own_assigned = assigned_q[c][sched_seq_op[c].buf_id]
+                        && (assigned_tag_q[c][sched_seq_op[c].buf_id] == sched_seq_op[c].tag);
+    assign pair_assigned = assigned_q[c][sched_seq_op[c].pair_buf_id]
+                         && (assigned_tag_q[c][sched_seq_op[c].pair_buf_id] == sched_seq_op[c].pair_tag);
+
+    a_assign_before_op: assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid[c] && seq_sched_ready[c] && (sched_seq_op[c].entry inside {EP_READ, EP_PROGRAM})
+      |-> own_assigned && (!sched_seq_op[c].pair_valid || pair_assigned))
+      else $error("op of tag %0d reached the sequencer before its buffer assignment", sched_seq_op[c].tag);
   end
 
   // Suspend and resume act on the LUN's own parked op, unless it ended while they were queued. A suspend
@@ -227,6 +305,9 @@ bind pnf_sched pnf_sched_chk #(
   .entry_phase               (entry_phase),
   .set_valid                 (set_valid),
   .set_tag                   (set_tag),
+  .take_valid                (take_valid),
+  .take_lun                  (take_lun),
+  .take_group                (take_group),
   .retire_valid              (retire_valid),
   .retire_tag                (retire_tag),
   .lun_q                     (lun_q),
