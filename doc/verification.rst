@@ -679,9 +679,10 @@ SVA cover point                     hit when
 The rows of the test plan on recovery, die reset, offline, pairs and the fair
 pick have cover points of their own in ``pnf_sched_cover``, which is bound to
 ``pnf_sched``, and one in ``pnf_core_cover``. Each was hit by the test named
-below, run alone with coverage, on the scheduler before the owed restore became
-a record of its own. ``reset_in_restore`` was then rewritten to take the
-restore from that record and has not run since.
+below, run alone with coverage: ``recovery``, ``die_reset`` and ``abort`` on
+the scheduler with its owed restore record, ``pairs`` and ``fair_pick`` on the
+scheduler before that record. None of them has run on the scheduler whose
+commit is split over two clocks.
 
 ==================================  ============================================================  ==============
 SVA cover point                     hit when                                                      test
@@ -1049,12 +1050,12 @@ task                       design and size               engine        result   
                            and 1, blocks 0 and 1
 ``sched_table cover``      same                          smtbmc yices  every cover hit     26     55
                                                                        within 12 clocks
-``sched_whole dispatch``   ``pnf_sched``, one channel,   abc pdr       unbounded           236    364
+``sched_whole dispatch``   ``pnf_sched``, one channel,   abc pdr       unbounded           246    321
                            one CE, ``NUM_TAGS`` = 4,
                            blocks 0 and 1
-``sched_whole progress``   same                          smtbmc yices  bounded, 20 clocks  105    164
-``sched_whole cover``      same                          smtbmc yices  every cover hit     163    243
-                                                                       within 26 clocks
+``sched_whole progress``   same                          smtbmc yices  bounded, 20 clocks  42     71
+``sched_whole cover``      same                          smtbmc yices  every cover hit     165    260
+                                                                       within 29 clocks
 ``cfg_epoch banks``        ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
                            one CE                                      k-induction, k = 3
 ``cfg_epoch transfers``    same                          abc pdr       unbounded           70     146
@@ -1173,12 +1174,12 @@ LUN and group while it stays one
 
 The task ``dispatch`` proves the first two properties with no bound. The task
 ``progress`` checks the other three to a depth of 20 clocks. The first read
-reaches the sequencer at clock 9 and the first program at clock 13. abc pdr,
+reaches the sequencer at clock 10 and the first program at clock 14. abc pdr,
 run on these two properties before the owed restore became a record of its
 own, ran for 7 minutes (retire bound, frame 14) and 15 minutes (pick bound,
 frame 19) without a result. The cover task reaches a read and a program
 in the sequencer, the sweep of a marked entry, and a head passed over by
-exactly three commits (at clock 26), so the pick bound is reached.
+exactly three commits (at clock 29), so the pick bound is reached.
 
 The last property is the pick bound of the specification at the small size.
 It counts the picks that another entry takes, so it holds however many picks
@@ -1192,9 +1193,11 @@ every event of the sequencers and the recovery manager, including retry steps,
 restores, stopped reads and pairs. A read's end there waits for each of its
 read ops in the sequencer (the read, every retry step and restore, and the
 other half of a pair) and for each retry request not yet sent. It passed every
-test of the ``sched`` suite and the ``stream_main_path``, ``stream_reset`` and
-``stream_random`` runs of the stream build. The ring build's top-level tests
-have not run with it.
+test of the ``sched`` suite, the ``stream_main_path``, ``stream_reset`` and
+``stream_random`` runs of the stream build and the ``smoke``, ``abort``,
+``recovery`` and ``die_reset`` runs of the ring build, all on the scheduler
+before its commit was split over two clocks. The other top-level tests have not
+run with it.
 
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~

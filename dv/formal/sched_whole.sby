@@ -8,7 +8,7 @@ dispatch: mode prove
 progress: mode bmc
 progress: depth 20
 cover: mode cover
-cover: depth 28
+cover: depth 34
 
 [engines]
 dispatch: abc pdr
