@@ -679,10 +679,8 @@ SVA cover point                     hit when
 The rows of the test plan on recovery, die reset, offline, pairs and the fair
 pick have cover points of their own in ``pnf_sched_cover``, which is bound to
 ``pnf_sched``, and one in ``pnf_core_cover``. Each was hit by the test named
-below, run alone with coverage: ``recovery``, ``die_reset`` and ``abort`` on
-the scheduler with its owed restore record, ``pairs`` and ``fair_pick`` on the
-scheduler before that record. None of them has run on the scheduler whose
-commit is split over two clocks.
+below, run alone with coverage on the scheduler with its owed restore record.
+None of them has run on the scheduler whose commit is split over two clocks.
 
 ==================================  ============================================================  ==============
 SVA cover point                     hit when                                                      test
@@ -1195,8 +1193,8 @@ read ops in the sequencer (the read, every retry step and restore, and the
 other half of a pair) and for each retry request not yet sent. It passed every
 test of the ``sched`` suite, the ``stream_main_path``, ``stream_reset`` and
 ``stream_random`` runs of the stream build and the ``smoke``, ``abort``,
-``recovery`` and ``die_reset`` runs of the ring build, all on the scheduler
-before its commit was split over two clocks. The other top-level tests have not
+``recovery``, ``die_reset``, ``pairs`` and ``fair_pick`` runs of the ring
+build, all on the scheduler before its commit was split over two clocks. The other top-level tests have not
 run with it.
 
 Configuration epochs
