@@ -1191,12 +1191,11 @@ every event of the sequencers and the recovery manager, including retry steps,
 restores, stopped reads and pairs. A read's end there waits for each of its
 read ops in the sequencer (the read, every retry step and restore, and the
 other half of a pair) and for each retry request not yet sent. It passed all
-65 runs of the ``sched`` suite on the scheduler with its two-clock commit, and
-the ``stream_main_path``, ``stream_reset`` and
-``stream_random`` runs of the stream build and the ``smoke``, ``abort``,
-``recovery``, ``die_reset``, ``pairs`` and ``fair_pick`` runs of the ring
-build, all on the scheduler before its commit was split over two clocks. The other top-level tests have not
-run with it.
+65 runs of the ``sched`` suite on the scheduler with its two-clock commit. On
+the scheduler before that change it passed the ``stream_main_path``,
+``stream_reset`` and ``stream_random`` runs of the stream build and the
+``smoke``, ``abort``, ``recovery``, ``die_reset``, ``pairs`` and ``fair_pick``
+runs of the ring build. The other top-level tests have not run with it.
 
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~
