@@ -35,6 +35,10 @@ suite=(
   "status 11 150000"
   "pairs 12 600000"
   "pair_faults 14 900000"
+  "owed_restore 15 400000"
+  "restore_intake 16 300000"
+  "closure_picks 17 600000"
+  "closure_epochs 18 600000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

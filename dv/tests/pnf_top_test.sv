@@ -31,6 +31,10 @@ module pnf_top_test;
 `include "test_status.svh"
 `include "test_pairs.svh"
 `include "test_pair_faults.svh"
+`include "test_owed_restore.svh"
+`include "test_restore_intake.svh"
+`include "test_closure_picks.svh"
+`include "test_closure_epochs.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -76,6 +80,10 @@ module pnf_top_test;
         "pairs": test_pairs();
         "pairs_throughput": test_pairs_throughput();
         "pair_faults": test_pair_faults();
+        "owed_restore": test_owed_restore();
+        "restore_intake": test_restore_intake();
+        "closure_picks": test_closure_picks();
+        "closure_epochs": test_closure_epochs();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end

@@ -533,6 +533,70 @@
     hit("pair_faults_sweep");
   endtask
 
+  // a read of the lun meets a program pair
+
+  // A program pair holds both buffers of its channel until its status has been read, so a read of
+  // its lun is never given a suspend and goes to the array only after the pair's two status reads.
+  // The read's doorbell is rung mid-tPROG and around the end of the pair's busy time.
+  static task pair_faults_program_pair_read(int unsigned ch, int unsigned ce, int unsigned lun);
+    int offsets [4] = '{-4000, -100, 0, 40};
+    pnf_nand_lun die = tb_top.targets[ch][ce].lun[lun];
+    load_suspend_programs(ch);
+    channel_epoch[ch] = (channel_epoch[ch] + 1) % 256;
+    ref_model.read_bank[ch] = channel_epoch[ch] % 2;
+    set_lun_limits(ch, ce, lun, 3, 1);
+    program_page(ch, ce, lun, 10, 0, 9);
+    foreach (offsets[k]) begin
+      pnf_expect ea;
+      pnf_expect eb;
+      pnf_expect e;
+      lun_watch w;
+      string seen[$];
+      longint unsigned end_at;
+      int unsigned suspends;
+      int from = pairs_logs[ch].cycles.size();
+      int pair_end;
+      int read_at;
+      int status_a;
+      int status_b;
+      string what = $sformatf("ch %0d read %0d clocks from the end of a program pair", ch, offsets[k]);
+
+      pair_faults_start(pairs_desc(OPC_PROGRAM, ch, ce, lun, 44 + 2 * k, 3), pairs_desc(OPC_PROGRAM, ch, ce, lun,
+                        45 + 2 * k, 3), ea, eb, what, 4000);
+      end_at = die.busy_until;
+      suspends = die.suspend_commands;
+      start_watch(ch, ce, lun, w);
+      while (longint'(model_now(ch)) < longint'(end_at) + offsets[k]) clocks(1);
+      submit(make_desc(OPC_READ, ch, ce, lun, 10, 0, 9), e);
+      wait_done(e, 200_000);
+      wait_done(ea, 200_000);
+      wait_done(eb, 200_000);
+      w.stop = 1'b1;
+
+      check(ea.got_status == ST_SUCCESS && eb.got_status == ST_SUCCESS,
+            $sformatf("%s: halves completed %s and %s", what, status_name(ea.got_status), status_name(eb.got_status)));
+      check(die.suspend_commands == suspends && w.suspensions == 0,
+            $sformatf("%s: %0d suspend commands and %0d suspensions, expected none", what,
+                      die.suspend_commands - suspends, w.suspensions));
+      for (int plane = 0; plane < 2; plane++) begin
+        check(tb_top.targets[ch][ce].page_written(lun, row_of(lun, 44 + 2 * k + plane, 3)),
+              $sformatf("%s: block %0d page 3 not written", what, 44 + 2 * k + plane));
+      end
+
+      // the pair's array cycles, both status reads, then the read's 00h
+      pairs_tokens(ch, ce, from, seen);
+      pair_end = pair_faults_array_op(ea, eb, seen);
+      read_at = pair_faults_token(seen, pair_end, "C00");
+      status_a = pair_faults_status(seen, pair_end, row_of(lun, 44 + 2 * k, 3));
+      status_b = pair_faults_status(seen, pair_end, row_of(lun, 45 + 2 * k, 3));
+      check(pair_end >= 0 && read_at >= 0 && status_a >= 0 && status_b >= 0 && status_a < read_at && status_b < read_at,
+            $sformatf("%s: expected the pair, a status read of each plane and then the read's 00h, bus shows: %s", what,
+                      pairs_text(seen, pair_end < 12 ? 0 : pair_end - 12, 60)));
+    end
+    hit("pair_faults_program_pair_read");
+    tb_top.phy_times[ch].t_prog = 6000;
+  endtask
+
   static task pair_faults_channel(int unsigned ch, int unsigned rounds, int first_offset, int step);
     int unsigned ce = 1;
     int unsigned lun = ch % 2;
@@ -547,6 +611,7 @@
       4: pair_faults_reset(ch, ce, lun, OPC_PROGRAM);
       5: pair_faults_reset(ch, ce, lun, OPC_ERASE);
       6: pair_faults_reset_in_retry(ch, ce, lun);
+      7: pair_faults_program_pair_read(ch, ce, lun);
       default: ;
     endcase
     if (rounds != 0) pair_faults_sweep(ch, rounds, first_offset, step);
