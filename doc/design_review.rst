@@ -4,7 +4,8 @@ Design review
 The architecture was given, with the requirements, to reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second reading of the plan against the requirements
-added the cases R-1 to R-6. Each row gives the case, its severity, the fix that
+added the cases R-1 to R-6, and a review of the revisions made for timing
+closure added CR-1 to CR-5. Each row gives the case, its severity, the fix that
 is now part of the design, and the test or run that covers it. A test named
 here exists in the suite. Where no test exists yet, the row says so.
 
@@ -147,3 +148,61 @@ here exists in the suite. Where no test exists yet, the row says so.
        passes it with the operation. The sequencer never reads the channel's
        current epoch.
      - ``sched`` suite: ``r6_epoch_scope``, ``epoch_latched``
+   * - CR-1
+     - The scheduler's state for a LUN is written one clock after the commit
+       that changes it. An erase of LUN 6 commits at clock N, and at N + 1 a
+       target-scope READ_ID of LUN 7 copies LUN 6 as idle and commits at
+       N + 2, so 90h reaches an erasing LUN. Two reads copied around one
+       commit can likewise take the same last buffer of a channel.
+     - high
+     - A commit marks its LUN, its CE mate and its channel as changed from
+       its own clock until its deferred write has landed, and a pick copied
+       in that time is cancelled and picked again.
+     - ``top`` suite, ``closure_picks`` (an erase and a READ_ID of its CE
+       mate under one doorbell in both orders, two reads of other CEs for
+       the last buffer, with the NAND model's busy-LUN check)
+   * - CR-2
+     - A suspend commits at clock N and the erase's terminal event arrives at
+       N + 1. The deferred write computed at N overwrites the event, so the
+       LUN stays suspending, the read never completes and its buffer is
+       never freed.
+     - high
+     - Deferred updates are merged with the events of their clock in the one
+       process that owns each register. A suspend that reaches the sequencer
+       after its operation's last status read sends no bus cycle and reports
+       the operation finished.
+     - ``sched`` suite, ``suspend_meets_end``; ``seq`` suite; ``top`` suite,
+       ``pair_faults`` (reads swept around the terminal events of erase
+       pairs, and a read against a program pair)
+   * - CR-3
+     - With the table update a clock late, the offline sweep selects the same
+       entry twice, or aborts an entry whose take is still pending while its
+       read runs, so a tag completes twice.
+     - high
+     - An entry in the retire register or with a pending take counts as in
+       flight, and neither the sweep nor the channel mark selects it.
+     - ``top`` suite, ``closure_picks`` (a channel taken offline three times
+       with forty commands queued while picks commit, every tag once and no
+       array command for an aborted one), ``abort``
+   * - CR-4
+     - A restore that holds the whole CE after a LUN-scope retry loop keeps
+       the CE mate's confirming status read and 00h waiting for the
+       restore's feature busy time, past the 600-clock suspend limit.
+     - medium
+     - The restore holds only the LUNs that its loop's feature write held.
+       A CE mate inside a suspension finishes that step before a
+       target-scope restore starts.
+     - ``top`` suite, ``closure_epochs`` (suspend of the CE mate's erase
+       beside a LUN-scope restore, five rounds)
+   * - CR-5
+     - The pick checks scope and validity in one epoch while the sequencer,
+       which takes the epoch at its first fetch, runs another. A target-scope
+       EFh then reaches a busy CE mate, or a suspend runs with a bank that
+       has no suspend entry.
+     - medium
+     - The operation carries the epoch that the pick checked and is counted
+       on that bank from its commit. Suspend and resume are checked against
+       the running operation's own epoch.
+     - ``top`` suite, ``closure_epochs`` (commits 0 to 440 clocks after a
+       doorbell, with banks that differ in suspend entries, ``EP_READ``
+       scope and feature program)

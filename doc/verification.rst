@@ -551,7 +551,13 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        second retry read: the first half completes ABORTED_BY_RESET, the
        second SUCCESS with two steps, entry 0 is the first offset written
        after the FFh and comes before the next array read, and the second
-       half's loop (10h, 20h, 00h) is whole on the bus. Each channel then
+       half's loop (10h, 20h, 00h) is whole on the bus. On channel 7, with
+       the suspend programs loaded, a read of a third block of the LUN is
+       rung 4,000 clocks before the end of a program pair's 6,000-clock
+       busy time, and then 100, 0 and 40 clocks from its end in three more
+       pairs. Because the pair holds both buffers, no 61h may reach the LUN,
+       the read's 00h must follow the status read of each plane, both halves
+       complete SUCCESS and both pages are written. Each channel then
        runs erase pairs on CE 7 with a read of the LUN whose doorbell is
        rung at a swept offset from the end of the pair's 3,000-clock busy
        time (``+SWEEP_FROM``, ``+SWEEP_STEP``, ``+SWEEP_ROUNDS``, by default
@@ -561,10 +567,79 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        and the read with its data, end the erase once, resume every
        suspension that took effect, send at most one 61h, and never send a
        61h after both status reads of the pair. At the end ``ERR_COUNT`` of
-       every LUN. The run takes 443,479 clocks.
+       every LUN.
      - erase pair suspension and suspend limit, busy timeout and die reset
        of a pair, die reset in one half's retry loop, read meeting the
-       terminal events of a pair
+       terminal events of a pair, read on the LUN of a program pair
+   * - ``owed_restore``
+     - 15
+     - On channels 0 to 3 a retry program (feature 89h, target-scope EFh on
+       channels 0 and 2, LUN-scope D5h with one LUN cycle on channels 1 and
+       3) and a seven-step table with entry 0 = 04h are committed, and the
+       other bank gets the same program with entry 0 = A4h. A read that
+       decodes only at step 6 is stopped in its third step by RESET_LUN, in
+       the step's busy time (channels 0 and 1) or in its data-out (channels
+       2 and 3), with a read of another page of the LUN queued behind. The
+       channel commits while the FFh busy time (4,000 clocks) runs. From
+       then until 1,000 clocks after the restore's feature busy time (2,500
+       clocks), ``CH_COPY`` and a write of the LUN's retry entry 0 in the
+       shadow view alternate, and every one answered before the restore has
+       ended must respond SLVERR. Afterwards ``SHADOW_BUSY`` must clear, and
+       the copy and the write must be taken. On the bus the three steps
+       before the FFh carry entries 1 to 3 of the old bank, and after it
+       exactly one feature write of the loop's form and scope carries the
+       old bank's entry 0 (04h) in the read's epoch, ahead of the next
+       array read. The read completes ABORTED_BY_RESET.
+     - owed restore after a die reset, bank held by the owed restore, R-5
+   * - ``restore_intake``
+     - 16
+     - Four READ_ID commands to idle CEs of channel 3, each rung alone, give
+       the clocks from the doorbell write to the 90h on the bus with nothing
+       else running. A read on channel 0 then decodes at retry step 1, and
+       its restore is given a feature busy time of 30,000 clocks. Four more
+       READ_ID commands to channel 3 are rung while that restore runs. The
+       test prints both figures on a ``RESTORE_INTAKE`` line and fails when
+       a sample during the restore exceeds the worst sample without one by
+       more than 300 clocks.
+     - intake during a restore
+   * - ``closure_picks``
+     - 17
+     - CR-1 on channels 0 and 1: an erase of LUN 0 and a target-scope
+       READ_ID of LUN 1 of one CE under one doorbell, in either order and
+       with zero to three READ_STATUS commands of other CEs between them,
+       sixteen rounds each. No command may reach a busy LUN, and whichever
+       goes second must follow the other's last cycle (ID byte or status
+       read). CR-1 on channels 2 and 3: a read in a 40,000-clock busy time
+       holds one buffer while two reads of other CEs arrive under one
+       doorbell or two, four rounds each. Both must complete before the
+       holding read, and the second may send its 00h only after the first
+       has moved all its data. CR-3 on channels 4 and 5: three rounds of
+       forty erases, reads, READ_STATUS and READ_ID commands over all
+       sixteen LUNs with short busy times, and the channel taken offline
+       0, 300 or 900 clocks after ``SQ_HEAD`` shows all forty taken. Every
+       command completes once, ABORTED or with its own status, and the NAND
+       model's array commands and 90h cycles per LUN and CE must match the
+       commands that were not aborted.
+     - CR-1, CR-3, offline while picks commit
+   * - ``closure_epochs``
+     - 18
+     - CR-4 on channels 0 and 1: LUN 1 of CE 0 runs a LUN-scope retry loop
+       (two steps, 1,500-clock feature busy time) while LUN 0 erases, and a
+       read of LUN 0 is rung 1,800 to 3,800 clocks after the loop's second
+       feature write, five rounds in all. Each read must suspend the erase
+       and send its 00h within 600 clocks of the suspend busy end, and at
+       least one round must place the suspend beside the restore's busy
+       time. CR-5 on channels 2 to 7: two banks that differ in one point
+       (suspend entries, the scope of ``EP_READ``, or an EFh or a LUN-scope
+       D5h feature program), and a command rung while LUN 0 erases, with a
+       commit 0 to 440 clocks after the doorbell, six rounds per channel.
+       A read of LUN 0 suspends the erase exactly when the erase's own bank
+       has suspend entries. A read or SET_FEATURE of LUN 1 that ran in the
+       epoch of a target-scope entry must reach the CE only after the erase
+       ended, and the feature write must be the form of its epoch's bank.
+       At least half the commits of a channel must land before the
+       command's first bus cycle.
+     - CR-4, CR-5
 
 Cover points
 ------------
@@ -622,6 +697,16 @@ program throughput with and without       ``pairs_throughput``
 pairing
 read with tag 255 passed over by lower    ``fair_pick``
 tags
+read on the LUN of a program pair         ``pair_faults``
+owed restore after a die reset, target    ``owed_restore``
+and LUN scope, commit during the reset
+intake while a restore runs               ``restore_intake``
+READ_ID beside a committing erase, two    ``closure_picks``
+reads for the last buffer
+offline while picks commit                ``closure_picks``
+suspend beside the CE mate's restore      ``closure_epochs``
+commit between a doorbell and the         ``closure_epochs``
+command's first bus cycle
 ========================================  ================================================
 
 The ring build's testbench collects most of these as SVA ``cover property``

@@ -73,7 +73,6 @@
     old_epoch = channel_epoch[ch];
     old_bank = old_epoch % 2;
     tb_top.phy_times[ch].t_r = 5000;
-    tb_top.phy_times[ch].t_feat = OWED_FEATURE_BUSY;
     tb_top.phy_times[ch].t_rst = OWED_RESET_BUSY;
     start_log(ch, ce);
 
@@ -81,6 +80,8 @@
     submit(desc, read);
     only(read, ST_ABORTED_BY_RESET);
     wait_offset_writes(ch, ce, 3, 400_000);
+    start = tb_top.cycle;
+    while (count_events(ch, ce, 8'h30, lun) < 4 && tb_top.cycle - start < 100_000) clocks(1);
     if (in_data_out) begin
       beats = tb_top.data_beats[ch];
       wait_data_beats(ch, beats, 64);
@@ -97,6 +98,7 @@
       give_up();
     end
     reset_at = tb_top.targets[ch][ce].events[reset_event].at;
+    tb_top.phy_times[ch].t_feat = OWED_FEATURE_BUSY;
     commit_channel(ch);
     hit("commit_during_owed_reset");
     reg_read(ch_reg(ch, CH_STATUS), status);
