@@ -36,7 +36,7 @@
       int id_at;
       int erase_at;
       string what = $sformatf("ch %0d ce %0d round %0d (%s first, %0d between)", ch, ce, r,
-                              id_first ? "READ_ID" : "erase", (r / 2) % 4);
+                              owed_text(id_first, "READ_ID", "erase"), (r / 2) % 4);
 
       doorbell_holds++;
       if (id_first) submit(make_desc(OPC_READ_ID, ch, ce, 1), id_entry, null, 0, 1'b0);

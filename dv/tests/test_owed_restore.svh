@@ -32,6 +32,10 @@
     set_retry_length(ch, 7);
   endtask
 
+  static function string owed_text(bit condition, string yes, string no);
+    return condition ? yes : no;
+  endfunction
+
   static function int owed_first_after(const ref pnf_nand_event_t found[$], input longint unsigned at);
     foreach (found[i]) if (found[i].at > at) return i;
     return -1;
@@ -64,7 +68,7 @@
     int unsigned early_reads = 0;
     logic [31:0] status;
     string what = $sformatf("ch %0d ce %0d lun %0d %s-scope restore, reset in step 3 %s", ch, ce, lun,
-                            target ? "target" : "LUN", in_data_out ? "data-out" : "busy time");
+                            owed_text(target, "target", "LUN"), owed_text(in_data_out, "data-out", "busy time"));
 
     program_page(ch, ce, lun, 16, 0, 9);
     program_page(ch, ce, lun, 16, 1, 9);
@@ -127,8 +131,8 @@
       end
       if (restore < 0 || answered < restore_end) begin
         check(resp == RESP_SLVERR, $sformatf("%s: %s answered %0d at %0d, before the restore had ended (%s)", what,
-                                             copy ? "CH_COPY" : "a shadow retry write", resp, answered,
-                                             restore < 0 ? "not yet sent" : $sformatf("busy until %0d", restore_end)));
+                                             owed_text(copy, "CH_COPY", "a shadow retry write"), resp, answered,
+                                             owed_text(restore < 0, "not yet sent", $sformatf("busy until %0d", restore_end))));
         if (resp == RESP_SLVERR) refused++;
         if (restore < 0 && issued > reset_at + OWED_RESET_BUSY) in_gap++;
       end
@@ -193,7 +197,7 @@
     check(OWED_OLD_ENTRY0 != OWED_NEW_ENTRY0 &&
           ref_model.retry_offset[ch][(old_epoch + 1) % 2][index][0] == OWED_NEW_ENTRY0,
           $sformatf("%s: the banks' entries 0 are not told apart", what));
-    hit($sformatf("owed_restore_%s", target ? "target" : "lun"));
+    hit($sformatf("owed_restore_%s", owed_text(target, "target", "lun")));
     tb_top.targets[ch][ce].log_events = 1'b0;
     tb_top.phy_times[ch].t_r = 1000;
     tb_top.phy_times[ch].t_feat = 200;

@@ -56,6 +56,7 @@
       load_retry_table(0, 0, lun, offsets);
     end
     set_retry_length(0, 7);
+    reg_write(shadow_reg(0, BANK_TIMEOUT + 20'(4 * TO_FEATURE)), 100_000);
     commit_channel(0);
 
     // no restore anywhere
