@@ -625,8 +625,8 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
      - 18
      - CR-4 on channels 0 and 1: LUN 1 of CE 0 runs a LUN-scope retry loop
        (two steps, 1,500-clock feature busy time) while LUN 0 erases, and a
-       read of LUN 0 is rung 1,800 to 3,800 clocks after the loop's second
-       feature write, five rounds in all. Each read must suspend the erase
+       read of LUN 0 is rung 500 to 1,300 clocks after the loop's last
+       array read, five rounds in all. Each read must suspend the erase
        and send its 00h within 600 clocks of the suspend busy end, and at
        least one round must place the suspend beside the restore's busy
        time. CR-5 on channels 2 to 7: two banks that differ in one point

@@ -25,7 +25,9 @@
   endtask
 
   // CR-4: lun 1 of CE 0 ends a LUN-scope retry loop while lun 0's erase is suspended for a read.
-  // The restore holds lun 1 alone, so the read's 00h must still come within the suspend limit.
+  // The restore holds lun 1 alone, so the read's 00h must still come within the suspend limit. The
+  // read is rung 500 to 1,300 clocks after the loop's last array read, so that its suspend busy time
+  // ends inside the restore's.
   static task closure_mate_restore(int unsigned ch, closure_delays_t delays);
     pnf_nand_lun die = tb_top.targets[ch][0].lun[0];
     int unsigned overlapping = 0;
@@ -41,7 +43,9 @@
       pnf_nand_event_t found[$];
       lun_watch w;
       longint unsigned latency;
-      string what = $sformatf("ch %0d mate restore round %0d (read %0d clocks after step 2)", ch, r, delays[r]);
+      longint unsigned start;
+      string what = $sformatf("ch %0d mate restore round %0d (read %0d clocks after the step 2 array read)", ch, r,
+                              delays[r]);
 
       program_page(ch, 0, 1, 30 + r, 0, 9);
       program_page(ch, 0, 0, 10, r, 9);
@@ -53,7 +57,8 @@
       tb_top.phy_times[ch].t_bers = 15_000;
       submit(make_desc(OPC_ERASE, ch, 0, 0, 100 + r), erase_entry);
       wait_lun_kind(ch, 0, 0, KIND_ERASE);
-      wait_offset_writes(ch, 0, 2, 200_000);
+      start = tb_top.cycle;
+      while (count_events(ch, 0, 8'h30, 1) < 3 && tb_top.cycle - start < 200_000) clocks(1);
       clocks(delays[r]);
       start_watch(ch, 0, 0, w);
       submit(make_desc(OPC_READ, ch, 0, 0, 10, r, 9), read);
@@ -253,6 +258,8 @@
   endtask
 
   static task test_closure_epochs();
+    int unsigned mate_delay = 500;
+    void'($value$plusargs("MATE_DELAY=%d", mate_delay));
     hold_reset();
     set_nand_times(1000, 2000, 3000);
     bring_up();
@@ -265,8 +272,8 @@
     fork
       begin
         fork
-          closure_mate_restore(0, closure_delays(1800, 1000, 3));
-          closure_mate_restore(1, closure_delays(2300, 1000, 2));
+          closure_mate_restore(0, closure_delays(mate_delay, 400, 3));
+          closure_mate_restore(1, closure_delays(mate_delay + 200, 400, 2));
         join_none
         for (int ch = 2; ch < NUM_CH; ch++) begin
           fork
