@@ -158,7 +158,8 @@ here exists in the suite. Where no test exists yet, the row says so.
      - A commit marks its LUN, its CE mate and its channel as changed from
        its own clock until its deferred write has landed, and a pick copied
        in that time is cancelled and picked again.
-     - ``top`` suite, ``closure_picks`` (an erase and a READ_ID of its CE
+     - ``sched`` suite, ``cr1_mate_commits`` and ``cancelled_pick``;
+       ``top`` suite, ``closure_picks`` (an erase and a READ_ID of its CE
        mate under one doorbell in both orders, two reads of other CEs for
        the last buffer, with the NAND model's busy-LUN check)
    * - CR-2
@@ -171,9 +172,11 @@ here exists in the suite. Where no test exists yet, the row says so.
        process that owns each register. A suspend that reaches the sequencer
        after its operation's last status read sends no bus cycle and reports
        the operation finished.
-     - ``sched`` suite, ``suspend_meets_end``; ``seq`` suite; ``top`` suite,
-       ``pair_faults`` (reads swept around the terminal events of erase
-       pairs, and a read against a program pair)
+     - ``sched`` suite, ``cr2_suspend_write``, ``cr2_final_write``,
+       ``cr2_event_after_commit``, ``suspend_meets_end`` and
+       ``pair_suspend_meets_end``; ``top`` suite, ``pair_faults`` (reads
+       swept around the terminal events of erase pairs, and a read against
+       a program pair)
    * - CR-3
      - With the table update a clock late, the offline sweep selects the same
        entry twice, or aborts an entry whose take is still pending while its
@@ -181,9 +184,10 @@ here exists in the suite. Where no test exists yet, the row says so.
      - high
      - An entry in the retire register or with a pending take counts as in
        flight, and neither the sweep nor the channel mark selects it.
-     - ``top`` suite, ``closure_picks`` (a channel taken offline three times
-       with forty commands queued while picks commit, every tag once and no
-       array command for an aborted one), ``abort``
+     - ``sched`` suite, ``cr3_offline_sweep``; ``top`` suite,
+       ``closure_picks`` (a channel taken offline three times with forty
+       commands queued while picks commit, every tag once and no array
+       command for an aborted one) and ``abort``
    * - CR-4
      - A restore that holds the whole CE after a LUN-scope retry loop keeps
        the CE mate's confirming status read and 00h waiting for the
@@ -192,8 +196,9 @@ here exists in the suite. Where no test exists yet, the row says so.
      - The restore holds only the LUNs that its loop's feature write held.
        A CE mate inside a suspension finishes that step before a
        target-scope restore starts.
-     - ``top`` suite, ``closure_epochs`` (suspend of the CE mate's erase
-       beside a LUN-scope restore, five rounds)
+     - ``sched`` suite, ``restore_mate_suspend``; ``top`` suite,
+       ``closure_epochs`` (suspend of the CE mate's erase beside a LUN-scope
+       restore, five rounds)
    * - CR-5
      - The pick checks scope and validity in one epoch while the sequencer,
        which takes the epoch at its first fetch, runs another. A target-scope
@@ -203,6 +208,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - The operation carries the epoch that the pick checked and is counted
        on that bank from its commit. Suspend and resume are checked against
        the running operation's own epoch.
-     - ``top`` suite, ``closure_epochs`` (commits 0 to 440 clocks after a
-       doorbell, with banks that differ in suspend entries, ``EP_READ``
-       scope and feature program)
+     - ``sched`` suite, ``cr5_epoch_between``; ``top`` suite,
+       ``closure_epochs`` (commits 0 to 440 clocks after a doorbell, with
+       banks that differ in suspend entries, ``EP_READ`` scope and feature
+       program)
