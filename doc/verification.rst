@@ -600,7 +600,10 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        READ_ID commands to channel 3 are rung while that restore runs. The
        test prints both figures on a ``RESTORE_INTAKE`` line and fails when
        a sample during the restore exceeds the worst sample without one by
-       more than 300 clocks.
+       more than 300 clocks. Its last run, on the scheduler with the owed
+       restore record and the deferred commit, gave 40 clocks on average and
+       41 at worst without a restore, and 41 clocks for every sample during
+       it.
      - intake during a restore
    * - ``closure_picks``
      - 17

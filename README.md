@@ -157,6 +157,7 @@ against its configuration bank only from its dispatch.
 | data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `stream_tests` suite (`stream_throughput`) |
 | commit cost, data bus busy lost by channels 1 to 7 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% to 0.01% (96.03% without, 96.03% with 4 commits) | `top` suite (`commit_cost`) |
 | commit cost, long run, 30 commits | under 1% | 0.03% at most | `make test-long` (`commit_cost_long`) |
+| intake wait during a read's restore of retry entry 0, READ_ID doorbell to its 90h on an idle channel | a few hundred clocks above the wait with no restore (300) | 41 clocks worst with a 30,000-clock restore running, 41 clocks with none | `top` suite (`restore_intake`) |
 | suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset and slow profile | 600 clocks | 196 clocks (reset profile, channel 6) and 191 clocks (slow profile, channel 7), three rounds each | `top` suite (`suspend`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 396 clocks (reset profile), 418 (two-clock data cycle), worst of 8 rounds each | `chan` suite (`tb_pnf_chan_perf`) |
