@@ -20,8 +20,10 @@ has passed on the merged tree.
    * - test
      - state
    * - ``top_long`` suite: ``suspend_latency``
-     - Not run since the scheduler gives a read waiting to suspend the next
-       free buffer and the sequencer limits busy polls. Before those changes,
+     - Not run to its end since the scheduler gives a read waiting to suspend
+       the next free buffer and the sequencer limits busy polls. A run on the
+       merged scheduler (owed restore record and deferred commit) was
+       started and had not finished when these results were recorded. Before those changes,
        ``make test-long`` (eight rounds on all eight channels, three streaming
        CEs) suspended the erase in 22 of the 32 reset-profile rounds and in
        none of the 32 slow-profile rounds, for the buffer waits described
@@ -42,6 +44,30 @@ has passed on the merged tree.
        last event, passes in the same run, as do the other cases. The
        plusargs ``+PAIRS_CH=7 +SWEEP_FROM=110 +SWEEP_ROUNDS=1`` give the
        failure in one round of about 29,000 clocks.
+
+   * - ``top`` suite: ``closure_epochs``
+     - Fails on the merged scheduler (owed restore record and deferred
+       commit, seed 18) for two reasons. In the CR-5 rounds of channels 6
+       and 7, whose bank B holds a LUN-scope ``EP_FEATURE`` (D5h with the LUN
+       cycle), the SET_FEATURE of LUN 1 goes to the bus while LUN 0 erases,
+       as the entry's scope allows, and the test's own checks, the epoch
+       checks and the NAND model's busy-LUN check pass, but the sequencer's
+       bound assertion ``a_busy_target`` fails at that command. The
+       assertion takes ``EP_FEATURE`` and ``EP_READ_ID`` as target scope
+       without reading the entry's scope bit. In the CR-4 rounds the
+       mate's 61h went out about 740 clocks into the 1,500-clock restore,
+       because the recovery grant holds the CE until the read's final (the
+       weakness "retry loop with LUN-scope entries" below), so the 1,000-clock
+       suspend busy time always ended after the restore and the case was
+       not reached. The suspend latency was 91 clocks in all five rounds.
+       The restore's feature busy time has since been raised to 3,000
+       clocks to reach the case, and that version has not been run. The
+       CR-5 rounds on channels 2 to 5 passed.
+   * - ``top`` suite: ``pair_faults``, whole run
+     - The program-pair case (channel 7) with one sweep round at the former
+       failing offset passed on the merged scheduler
+       (``+PAIRS_CH=7 +SWEEP_FROM=110 +SWEEP_ROUNDS=1``). The whole run has
+       not finished on the merged scheduler, so the entry above stays.
 
 Gate-level checks
 -----------------

@@ -627,7 +627,7 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
    * - ``closure_epochs``
      - 18
      - CR-4 on channels 0 and 1: LUN 1 of CE 0 runs a LUN-scope retry loop
-       (two steps, 1,500-clock feature busy time) while LUN 0 erases, and a
+       (two steps, 3,000-clock feature busy time) while LUN 0 erases, and a
        read of LUN 0 is rung 500 to 1,300 clocks after the loop's last
        array read, five rounds in all. Each read must suspend the erase
        and send its 00h within 600 clocks of the suspend busy end, and at

@@ -1,6 +1,6 @@
   localparam int unsigned CLOSURE_MATE_RETRY_PC = 41;
   localparam int unsigned CLOSURE_FEATURE_PC = 52;
-  localparam longint unsigned CLOSURE_FEATURE_BUSY = 1500;
+  localparam longint unsigned CLOSURE_FEATURE_BUSY = 3000;
   localparam bit [7:0] CLOSURE_FEATURE_ADDR = 8'h10;
 
   typedef int unsigned closure_delays_t[$];
