@@ -63,10 +63,6 @@ has passed on the merged tree.
        The restore's feature busy time has since been raised to 3,000
        clocks to reach the case, and that version has not been run. The
        CR-5 rounds on channels 2 to 5 passed.
-   * - ``top`` suite: ``closure_picks``
-     - Passed on the design before the scheduler fixes and the deferred
-       commit. Its run on the merged scheduler had not finished when these
-       results were recorded.
    * - ``top`` suite: ``pair_faults``, whole run
      - The program-pair case (channel 7) with one sweep round at the former
        failing offset passed on the merged scheduler
