@@ -37,6 +37,10 @@ suite=(
   "pair_faults 14 900000"
   "throughput_latency 15 400000"
   "all_features 17 600000"
+  "owed_restore 15 400000"
+  "restore_intake 16 300000"
+  "closure_picks 17 600000"
+  "closure_epochs 18 600000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -34,6 +34,10 @@ module pnf_top_test;
 `include "test_throughput_latency.svh"
 `include "test_commit_cost_programs.svh"
 `include "test_all_features.svh"
+`include "test_owed_restore.svh"
+`include "test_restore_intake.svh"
+`include "test_closure_picks.svh"
+`include "test_closure_epochs.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -82,6 +86,10 @@ module pnf_top_test;
         "throughput_latency": test_throughput_latency();
         "commit_cost_programs": test_commit_cost_programs();
         "all_features": test_all_features();
+        "owed_restore": test_owed_restore();
+        "restore_intake": test_restore_intake();
+        "closure_picks": test_closure_picks();
+        "closure_epochs": test_closure_epochs();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
