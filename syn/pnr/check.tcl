@@ -80,10 +80,26 @@ result drc_violations $violations
 result wirelength_um $wirelength
 
 # worst slack per corner, after extraction
+# The setup and hold figures include the recovery and removal checks of rst_n, which are also
+# given alone. A unit without them has lost its reset timing, so it fails.
 foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
   foreach {check min_max} {setup max hold min} {
-    set slack [sta::worst_slack_scene [sta::find_scene $corner] $min_max]
-    set slack [format %.1f [sta::time_sta_ui $slack]]
+    set slack [format %.1f [sta::time_sta_ui [sta::worst_slack_scene $scene $min_max]]]
+    result ${check}_${corner}_ps $slack
+    if {$slack < 0} {
+      lappend failures "$check slack $slack ps at $corner"
+    }
+  }
+  foreach {check min_max} {recovery max removal min} {
+    set ends [find_timing_paths -path_group asynchronous -path_delay $min_max -scenes $scene \
+      -group_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      result ${check}_${corner}_ps none
+      lappend failures "no $check check at $corner"
+      continue
+    }
+    set slack [format %.1f [sta::time_sta_ui [[lindex $ends 0] slack]]]
     result ${check}_${corner}_ps $slack
     if {$slack < 0} {
       lappend failures "$check slack $slack ps at $corner"
