@@ -2,26 +2,29 @@ module pnf_bch_dec_bm
   import pnf_pkg::*;
   import pnf_bch_gf_pkg::*;
   import pnf_bch_dec_tables_pkg::*;
-(
+#(
+  parameter int unsigned T_LIMIT = T_MAX,
+  localparam int unsigned LOCATOR_LEN = T_LIMIT + 1
+) (
   input  logic clk,
   input  logic rst_n,
 
-  input  logic            syn_bm_valid,
-  output logic            bm_syn_ready,
-  input  pnf_ecc_job_t    syn_bm_job,
-  input  gf_t [T_MAX-1:0] syn_bm_odd,
+  input  logic              syn_bm_valid,
+  output logic              bm_syn_ready,
+  input  pnf_ecc_job_t      syn_bm_job,
+  input  gf_t [T_LIMIT-1:0] syn_bm_odd,
 
   output logic                            bm_chien_valid,
   input  logic                            chien_bm_ready,
   output pnf_ecc_job_t                    bm_chien_job,
-  output gf_t [BCH_LOCATOR_LEN-1:0]       bm_chien_locator,
+  output gf_t [LOCATOR_LEN-1:0]           bm_chien_locator,
   output logic [BCH_LEN_W-1:0]            bm_chien_len
 );
 
-  localparam int unsigned SYN_COUNT = 2 * T_MAX;
+  localparam int unsigned SYN_COUNT = 2 * T_LIMIT;
   localparam int unsigned FEED_LEN = SYN_COUNT - 1;
-  localparam int unsigned WINDOW_LEN = BCH_LOCATOR_LEN;
-  localparam int unsigned AUX_LEN = T_MAX;
+  localparam int unsigned WINDOW_LEN = LOCATOR_LEN;
+  localparam int unsigned AUX_LEN = T_LIMIT;
   localparam int unsigned ITER_W = 7;
 
   typedef enum logic [1:0] {
@@ -52,7 +55,7 @@ module pnf_bch_dec_bm
   logic [BCH_LEN_W-1:0]       len_q;
   gf_t                        gamma_q;
   gf_t                        delta_q;
-  gf_t [BCH_LOCATOR_LEN-1:0]  lambda_q;
+  gf_t [LOCATOR_LEN-1:0]      lambda_q;
   gf_t [AUX_LEN-1:0]          aux_q;
   gf_t [WINDOW_LEN-1:0]       window_q;
   gf_t [FEED_LEN-1:0]         feed_q;
@@ -60,7 +63,7 @@ module pnf_bch_dec_bm
   logic                       lengthen;
 
   // S_2 to S_144 for the feed, the even ones as squares of odd ones, S_(o * 2^a) = S_o^(2^a)
-  function automatic gf_t [FEED_LEN-1:0] syndrome_feed(input gf_t [T_MAX-1:0] odd);
+  function automatic gf_t [FEED_LEN-1:0] syndrome_feed(input gf_t [T_LIMIT-1:0] odd);
     gf_t [FEED_LEN-1:0] feed;
     gf_t                base;
     gf_t                value;
@@ -81,16 +84,16 @@ module pnf_bch_dec_bm
   assign lengthen = (delta_q != '0) && (len_q <= BCH_LEN_W'(iter_q));
 
   // inversionless update, lambda = gamma * lambda + delta * x * aux
-  // Coefficients above degree 72 are dropped. They are zero whenever the final length is at most t,
-  // and a longer locator fails anyway.
-  function automatic gf_t [BCH_LOCATOR_LEN-1:0] lambda_update(
-    input gf_t                       gamma,
-    input gf_t                       delta,
-    input gf_t [BCH_LOCATOR_LEN-1:0] lambda,
-    input gf_t [AUX_LEN-1:0]         aux
+  // Coefficients above degree T_LIMIT are dropped. They are zero whenever the final length is at
+  // most t, and a longer locator fails anyway.
+  function automatic gf_t [LOCATOR_LEN-1:0] lambda_update(
+    input gf_t                   gamma,
+    input gf_t                   delta,
+    input gf_t [LOCATOR_LEN-1:0] lambda,
+    input gf_t [AUX_LEN-1:0]     aux
   );
-    gf_t [BCH_LOCATOR_LEN-1:0] next;
-    for (int i = 0; i < BCH_LOCATOR_LEN; i++) begin
+    gf_t [LOCATOR_LEN-1:0] next;
+    for (int i = 0; i < LOCATOR_LEN; i++) begin
       next[i] = gf_mul(gamma, lambda[i]);
       if (i > 0) begin
         next[i] = next[i] ^ gf_mul(delta, aux[i-1]);
@@ -100,12 +103,12 @@ module pnf_bch_dec_bm
   endfunction
 
   function automatic gf_t discrepancy(
-    input gf_t [BCH_LOCATOR_LEN-1:0] lambda,
-    input gf_t [WINDOW_LEN-1:0]      window
+    input gf_t [LOCATOR_LEN-1:0] lambda,
+    input gf_t [WINDOW_LEN-1:0]  window
   );
     gf_t sum;
     sum = '0;
-    for (int i = 0; i < BCH_LOCATOR_LEN; i++) begin
+    for (int i = 0; i < LOCATOR_LEN; i++) begin
       sum = sum ^ gf_mul(lambda[i], window[i]);
     end
     return sum;
@@ -153,7 +156,7 @@ module pnf_bch_dec_bm
       len_q <= '0;
       gamma_q <= gf_t'(1);
       delta_q <= syn_bm_odd[0];
-      lambda_q <= {{(BCH_LOCATOR_LEN - 1){gf_t'(0)}}, gf_t'(1)};
+      lambda_q <= {{(LOCATOR_LEN - 1){gf_t'(0)}}, gf_t'(1)};
       aux_q <= {{(AUX_LEN - 1){gf_t'(0)}}, gf_t'(1)};
       window_q <= {{(WINDOW_LEN - 1){gf_t'(0)}}, syn_bm_odd[0]};
       feed_q <= syndrome_feed(syn_bm_odd);

@@ -3,14 +3,17 @@ module pnf_bch_dec_chien
   import pnf_bch_gf_pkg::*;
   import pnf_bch_dec_pkg::*;
   import pnf_bch_dec_tables_pkg::*;
-(
+#(
+  parameter int unsigned T_LIMIT = T_MAX,
+  localparam int unsigned LOCATOR_LEN = T_LIMIT + 1
+) (
   input  logic clk,
   input  logic rst_n,
 
   input  logic                      bm_chien_valid,
   output logic                      chien_bm_ready,
   input  pnf_ecc_job_t              bm_chien_job,
-  input  gf_t [BCH_LOCATOR_LEN-1:0] bm_chien_locator,
+  input  gf_t [LOCATOR_LEN-1:0]     bm_chien_locator,
   input  logic [BCH_LEN_W-1:0]      bm_chien_len,
 
   output logic                      chien_ram_we,
@@ -32,9 +35,9 @@ module pnf_bch_dec_chien
   logic [BCH_CHUNK_W-1:0]     chunk_q;
   logic [CODE_BITS_W-1:0]     code_bits_q;
   logic                       bank_q;
-  gf_t [BCH_LOCATOR_LEN-1:0]  term_q;
-  gf_t [BCH_LOCATOR_LEN-1:0]  term_start;
-  gf_t [BCH_LOCATOR_LEN-1:0]  term_eval;
+  gf_t [LOCATOR_LEN-1:0]      term_q;
+  gf_t [LOCATOR_LEN-1:0]      term_start;
+  gf_t [LOCATOR_LEN-1:0]      term_eval;
   logic [BCH_CHUNK_W-1:0]     eval_chunk;
   logic [CODE_BITS_W-1:0]     eval_code_bits;
 
@@ -70,13 +73,13 @@ module pnf_bch_dec_chien
   assign chien_bm_ready = !run_q && !bank_busy_q[wr_bank_q];
   assign load = bm_chien_valid && chien_bm_ready;
 
-  function automatic gf_t [BCH_LOCATOR_LEN-1:0] chien_start(
-    input gf_t [BCH_LOCATOR_LEN-1:0] locator
+  function automatic gf_t [LOCATOR_LEN-1:0] chien_start(
+    input gf_t [LOCATOR_LEN-1:0] locator
   );
-    gf_t [BCH_LOCATOR_LEN-1:0] term;
-    gf_t                       coefficient;
-    gf_t                       product;
-    for (int k = 0; k < BCH_LOCATOR_LEN; k++) begin
+    gf_t [LOCATOR_LEN-1:0] term;
+    gf_t                   coefficient;
+    gf_t                   product;
+    for (int k = 0; k < LOCATOR_LEN; k++) begin
       coefficient = locator[k];
       for (int o = 0; o < GF_M; o++) begin
         product[o] = ^(coefficient & CHIEN_START_MASK[k][o]);
@@ -86,13 +89,13 @@ module pnf_bch_dec_chien
     return term;
   endfunction
 
-  function automatic gf_t [BCH_LOCATOR_LEN-1:0] chien_advance(
-    input gf_t [BCH_LOCATOR_LEN-1:0] term
+  function automatic gf_t [LOCATOR_LEN-1:0] chien_advance(
+    input gf_t [LOCATOR_LEN-1:0] term
   );
-    gf_t [BCH_LOCATOR_LEN-1:0] next;
-    gf_t                       coefficient;
-    gf_t                       product;
-    for (int k = 0; k < BCH_LOCATOR_LEN; k++) begin
+    gf_t [LOCATOR_LEN-1:0] next;
+    gf_t                   coefficient;
+    gf_t                   product;
+    for (int k = 0; k < LOCATOR_LEN; k++) begin
       coefficient = term[k];
       for (int o = 0; o < GF_M; o++) begin
         product[o] = ^(coefficient & CHIEN_ADVANCE_MASK[k][o]);
@@ -105,11 +108,11 @@ module pnf_bch_dec_chien
   // locator value at the 64 positions of the chunk, zero at a root
   // The rows are one flat loop, long enough that Verilator keeps it a loop. Unrolled, the search
   // alone becomes several megabytes of C++ per decoder.
-  function automatic logic [BCH_CHUNK_BITS-1:0] chien_roots(input gf_t [BCH_LOCATOR_LEN-1:0] term);
+  function automatic logic [BCH_CHUNK_BITS-1:0] chien_roots(input gf_t [LOCATOR_LEN-1:0] term);
     logic [EVAL_ROWS-1:0]      sum;
     logic [BCH_CHUNK_BITS-1:0] root;
     for (int r = 0; r < EVAL_ROWS; r++) begin
-      sum[r] = ^(term & CHIEN_EVAL_MASK[r]);
+      sum[r] = ^(term & CHIEN_EVAL_MASK[r][LOCATOR_LEN*GF_M-1:0]);
     end
     for (int q = 0; q < BCH_CHUNK_BITS; q++) begin
       root[q] = (sum[q*GF_M +: GF_M] == '0);

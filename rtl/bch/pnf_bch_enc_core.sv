@@ -1,7 +1,9 @@
 module pnf_bch_enc_core
   import pnf_pkg::*;
   import pnf_bch_enc_tables_pkg::*;
-(
+#(
+  parameter int unsigned T_LIMIT = T_MAX
+) (
   input  logic clk,
   input  logic rst_n,
 
@@ -31,6 +33,7 @@ module pnf_bch_enc_core
   localparam int unsigned INDEX_W = 5;
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned LEAD_W = 6;
+  localparam int unsigned STAGES = T_LIMIT / T_STEP;
 
   typedef enum logic [2:0] {
     ENC_IDLE,
@@ -50,7 +53,7 @@ module pnf_bch_enc_core
   logic [INDEX_W-1:0]    chunks_q;
   logic [LEAD_W-1:0]     align_q;
   logic [7:0]            tail_end_q;
-  logic [ENC_STAGES-1:0] stage_active_q;
+  logic [STAGES-1:0]     stage_active_q;
   logic [BUF_ADDR_W-1:0] slot_base_q;
 
   // read issue and return
@@ -83,25 +86,25 @@ module pnf_bch_enc_core
   logic [ENC_WORD_BITS-1:0]   align_word_q;
 
   // division stages
-  logic [ENC_STAGES:0]                        div_valid;
-  logic [ENC_STAGES:0]                        div_last;
+  logic [STAGES:0]                          div_valid;
+  logic [STAGES:0]                          div_last;
   // the quotient of the last stage is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ENC_STAGES:0][ENC_WORD_BITS-1:0]     div_word;
+  logic [STAGES:0][ENC_WORD_BITS-1:0]       div_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ENC_STAGES-1:0][ENC_STAGE_DEG_MAX-1:0] remainder;
-  logic                                       job_clear;
+  logic [STAGES-1:0][ENC_STAGE_DEG_MAX-1:0] remainder;
+  logic                                     job_clear;
 
   // product chain
-  logic [INDEX_W-1:0]                     feed_index_q;
-  logic                                   feed_valid;
-  logic [ENC_STAGES:0]                    mul_valid;
-  logic [ENC_STAGES:0]                    mul_last;
+  logic [INDEX_W-1:0]                 feed_index_q;
+  logic                               feed_valid;
+  logic [STAGES:0]                    mul_valid;
+  logic [STAGES:0]                    mul_last;
   // the chunk index leaving the chain is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ENC_STAGES:0][INDEX_W-1:0]       mul_index;
+  logic [STAGES:0][INDEX_W-1:0]       mul_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ENC_STAGES:0][ENC_WORD_BITS-1:0] mul_chunk;
+  logic [STAGES:0][ENC_WORD_BITS-1:0] mul_chunk;
 
   // parity and write
   logic [META_BITS+TAIL_BITS-1:0] tail_q;
@@ -127,7 +130,7 @@ module pnf_bch_enc_core
           end
         end
         ENC_STREAM: begin
-          if (div_valid[ENC_STAGES] && div_last[ENC_STAGES]) begin
+          if (div_valid[STAGES] && div_last[STAGES]) begin
             state_q <= ENC_PARITY;
           end
         end
@@ -171,7 +174,7 @@ module pnf_bch_enc_core
       chunks_q <= ENC_LEVEL_CHUNKS[level];
       align_q <= ENC_LEVEL_ALIGN[level];
       tail_end_q <= 8'(SLOT_META_BYTES) + ENC_LEVEL_PARITY_BYTES[level];
-      for (int stage = 0; stage < ENC_STAGES; stage++) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
         stage_active_q[stage] <= ENC_LEVEL_PARITY_BITS[level] > 10'(stage * ENC_STAGE_DEG_MAX);
       end
       slot_base_q <= BUF_ADDR_W'({pool_enc_job.slot, 5'b0}) + BUF_ADDR_W'({pool_enc_job.slot, 2'b0});
@@ -292,7 +295,7 @@ module pnf_bch_enc_core
   assign div_last[0] = align_last_q;
   assign div_word[0] = align_word_q;
 
-  for (genvar stage = 0; stage < ENC_STAGES; stage++) begin : g_stage
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     localparam int unsigned DEG = ENC_STAGE_DEG[stage];
     logic [DEG-1:0]           stage_remainder;
     logic [ENC_WORD_BITS-1:0] stage_input;
@@ -330,13 +333,13 @@ module pnf_bch_enc_core
     end
   end
 
-  assign mul_valid[ENC_STAGES] = feed_valid;
-  assign mul_last[ENC_STAGES] = feed_index_q == chunks_q - INDEX_W'(1);
-  assign mul_index[ENC_STAGES] = feed_index_q;
-  assign mul_chunk[ENC_STAGES] = '0;
+  assign mul_valid[STAGES] = feed_valid;
+  assign mul_last[STAGES] = feed_index_q == chunks_q - INDEX_W'(1);
+  assign mul_index[STAGES] = feed_index_q;
+  assign mul_chunk[STAGES] = '0;
 
   // horner chain, r1 + q1 (r2 + q2 (r3 + ...)), least significant chunk first
-  for (genvar stage = 0; stage < ENC_STAGES; stage++) begin : g_mul
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_mul
     localparam int unsigned DEG = ENC_STAGE_DEG[stage];
 
     pnf_bch_enc_mul #(

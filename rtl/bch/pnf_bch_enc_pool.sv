@@ -2,7 +2,8 @@ module pnf_bch_enc_pool
   import pnf_pkg::*;
 #(
   parameter int unsigned NUM_CH = RING_NUM_CH,
-  parameter int unsigned NUM_ENCODERS = NUM_ENC
+  parameter int unsigned NUM_ENCODERS = NUM_ENC,
+  parameter int unsigned T_LIMIT = T_MAX
 ) (
   input  logic clk,
   input  logic rst_n,
@@ -106,7 +107,9 @@ module pnf_bch_enc_pool
   end
 
   for (genvar encoder = 0; encoder < NUM_ENCODERS; encoder++) begin : g_encoder
-    pnf_bch_enc_core u_core (
+    pnf_bch_enc_core #(
+      .T_LIMIT(T_LIMIT)
+    ) u_core (
       .clk                (clk),
       .rst_n              (rst_n),
       .pool_enc_job_start (enc_start[encoder]),
