@@ -1,6 +1,6 @@
 # usage: make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk PNR_UNIT=NAME PNR_TOP=MODULE
-# PNR_PARAMS gives top parameter overrides as NAME=VALUE, separated by spaces, and
-# PNR_UTILIZATION the core utilization in percent
+# PNR_FILELIST names the build's file list, PNR_PARAMS gives top parameter overrides as
+# NAME=VALUE, separated by spaces, and PNR_UTILIZATION the core utilization in percent
 PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 PNR_FILELIST ?= $(PNR_ROOT)/rtl/pnf_ring.f
 PNR_TOP ?= $(PNR_UNIT)

@@ -1,8 +1,12 @@
 set clock_period 3125
 
 # port budget
+# A sending flop outside the unit sits on the same clock tree, so its insertion delay (80 to 170 ps
+# in the layout of pnf_rrm) is added to the 50 ps minimum input delay. Without it the flow sees
+# every input-to-flop path of a wide bus as a hold violation and runs out of hold buffers.
+set clock_insertion 100
 set input_max [expr {0.3 * $clock_period}]
-set input_min 50
+set input_min [expr {$clock_insertion + 50}]
 set output_max [expr {0.3 * $clock_period}]
 set output_min 0
 

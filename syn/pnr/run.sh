@@ -9,6 +9,7 @@ if [ "$#" -lt 1 ]; then
 fi
 
 here=$(cd "$(dirname "$0")" && pwd)
+root=$(dirname "$(dirname "$here")")
 build=$(realpath -m "$1")
 shift
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
@@ -28,12 +29,18 @@ for unit in "${units[@]}"; do
     status=1
     continue
   fi
-  read -r _ top utilization params <<<"$line"
+  read -r _ top build_name utilization params <<<"$line"
+  filelist=$root/rtl/pnf_$build_name.f
+  if [ ! -f "$filelist" ]; then
+    echo "$unit: no file list $filelist"
+    status=1
+    continue
+  fi
   work=$build/$unit
   mkdir -p "$work"
 
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" PNR_UNIT="$unit" PNR_TOP="$top"
-    PNR_UTILIZATION="$utilization" PNR_PARAMS="${params:-}")
+    PNR_FILELIST="$filelist" PNR_UTILIZATION="$utilization" PNR_PARAMS="${params:-}")
 
   start=$(date +%s)
   if ! (cd "$work" && "${flow[@]}" >flow.log 2>&1); then
