@@ -1,10 +1,11 @@
 set clock_period 3125
 
 # port budget
-# A sending flop outside the unit sits on the same clock tree, so its insertion delay (80 to 170 ps
-# in the layout of pnf_rrm) is added to the 50 ps minimum input delay. Without it the flow sees
-# every input-to-flop path of a wide bus as a hold violation and runs out of hold buffers.
-set clock_insertion 100
+# A sending flop outside the unit sits on the same clock tree, so the smallest insertion delay seen
+# in the layout of pnf_rrm (80 ps, fast corner) is added to the 50 ps minimum input delay. Without
+# it the flow sees every input-to-flop path of a wide bus as a hold violation and runs out of hold
+# buffers.
+set clock_insertion 80
 set input_max [expr {0.3 * $clock_period}]
 set input_min [expr {$clock_insertion + 50}]
 set output_max [expr {0.3 * $clock_period}]
