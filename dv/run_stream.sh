@@ -39,11 +39,13 @@ fi
 mkdir -p "$build"
 cd "$root"
 log="$build/build.log"
+rtl_f=${PNF_RTL_F:-$root/rtl/pnf_stream.f}
+chk_f=${PNF_CHK_F:-$root/rtl/pnf_stream_chk.f}
 
 # the build is skipped when its sources and options match the last good build
 stamp=$( (
-  echo "${PNF_COVERAGE:-}"
-  cat "$0" "$root/rtl/pnf_stream.f" "$root/rtl/pnf_stream_chk.f"
+  echo "$rtl_f ${PNF_COVERAGE:-}"
+  cat "$0" "$rtl_f" "$chk_f"
   find "$root/rtl" "$root/dv/tb" "$root/dv/tests" "$root/dv/models" "$root/dv/refmodel" \
     -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat
 ) | sha256sum | cut -d' ' -f1)
@@ -57,8 +59,8 @@ else
     -Wno-fatal -Wno-lint -Wno-style \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
     --Mdir "$build/obj" -o tb_stream_top --top-module tb_stream_top \
-    -f "$root/rtl/pnf_stream.f" \
-    -f "$root/rtl/pnf_stream_chk.f" \
+    -f "$rtl_f" \
+    -f "$chk_f" \
     -I"$root/dv/tests" \
     "$root/dv/models/pnf_nand_model_pkg.sv" \
     "$root/dv/refmodel/pnf_ref_pkg.sv" \

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Gate-level reset check of the unit netlists in Icarus, and the smoke test with netlists."""
+"""Gate-level reset check of the unit netlists in Icarus, and top-level tests with netlists."""
 import argparse
 import fnmatch
+import hashlib
 import os
 import re
 import resource
@@ -32,6 +33,13 @@ PART_PARAMS = {
     "pnf_sched_pick": ["NUM_CH"],
     "pnf_sched_event": ["NUM_CH"],
 }
+
+# runner and checker list of each build's top-level tests
+TOP_RUNS = {
+    "ring": ("dv/run_top.sh", "rtl/pnf_ring_chk.f"),
+    "stream": ("dv/run_stream.sh", "rtl/pnf_stream_chk.f"),
+}
+TOP_TESTS = {"ring": ["smoke"], "stream": ["stream_main_path"]}
 
 # units that need more than about 4 GB in Icarus at their build's size run smaller
 REDUCED = {
@@ -250,12 +258,12 @@ def cell_models():
     return models + [os.path.join(folder, "empty.v")]
 
 
-def check_unit(build_name, unit, params, args):
+def unit_netlists(build_name, unit, params, folder, args):
+    """Synthesize the unit and its parts, and return the part folders and netlists, or None on a failure."""
     filelist, _ = BUILDS[build_name]
     base = os.path.join(args.build, build_name)
-    folder = os.path.join(base, unit)
     os.makedirs(base, exist_ok=True)
-    synth_seconds = 0.0
+    seconds = 0.0
     part_folders = []
     netlists = []
     # with four CEs half of the scheduler's LUN slots are disabled, so its LUN logic is synthesized inside it
@@ -265,20 +273,28 @@ def check_unit(build_name, unit, params, args):
         # a part without parameters of its own serves both builds
         part_folder = os.path.join(base if wanted else os.path.join(args.build, "shared"), part)
         os.makedirs(os.path.dirname(part_folder), exist_ok=True)
-        ok, seconds = synthesize(part, wanted, filelist, part_folder, args.reuse)
-        synth_seconds += seconds
+        ok, part_seconds = synthesize(part, wanted, filelist, part_folder, args.reuse)
+        seconds += part_seconds
         if not ok:
-            return [build_name, unit, " ".join(params) or "-", "-", "-", "-", "FAIL synthesis",
-                    f"{synth_seconds:.0f}", "-", "-"]
+            return None, seconds
         part_folders.append(part_folder)
         netlists.append(os.path.join(part_folder, part + ".v"))
-    ok, seconds = synthesize(unit, params, filelist, folder, args.reuse, parts)
-    synth_seconds += seconds
+    ok, unit_seconds = synthesize(unit, params, filelist, folder, args.reuse, parts)
+    seconds += unit_seconds
     if not ok:
+        return None, seconds
+    netlists.append(os.path.join(folder, unit + ".v"))
+    return (part_folders, netlists), seconds
+
+
+def check_unit(build_name, unit, params, args):
+    folder = os.path.join(args.build, build_name, unit)
+    result, synth_seconds = unit_netlists(build_name, unit, params, folder, args)
+    if result is None:
         return [build_name, unit, " ".join(params) or "-", "-", "-", "-", "FAIL synthesis",
                 f"{synth_seconds:.0f}", "-", "-"]
-    netlist = os.path.join(folder, unit + ".v")
-    netlists.append(netlist)
+    part_folders, netlists = result
+    netlist = netlists[-1]
 
     cells = int(summary_value(folder, "cells"))
     for part_folder in part_folders:
@@ -336,18 +352,18 @@ def check_unit(build_name, unit, params, args):
             f"{synth_seconds:.0f}", f"{compile_seconds + run_seconds:.0f}", f"{max(compile_gb, run_gb):.1f}"]
 
 
-def flat_netlist(build_name, unit, args, out):
+def flat_netlist(unit, folder, part_folders, netlists, out):
     """Map the unit's cells to Yosys gates from their Liberty functions, because Verilator cannot read the cell models."""
-    folder = os.path.join(args.build, build_name, unit)
-    folders = [folder] + [os.path.join(args.build, "shared", part) for part in PARTS.get(unit, {}).get(build_name, [])]
-    netlists = [os.path.join(f, os.path.basename(f) + ".v") for f in folders if os.path.exists(os.path.join(f, os.path.basename(f) + ".v"))]
     libs = sorted(os.path.join(folder, "lib", name) for name in os.listdir(os.path.join(folder, "lib")) if name != "rams.lib")
     script = "".join(f"read_liberty -ignore_miss_func {lib}; " for lib in libs)
     script += "".join(f"read_verilog {netlist}; " for netlist in netlists)
-    script += f"hierarchy -top {unit}; flatten; opt_clean; write_verilog -noattr {out}"
+    script += f"hierarchy -top {unit}; "
+    # a part stays a module of its own, so that Verilator compiles one decoder for all of a pool's instances
+    script += "".join(f"setattr -mod -set keep_hierarchy 1 {os.path.basename(part)}; " for part in part_folders)
+    script += f"flatten; opt_clean; write_verilog -noattr {out}"
     code, _, _ = run(["yosys", "-q", "-p", script], out + ".log")
     if code != 0:
-        return False, folders
+        return False
 
     # the netlist takes the parameters that pnf_core passes, which were fixed at synthesis
     source = subprocess.run(["grep", "-rl", "--include=*.sv", rf"^module {unit}\b", os.path.join(ROOT, "rtl")],
@@ -362,28 +378,42 @@ def flat_netlist(build_name, unit, args, out):
     text = text[:end] + "".join(f"\n  parameter {name} = 0;" for name in names) + text[end:]
     with open(out, "w") as handle:
         handle.write(text)
-    return True, folders
+    return True
 
 
-def top_test(units, args):
-    """Build the ring chip with the named units as netlists and run its smoke test."""
-    folder = os.path.join(args.build, "top")
+def top_test(build_name, units, tests, args):
+    """Build the chip with the named units as netlists at the build's own size and run the given tests."""
+    filelist, unit_list = BUILDS[build_name]
+    runner, checker_list = TOP_RUNS[build_name]
+    sizes = dict(read_units(unit_list))
+    folder = os.path.join(args.build, "top" if build_name == "ring" else "top_" + build_name)
     os.makedirs(folder, exist_ok=True)
-    with open(os.path.join(ROOT, "rtl/pnf_ring.f")) as handle:
+    with open(os.path.join(ROOT, filelist)) as handle:
         rtl = [line.strip() for line in handle if line.strip()]
-    with open(os.path.join(ROOT, "rtl/pnf_ring_chk.f")) as handle:
+    with open(os.path.join(ROOT, checker_list)) as handle:
         checkers = [line.strip() for line in handle if line.strip()]
     ram_folders = []
     netlists = []
     for unit in units:
+        if unit not in sizes:
+            print(f"top: {unit} is not a unit of the {build_name} build")
+            return 1
+        # the reset check runs some units smaller, so the chip gets a netlist of its own size
+        unit_folder = os.path.join(args.build, build_name, unit)
+        if (build_name, unit) in REDUCED:
+            unit_folder += "_full"
+        result, _ = unit_netlists(build_name, unit, sizes[unit], unit_folder, args)
+        if result is None:
+            return 1
+        part_folders, unit_netlist_files = result
         out = os.path.join(folder, unit + ".v")
-        ok, folders = flat_netlist("ring", unit, args, out)
-        if not ok:
+        if not flat_netlist(unit, unit_folder, part_folders, unit_netlist_files, out):
             print(f"top: netlist of {unit} could not be flattened, see {out}.log")
             return 1
         netlists.append(out)
-        ram_folders += folders
-        rtl = [path for path in rtl if os.path.basename(path) != unit + ".sv"]
+        ram_folders += [unit_folder] + part_folders
+        replaced = {name + ".sv" for name in [unit] + [os.path.basename(part) for part in part_folders]}
+        rtl = [path for path in rtl if os.path.basename(path) not in replaced]
         # a checker bound into the unit reads signals that the netlist no longer has
         kept = []
         for path in checkers:
@@ -399,15 +429,25 @@ def top_test(units, args):
         handle.write("\n".join(os.path.join(ROOT, path) for path in checkers) + "\n")
     env = dict(os.environ, PNF_RTL_F=os.path.join(folder, "rtl.f"), PNF_CHK_F=os.path.join(folder, "chk.f"),
                PNF_BUILD_JOBS=os.environ.get("PNF_BUILD_JOBS", "2"))
-    # the build stamp of dv/run_top.sh does not cover the netlists
+    # the build stamp of the runner does not cover the netlists, so a change of theirs removes it
+    digest = hashlib.sha256()
+    for path in netlists + [os.path.join(folder, "rams.v")]:
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    digest_path = os.path.join(folder, "netlists.sha256")
+    previous = open(digest_path).read() if os.path.exists(digest_path) else ""
     stamp = os.path.join(folder, "run", "obj", "stamp")
-    if os.path.exists(stamp):
+    if previous != digest.hexdigest() and os.path.exists(stamp):
         os.remove(stamp)
-    code, seconds, _ = run(["bash", "dv/run_top.sh", os.path.join(folder, "run"), "smoke"], os.path.join(folder, "smoke.log"), env)
-    with open(os.path.join(folder, "smoke.log")) as handle:
+    with open(digest_path, "w") as handle:
+        handle.write(digest.hexdigest())
+    log_path = os.path.join(folder, "tests.log")
+    code, seconds, peak_gb = run(["bash", runner, os.path.join(folder, "run")] + tests, log_path, env)
+    with open(log_path) as handle:
         log = handle.read()
     print(log.strip())
-    print(f"top: smoke with {' '.join(units)} as netlists, {seconds:.0f} s")
+    print(f"top: {' '.join(tests)} in the {build_name} build with {' '.join(units)} as netlists, "
+          f"{seconds:.0f} s, peak {peak_gb:.1f} GB")
     return code
 
 
@@ -418,12 +458,15 @@ def main():
     parser.add_argument("--reuse", action="store_true", help="keep netlists of an earlier run")
     parser.add_argument("--memory", type=float, default=3.8, help="address space limit of each Icarus run in GB")
     parser.add_argument("--top", nargs="+", metavar="UNIT",
-                        help="run the ring chip's smoke test with these units as netlists of an earlier run")
+                        help="run top-level tests with these units as netlists")
+    parser.add_argument("--top-build", choices=sorted(BUILDS), default="ring", help="build of the top-level tests")
+    parser.add_argument("--tests", nargs="+", metavar="TEST",
+                        help="top-level tests, smoke or stream_main_path by default")
     parser.add_argument("units", nargs="*", help="BUILD or BUILD:UNIT, every unit of both builds by default")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     if args.top:
-        return top_test(args.top, args)
+        return top_test(args.top_build, args.top, args.tests or TOP_TESTS[args.top_build], args)
 
     selected = []
     for build_name, (_, unit_list) in BUILDS.items():
