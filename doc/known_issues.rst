@@ -73,12 +73,15 @@ checks in ``doc/units/synthesis.rst``.
        runs at the stream build's size (four channels of four CEs) and the
        decoder pool with one decoder. Logic that exists only at the full
        sizes is not checked.
-   * - smoke test with netlists
+   * - top-level tests with netlists
      - Only ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and
-       ``pnf_axi_master`` were netlists in the top-level runs, and their
-       bound checkers were left out. Of the top-level tests only ``smoke``,
-       ``main_path``, ``reset``, ``random``, ``status`` and ``abort`` have
-       run on those netlists.
+       ``pnf_axi_master`` have been netlists in a finished top-level run, in
+       the ring build, and their bound checkers were left out. Of the
+       top-level tests only ``smoke``, ``main_path``, ``reset``, ``random``,
+       ``status`` and ``abort`` have run on those netlists. A ring build with
+       the encoder pool as a netlist was stopped in Verilator's front end for
+       lack of time, and the decoder pool and the stream build have not been
+       run with netlists.
 
 Features not built
 ------------------
@@ -98,21 +101,15 @@ Features not built
        and that every accepted entry retires within a bound are not proved.
        They are checked in simulation only.
    * - layout (``make pnr``)
-     - Partly run. ``make pnr`` lists 14 units (``syn/pnr/units.txt``), of
-       which only those in the layout results of
-       ``doc/units/synthesis.rst`` were taken through the flow. The rest
-       were not run for lack of time: on the shared machine the flow took
-       17 minutes for ``pnf_sched_lun`` and 84 minutes for
-       ``pnf_sched_event``, most of it in the detailed router.
-       ``pnf_rrm`` was still in its detailed router at the stop. After global
-       routing, with estimated parasitics, its worst slack over both corners
-       was +755 ps for setup and +10.4 ps for hold. ``pnf_sched_lun`` was
-       laid out before the pin spacing and the macro views of the present
-       configuration and has not been run again with them.
-       ``pnf_sched_table``, ``pnf_bch_enc_pool`` and the Berlekamp-Massey
-       and Chien stages of ``pnf_bch_dec`` have no part or reduced size
-       under 40,000 cells that was found, so they are not in the list, and
-       the ring and stream tops are not laid out at any size.
+     - Partly run. ``make pnr`` lists 19 units (``syn/pnr/units.txt``), of
+       which only those in the layout results of "Synthesis and timing"
+       were taken through the flow. The rest were not run for lack of time
+       or because their RTL was being changed, as listed under "Not run"
+       there. On the shared machine the detailed router takes most of a
+       run, 36 minutes for the first iteration of ``pnf_rrm`` (5,222 cells)
+       at a load average near 30. ``pnf_sched_table`` is listed with a
+       ``NUM_TAGS`` parameter that its RTL does not have yet, and the ring
+       and stream tops are not laid out at any size.
 
 Targets not measured
 --------------------
@@ -310,10 +307,15 @@ Weaknesses
        minutes. Loops that cross units are found by Verilator's lint of the
        whole chip.
    * - reset timing in layout
-     - ``rst_n`` is a false path in ``syn/pnr/pnf_pnr.sdc`` as in
-       ``syn/pnf.sdc``, so no recovery or removal check of the reset tree
-       is made in any layout. The release is taken to be synchronized
-       outside each unit, but the reset synchronizer itself is not laid out.
+     - ``rst_n`` is timed as an input port in layout, and the layout check
+       reports recovery and removal slack at both corners, but no layout
+       with these constraints had finished at the stop. The reset
+       synchronizer itself is not laid out.
+   * - input hold in layout
+     - The minimum input delay of a layout includes 80 ps for the clock
+       insertion delay of the sending flip-flop, the smallest insertion
+       delay of the ``pnf_rrm`` layout. Hold at a unit input is therefore
+       only as safe as that figure is for the sending unit's tree.
    * - macro timing at the fast corner
      - The platform gives ``fakeregfile_128x64`` and ``fakeram7_256x256`` one
        liberty view each, which ``make pnr`` uses at both corners, so hold

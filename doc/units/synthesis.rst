@@ -525,11 +525,13 @@ Gate-level checks
 
 ``make gls`` (outside CI) synthesizes every unit of the ring build and of the
 stream build, simulates each netlist in Icarus Verilog from unknown state
-through reset, and then runs the ring chip's ``smoke`` test with some of its
-units replaced by their netlists. It is driven by ``scripts/gls.py``.
-``GLS_ARGS=--reuse`` keeps the netlists of an earlier run, and
-``GLS_TOP_UNITS`` names the units of the smoke test (``pnf_ring_if``,
-``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and ``pnf_axi_master`` by default).
+through reset, and then runs top-level tests with some units replaced by
+their netlists. It is driven by ``scripts/gls.py``. ``GLS_ARGS=--reuse``
+keeps the netlists of an earlier run. ``GLS_TOP_BUILD`` selects the chip
+(``ring`` by default, or ``stream``), ``GLS_TOP_UNITS`` names the units taken
+as netlists (``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and
+``pnf_axi_master`` by default) and ``GLS_TESTS`` the tests (``smoke`` in the
+ring build and ``stream_main_path`` in the stream build by default).
 Netlists and logs are written to ``build/gls``.
 
 Reset from unknown state
@@ -773,18 +775,29 @@ In the stream interface ``host_fe_cqe_ready`` is the host's
 ``m_cmpl_tready`` gated by a reset flip-flop, so that input is held at 1 in
 its list.
 
-Smoke test with netlists
-~~~~~~~~~~~~~~~~~~~~~~~~
+After ``T_LIMIT`` was added to the encoder, the ring build's encoder pool was
+checked again at its full size and passed with the same 125,573 cells (217 s,
+1.4 GB, on a loaded machine). ``pnf_rrm`` was checked again after the
+script's netlist step was shared with the top-level runs and passed with the
+same 5,222 cells.
+
+Top-level tests with netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Verilator cannot read the cell models, whose flip-flops are user-defined
-primitives. For the smoke test each unit netlist is therefore mapped back to
-Yosys gates from the functions of the Liberty files (``read_liberty
--ignore_miss_func``, ``flatten``), given the parameter names that
-``pnf_core`` passes, and put in place of the unit's RTL in the ring build's
-file list. The unit's bound checker is left out, because it reads internal
-signals that the netlist no longer has. ``dv/run_top.sh`` takes the file
-lists from ``PNF_RTL_F`` and ``PNF_CHK_F``. Flip-flops and RAM words start
-from random values (``+verilator+rand+reset+2``), as in every top-level test.
+primitives. Each unit netlist is therefore mapped back to Yosys gates from
+the functions of the Liberty files (``read_liberty -ignore_miss_func``,
+``flatten``), given the parameter names that ``pnf_core`` passes, and put in
+place of the unit's RTL in the build's file list. A part synthesized on its
+own (``pnf_bch_dec`` in a decoder pool) stays a module of its own, so
+Verilator compiles one decoder for all of the pool's instances. The netlist
+has the build's own size, so a unit that the reset check runs smaller (the
+decoder pool) is synthesized again at full size for the chip. The unit's
+bound checker is left out, because it reads internal signals that the
+netlist no longer has. ``dv/run_top.sh`` and ``dv/run_stream.sh`` take the
+file lists from ``PNF_RTL_F`` and ``PNF_CHK_F``. Flip-flops and RAM words
+start from random values (``+verilator+rand+reset+2``), as in every
+top-level test.
 
 ====================  ==================================================
 item                  value
@@ -817,6 +830,12 @@ The ``reset`` test resets the block under traffic, so not every submitted
 command completes. These runs used the netlist of ``pnf_rrm`` from before
 its ready change.
 
+The encoder pool was then taken as the only netlist of a ring build, at full
+size with two encoders (125,573 cells). Its Verilator build was stopped after
+35 minutes in Verilator's front end at 4.0 GB, before any C++ had been
+written, to leave the loaded machine to the layouts, so no test ran on it.
+The decoder pool and the stream build have not been run with netlists.
+
 Layout
 ------
 
@@ -824,7 +843,8 @@ Layout
 RTL to a routed and filled layout. Every unit is run from one flow
 configuration (``syn/pnr/config.mk``) and one constraint file
 (``syn/pnr/pnf_pnr.sdc``). ``syn/pnr/units.txt`` lists each unit with its top
-module, its core utilization and any top parameters. ``make pnr`` runs the
+module, the build whose file list it is read from (``ring`` or ``stream``),
+its core utilization and any top parameters. ``make pnr`` runs the
 units one after another in ``build/pnr/UNIT``, and ``make pnr UNIT=name``
 runs one. ``NUM_CORES`` sets the flow's threads (default 2).
 
@@ -844,35 +864,50 @@ thousand cells (2,533 bits in ``pnf_sched_event``, 5,890 in
 placed at 15% utilization for the same reason, so its die is set by its pins
 and not by its cells. Every other unit is placed at 40%.
 
-The constraints are those of ``syn/pnf.sdc`` with an input delay on
-``rst_n`` as well, so every port but the clock has its own minimum and
-maximum delay:
+The constraints are those of ``syn/pnf.sdc`` with two changes. ``rst_n`` is
+timed as an input port like the others, so every port but the clock has its
+own minimum and maximum delay, and the minimum input delay includes the
+clock insertion delay of the sending flip-flop:
 
 ======================  =====================================================
 constraint              value
 ======================  =====================================================
 clock ``clk``           3,125 ps
 input delay, max        938 ps
-input delay, min        50 ps
+input delay, min        130 ps (80 ps insertion delay and 50 ps)
 output delay, max       938 ps
 output delay, min       0 ps
-input drive             ``BUFx2_ASAP7_75t_R``
+input drive             ``BUFx2_ASAP7_75t_R``, ``rst_n`` included
 output load             4 fF
-``rst_n``               false path
 ======================  =====================================================
 
-The reset is a false path because it is asserted asynchronously and released
-by a synchronizer outside the unit, so its recovery and removal are closed
-where that synchronizer is placed.
+The reset is released synchronously to ``clk`` outside the unit, so its
+release is timed from the port with the data budget. OpenSTA checks recovery
+(with the setup checks) and removal (with the hold checks) at every flip-flop
+that ``rst_n`` clears or sets.
+
+An input delay is counted from the ideal clock edge at the port, while the
+unit's flip-flops see the edge after its own clock tree, 80 to 170 ps later
+in the layout of ``pnf_rrm``. The sending flip-flop outside sits on the same
+tree, so the smallest of these delays (80 ps, at the fast corner) is added
+to the minimum input delay. With
+50 ps alone, the clock tree step of ``pnf_bch_dec_fix`` found 1,115 endpoints
+short of hold and that of ``pnf_axi_master`` 3,503, most of them flip-flops
+loaded from wide input buses, and both stopped when the repair reached its
+limit on added buffers (``RSZ-0060``, after 2,366 and 4,363 hold buffers).
+The maximum input delay, and so every setup check, is unchanged.
 
 After the flow, ``syn/pnr/check.tcl`` loads the final layout with its
 extracted parasitics and fails the unit unless every signal net with two or
 more pins carries wire, the last iteration of the detailed router reports
 zero violations and its violation report lists none, and the worst setup and
-hold slack are zero or more at both corners. A missing layout, parasitics
-file, router log or violation report fails the unit, and so does a check
-that stops before it writes its verdict. The figures are written to
-``build/pnr/UNIT/summary.txt``.
+hold slack are zero or more at both corners. The setup and hold figures
+include the recovery and removal checks, which the script also reports on
+their own for each corner (the path group ``asynchronous``). A unit without
+any recovery or removal check fails, because that means the reset is no
+longer timed. A missing layout, parasitics file, router log or violation
+report fails the unit, and so does a check that stops before it writes its
+verdict. The figures are written to ``build/pnr/UNIT/summary.txt``.
 
 Units
 ~~~~~
@@ -898,22 +933,35 @@ Larger units are laid out at reduced sizes or as their parts, where one of
 these is under 40,000 cells. The counts below were taken with
 ``syn/syn_unit.sh`` at the given parameters.
 
-======================  =======================  ==========  ==========================
-unit                    laid out as              cells       macros
-======================  =======================  ==========  ==========================
-``pnf_dmover``          ``NUM_CH=1``             30,562      one ``fakeram7_256x256``
-``pnf_cfg``             ``NUM_CH=1``             34,065      four ``fakeregfile_128x64``
-``pnf_chan``            ``NUM_CE=2``             37,606      six ``fakeram7_256x256``
+======================  ======================================  ==========  ===========================
+unit                    laid out as                             cells       macros
+======================  ======================================  ==========  ===========================
+``pnf_dmover``          ``NUM_CH=1``                            30,562      one ``fakeram7_256x256``
+``pnf_cfg``             ``NUM_CH=1``                            34,065      four ``fakeregfile_128x64``
+``pnf_chan``            ``NUM_CE=2``                            37,606      six ``fakeram7_256x256``
 ``pnf_sched``           its parts, above
-``pnf_bch_dec``         ``pnf_bch_dec_syn``      24,745
-\                       ``pnf_bch_dec_fix``      8,289
-======================  =======================  ==========  ==========================
+``pnf_bch_dec``         ``pnf_bch_dec_syn``                     24,745
+\                       ``pnf_bch_dec_fix``                     8,289
+\                       ``pnf_bch_dec_bm``, ``T_LIMIT=16``      27,302
+\                       ``pnf_bch_dec_chien``, ``T_LIMIT=8``    19,124
+``pnf_bch_enc_pool``    ``NUM_ENCODERS=1``, ``T_LIMIT=32``      33,843
+======================  ======================================  ==========  ===========================
 
-No part or size under 40,000 cells was found for three blocks, which are
-therefore not laid out. ``pnf_sched_table`` (133,124 cells) holds 256 entries at
-every parameter value. One encoder of ``pnf_bch_enc_pool``
-(``pnf_bch_enc_core``) has 57,179 cells. The Berlekamp-Massey and Chien
-stages of ``pnf_bch_dec`` were not synthesized alone.
+``T_LIMIT`` is the largest t that an encoder or a decoder stage is built for,
+72 by default. An encoder keeps one division stage and one product stage per
+eight of t, so ``T_LIMIT=32`` keeps four of the nine. The Berlekamp-Massey
+stage keeps ``T_LIMIT`` + 1 locator coefficients with their multipliers, and
+the Chien stage evaluates a locator of that length at the same 64 positions
+per clock. A unit built with a lower limit handles only the levels up to it,
+and its layout is run for timing and area alone. At full size the
+Berlekamp-Massey stage has 119,620 cells. The Chien stage was not synthesized
+alone at full size, and the decoder's other three stages leave about 160,000
+of its 312,343 cells to it.
+
+The scheduler's command table (133,124 cells with 256 entries) is listed with
+``NUM_TAGS=32``, a parameter that the table does not have yet. The stream
+interface (``pnf_stream_if``, 14,025 cells in ``make synth-stream``) is listed
+whole, read from the stream build's file list.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -933,12 +981,44 @@ unit                   cells   area        util.   setup WC  hold WC   setup BC 
 ``pnf_sched_event``    9,138   968         51.7    758       6.9       1,026     16.8      0           39,923     84
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
 
-``pnf_sched_lun`` was run before pins were placed one track apart and before
-the macro views were added to the configuration, so its pins sat two tracks
-apart. It has no macro. In ``pnf_sched_event`` the flow found 557
+Both units were laid out with ``rst_n`` as a false path and a minimum input
+delay of 50 ps, before the present constraints, so neither has a recovery or
+removal figure. ``pnf_sched_lun`` was run before pins were placed one track
+apart and before the macro views were added to the configuration, so its pins
+sat two tracks apart. It has no macro. In ``pnf_sched_event`` the flow found 557
 endpoints short of hold after the clock tree and added 565 hold buffers. Its
 detailed router started from 2,215 violations, mostly end-of-line keep-out on
 M2, and reached none in its fifth iteration.
+
+Runs not finished
+~~~~~~~~~~~~~~~~~
+
+The runs below were started with ``rst_n`` timed as a port, each from its own
+copy of the sources, beside other work on a machine with a load average of 26
+to 33 on eight cores. The first three ran one after another with a minimum
+input delay of 50 ps and ``NUM_CORES=4``. ``pnf_rrm`` had the same
+constraints and ``NUM_CORES=3``, and the runs queued after it have the
+present constraints and ``NUM_CORES=3``. None reached the check by the stop,
+so none has a row in the table above.
+
+=========================  ===========  ==================================================
+unit                       input min    state at the stop
+=========================  ===========  ==================================================
+``pnf_bch_dec_fix``        50 ps        stopped in the clock tree step (``RSZ-0060``)
+``pnf_axi_master``         50 ps        stopped in the clock tree step (``RSZ-0060``)
+``pnf_bch_dec_syn``        50 ps        in the detailed router
+``pnf_rrm``                50 ps        in the detailed router
+``pnf_bch_dec_fix``        130 ps       queued behind ``pnf_rrm``
+``pnf_cmpl``               130 ps       queued behind ``pnf_bch_dec_syn``
+=========================  ===========  ==================================================
+
+The clock tree step of ``pnf_bch_dec_syn`` found 1,280 endpoints short of
+hold and added 3,092 hold buffers. That of ``pnf_rrm`` found 171 and added
+33. After global routing, with estimated parasitics, ``pnf_rrm`` had a worst
+setup slack of 735 ps and a worst hold slack of 11.6 ps over both corners,
+and its worst removal slack was 20.9 ps, all at the slow corner. Its detailed
+router took 36 minutes for the first iteration and left 1,761 violations to
+the next.
 
 The flow warns (STA-1111) that the fast library's XOR, XNOR and half-adder
 cells carry timing arcs that the slow library's cells lack. These warnings
@@ -954,17 +1034,31 @@ The following was not run:
 
 * layout (``make pnr``) of every unit but those in the layout results, so
   the synthesis figures above carry no wire, clock tree or placement effect;
+* the layouts of ``pnf_bch_dec_chien_t8``, ``pnf_bch_dec_bm_t16``,
+  ``pnf_bch_enc_pool_t32``, ``pnf_dmover_ch1`` and the second run of
+  ``pnf_axi_master`` and ``pnf_bch_dec_syn``, which were queued behind the
+  runs above and not reached;
+* the layouts of the scheduler's parts, ``pnf_sched_table_tags32``,
+  ``pnf_cfg_ch1``, ``pnf_chan_ce2``, ``pnf_fe``, ``pnf_ring_if`` and
+  ``pnf_stream_if``, whose RTL was being changed, and the ring and stream
+  tops at any size (``pnf_sched_table`` does not have its ``NUM_TAGS``
+  parameter yet);
 * the fast corner, and hold after clock tree synthesis, outside the layout
   results;
-* recovery and removal checks of ``rst_n``, in synthesis and in layout;
+* recovery and removal checks of ``rst_n`` in synthesis, and on a finished
+  layout;
 * ``pnf_bch_dec_pool`` as one flat module, which had not finished its coarse
   optimization after 31 minutes and was replaced by the decoder and its four
   stages on their own and by the top-level run;
+* the Chien stage alone at full size, stopped after about seven minutes of
+  generic synthesis to free the machine;
 * the default ABC script on ``pnf_sched_table``;
 * a gate-level simulation with timing (SDF) or of a routed netlist;
 * the reset check of the ring build's scheduler at full size and of a
-  decoder pool with more than one decoder;
+  decoder pool with more than one decoder, and the reset check of the decoder
+  pool and the ``bch_dec`` unit suite after ``T_LIMIT`` was added to its
+  stages;
 * the top-level tests other than ``smoke``, ``main_path``, ``reset``,
-  ``random``, ``status`` and ``abort`` on netlists, and any of them with
+  ``random``, ``status`` and ``abort`` on netlists, any of them with
   ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` or the BCH pools
-  as netlists.
+  as netlists, and any test of the stream build with netlists.
