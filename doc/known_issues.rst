@@ -106,7 +106,7 @@ Features not built
        were taken through the flow. The rest were not run for lack of time
        or because their RTL was being changed, as listed under "Not run"
        there. On the shared machine the detailed router takes most of a
-       run, 36 minutes for the first iteration of ``pnf_rrm`` (5,222 cells)
+       run, 36 minutes for the first iteration of ``pnf_rrm`` (5,213 cells)
        at a load average near 30. ``pnf_sched_table`` is listed with a
        ``NUM_TAGS`` parameter that its RTL does not have yet, and the ring
        and stream tops are not laid out at any size.

@@ -953,7 +953,12 @@ eight of t, so ``T_LIMIT=32`` keeps four of the nine. The Berlekamp-Massey
 stage keeps ``T_LIMIT`` + 1 locator coefficients with their multipliers, and
 the Chien stage evaluates a locator of that length at the same 64 positions
 per clock. A unit built with a lower limit handles only the levels up to it,
-and its layout is run for timing and area alone. At full size the
+and its layout is run for timing and area alone. At the default the units
+are unchanged. The ``bch_enc`` suite passed after the change (82 passed, 0
+failed), and so did the ``bch_dec`` suite, built by hand with two compile
+jobs instead of the eight of its script and run with its own vectors and
+seed (110 passed in the ring geometry, 94 in the stream geometry, none
+failed). At full size the
 Berlekamp-Massey stage has 119,620 cells. The Chien stage was not synthesized
 alone at full size, and the decoder's other three stages leave about 160,000
 of its 312,343 cells to it.
@@ -1056,8 +1061,7 @@ The following was not run:
 * a gate-level simulation with timing (SDF) or of a routed netlist;
 * the reset check of the ring build's scheduler at full size and of a
   decoder pool with more than one decoder, and the reset check of the decoder
-  pool and the ``bch_dec`` unit suite after ``T_LIMIT`` was added to its
-  stages;
+  pool after ``T_LIMIT`` was added to its stages;
 * the top-level tests other than ``smoke``, ``main_path``, ``reset``,
   ``random``, ``status`` and ``abort`` on netlists, any of them with
   ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` or the BCH pools
