@@ -63,7 +63,7 @@ ports.
 | `make coverage` | builds and runs every suite (or `SUITES=...`) with Verilator line and user coverage and reports the line and branch coverage of the RTL per unit and in total, with the SVA cover points of the top-level tests |
 | `make coverage-report` | the same report on the coverage files of the last run (`make test COVERAGE=1`) |
 | `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the configuration epochs) and fails on any task that does not end PASS |
-| `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one), whole under 40,000 cells, at reduced sizes (`pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_sched`, and `pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack are non-negative at the slow and fast corners |
+| `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one), whole under 40,000 cells, at reduced sizes (`pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_sched`, and `pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
 | `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then runs `GLS_TESTS` (`smoke` by default) of the `GLS_TOP_BUILD` chip with the units of `GLS_TOP_UNITS` as netlists, outside CI |
 | `make planted` | applies each deliberate test bug of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
