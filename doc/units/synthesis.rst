@@ -887,15 +887,15 @@ release is timed from the port with the data budget. OpenSTA checks recovery
 that ``rst_n`` clears or sets.
 
 An input delay is counted from the ideal clock edge at the port, while the
-unit's flip-flops see the edge after its own clock tree, 80 to 170 ps later
-in the layout of ``pnf_rrm``. The sending flip-flop outside sits on the same
-tree, so the smallest of these delays (80 ps, at the fast corner) is added
-to the minimum input delay. With
-50 ps alone, the clock tree step of ``pnf_bch_dec_fix`` found 1,115 endpoints
-short of hold and that of ``pnf_axi_master`` 3,503, most of them flip-flops
-loaded from wide input buses, and both stopped when the repair reached its
-limit on added buffers (``RSZ-0060``, after 2,366 and 4,363 hold buffers).
-The maximum input delay, and so every setup check, is unchanged.
+unit's flip-flops see the edge after its own clock tree, 80 to 170 ps later in
+the layout of ``pnf_rrm``. The sending flip-flop outside sits on the same
+tree, so the smallest of these delays (80 ps, at the fast corner) is added to
+the minimum input delay. With 50 ps alone, the clock tree step of
+``pnf_bch_dec_fix`` found 1,115 endpoints short of hold and that of
+``pnf_axi_master`` 3,503, most of them flip-flops loaded from wide input
+buses, and both stopped when the repair reached its limit on added buffers
+(``RSZ-0060``, after 2,366 and 4,363 hold buffers). The maximum input delay,
+and so every setup check, is unchanged.
 
 After the flow, ``syn/pnr/check.tcl`` loads the final layout with its
 extracted parasitics and fails the unit unless every signal net with two or
@@ -953,15 +953,14 @@ eight of t, so ``T_LIMIT=32`` keeps four of the nine. The Berlekamp-Massey
 stage keeps ``T_LIMIT`` + 1 locator coefficients with their multipliers, and
 the Chien stage evaluates a locator of that length at the same 64 positions
 per clock. A unit built with a lower limit handles only the levels up to it,
-and its layout is run for timing and area alone. At the default the units
-are unchanged. The ``bch_enc`` suite passed after the change (82 passed, 0
-failed), and so did the ``bch_dec`` suite, built by hand with two compile
-jobs instead of the eight of its script and run with its own vectors and
-seed (110 passed in the ring geometry, 94 in the stream geometry, none
-failed). At full size the
-Berlekamp-Massey stage has 119,620 cells. The Chien stage was not synthesized
-alone at full size, and the decoder's other three stages leave about 160,000
-of its 312,343 cells to it.
+and its layout is run for timing and area alone. At the default the units are
+unchanged. The ``bch_enc`` suite passed after the change (82 passed, 0
+failed), and so did the ``bch_dec`` suite, built by hand with two compile jobs
+instead of the eight of its script and run with its own vectors and seed (110
+passed in the ring geometry, 94 in the stream geometry, none failed). At full
+size the Berlekamp-Massey stage has 119,620 cells. The Chien stage was not
+synthesized alone at full size, and the decoder's other three stages leave
+about 160,000 of its 312,343 cells to it.
 
 The scheduler's command table (133,124 cells with 256 entries) is listed with
 ``NUM_TAGS=32``, a parameter that the table does not have yet. The stream
