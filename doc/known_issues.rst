@@ -106,8 +106,8 @@ Features not built
        were taken through the flow. The rest were not run for lack of time
        or because their RTL was being changed, as listed under "Not run"
        there. On the shared machine the detailed router takes most of a
-       run, 36 minutes for the first iteration of ``pnf_rrm`` (5,213 cells)
-       at a load average near 30. ``pnf_sched_table`` is listed with a
+       run, and ``pnf_rrm`` (5,213 cells in synthesis) took 132 minutes in
+       all at a load average near 30. ``pnf_sched_table`` is listed with a
        ``NUM_TAGS`` parameter that its RTL does not have yet, and the ring
        and stream tops are not laid out at any size.
 
@@ -306,11 +306,6 @@ Weaknesses
        black boxes, because a flat elaboration of the chip ran past 30
        minutes. Loops that cross units are found by Verilator's lint of the
        whole chip.
-   * - reset timing in layout
-     - ``rst_n`` is timed as an input port in layout, and the layout check
-       reports recovery and removal slack at both corners, but no layout
-       with these constraints had finished at the stop. The reset
-       synchronizer itself is not laid out.
    * - input hold in layout
      - The minimum input delay of a layout includes 80 ps for the clock
        insertion delay of the sending flip-flop, the smallest insertion

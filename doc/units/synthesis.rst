@@ -975,7 +975,8 @@ Cells and area count the standard cells and macros of the final layout,
 including the buffers and hold cells that the flow added, and leave out
 fill, decap and tap cells. Slack is the worst over all endpoints of the
 extracted layout, at the slow (WC) and the fast (BC) corner, and the run time
-is the flow's wall-clock time on the shared machine with ``NUM_CORES=2``.
+is the flow's wall-clock time on the shared machine. Every unit below was
+laid out whole.
 
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
 unit                   cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time
@@ -983,11 +984,29 @@ unit                   cells   area        util.   setup WC  hold WC   setup BC 
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
 ``pnf_sched_lun``      2,808   301         53.1    770       3.2       1,029     18.1      0           7,229      17
 ``pnf_sched_event``    9,138   968         51.7    758       6.9       1,026     16.8      0           39,923     84
+``pnf_rrm``            7,472   968         43.2    768       9.2       1,031     17.1      0           25,915     132
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
 
-Both units were laid out with ``rst_n`` as a false path and a minimum input
-delay of 50 ps, before the present constraints, so neither has a recovery or
-removal figure. ``pnf_sched_lun`` was run before pins were placed one track
+``pnf_rrm`` was laid out with ``rst_n`` timed as a port and a minimum input
+delay of 50 ps, which is stricter on hold than the present 130 ps, and with
+``NUM_CORES=3`` beside other work at a load average near 30. Its recovery and
+removal slack, which the setup and hold figures above include, were:
+
+=============  ===============  ===============
+corner         recovery (ps)    removal (ps)
+=============  ===============  ===============
+WC             1,622            18.0
+BC             1,928            26.2
+=============  ===============  ===============
+
+Its clock tree step found 171 endpoints short of hold and added 33 hold
+buffers. The detailed router took 36 minutes for its first iteration and
+went from 1,761 violations to 176, 57 and none in the fourth.
+
+``pnf_sched_lun`` and ``pnf_sched_event`` were laid out with ``NUM_CORES=2``,
+with ``rst_n`` as a false path and a minimum input delay of 50 ps, before the
+present constraints, so neither has a recovery or removal figure.
+``pnf_sched_lun`` was run before pins were placed one track
 apart and before the macro views were added to the configuration, so its pins
 sat two tracks apart. It has no macro. In ``pnf_sched_event`` the flow found 557
 endpoints short of hold after the clock tree and added 565 hold buffers. Its
@@ -1000,10 +1019,9 @@ Runs not finished
 The runs below were started with ``rst_n`` timed as a port, each from its own
 copy of the sources, beside other work on a machine with a load average of 26
 to 33 on eight cores. The first three ran one after another with a minimum
-input delay of 50 ps and ``NUM_CORES=4``. ``pnf_rrm`` had the same
-constraints and ``NUM_CORES=3``, and the runs queued after it have the
-present constraints and ``NUM_CORES=3``. None reached the check by the stop,
-so none has a row in the table above.
+input delay of 50 ps and ``NUM_CORES=4``, and the runs queued after
+``pnf_rrm`` have the present constraints and ``NUM_CORES=3``. None reached
+the check by the stop, so none has a row in the table above.
 
 =========================  ===========  ==================================================
 unit                       input min    state at the stop
@@ -1011,18 +1029,12 @@ unit                       input min    state at the stop
 ``pnf_bch_dec_fix``        50 ps        stopped in the clock tree step (``RSZ-0060``)
 ``pnf_axi_master``         50 ps        stopped in the clock tree step (``RSZ-0060``)
 ``pnf_bch_dec_syn``        50 ps        in the detailed router
-``pnf_rrm``                50 ps        in the detailed router
-``pnf_bch_dec_fix``        130 ps       queued behind ``pnf_rrm``
+``pnf_bch_dec_fix``        130 ps       started after ``pnf_rrm``, before its clock tree step
 ``pnf_cmpl``               130 ps       queued behind ``pnf_bch_dec_syn``
 =========================  ===========  ==================================================
 
 The clock tree step of ``pnf_bch_dec_syn`` found 1,280 endpoints short of
-hold and added 3,092 hold buffers. That of ``pnf_rrm`` found 171 and added
-33. After global routing, with estimated parasitics, ``pnf_rrm`` had a worst
-setup slack of 735 ps and a worst hold slack of 11.6 ps over both corners,
-and its worst removal slack was 20.9 ps, all at the slow corner. Its detailed
-router took 36 minutes for the first iteration and left 1,761 violations to
-the next.
+hold and added 3,092 hold buffers.
 
 The flow warns (STA-1111) that the fast library's XOR, XNOR and half-adder
 cells carry timing arcs that the slow library's cells lack. These warnings
@@ -1049,8 +1061,8 @@ The following was not run:
   parameter yet);
 * the fast corner, and hold after clock tree synthesis, outside the layout
   results;
-* recovery and removal checks of ``rst_n`` in synthesis, and on a finished
-  layout;
+* recovery and removal checks of ``rst_n`` in synthesis, and in every
+  layout but that of ``pnf_rrm``;
 * ``pnf_bch_dec_pool`` as one flat module, which had not finished its coarse
   optimization after 31 minutes and was replaced by the decoder and its four
   stages on their own and by the top-level run;

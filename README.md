@@ -168,7 +168,7 @@ against its configuration bank only from its dispatch.
 | encoder against galois | same parity | every t | `bch_enc` suite |
 | per-block order, table contents and eligible counts of the scheduler's command table, one channel, four tags, two LUNs, two blocks | proved at a small size | unbounded, k-induction (k = 3) | `make formal` (`sched_table prove`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
-| layout at 320 MHz, slow and fast corners, `pnf_sched_lun` and `pnf_sched_event` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +770 and +758 ps (slow), hold +3.2 and +6.9 ps (slow); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
+| layout at 320 MHz, slow and fast corners, `pnf_sched_lun`, `pnf_sched_event` and `pnf_rrm` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +770, +758 and +768 ps (slow), hold +3.2, +6.9 and +9.2 ps (slow), removal of `rst_n` +18.0 ps in `pnf_rrm` (slow); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
 | scheduler pick order | no tag passes a waiting entry twice | 1,745,532 states, no error | `make model` (`pipe` model) |
