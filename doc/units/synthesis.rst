@@ -1029,12 +1029,14 @@ unit                       input min    state at the stop
 ``pnf_bch_dec_fix``        50 ps        stopped in the clock tree step (``RSZ-0060``)
 ``pnf_axi_master``         50 ps        stopped in the clock tree step (``RSZ-0060``)
 ``pnf_bch_dec_syn``        50 ps        in the detailed router
-``pnf_bch_dec_fix``        130 ps       started after ``pnf_rrm``, before its clock tree step
+``pnf_bch_dec_fix``        130 ps       in global routing
 ``pnf_cmpl``               130 ps       queued behind ``pnf_bch_dec_syn``
 =========================  ===========  ==================================================
 
 The clock tree step of ``pnf_bch_dec_syn`` found 1,280 endpoints short of
-hold and added 3,092 hold buffers.
+hold and added 3,092 hold buffers. With the present constraints the clock
+tree step of ``pnf_bch_dec_fix`` found 69 endpoints short of hold, against
+1,115 with 50 ps, and passed after adding 36 hold buffers.
 
 The flow warns (STA-1111) that the fast library's XOR, XNOR and half-adder
 cells carry timing arcs that the slow library's cells lack. These warnings
