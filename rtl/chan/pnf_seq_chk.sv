@@ -11,6 +11,7 @@ module pnf_seq_chk
   input logic rst_n,
 
   input logic            seq_init_done,
+  input pnf_entry_table_t [1:0] cfg_entries,
   input logic            sched_seq_valid,
   input logic            seq_sched_ready,
   input pnf_seq_op_t     sched_seq_op,
@@ -71,6 +72,7 @@ module pnf_seq_chk
   logic             lun_exempt;
   logic             cmd_exempt;
   logic             target_busy;
+  logic             run_target;
 
   assign idx = exec_ctx[IDX_W-1:0];
   assign mate_idx = idx ^ IDX_W'(2);
@@ -80,6 +82,7 @@ module pnf_seq_chk
   assign cmd_exempt = (exec_push_byte == NAND_STATUS) || (exec_push_byte == NAND_LUN_STATUS)
                       || (exec_push_byte == 8'hFF);
   assign target_busy = ctx_busy[mate_idx] || ctx_busy[mate_idx^IDX_W'(1)];
+  assign run_target = cfg_entries[ctx_op_q[idx].epoch[0]][run_entry].target_scope;
 
   // handshakes hold their payload
   a_op_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -112,7 +115,8 @@ module pnf_seq_chk
       |-> !ctx_busy[idx^IDX_W'(1)]);
   a_busy_target: assert property (@(posedge clk) disable iff (!rst_n)
       exec_push && (exec_push_type == CYC_CMD) && !cmd_exempt && !lun_exempt
-      && ((run_entry == EP_READ_ID) || (run_entry == EP_FEATURE)) |-> !target_busy);
+      && ((run_entry == EP_READ_ID) || (run_entry == EP_FEATURE)) && run_target
+      |-> !target_busy);
 
   // a finished op leaves its context only through its event
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_done
@@ -189,6 +193,7 @@ bind pnf_seq pnf_seq_chk #(
   .clk                 (clk),
   .rst_n               (rst_n),
   .seq_init_done       (seq_init_done),
+  .cfg_entries         (cfg_entries),
   .sched_seq_valid     (sched_seq_valid),
   .seq_sched_ready     (seq_sched_ready),
   .sched_seq_op        (sched_seq_op),
