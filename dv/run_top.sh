@@ -132,12 +132,13 @@ if [ "$mode" = build-only ]; then
 fi
 
 # A test of the default suite gets 15 minutes of wall-clock time, so that three rounds of eight
-# tests fit in the suite runner's hour; a long run gets a second for every 200 clocks of its
-# watchdog. The cycle watchdog is the test's own limit.
+# tests fit in the suite runner's hour: a test gets a second for every 400 clocks of its watchdog,
+# and at least 900, a long run a second for every 200. The cycle watchdog is the test's own limit.
 run_one() {
   local label=$1 seed=$2 watchdog=$3 extra=${4:-}
   local name=${label%%@*}
-  local log="$build/$label.log" limit=900 coverage="$build/$label.dat"
+  local log="$build/$label.log" limit=$((watchdog / 400)) coverage="$build/$label.dat"
+  [ "$limit" -lt 900 ] && limit=900
   if [ "$mode" = long ]; then
     log="$build/$label.$seed.log"
     coverage="$build/$label.$seed.dat"
