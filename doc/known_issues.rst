@@ -11,66 +11,9 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the merged tree.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - state
-   * - ``top_long`` suite: ``suspend_latency``
-     - Not run to its end since the scheduler gives a read waiting to suspend
-       the next free buffer and the sequencer limits busy polls. A run on the
-       merged scheduler (owed restore record and deferred commit) was
-       started and had not finished when these results were recorded. Before those changes,
-       ``make test-long`` (eight rounds on all eight channels, three streaming
-       CEs) suspended the erase in 22 of the 32 reset-profile rounds and in
-       none of the 32 slow-profile rounds, for the buffer waits described
-       under the suspend buffer rule in ``doc/units/sched.rst``.
-   * - ``top`` suite: ``pair_faults``
-     - Fails in the sweep of a read against the end of an erase pair (seed
-       14). In 6 of 144 rounds, with the read's doorbell 50 or 121 to 126
-       clocks after the end of the pair's busy time, the read gets a 61h to
-       the ready LUN about 30 clocks after the pair's second status read,
-       then the suspend's own status read, and its 00h comes about 150
-       clocks late. The sequence table section sends no suspend cycle once
-       the operation has ended. Both halves complete SUCCESS, the read
-       returns its data and every tag completes once. The timing fits a
-       suspend committed between the pair's two terminal events. The
-       scheduler no longer commits a suspend once either half's event has
-       reached the LUN, and the sequencer now answers a suspend that arrives
-       after the operation has reported its end without any bus cycle, but
-       the test has not been run again since. The busy
-       timeout of a read, program and erase pair, which sent two automatic
-       die resets before the scheduler asked for one reset at the pair's
-       last event, passes in the same run, as do the other cases. The
-       plusargs ``+PAIRS_CH=7 +SWEEP_FROM=110 +SWEEP_ROUNDS=1`` give the
-       failure in one round of about 29,000 clocks.
-
-   * - ``top`` suite: ``closure_epochs``
-     - Fails on the merged scheduler (owed restore record and deferred
-       commit, seed 18) for two reasons. In the CR-5 rounds of channels 6
-       and 7, whose bank B holds a LUN-scope ``EP_FEATURE`` (D5h with the LUN
-       cycle), the SET_FEATURE of LUN 1 goes to the bus while LUN 0 erases,
-       as the entry's scope allows, and the test's own checks, the epoch
-       checks and the NAND model's busy-LUN check pass, but the sequencer's
-       bound assertion ``a_busy_target`` fails at that command. The
-       assertion takes ``EP_FEATURE`` and ``EP_READ_ID`` as target scope
-       without reading the entry's scope bit. In the CR-4 rounds the
-       mate's 61h went out about 740 clocks into the 1,500-clock restore,
-       because the recovery grant holds the CE until the read's final (the
-       weakness "retry loop with LUN-scope entries" below), so the 1,000-clock
-       suspend busy time always ended after the restore and the case was
-       not reached. The suspend latency was 91 clocks in all five rounds.
-       The restore's feature busy time has since been raised to 3,000
-       clocks to reach the case, and that version has not been run. The
-       CR-5 rounds on channels 2 to 5 passed.
-   * - ``top`` suite: ``pair_faults``, whole run
-     - The program-pair case (channel 7) with one sweep round at the former
-       failing offset passed on the merged scheduler
-       (``+PAIRS_CH=7 +SWEEP_FROM=110 +SWEEP_ROUNDS=1``). The whole run has
-       not finished on the merged scheduler, so the entry above stays.
+has passed on the merged tree. No test is listed at present. The file lists
+only two cover points of the stream build that no test reaches (see
+"stream cover points never hit" below).
 
 Gate-level checks
 -----------------
@@ -143,16 +86,15 @@ Targets not measured
 
    * - target
      - state
-   * - suspend latency at the top level, eight rounds per channel
-     - ``suspend`` (``top`` suite, seed 7) measured a worst figure of 196
-       clocks over three reset-profile rounds on channel 6 and 191 clocks over
-       three slow-profile rounds on channel 7, with the CE mate erasing and
-       polled in every round and three other CEs streaming. The erase was
-       suspended in every round. The 61h came 2,920 to 5,655 clocks
-       (reset profile) and 5,216 to 11,125 clocks (slow profile) after the
-       read was sent, the time until the first page buffer of the channel was
-       released. The eight-round ``suspend_latency`` run has not been repeated
-       since (see above).
+   * - setup and hold slack of both builds with the new scheduler
+     - ``pnf_sched`` alone now meets 3,125 ps with the port budgets
+       (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched``, given
+       in the synthesis document under Scheduler at 320 MHz). The ring
+       build's ``make synth`` and the stream build's
+       ``make synth-stream`` were not run again, so their figures still show
+       the scheduler's first attempt (-918 ps in the ring build), and the
+       paths from ``pnf_cfg`` into the new scheduler have been timed only
+       with the input budget.
 
 Weaknesses
 ----------
@@ -249,15 +191,6 @@ Weaknesses
        part of the design or testbench that dominates. A top-level test of
        200,000 to 300,000 clocks takes two to four CPU minutes, so long runs
        are kept in ``make test-long``.
-   * - scheduler at 320 MHz in the whole chip
-     - ``pnf_sched`` alone now meets 3,125 ps with the port budgets
-       (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched``, given
-       in the synthesis document under Scheduler at 320 MHz). The ring
-       build's ``make synth`` and the stream build's
-       ``make synth-stream`` were not run again, so their figures still show
-       the scheduler's first attempt (-918 ps in the ring build), and the
-       paths from ``pnf_cfg`` into the new scheduler have been timed only
-       with the input budget.
    * - stream cover points never hit
      - No test of the stream build aborts a program, or takes its channel
        offline, after the program's data request, so the cover point

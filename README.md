@@ -82,16 +82,25 @@ step's wall-clock and CPU time and `N passed, N failed`. Tests listed in
 Built and tested at unit level:
 
 - configuration bank with two banks per channel, epoch, commit and copy refused
-  while the shadow bank is busy, reset contents loaded after reset (`cfg` suite)
+  while the shadow bank is busy, 128-word sequence tables of both banks in one
+  one-port RAM per channel with the sequencer's fetch first, reset contents
+  with the basic, LUN-addressed, multi-plane, retry-read and restore programs
+  and 65 free words, loaded after reset (`cfg` suite)
 - front end with 256 tags, intake checks, command RAM, interrupt coalescing,
-  submission and completion rings, completion unit with per-LUN error counters
-  (`fe` suite)
-- die scheduler: atomic per-block chaining, read bypass with a bypass limit,
-  a pick that rotates by tag so that no head waits more than 255 picks,
+  submission and completion rings with completions written in bursts of up to
+  eight entries and four bursts in flight, completion unit with per-LUN error
+  counters (`fe` suite)
+- die scheduler at 320 MHz: the picked LUN's state copied a stage ahead of the
+  commit, stale picks cancelled, commits and retires written a clock later,
+  atomic per-block chaining, read bypass with a bypass limit,
+  a pick that rotates by tag so that no head is passed by more than 255
+  dispatches, a read handed to its sequencer only after its buffer assignment,
+  the restore owed by a retry loop kept as a record with its own bank count,
   buffer reservation and program staging, target-scope holds, die reset and
   automatic reset after a timeout (also between two retry steps), abort and
   offline sweeps with SWEEP_BUSY cleared by the last marked entry, erase and
-  program suspension with its limits, the next free page buffer of a channel
+  program suspension with its limits and no suspend once a pair's half has
+  ended, the next free page buffer of a channel
   for a read waiting to suspend, retry dispatch with one recovery per CE,
   multi-plane pairs of reads, programs and erases with each half completing on
   its own (`sched` suite, Murphi models)
@@ -107,8 +116,9 @@ Built and tested at unit level:
   recovery manager (`dmover`, `axi_master`, `rrm` suites)
 - BCH encoder and decoder pools with t chosen per job from 8 to 72, matched
   against galois (`bch_enc`, `bch_dec` suites)
-- stream interface with the tag sequence, data requests and slot packets
-  (`stream` suite)
+- stream interface with the tag sequence, data requests and slot packets, and
+  the whole requested page owed by the host after an abort (`stream` and
+  `stream_top` suites)
 
 End to end on the ring build, with the NAND, PHY and AXI memory models and the
 reference model (`top` suite): register reset values and access rules,
@@ -130,7 +140,14 @@ queued, after a busy timeout, during data-out and between retry steps
 (`die_reset`); a channel taken offline with 40 commands queued and an abort
 with a staged program (`abort`); fail, write-protect and timeout statuses
 (`status`); multi-plane read, program and erase pairs with a failing half and
-aborts (`pairs`). Every test checks that each accepted tag completes once,
+aborts (`pairs`); pairs under suspension, busy timeout and die reset, a read
+meeting an erase pair's terminal events and a read waiting on a program pair
+(`pair_faults`); a restore owed after a die reset in a retry step with copies
+and shadow writes refused until it ends (`owed_restore`); intake during a
+restore (`restore_intake`); the closure review cases (`closure_picks`,
+`closure_epochs`); read, program and erase pairs, erase suspension and read
+retry at once on one channel on the reset contents (`all_features`); sustained
+reads with 300 clocks of host memory latency (`throughput_latency`). Every test checks that each accepted tag completes once,
 the read data against the reference model, and that no command's bus cycles
 mix two epochs.
 
@@ -141,12 +158,8 @@ channels at every t, the staging-order review case, random traffic with
 back-pressure on every stream, reset in mid-traffic with an offer on every
 port in the first clock after it, and sustained reads.
 
-Multi-plane pairs under suspension, busy timeout and die reset, and a read
-that meets an erase pair's terminal events, are tested by `pair_faults`,
-which is listed as a known issue: the read can get a 61h after the pair has
-ended. Two scheduler unit tests are listed as well, because a bound checker
-found that the restore owed by a read stopped by a die reset is counted
-against its configuration bank only from its dispatch.
+No test is listed as failing. Two cover points of the stream build are not
+reached by any test and are listed in `dv/known_issues.txt`.
 
 ## Measured results
 
@@ -154,11 +167,15 @@ against its configuration bank only from its dispatch.
 |---|---|---|---|
 | data bus busy, ring build, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `top` suite (`throughput`) |
 | buffer release tail at the top level, every page of the window | 1,000 clocks | 511 to 550 clocks | `top` suite (`throughput`) |
+| data bus busy, ring build, sustained reads as above with 300 clocks of host memory latency on reads and writes and 5% back-pressure on every AXI channel | 90% on every channel | 93.0% on the lowest channel | `top` suite (`throughput_latency`) |
+| completions posted per 1,000 clocks, ring interface alone, 300 clocks of write latency | none set | 97 (3 with the earlier writer of one entry at a time) | `fe` suite (`tb_pnf_ring_if`) |
 | data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `stream_tests` suite (`stream_throughput`) |
 | commit cost, data bus busy lost by channels 1 to 7 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% to 0.01% (96.03% without, 96.03% with 4 commits) | `top` suite (`commit_cost`) |
 | commit cost, long run, 30 commits | under 1% | 0.03% at most | `make test-long` (`commit_cost_long`) |
-| intake wait during a read's restore of retry entry 0, READ_ID doorbell to its 90h on an idle channel | a few hundred clocks above the wait with no restore (300) | 41 clocks worst with a 30,000-clock restore running, 41 clocks with none | `top` suite (`restore_intake`) |
+| commit cost on programs, program throughput of channels 1 to 7 (four LUNs per channel on separate CEs, tPROG 8,000 clocks, 320 MHz) with and without 23 commits on channel 0 | under 1% | 432.1 to 433.4 MB/s per channel both ways, 0.00% lost (run before the 128-word table and the completion bursts) | `make test-long` (`commit_cost_programs`) |
+| intake wait during a read's restore of retry entry 0, READ_ID doorbell to its 90h on an idle channel | none set (the test fails above the wait with no restore plus 300 clocks) | 41 clocks worst with a 30,000-clock restore running, 41 clocks with none | `top` suite (`restore_intake`) |
 | suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset and slow profile | 600 clocks | 196 clocks (reset profile, channel 6) and 191 clocks (slow profile, channel 7), three rounds each | `top` suite (`suspend`) |
+| same, eight rounds on every channel, reset profile on channels 0 to 3 and slow profile on channels 4 to 7 | 600 clocks | 403 clocks (reset profile) and 191 clocks (slow profile), erase suspended in all 64 rounds | `make test-long` (`suspend_latency`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 396 clocks (reset profile), 418 (two-clock data cycle), worst of 8 rounds each | `chan` suite (`tb_pnf_chan_perf`) |
 | program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz, sequencer alone | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
