@@ -910,8 +910,8 @@ The suspend latency and the pair throughput rows are measurements that their
 tests print, and have no cover point.
 
 The stream build binds ``pnf_stream_cover`` to ``pnf_stream_top``. Its cover
-points see only the stream ports and ``rst_n``. Two of them are not hit by any
-test and are listed in ``dv/known_issues.txt``.
+points see only the stream ports and ``rst_n``. One of them is not hit by any
+test and is listed in ``dv/known_issues.txt``.
 
 ==================================  ============================================================  ==================
 SVA cover point                     hit when                                                      test
@@ -929,8 +929,9 @@ SVA cover point                     hit when                                    
 ``cmpl_backpressure``
 ``cmd_backpressure``                ``s_cmd_tvalid`` high and ``s_cmd_tready`` low                ``stream_reset``
 ``stream_reset_in_traffic``         ``rst_n`` falls with commands accepted and not completed      ``stream_reset``
-``stream_first_clock_offer``        a descriptor or a page beat is offered in the first clock     none
-                                    after reset
+``stream_first_clock_offer``        a descriptor and a page beat are offered at the first edge    ``stream_reset``
+                                    at which a stream master may drive ``tvalid`` after reset
+                                    (``tvalid`` raised on the first edge with ``rst_n`` high)
 ``abort_with_data_owed``            a program that had a data request completes ``ABORTED``       none
 ==================================  ============================================================  ==================
 

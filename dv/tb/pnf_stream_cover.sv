@@ -76,9 +76,11 @@ module pnf_stream_cover
     completion && m_cmpl_entry.status == ST_ABORTED && requested_q[m_cmpl_entry.tag]);
 
   // reset in mid-traffic and an offer in the first clock after it
+  // A stream master may raise tvalid only from the first edge with reset high, so the earliest
+  // offer is seen at the edge after that one.
   cover_stream_reset_in_traffic: cover property (@(posedge clk) rst_n && outstanding_q != 0 ##1 !rst_n);
   cover_stream_first_clock_offer: cover property (@(posedge clk)
-    !rst_n ##1 rst_n && (s_cmd_tvalid || s_wdata_tvalid));
+    !rst_n ##1 rst_n ##1 rst_n && s_cmd_tvalid && s_wdata_tvalid);
 
 endmodule
 

@@ -158,8 +158,9 @@ channels at every t, the staging-order review case, random traffic with
 back-pressure on every stream, reset in mid-traffic with an offer on every
 port in the first clock after it, and sustained reads.
 
-No test is listed as failing. Two cover points of the stream build are not
-reached by any test and are listed in `dv/known_issues.txt`.
+No test is listed as failing. One cover point of the stream build, an abort
+of a program whose data was requested, is not reached by the stream build's
+suite and is listed in `dv/known_issues.txt`.
 
 ## Measured results
 
