@@ -132,13 +132,14 @@ if [ "$mode" = build-only ]; then
 fi
 
 # A test of the default suite gets 15 minutes of wall-clock time, so that three rounds of eight
-# tests fit in the suite runner's hour: a test gets a second for every 400 clocks of its watchdog,
-# and at least 900, a long run a second for every 200. The cycle watchdog is the test's own limit.
+# tests fit in the suite runner's hour: a test gets a second for every 300 clocks of its watchdog,
+# from 900 to 2,400, a long run a second for every 200. The cycle watchdog is the test's own limit.
 run_one() {
   local label=$1 seed=$2 watchdog=$3 extra=${4:-}
   local name=${label%%@*}
-  local log="$build/$label.log" limit=$((watchdog / 400)) coverage="$build/$label.dat"
+  local log="$build/$label.log" limit=$((watchdog / 300)) coverage="$build/$label.dat"
   [ "$limit" -lt 900 ] && limit=900
+  [ "$limit" -gt 2400 ] && limit=2400
   if [ "$mode" = long ]; then
     log="$build/$label.$seed.log"
     coverage="$build/$label.$seed.dat"
