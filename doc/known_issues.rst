@@ -11,9 +11,7 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the merged tree. No test is listed at present. The file lists
-only one cover point of the stream build that no test reaches (see
-"stream cover point never hit" below).
+has passed on the merged tree. No test or cover point is listed at present.
 
 Gate-level checks
 -----------------
@@ -191,11 +189,6 @@ Weaknesses
        part of the design or testbench that dominates. A top-level test of
        200,000 to 300,000 clocks takes two to four CPU minutes, so long runs
        are kept in ``make test-long``.
-   * - stream cover point never hit
-     - No test of the stream build's own suite aborts a program, or takes its
-       channel offline, after the program's data request, so the cover point
-       ``abort_with_data_owed`` of ``pnf_stream_cover`` is not hit there. It
-       is listed in ``dv/known_issues.txt`` as a known miss.
    * - what line coverage counts
      - Verilator puts line points only in procedural code of modules, so
        continuous assignments and the functions of packages (``pnf_pkg``,

@@ -910,8 +910,9 @@ The suspend latency and the pair throughput rows are measurements that their
 tests print, and have no cover point.
 
 The stream build binds ``pnf_stream_cover`` to ``pnf_stream_top``. Its cover
-points see only the stream ports and ``rst_n``. One of them is not hit by any
-test and is listed in ``dv/known_issues.txt``.
+points see only the stream ports and ``rst_n``. The module is bound in the
+stream build's top-level suite (``stream_tests``) and in the whole-top bench
+of the ``stream_top`` suite, and ``make coverage`` adds the hits of both.
 
 ==================================  ============================================================  ==================
 SVA cover point                     hit when                                                      test
@@ -932,7 +933,8 @@ SVA cover point                     hit when                                    
 ``stream_first_clock_offer``        a descriptor and a page beat are offered at the first edge    ``stream_reset``
                                     at which a stream master may drive ``tvalid`` after reset
                                     (``tvalid`` raised on the first edge with ``rst_n`` high)
-``abort_with_data_owed``            a program that had a data request completes ``ABORTED``       none
+``abort_with_data_owed``            a program that had a data request completes ``ABORTED``       ``stream_top``
+                                                                                                  (``owed_data_after_abort``)
 ==================================  ============================================================  ==================
 
 ``make test-long`` runs ``commit_cost_long``, which is ``commit_cost`` with

@@ -158,9 +158,7 @@ channels at every t, the staging-order review case, random traffic with
 back-pressure on every stream, reset in mid-traffic with an offer on every
 port in the first clock after it, and sustained reads.
 
-No test is listed as failing. One cover point of the stream build, an abort
-of a program whose data was requested, is not reached by the stream build's
-suite and is listed in `dv/known_issues.txt`.
+No test or cover point is listed as failing in `dv/known_issues.txt`.
 
 ## Measured results
 
