@@ -1543,12 +1543,19 @@ runners and of the chip build, and ``CI_MUTANT_JOBS`` (default, the number of
 cores) that of the mutant runner, which starts once the unit suites and, in
 practice, the chip builds have finished.
 
-The last run of ``.ci/run`` on a clean clone on an otherwise idle eight-core
-machine, with coverage and the formal proofs, took 2,292 s of wall-clock time
-and 14,956 s of CPU time. The unit suites (1,430 s) and then the mutants
-(832 s) were the longest path. The chip builds and their suites ended after
-1,276 s, the formal proofs after 714 s and the coverage report took 7 s. It
-measured 99.4% of the RTL's lines (4,106 of 4,132) and 98.3% of its branches
-(1,824 of 1,856), hit every cover point (``coverage: 109 passed, 0 failed``),
-and killed 29 of the 29 mutants it ran. The five mutants of the ``sched``
-suite did not run, because that suite has listed failures.
+The last run of ``.ci/run`` on a clean clone of the merged tree ran on an
+eight-core machine that also carried two layout flows and a long simulation,
+so its times are upper bounds: 5,872 s of wall-clock time and 27,727 s of CPU
+time. The unit suites (2,821 s, of which the ``sched`` suite took 2,174 s)
+and then the mutants (3,011 s) were the longest path. The chip builds and
+their suites ended after 2,680 s, the formal proofs after 1,774 s and the
+coverage report took 11 s. It measured 99.7% of the RTL's lines (4,318 of
+4,332) and 98.9% of its branches (1,888 of 1,909), hit every cover point
+(``coverage: 141 passed, 0 failed``), passed the eight formal tasks and
+killed 34 of the 34 mutants. Of the top-level tests only ``suspend`` failed,
+on the 900 s wall-clock limit of that run, with no result in its log. Run
+alone on the same binary without the limit it passed (196 and 191 clocks,
+613 s of CPU time with coverage), and the limit is now a second for every
+300 clocks of a test's watchdog, from 900 s to 2,400 s. The CI time on an
+idle machine has not been measured since the new tests and the scheduler's
+mutants were added.

@@ -166,7 +166,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 |---|---|---|---|
 | data bus busy, ring build, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `top` suite (`throughput`) |
 | buffer release tail at the top level, every page of the window | 1,000 clocks | 511 to 550 clocks | `top` suite (`throughput`) |
-| data bus busy, ring build, sustained reads as above with 300 clocks of host memory latency on reads and writes and 5% back-pressure on every AXI channel | 90% on every channel | 93.0% on the lowest channel | `top` suite (`throughput_latency`) |
+| data bus busy, ring build, sustained reads as above with 300 clocks of host memory latency on reads and writes and 5% back-pressure on every AXI channel | 90% on every channel | 93.5% on the lowest channel | `top` suite (`throughput_latency`) |
 | completions posted per 1,000 clocks, ring interface alone, 300 clocks of write latency | none set | 97 (3 with the earlier writer of one entry at a time) | `fe` suite (`tb_pnf_ring_if`) |
 | data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `stream_tests` suite (`stream_throughput`) |
 | commit cost, data bus busy lost by channels 1 to 7 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% to 0.01% (96.03% without, 96.03% with 4 commits) | `top` suite (`commit_cost`) |
@@ -192,8 +192,8 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
 | scheduler pick order | no tag passes a waiting entry twice | 49,393 states, no error | `make model` (`pipe_fair` run) |
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
-| one-line RTL mutants caught by their unit suites | 30, at most two waived | 29 of the 29 run in CI killed, none waived; the five of the `sched` suite are not run while that suite has listed failures (all 34 were killed before the scheduler's order checker was bound) | `make mutants` |
-| RTL line and branch coverage, every suite | 90% of lines and branches | 99.4% of lines, 98.3% of branches, every SVA cover point hit; the scheduler's and the stream build's cover points were added later and checked on their own tests only | `make coverage` |
+| one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed, none waived | `make mutants` |
+| RTL line and branch coverage, every suite | 90% of lines and branches | 99.7% of lines (4,318 of 4,332), 98.9% of branches (1,888 of 1,909), every SVA cover point hit (`coverage: 141 passed, 0 failed`) | `make coverage` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build | 0 ps or more | -918 ps inside `pnf_sched` (event register, LUN flags, commit, table LUN counters); +1,081 ps worst outside the scheduler | `make synth` |
 | setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +385 ps (between flops), +674 ps from inputs, hold +15 ps | `syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched` |
 | hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
