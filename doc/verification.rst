@@ -276,10 +276,12 @@ entry named ``test@label`` runs ``test`` under a log of its own, so that one
 test can run at several seeds.
 
 ``make test-long`` runs the entries kept out of CI for their length
-(``dv/run_top.sh --long``): ``random`` at seeds 11 and 12 with 60 commands per
-channel, and ``suspend_latency`` (seed 21), which runs the latency rounds of
-``suspend`` on all eight channels at once, eight rounds each, with the reset
-profile on channels 0 to 3 and the slow profile on channels 4 to 7.
+(``dv/run_top.sh --long``): ``random`` at seeds 8 and 9, and at seeds 11 and
+12 with 60 commands per channel, ``suspend_latency`` (seed 21), which runs the
+latency rounds of ``suspend`` on all eight channels at once, eight rounds each,
+with the reset profile on channels 0 to 3 and the slow profile on channels 4
+to 7, and ``commit_cost_long``, ``pairs_throughput`` and
+``commit_cost_programs``, which are described after the cover points.
 
 .. code-block:: text
 
@@ -311,7 +313,7 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        array check.
      - main path, scrambler, page layout
    * - ``random``
-     - 3, 8, 9
+     - 3 (8, 9, 11 and 12 in ``make test-long``)
      - Random programs, reads, erases, status, ID and malformed descriptors
        on all channels with every t, memory back-pressure and reordering,
        bit errors within t and past t, program and erase failures, random
@@ -864,8 +866,9 @@ SVA cover point                     hit when
 The rows of the test plan on recovery, die reset, offline, pairs and the fair
 pick have cover points of their own in ``pnf_sched_cover``, which is bound to
 ``pnf_sched``, and one in ``pnf_core_cover``. Each was hit by the test named
-below, run alone with coverage on the scheduler with its owed restore record.
-None of them has run on the scheduler whose commit is split over two clocks.
+below, run alone with coverage on the scheduler with its owed restore record,
+and every one was hit again in the last run of ``.ci/run`` on the scheduler
+whose commit is split over two clocks.
 
 ==================================  ============================================================  ==============
 SVA cover point                     hit when                                                      test
@@ -1178,9 +1181,12 @@ totals only. A total below 90% fails the report unless it is listed in
 the listed figure as the first percentage of its reason. A listed figure is a
 floor, and a total that falls below it fails.
 
-The figures below come from ``make coverage-report`` with ``SUITES`` set to
-the suites of a partial run, made on a machine shared with other long jobs, in
-which not every suite finished. It merged the unit suites ``pbuf``,
+The last full figures come from the coverage report of the last ``.ci/run``
+on the merged tree, which merged every suite: 99.7% of the lines (4,318 of
+4,332) and 98.9% of the branches (1,888 of 1,909), with every cover point hit
+(``coverage: 141 passed, 0 failed``). The figures per unit below are older. They come from ``make
+coverage-report`` with ``SUITES`` set to the suites of a partial run, made on
+a machine shared with other long jobs, in which not every suite finished. It merged the unit suites ``pbuf``,
 ``phy_if``, ``chan``, ``seq``, ``cfg``, ``fe``, ``bch_enc``, ``axi_master``,
 ``dmover``, ``rrm``, ``stream`` and ``sched`` and every test of the top-level
 suite. The ``bch_dec`` and ``ram`` suites and the stream build's two suites
@@ -1188,7 +1194,7 @@ were not merged, so the full run can only add hits, except for the lines of
 files that only those suites instrument. The top-level tests were run by
 hand with the command line of ``run_one`` in ``dv/run_top.sh`` but without
 its 15-minute limit, which the loaded machine would have exceeded, and
-``suspend`` failed as listed in ``dv/known_issues.txt``. The runs were made
+``suspend`` failed in that run. The runs were made
 on the RTL before the RAM wrappers and ``pnf_axi_master`` last changed.
 
 ==========  =========================  =========================
@@ -1433,11 +1439,11 @@ every event of the sequencers and the recovery manager, including retry steps,
 restores, stopped reads and pairs. A read's end there waits for each of its
 read ops in the sequencer (the read, every retry step and restore, and the
 other half of a pair) and for each retry request not yet sent. It passed all
-65 runs of the ``sched`` suite on the scheduler with its two-clock commit. On
-the scheduler before that change it passed the ``stream_main_path``,
-``stream_reset`` and ``stream_random`` runs of the stream build and the
-``smoke``, ``abort``, ``recovery``, ``die_reset``, ``pairs`` and ``fair_pick``
-runs of the ring build. The other top-level tests have not run with it.
+65 runs of the ``sched`` suite on the scheduler with its two-clock commit,
+before ``retry_mate_busy`` was added. Being bound in both builds, it ran in
+every top-level and stream test of the last ``.ci/run``, which all passed
+except ``suspend`` on that run's wall-clock limit, as given under Continuous
+integration.
 
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1498,8 +1504,8 @@ runs: further seeds of the top-level tests with longer watchdogs
 (``dv/run_top.sh --long``, the ``long`` list in that script) and the decoder
 suite's long mode, which checks every t with more cases. In a suite list, ``{build}`` marks
 where the runner puts the suite's build folder, and it is added last
-otherwise. A top-level test gets one second of wall-clock time for every 200
-clocks of its watchdog, and 20 minutes at least.
+otherwise. A long top-level run gets one second of wall-clock time for every
+200 clocks of its watchdog.
 
 Continuous integration
 ----------------------
@@ -1549,9 +1555,8 @@ so its times are upper bounds: 5,872 s of wall-clock time and 27,727 s of CPU
 time. The unit suites (2,821 s, of which the ``sched`` suite took 2,174 s)
 and then the mutants (3,011 s) were the longest path. The chip builds and
 their suites ended after 2,680 s, the formal proofs after 1,774 s and the
-coverage report took 11 s. It measured 99.7% of the RTL's lines (4,318 of
-4,332) and 98.9% of its branches (1,888 of 1,909), hit every cover point
-(``coverage: 141 passed, 0 failed``), passed the eight formal tasks and
+coverage report took 11 s. It gave the coverage totals under Coverage,
+passed the eight formal tasks and
 killed 34 of the 34 mutants. Of the top-level tests only ``suspend`` failed,
 on the 900 s wall-clock limit of that run, with no result in its log. Run
 alone on the same binary without the limit it passed (196 and 191 clocks,
