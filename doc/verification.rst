@@ -231,7 +231,7 @@ Gate-level checks
 Icarus from X through reset and checks that its control outputs are known
 from the first clock after reset, and runs ``smoke`` with some units as
 netlists. The stimulus, the lists of control outputs and the results are
-given under gate-level checks in ``doc/units/synthesis.rst``.
+given in the synthesis and timing document, section Gate-level checks.
 
 Planted test bugs
 -----------------
@@ -1060,7 +1060,41 @@ Unit suites and mutants
 
 Each unit has its own testbench under ``dv/unit``, listed in
 ``dv/suites.txt`` with the top-level suite, and ``make test`` runs all of them.
-The unit documents give what each suite checks. The ring interface bench of
+The unit documents give what each suite checks, in the sections below.
+
+==============  ======================================================  ==============================
+suite           benches and runs of its script                          cases listed in
+==============  ======================================================  ==============================
+``pbuf``        ``tb_pnf_pbuf``                                         PHY interface and page
+                                                                        buffers, Tests
+``phy_if``      ``tb_pnf_phy_if``                                       the same
+``chan``        ``tb_pnf_chan``, ``tb_pnf_chan_perf``                   the same
+``seq``         ``tb_pnf_seq``, ``tb_pnf_seq_chan``                     Channel sequencer,
+                                                                        Verification
+``cfg``         ``tb_pnf_cfg``                                          Host-side units, Unit tests
+``fe``          ``tb_pnf_fe`` in the ring and the stream geometry,      the same
+                ``tb_pnf_ring_if``, ``tb_pnf_cmpl``
+``bch_enc``     ``tb_bch_enc`` on galois vectors                        BCH code, Encoder, Checks
+                                                                        and tests
+``bch_dec``     ``tb_pnf_bch_dec_pool`` in both geometries on galois    BCH code, Decoder, Checks
+                vectors                                                 and tests
+``sched``       ``tb_sched``: the 54 named tests of its list,           Die scheduler, Verification
+                ``random`` (seeds 1 to 4), ``random_suspend`` and
+                ``random_mp_all`` (seeds 1 to 3), ``random_mp``
+                (seeds 1 and 2)
+``axi_master``  ``tb_pnf_axi_master``, seeds 1 to 3                     Data mover, AXI master and
+                                                                        read recovery, Verification
+``dmover``      ``tb_pnf_dmover``, seeds 1 to 3 and the runs            the same
+                ``+throughput``, ``+capacity``, ``+reset``,
+                ``+directed``, ``+decoder_stall`` and ``+assign_wait``
+``rrm``         ``tb_pnf_rrm``, seeds 1 to 3                            the same
+``ram``         ``tb_pnf_ram``                                          Synthesis and timing, RAM
+                                                                        macros for layout
+``stream``      ``tb_pnf_stream_if``, seeds 1 to 4                      Stream interface, Unit tests
+``stream_top``  ``tb_pnf_stream_top``                                   the same
+==============  ======================================================  ==============================
+
+The ring interface bench of
 the ``fe`` suite has five completion cases (``sizes``, ``lone_entry``,
 ``latency``, ``error`` and ``error_reset``), which the host units document
 describes with the completion rate that ``latency`` measures. The ``ram``
