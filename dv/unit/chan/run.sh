@@ -25,7 +25,7 @@ mkdir -p "$build"
 
 for tb in $tests; do
   verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
-    -Mdir "$build/$tb" --top-module "$tb" $src "$root/dv/unit/chan/$tb.sv" \
+    -Mdir "$build/$tb" --top-module "$tb" -I"$root/dv/unit/chan" $src "$root/dv/unit/chan/$tb.sv" \
     > "$build/$tb.build.log" 2>&1 &
 done
 wait
