@@ -13,23 +13,13 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno
   "$root/rtl/dmover/pnf_axi_master.sv" \
   "$root/rtl/dmover/pnf_axi_master_chk.sv" \
   "$here/tb_pnf_axi_master.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; echo "build failed"; exit 2; }
+. "$root/dv/unit/count_log.sh"
 passed=0
 failed=0
 for seed in 1 2 3; do
   "$build/obj/tb" +seed=$seed +verilator+coverage+file+"$build/seed$seed.dat" > "$build/seed$seed.log" 2>&1 || true
   grep -E "^(PASS|FAIL)" "$build/seed$seed.log" || true
-  p=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\1/p' "$build/seed$seed.log")
-  f=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\2/p' "$build/seed$seed.log")
-  if [ -z "$p" ]; then
-    tail -5 "$build/seed$seed.log"
-    p=0
-    f=1
-  fi
-  if grep -q "Assertion failed" "$build/seed$seed.log"; then
-    f=$((f + 1))
-  fi
-  passed=$((passed + p))
-  failed=$((failed + f))
+  count_log "$build/seed$seed.log"
 done
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

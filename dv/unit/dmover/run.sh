@@ -22,6 +22,7 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno
   "$root/rtl/dmover/pnf_dmover.sv" \
   "$root/rtl/dmover/pnf_dmover_chk.sv" \
   "$here/tb_pnf_dmover.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; echo "build failed"; exit 2; }
+. "$root/dv/unit/count_log.sh"
 passed=0
 failed=0
 for run in "+seed=1" "+seed=2" "+seed=3" "+seed=4 +throughput" "+seed=5 +capacity" "+seed=6 +reset" \
@@ -29,18 +30,7 @@ for run in "+seed=1" "+seed=2" "+seed=3" "+seed=4 +throughput" "+seed=5 +capacit
   name=$(echo "$run" | tr -c 'a-z0-9\n' '_')
   "$build/obj/tb" $run +verilator+coverage+file+"$build/$name.dat" > "$build/$name.log" 2>&1 || true
   grep -E "^(PASS|FAIL)|write beats" "$build/$name.log" || true
-  p=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\1/p' "$build/$name.log")
-  f=$(sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\2/p' "$build/$name.log")
-  if [ -z "$p" ]; then
-    tail -5 "$build/$name.log"
-    p=0
-    f=1
-  fi
-  if grep -q "Assertion failed" "$build/$name.log"; then
-    f=$((f + 1))
-  fi
-  passed=$((passed + p))
-  failed=$((failed + f))
+  count_log "$build/$name.log"
 done
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
