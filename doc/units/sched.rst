@@ -789,6 +789,9 @@ test                        checks
                             nothing else runs during the loop
 ``r1_both_luns_fail``       both LUNs of a CE need retries: the loops do not
                             overlap and both finish
+``retry_mate_busy``         a read of LUN 0 needs two target-scope retry steps
+                            while LUN 1 erases: no step goes before the erase
+                            ends, then the loop and its restore run
 ``r5_reset_in_retry``       target reset stops a retry step after a commit:
                             restore of the read's epoch goes before the LUN's
                             next read, with ``a_busy_rises_active`` bound

@@ -499,6 +499,25 @@
     check(sched_cfg_bank_busy[0] == 2'b00, "bank still busy");
   endtask
 
+  // a target-scope retry of LUN 0 waits while its CE mate erases
+  task automatic test_retry_mate_busy();
+    enable_retry(0, 1'b1);
+    retry_plan[2] = 2;
+    hold_lun[1] = 1'b1;
+    enqueue(1, CLS_ERASE, 0, 0, 1, 4);
+    wait_dispatch(1);
+    enqueue(2, CLS_READ, 0, 0, 0, 3);
+    wait_dispatch(2);
+    wait_cycles(2000);
+    check(!cmds[2].final_seen, "read final before its retry loop");
+    check(first_op(EP_RETRY_READ, 2) < 0, "retry step went while the CE mate erased");
+    release_lun(1);
+    wait_idle();
+    check(first_op(EP_RETRY_READ, 2) > cmds[1].final_cycle, "retry loop started before the mate's erase ended");
+    check(count_ops(EP_RETRY_READ, 2) == 2 && count_ops(EP_RETRY_RESTORE, 2) == 1, "retry steps or restore missing");
+    check(retire_count[1] == 1 && retire_count[2] == 1, "erase or read not retired once");
+  endtask
+
   // recovery on a CE with a parked erase and target-scope retry: resume and finish first
   task automatic test_r1_parked_retry();
     int first_retry;
@@ -1857,6 +1876,7 @@
       "retry_steps": test_retry_steps();
       "r1_parked_retry": test_r1_parked_retry();
       "r1_both_luns_fail": test_r1_both_luns_fail();
+      "retry_mate_busy": test_retry_mate_busy();
       "r5_reset_in_retry": test_r5_reset_in_retry();
       "r6_epoch_scope": test_r6_epoch_scope();
       "sweep_offline_clear": test_sweep_offline_clear();
