@@ -5,9 +5,12 @@ The architecture was given, with the requirements, to reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second reading of the plan against the requirements
 added the cases R-1 to R-6, and a review of the revisions made for timing
-closure added CR-1 to CR-5. Each row gives the case, its severity, the fix that
-is now part of the design, and the test or run that covers it. A test named
-here exists in the suite. Where no test exists yet, the row says so.
+closure added CR-1 to CR-5. Faults that tests, checkers, the Murphi models and
+the gate-level check found later, and that changed the design, are listed as
+L-1 to L-14 in the same form. Each row gives the case, its severity, the fix
+that is now part of the design, and the test or run that covers it. Every test
+named here is in its suite's list and drives the row's case, unless the row
+says what it leaves out.
 
 .. list-table::
    :header-rows: 1
@@ -24,8 +27,15 @@ here exists in the suite. Where no test exists yet, the row says so.
        a chain head. In the mirror case a read posted two clocks after a
        program to the same block misses it, passes it and returns the old data.
      - high
-     - Enqueue is one atomic clock with a same-clock retire forwarded.
-     - ``sched`` suite: ``dr1_back_to_back``, ``dr1_retire_same_clock``; Murphi model ``pipe``; ``top`` suite, ``review``
+     - Enqueue is one atomic clock. Intake is closed while a retire waits in
+       the retire register, so an enqueue never meets the retire of its tail,
+       and the table still forwards a retire of the same clock.
+     - ``sched`` suite: ``dr1_back_to_back``, ``dr1_retire_same_clock``
+       (enqueue in the first clock after its tail's retire, and a failure if
+       an enqueue and a retire meet); ``make formal``, ``sched_table prove``
+       (per-block order, enqueue and retire in one clock allowed); Murphi
+       model ``pipe``; ``top`` suite, ``review`` (doorbell gaps of 0 to 6,000
+       clocks)
    * - DR-2
      - Two LUNs share a CE. LUN 0's data-out is preempted by LUN 1's read
        command and resumes with 05h-column-E0h, which addresses LUN 1, so the
@@ -33,14 +43,19 @@ here exists in the suite. Where no test exists yet, the row says so.
      - high
      - Data-out resumes with 06h, five address cycles and E0h. Data-in resumes
        with 85h and five address cycles.
-     - ``chan`` suite, ``tb_pnf_chan``: interleaved LUNs preempted and reselected, data compared, with the NAND model's busy-LUN check; ``top`` suite, ``review``
+     - ``chan`` suite, ``tb_pnf_chan``: interleaved LUNs, at least one 06h and
+       one 85h required, data compared, with the NAND model's busy-LUN check;
+       ``top`` suite, ``review`` (data compared, but it does not check that a
+       preemption happened)
    * - DR-3
      - A read whose wait for ready ended with a 70h poll starts data-out with
        the die still in status mode and reads C0h for the whole page.
      - high
      - Ready is polled with 78h and the row address, and every data-out after
        a status read starts with the 06h reselect.
-     - ``chan`` suite, ``tb_pnf_chan``: read finished while the CE mate was still busy (78h poll path), data compared; ``top`` suite, ``review``
+     - ``chan`` suite, ``tb_pnf_chan``: read finished while the CE mate was
+       still busy, so R/B# stayed low and ready came from 78h polls, data
+       compared; ``top`` suite, ``review``
    * - DR-4
      - READ_ID or a retry EFh for LUN 1 goes out while LUN 0 of the CE is
        erasing. An FFh die reset to one LUN also resets its CE mate, whose
@@ -49,14 +64,21 @@ here exists in the suite. Where no test exists yet, the row says so.
      - Entry points carry a LUN or target scope. Target-scope operations wait
        for both LUNs and hold both. A target reset ends every operation on both
        LUNs with ABORTED_BY_RESET.
-     - ``sched`` suite: ``target_scope_hold``, ``die_reset_at_once``; top-level ``die_reset`` (FFh with both LUNs of the CE programming) and ``recovery`` (retry loop with the CE mate's work queued)
+     - ``sched`` suite: ``target_scope_hold``, ``retry_mate_busy`` (retry
+       step of LUN 0 held until LUN 1's erase ends), ``die_reset_at_once``;
+       ``top`` suite: ``die_reset`` (FFh with both LUNs of the CE
+       programming and five reads queued), ``closure_picks`` (READ_ID beside
+       the CE mate's erase), ``recovery`` (the mate's read and program kept
+       off the array during a target-scope loop)
    * - DR-5
      - Reads to a LUN arrive faster than they finish, so one erase suspension
        never ends, or the frozen erase times out and a healthy die is reset.
      - high
      - A per-LUN cap on reads per suspension, then resume. The parked
        operation's busy timer is frozen.
-     - ``sched`` suite: ``dr5_suspend_cap``, ``random_suspend``; ``top`` suite, ``suspend`` (ten reads mid-erase, limit 3, two reads per suspension, erase timeout below its parked time)
+     - ``sched`` suite: ``dr5_suspend_cap``, ``random_suspend``; ``top`` suite,
+       ``suspend`` (ten reads mid-erase, limit 3, two reads per suspension,
+       erase timeout below its parked time)
    * - DR-6
      - The erase finishes with FAIL just before the suspend command lands. The
        operation is parked anyway and the resumed erase completes as a success.
@@ -64,7 +86,9 @@ here exists in the suite. Where no test exists yet, the row says so.
      - Status is read after the suspend program. If the part does not report
        "suspended", the operation completes with that status and the read runs
        without park or resume.
-     - ``sched`` suite: ``dr6_suspend_finds_done``; ``top`` suite, ``suspend`` (erase and program set to fail, ended as the 61h starts on the bus)
+     - ``sched`` suite, ``dr6_suspend_finds_done``; ``seq`` suite (suspend
+       after the operation finished); ``top`` suite, ``suspend`` (erase and
+       program set to fail, ended as the 61h starts on the bus)
    * - DR-7
      - A staged program under memory back-pressure is aborted with read bursts
        outstanding. Its buffer is reused and the late bursts land in the next
@@ -72,7 +96,13 @@ here exists in the suite. Where no test exists yet, the row says so.
      - high
      - Buffers and tags are released only after every request that targets
        them has drained. Late data of an aborted command is dropped.
-     - ``dmover`` suite, ``+directed`` run: programs staged under 12% memory ready and 400-clock read latency, each followed by another program in the same buffer, no staging burst outstanding at the staged event; top-level ``abort`` (CH_ABORT while staging reads are outstanding, with a queue behind it, then a program in the freed buffer read back)
+     - ``dmover`` suite, ``+directed`` run (programs staged under 12% memory
+       ready and 400-clock read latency, each followed by another program in
+       the same buffer); ``top`` suite, ``abort`` (``CH_ABORT`` while a
+       program's staging reads are outstanding under 85% back-pressure, then
+       a program in the freed buffer read back, and offline with forty
+       queued on another channel). The staged case is aborted, not taken
+       offline. Both go through the same sweep.
    * - DR-8
      - With R/B# held low by the CE mate, the read after a suspend waits for a
        poll interval, a running chunk, the poll and another chunk, well over the
@@ -82,7 +112,10 @@ here exists in the suite. Where no test exists yet, the row says so.
        suspension polls every 32 clocks at most. The ready poll, the confirming
        status and the read's command are one bus hold ahead of other short
        segments.
-     - ``chan`` suite, ``tb_pnf_chan_perf``: suspend to read with the CE mate busy and other CEs streaming, reset and slow profiles; ``top`` suite, ``suspend`` (the same at the top level, with the bus hold checked) and ``suspend_latency`` (``make test-long``)
+     - ``chan`` suite, ``tb_pnf_chan_perf`` (CE mate busy, other CEs
+       streaming, reset and slow profiles); ``top`` suite, ``suspend`` (the
+       same at the top level, bus hold checked); ``make test-long``,
+       ``suspend_latency``
    * - DR-9
      - With two buffers per channel, a buffer release tail of 1,400 clocks
        already misses the 90% data-bus target.
@@ -90,7 +123,9 @@ here exists in the suite. Where no test exists yet, the row says so.
      - The release tail stays under 1,000 clocks. Decoders take jobs oldest
        first, host writes of a slot start when it is corrected, and the buffer
        is released when its last beat has left.
-     - ``chan`` suite, ``tb_pnf_chan_perf``: data bus busy fraction; ``dmover`` suite, ``+throughput`` (release tail 803 clocks) and ``+capacity`` runs; ``top`` suite, ``throughput`` (96.0% on every channel, tail 511 to 550 clocks)
+     - ``chan`` suite, ``tb_pnf_chan_perf`` (data bus busy); ``dmover``
+       suite, ``+throughput`` and ``+capacity`` runs; ``top`` suite,
+       ``throughput`` (fails below 90% busy or at a 1,000-clock tail)
    * - R-1
      - A read needing retries on a CE whose retry feature write has target
        scope waits for both LUNs to be idle, while its own LUN holds a parked
@@ -100,7 +135,9 @@ here exists in the suite. Where no test exists yet, the row says so.
      - Each CE is granted to one recovery at a time, and new dispatches to it
        wait. A parked operation is resumed and finished before the retry loop
        starts.
-     - ``sched`` suite: ``r1_parked_retry``, ``r1_both_luns_fail``; top-level ``recovery`` (reads on both LUNs of a CE needing retries, and a retry of a read that suspended an erase)
+     - ``sched`` suite: ``r1_parked_retry``, ``r1_both_luns_fail``; ``top``
+       suite, ``recovery`` (reads on both LUNs of a CE needing retries, and a
+       retry of a read that suspended an erase)
    * - R-2
      - An abort retires a program chained behind a running erase. Its table
        entry is reused by a later read to another block, which the erase then
@@ -109,7 +146,7 @@ here exists in the suite. Where no test exists yet, the row says so.
      - high
      - A marked entry retires only once it is a chain head, and keeps its
        table entry and tag until then. A marked entry is never picked.
-     - ``sched`` suite: ``abort_stale_link``; Murphi model ``msg_faults``
+     - ``sched`` suite, ``abort_stale_link``; Murphi model ``msg_faults``
    * - R-3
      - In the stream build a program that waits for its LUN holds the channel's
        staging place, while the head of the write-data stream belongs to
@@ -120,9 +157,10 @@ here exists in the suite. Where no test exists yet, the row says so.
        stream interface accepts every read of the data mover at once and
        serves the head page's bursts by tag and word, and each buffer keeps at
        most four reads open so that the head page always has a read ID.
-     - ``stream`` suite: ``review_order``. ``stream_top`` suite:
-       ``review_erase_then_programs`` (LUN 0 erasing, program A to LUN 0,
-       then program B to LUN 1, B requested first).
+     - ``stream`` suite, ``review_order``; ``stream_top`` suite,
+       ``review_erase_then_programs``; ``stream_tests`` suite,
+       ``stream_review`` (LUN 0 erasing, program A to LUN 0, then program B
+       to LUN 1, B requested first)
    * - R-4
      - An AXI error response on program data or on a read's data write has no
        outcome, so bad data is programmed, or a read reports success for data
@@ -131,14 +169,21 @@ here exists in the suite. Where no test exists yet, the row says so.
      - Status HOST_ERROR. A program with a read error is never started. A read
        with a write error completes HOST_ERROR. Descriptor-fetch and
        completion-write errors stop the ring and raise an error bit.
-     - ``dmover`` suite, ``+directed`` run: every row of the host memory error table
+     - ``dmover`` suite, ``+directed`` run (every row of the host memory error
+       table); ``top`` suite, ``random`` (error responses on a program's data
+       and a read's data writes) and ``pairs`` (error on one half's data).
+       Descriptor-fetch and completion-write errors are driven in the ``fe``
+       suite only (``tb_pnf_ring_if``, ``error`` and ``error_reset``).
    * - R-5
      - A die reset during a retry loop leaves the die at a retry offset, and
        the next read of a healthy page runs at that offset.
      - medium
      - After a die reset that interrupts a recovery, entry 0 of the read's
        epoch is written to the LUN before it takes new work.
-     - ``sched`` suite: ``r5_reset_in_retry`` (reset of a step in the sequencer), ``reset_between_steps`` (reset between two steps), ``restore_reset_commit`` (commit during the reset), ``restore_after_timeout`` (timeout of a step); top-level ``die_reset`` (reset after the second retry step's data-out, and reset during the restore)
+     - ``sched`` suite: ``r5_reset_in_retry``, ``reset_between_steps``,
+       ``restore_reset_commit``, ``restore_after_timeout``; ``top`` suite,
+       ``die_reset`` (reset after the second step's data-out and during the
+       restore) and ``owed_restore`` (reset in the third step)
    * - R-6
      - A commit lands between the scheduler's scope check and the sequencer's
        first fetch, so the operation runs with the scope of the other bank and
@@ -147,7 +192,8 @@ here exists in the suite. Where no test exists yet, the row says so.
      - The scheduler takes the epoch in the clock it checks the scope and
        passes it with the operation. The sequencer never reads the channel's
        current epoch.
-     - ``sched`` suite: ``r6_epoch_scope``, ``epoch_latched``
+     - ``sched`` suite: ``r6_epoch_scope``, ``epoch_latched``; ``top`` suite,
+       ``closure_epochs``
    * - CR-1
      - The scheduler's state for a LUN is written one clock after the commit
        that changes it. An erase of LUN 6 commits at clock N, and at N + 1 a
@@ -158,10 +204,10 @@ here exists in the suite. Where no test exists yet, the row says so.
      - A commit marks its LUN, its CE mate and its channel as changed from
        its own clock until its deferred write has landed, and a pick copied
        in that time is cancelled and picked again.
-     - ``sched`` suite, ``cr1_mate_commits`` and ``cancelled_pick``;
-       ``top`` suite, ``closure_picks`` (an erase and a READ_ID of its CE
-       mate under one doorbell in both orders, two reads of other CEs for
-       the last buffer, with the NAND model's busy-LUN check)
+     - ``sched`` suite: ``cr1_mate_commits``, ``cancelled_pick``; ``top``
+       suite, ``closure_picks`` (an erase and a READ_ID of its CE mate under
+       one doorbell in both orders, two reads of other CEs for the last
+       buffer, with the NAND model's busy-LUN check)
    * - CR-2
      - A suspend commits at clock N and the erase's terminal event arrives at
        N + 1. The deferred write computed at N overwrites the event, so the
@@ -172,11 +218,12 @@ here exists in the suite. Where no test exists yet, the row says so.
        process that owns each register. A suspend that reaches the sequencer
        after its operation's last status read sends no bus cycle and reports
        the operation finished.
-     - ``sched`` suite, ``cr2_suspend_write``, ``cr2_final_write``,
-       ``cr2_event_after_commit``, ``suspend_meets_end`` and
-       ``pair_suspend_meets_end``; ``top`` suite, ``pair_faults`` (reads
-       swept around the terminal events of erase pairs, and a read against
-       a program pair)
+     - ``sched`` suite: ``cr2_suspend_write``, ``cr2_final_write``,
+       ``cr2_event_after_commit``, ``suspend_meets_end``,
+       ``pair_suspend_meets_end``; ``seq`` suite (suspend after the last
+       status read, no 61h); ``top`` suite, ``pair_faults`` (reads swept
+       around the terminal events of erase pairs). No top-level test checks
+       that a suspend with no bus cycle occurred.
    * - CR-3
      - With the table update a clock late, the offline sweep selects the same
        entry twice, or aborts an entry whose take is still pending while its
@@ -198,7 +245,7 @@ here exists in the suite. Where no test exists yet, the row says so.
        target-scope restore starts.
      - ``sched`` suite, ``restore_mate_suspend``; ``top`` suite,
        ``closure_epochs`` (suspend of the CE mate's erase beside a LUN-scope
-       restore, five rounds)
+       restore, five rounds, at least one inside the restore's busy time)
    * - CR-5
      - The pick checks scope and validity in one epoch while the sequencer,
        which takes the epoch at its first fetch, runs another. A target-scope
@@ -212,3 +259,129 @@ here exists in the suite. Where no test exists yet, the row says so.
        ``closure_epochs`` (commits 0 to 440 clocks after a doorbell, with
        banks that differ in suspend entries, ``EP_READ`` scope and feature
        program)
+   * - L-1
+     - Message model. The sequencer starts a read before the data mover has
+       its buffer assignment, so a slot can land in a buffer that the data
+       mover does not yet tie to the read's tag.
+     - high
+     - A read's operation goes to the sequencer only after the data mover has
+       taken its assignment.
+     - ``sched`` suite: ``op_waits_assign``, ``assign_wait_long``;
+       ``dmover`` suite, ``+assign_wait`` run (``a_landed_known``);
+       ``a_assign_before_op`` bound in every build
+   * - L-2
+     - Message model. The recovery manager's retry request or final record
+       overtakes the read's ``EVT_DOUT_DONE``, so the LUN is released while
+       the read is still in the sequencer.
+     - high
+     - The request is kept and applied at the read's last sequencer event.
+     - ``sched`` suite: ``final_before_dout``, ``final_before_restore``
+   * - L-3
+     - Message model. A target-scope operation waits for ever for a CE mate
+       that has failed.
+     - high
+     - A failed CE mate counts as quiet.
+     - ``sched`` suite, ``scope_failed_mate``
+   * - L-4
+     - Message model. A program staged on a LUN that then fails waits for
+       ever and holds its buffer.
+     - high
+     - The program completes LUN_FAILED and its buffer is freed.
+     - ``sched`` suite, ``staged_failed_lun``
+   * - L-5
+     - Message model. The operation that a suspend found finished completes
+       on ``EVT_NOT_SUSPENDED`` and again on its own ``EVT_DONE``.
+     - high
+     - The operation ends only at its own ``EVT_DONE``, which carries the
+       status. ``EVT_NOT_SUSPENDED`` only cancels the park.
+     - ``sched`` suite, ``dr6_suspend_finds_done``; ``seq`` suite; ``top``
+       suite, ``suspend`` (channel 5)
+   * - L-6
+     - With the lowest matching tag picked first, a head with a high tag
+       waits without bound while lower-tag reads to other blocks of its LUN
+       keep arriving.
+     - medium
+     - Each LUN keeps a rotation pointer per group, so a head is passed over
+       by at most one commit of every other tag of its LUN and group.
+     - ``sched`` suite, ``fair_pick``; ``top`` suite, ``fair_pick`` (tag 255
+       among lower-tag reads); Murphi model ``pipe_fair``; ``make formal``,
+       ``sched_whole progress`` (``a_pick_bound``, 20 clocks at four tags)
+   * - L-7
+     - ``suspend`` test, slow profile. Busy polls of two erasing LUNs took
+       about 40% of the bus and two pages in data-out alternated chunk by
+       chunk, so reads held their buffers for about 35,000 clocks and a read
+       that could suspend an erase found no buffer until the erase ended.
+     - medium
+     - A poll credit allows at most one busy poll between two chunks, a page
+       that has started streaming goes first, and while a read waits to
+       suspend, other reads, stages and pairs of the channel take a buffer
+       only when both are free.
+     - ``top`` suite, ``suspend`` (channel 7, slow profile); ``make
+       test-long``, ``suspend_latency``; ``sched`` suite,
+       ``suspend_next_buffer``
+   * - L-8
+     - Design reading, then ``a_busy_rises_active`` in the ``sched`` suite. A
+       read whose retry step is stopped by a die reset retires and releases
+       its bank count, and the restore it owes is counted only from its
+       dispatch. A commit during the reset leaves the read's bank free in
+       between, so a copy or shadow write changes the tables that the
+       restore runs on.
+     - high
+     - The owed restore is a record of its own and holds a count on the
+       read's bank from the moment it is owed until its terminal event.
+     - ``sched`` suite: ``restore_reset_commit``, ``restore_after_timeout``,
+       ``r5_reset_in_retry``; ``top`` suite, ``owed_restore`` (``CH_COPY``
+       and shadow writes refused until the restore ends)
+   * - L-9
+     - ``die_reset`` test. The scheduler closed intake while a read's restore
+       ran, so every descriptor of the block waited for the restore's busy
+       time.
+     - medium
+     - The read retires at its final and the restore runs as its own record,
+       so intake stays open.
+     - ``sched`` suite, ``intake_during_restore``; ``top`` suite,
+       ``restore_intake`` (fails when intake during a restore is more than
+       300 clocks slower)
+   * - L-10
+     - ``pair_faults`` test. A read that reaches the scheduler between the two
+       terminal events of an erase pair gets a 61h to the ready LUN after the
+       pair's status read, and its 00h comes about 150 clocks late.
+     - medium
+     - A suspend is committed only while every half of the operation is
+       busy, and a suspend that arrives after the last status read sends no
+       bus cycle.
+     - ``sched`` suite, ``pair_suspend_meets_end``; ``seq`` suite; ``top``
+       suite, ``pair_faults`` (144 offsets, no 61h after both status reads)
+   * - L-11
+     - ``pair_faults`` test. A pair whose busy time never ends gives two
+       ``EVT_TIMEOUT`` events and the CE receives two automatic FFh, where
+       the specification resets a pair as one operation.
+     - medium
+     - One automatic die reset is asked for at the pair's last event.
+     - ``sched`` suite, ``mp_pair_timeout``; ``top`` suite, ``pair_faults``
+       (channels 1 to 3, exactly one FFh)
+   * - L-12
+     - The encoder job FIFO held every slot of one staged program per
+       channel, but a program pair stages two programs on a channel, so the
+       FIFO can fill while the encoder pool takes no job.
+     - high
+     - The FIFO holds every slot of both buffers of every channel.
+     - ``dmover`` suite, ``+directed`` run (all 16 buffers stage a program
+       while the encoder takes no job)
+   * - L-13
+     - ``make gls`` reset check. ``m_axi_rready`` and ``m_axi_bready`` of
+       ``pnf_axi_master`` followed the response ID, and the page ready of
+       ``pnf_rrm`` followed the page's channel and buffer, while their valid
+       was low, so the netlists left reset with those outputs unknown.
+     - medium
+     - Each ready is held high while its valid is low.
+     - ``make gls``, reset check of ``pnf_axi_master``, and of ``pnf_rrm`` in
+       both builds
+   * - L-14
+     - ``random`` test. ``SWEEP_BUSY`` followed the offline level, so it stayed
+       set after the last aborted command of an offline channel had
+       completed.
+     - medium
+     - ``SWEEP_BUSY`` is registered from the marked entries alone.
+     - ``sched`` suite, ``sweep_offline_clear``; ``top`` suite, ``abort``
+       (``SWEEP_BUSY`` clears with the channel offline)
