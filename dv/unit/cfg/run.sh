@@ -3,7 +3,7 @@ build=${1:?build folder}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$build"
 verilator --binary --timing --assert ${PNF_COVERAGE:-} --build-jobs 4 -Wno-fatal -Wno-lint -Wno-style \
-  -Mdir "$build/obj" --top-module tb_pnf_cfg \
+  -Mdir "$build/obj" --top-module tb_pnf_cfg -I"$root/dv/unit" \
   "$root/rtl/common/pnf_pkg.sv" \
   "$root/rtl/common/pnf_seq_default_pkg.sv" \
   "$root/rtl/common/pnf_ram_1p.sv" \

@@ -11,7 +11,7 @@ run_bench() {
   top=$2
   shift 2
   verilator --binary --timing --assert ${PNF_COVERAGE:-} --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-    -Mdir "$build/$name" --top-module "$top" "$@" > "$build/$name.build.log" 2>&1 || {
+    -Mdir "$build/$name" --top-module "$top" -I"$root/dv/unit" "$@" > "$build/$name.build.log" 2>&1 || {
     cat "$build/$name.build.log"
     echo "build failed: $name"
     exit 2

@@ -51,22 +51,7 @@ module tb_pnf_cmpl;
     .cmpl_cfg_err_count(cmpl_cfg_err_count)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
-  int passed = 0;
-  int failed = 0;
-  longint unsigned cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic check(string name, bit ok, string detail = "");
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL %s %s (cycle %0d)", name, detail, cycle);
-    end
-  endtask
+  `include "bench_check.svh"
 
   // completion rules as specified
   function automatic bit posts(pnf_seq_evt_t e);

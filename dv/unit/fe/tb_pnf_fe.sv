@@ -85,22 +85,7 @@ module tb_pnf_fe #(
     .irq                  (irq)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
-  int passed = 0;
-  int failed = 0;
-  longint unsigned cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic check(string name, bit ok, string detail = "");
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL %s %s (cycle %0d)", name, detail, cycle);
-    end
-  endtask
+  `include "bench_check.svh"
 
   localparam logic [7:0] SG_COUNTS [6] = '{8'd0, 8'd1, 8'd31, 8'd32, 8'd33, 8'd255};
 
