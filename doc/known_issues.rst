@@ -2,9 +2,7 @@ Known issues
 ============
 
 Each entry names a missing feature, a missed or unmeasured target, a failing
-test or a known weakness, with its reason. Tests listed in
-``dv/known_issues.txt`` run in every ``make test`` and are reported there, but
-do not fail it.
+test or a known weakness, with its reason.
 
 Failing and unproven tests
 --------------------------
@@ -146,13 +144,16 @@ Weaknesses
        the suspend's turn in the channel's op register. Looking into the
        input stage from the commit was left out because the commit is the
        scheduler's failing timing path.
-   * - retry loop with LUN-scope entries
-     - The restore that ends a loop holds only the read's LUN when the retry
-       entries have LUN scope, but the recovery grant still keeps both LUNs
-       of the CE quiet for the whole loop, whatever the scope. A CE mate's
-       suspend, status read and read therefore wait for the mate's running
-       erase or program to end and for the whole loop, which can take the
-       mate's suspend latency far past 600 clocks. No test measures it.
+   * - read to an erasing LUN while its CE mate recovers
+     - The recovery grant keeps both LUNs of a CE quiet for the whole retry
+       loop, whatever the scope of the retry entries, and the loop starts
+       only when the CE mate's running erase or program has ended. A read
+       that arrives at the erasing mate in that time is not served by a
+       suspension. It waits for the rest of the erase, then for the loop and
+       its restore, far past the 600 clocks of a suspension. The suspension
+       rules of the specification do not list this case, and no test measures
+       it. The wait ends with the erase and the loop, so nothing hangs, and
+       the read's data is not affected.
    * - tag of an owed restore
      - The read retires at its final record while its restore may still be
        owed or running with the read's tag, so intake can give the tag to a
@@ -174,15 +175,16 @@ Weaknesses
        bytes its flips change, but the error bits of the NAND model have never
        given such a slot. Every one of its 81 slots with t + 1 to t + 8 errors
        failed in galois and in the decoder, so that branch of the check has
-       not run.
-   * - ring interface throughput
+       not run. The ``bch_dec`` suite compares the decoder's slot with
+       galois's for every case of t + 1 to t + 8 errors.
+   * - descriptor fetch rate
      - One submission burst is in flight at a time, so descriptors are fetched
-       at up to four per host-memory round trip. Completions are written in
-       bursts of up to eight entries with four bursts in flight, 97 per 1,000
-       clocks at 300 clocks of write latency in the ``fe`` suite
-       (``tb_pnf_ring_if``). The top-level ``throughput`` test runs with two
-       clocks of host-memory latency, so sustained reads have not been
-       measured at 300 clocks.
+       at up to four per host-memory round trip, about 12 per 1,000 clocks at
+       300 clocks of read latency. Sustained reads on eight channels need
+       about 1.6 per 1,000 clocks, and ``throughput_latency`` (``top`` suite)
+       keeps every channel 93.5% busy at that latency, but commands
+       shorter than a page read (status, ID, feature) would be limited by the
+       fetch before the channels.
    * - simulation cost
      - The chip runs at about 1,400 to 2,000 clocks per CPU second in
        Verilator with traffic on every channel, and a profile shows no single

@@ -639,10 +639,11 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        it ends at the metadata beat's write response and so holds one memory
        latency. The test fails when a channel is below 90% busy.
        ``+LATENCY`` and ``+STALL_PCT`` change the latency and the
-       back-pressure. The last run gave 93.0% on the lowest channel with
-       completion bursts, and 93.2% with the earlier writer of one entry at a
-       time, because eight channels at 90% complete only about 1.6 reads per
-       1,000 clocks.
+       back-pressure. The last run (``top`` suite, seed 15) gave 93.5% on
+       every channel with completion bursts and mean release tails of 813 to
+       856 clocks. An earlier run with the writer of one entry at
+       a time gave 93.2%, because eight channels at 90% complete only about
+       1.6 reads per 1,000 clocks.
      - read throughput target under host memory latency, completion posting
    * - ``all_features``
      - 17
