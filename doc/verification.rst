@@ -231,7 +231,7 @@ Gate-level checks
 Icarus from X through reset and checks that its control outputs are known
 from the first clock after reset, and runs ``smoke`` with some units as
 netlists. The stimulus, the lists of control outputs and the results are
-given under gate-level checks in ``doc/units/synthesis.rst``.
+given in the synthesis and timing document, section Gate-level checks.
 
 Planted test bugs
 -----------------
@@ -276,10 +276,12 @@ entry named ``test@label`` runs ``test`` under a log of its own, so that one
 test can run at several seeds.
 
 ``make test-long`` runs the entries kept out of CI for their length
-(``dv/run_top.sh --long``): ``random`` at seeds 11 and 12 with 60 commands per
-channel, and ``suspend_latency`` (seed 21), which runs the latency rounds of
-``suspend`` on all eight channels at once, eight rounds each, with the reset
-profile on channels 0 to 3 and the slow profile on channels 4 to 7.
+(``dv/run_top.sh --long``): ``random`` at seeds 8 and 9, and at seeds 11 and
+12 with 60 commands per channel, ``suspend_latency`` (seed 21), which runs the
+latency rounds of ``suspend`` on all eight channels at once, eight rounds each,
+with the reset profile on channels 0 to 3 and the slow profile on channels 4
+to 7, and ``commit_cost_long``, ``pairs_throughput`` and
+``commit_cost_programs``, which are described after the cover points.
 
 .. code-block:: text
 
@@ -311,7 +313,7 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        array check.
      - main path, scrambler, page layout
    * - ``random``
-     - 3, 8, 9
+     - 3 (8, 9, 11 and 12 in ``make test-long``)
      - Random programs, reads, erases, status, ID and malformed descriptors
        on all channels with every t, memory back-pressure and reordering,
        bit errors within t and past t, program and erase failures, random
@@ -637,10 +639,11 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        it ends at the metadata beat's write response and so holds one memory
        latency. The test fails when a channel is below 90% busy.
        ``+LATENCY`` and ``+STALL_PCT`` change the latency and the
-       back-pressure. The last run gave 93.0% on the lowest channel with
-       completion bursts, and 93.2% with the earlier writer of one entry at a
-       time, because eight channels at 90% complete only about 1.6 reads per
-       1,000 clocks.
+       back-pressure. The last run (``top`` suite, seed 15) gave 93.5% on
+       every channel with completion bursts and mean release tails of 813 to
+       856 clocks. An earlier run with the writer of one entry at
+       a time gave 93.2%, because eight channels at 90% complete only about
+       1.6 reads per 1,000 clocks.
      - read throughput target under host memory latency, completion posting
    * - ``all_features``
      - 17
@@ -864,8 +867,9 @@ SVA cover point                     hit when
 The rows of the test plan on recovery, die reset, offline, pairs and the fair
 pick have cover points of their own in ``pnf_sched_cover``, which is bound to
 ``pnf_sched``, and one in ``pnf_core_cover``. Each was hit by the test named
-below, run alone with coverage on the scheduler with its owed restore record.
-None of them has run on the scheduler whose commit is split over two clocks.
+below, run alone with coverage on the scheduler with its owed restore record,
+and every one was hit again in the last run of ``.ci/run`` on the scheduler
+whose commit is split over two clocks.
 
 ==================================  ============================================================  ==============
 SVA cover point                     hit when                                                      test
@@ -1057,7 +1061,41 @@ Unit suites and mutants
 
 Each unit has its own testbench under ``dv/unit``, listed in
 ``dv/suites.txt`` with the top-level suite, and ``make test`` runs all of them.
-The unit documents give what each suite checks. The ring interface bench of
+The unit documents give what each suite checks, in the sections below.
+
+==============  ======================================================  ==============================
+suite           benches and runs of its script                          cases listed in
+==============  ======================================================  ==============================
+``pbuf``        ``tb_pnf_pbuf``                                         PHY interface and page
+                                                                        buffers, Tests
+``phy_if``      ``tb_pnf_phy_if``                                       the same
+``chan``        ``tb_pnf_chan``, ``tb_pnf_chan_perf``                   the same
+``seq``         ``tb_pnf_seq``, ``tb_pnf_seq_chan``                     Channel sequencer,
+                                                                        Verification
+``cfg``         ``tb_pnf_cfg``                                          Host-side units, Unit tests
+``fe``          ``tb_pnf_fe`` in the ring and the stream geometry,      the same
+                ``tb_pnf_ring_if``, ``tb_pnf_cmpl``
+``bch_enc``     ``tb_bch_enc`` on galois vectors                        BCH code, Encoder, Checks
+                                                                        and tests
+``bch_dec``     ``tb_pnf_bch_dec_pool`` in both geometries on galois    BCH code, Decoder, Checks
+                vectors                                                 and tests
+``sched``       ``tb_sched``: the 54 named tests of its list,           Die scheduler, Verification
+                ``random`` (seeds 1 to 4), ``random_suspend`` and
+                ``random_mp_all`` (seeds 1 to 3), ``random_mp``
+                (seeds 1 and 2)
+``axi_master``  ``tb_pnf_axi_master``, seeds 1 to 3                     Data mover, AXI master and
+                                                                        read recovery, Verification
+``dmover``      ``tb_pnf_dmover``, seeds 1 to 3 and the runs            the same
+                ``+throughput``, ``+capacity``, ``+reset``,
+                ``+directed``, ``+decoder_stall`` and ``+assign_wait``
+``rrm``         ``tb_pnf_rrm``, seeds 1 to 3                            the same
+``ram``         ``tb_pnf_ram``                                          Synthesis and timing, RAM
+                                                                        macros for layout
+``stream``      ``tb_pnf_stream_if``, seeds 1 to 4                      Stream interface, Unit tests
+``stream_top``  ``tb_pnf_stream_top``                                   the same
+==============  ======================================================  ==============================
+
+The ring interface bench of
 the ``fe`` suite has five completion cases (``sizes``, ``lone_entry``,
 ``latency``, ``error`` and ``error_reset``), which the host units document
 describes with the completion rate that ``latency`` measures. The ``ram``
@@ -1178,9 +1216,12 @@ totals only. A total below 90% fails the report unless it is listed in
 the listed figure as the first percentage of its reason. A listed figure is a
 floor, and a total that falls below it fails.
 
-The figures below come from ``make coverage-report`` with ``SUITES`` set to
-the suites of a partial run, made on a machine shared with other long jobs, in
-which not every suite finished. It merged the unit suites ``pbuf``,
+The last full figures come from the coverage report of the last ``.ci/run``
+on the merged tree, which merged every suite: 99.7% of the lines (4,318 of
+4,332) and 98.9% of the branches (1,888 of 1,909), with every cover point hit
+(``coverage: 141 passed, 0 failed``). The figures per unit below are older. They come from ``make
+coverage-report`` with ``SUITES`` set to the suites of a partial run, made on
+a machine shared with other long jobs, in which not every suite finished. It merged the unit suites ``pbuf``,
 ``phy_if``, ``chan``, ``seq``, ``cfg``, ``fe``, ``bch_enc``, ``axi_master``,
 ``dmover``, ``rrm``, ``stream`` and ``sched`` and every test of the top-level
 suite. The ``bch_dec`` and ``ram`` suites and the stream build's two suites
@@ -1188,7 +1229,7 @@ were not merged, so the full run can only add hits, except for the lines of
 files that only those suites instrument. The top-level tests were run by
 hand with the command line of ``run_one`` in ``dv/run_top.sh`` but without
 its 15-minute limit, which the loaded machine would have exceeded, and
-``suspend`` failed as listed in ``dv/known_issues.txt``. The runs were made
+``suspend`` failed in that run. The runs were made
 on the RTL before the RAM wrappers and ``pnf_axi_master`` last changed.
 
 ==========  =========================  =========================
@@ -1433,11 +1474,11 @@ every event of the sequencers and the recovery manager, including retry steps,
 restores, stopped reads and pairs. A read's end there waits for each of its
 read ops in the sequencer (the read, every retry step and restore, and the
 other half of a pair) and for each retry request not yet sent. It passed all
-65 runs of the ``sched`` suite on the scheduler with its two-clock commit. On
-the scheduler before that change it passed the ``stream_main_path``,
-``stream_reset`` and ``stream_random`` runs of the stream build and the
-``smoke``, ``abort``, ``recovery``, ``die_reset``, ``pairs`` and ``fair_pick``
-runs of the ring build. The other top-level tests have not run with it.
+65 runs of the ``sched`` suite on the scheduler with its two-clock commit,
+before ``retry_mate_busy`` was added. Being bound in both builds, it ran in
+every top-level and stream test of the last ``.ci/run``, which all passed
+except ``suspend`` on that run's wall-clock limit, as given under Continuous
+integration.
 
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1498,8 +1539,8 @@ runs: further seeds of the top-level tests with longer watchdogs
 (``dv/run_top.sh --long``, the ``long`` list in that script) and the decoder
 suite's long mode, which checks every t with more cases. In a suite list, ``{build}`` marks
 where the runner puts the suite's build folder, and it is added last
-otherwise. A top-level test gets one second of wall-clock time for every 200
-clocks of its watchdog, and 20 minutes at least.
+otherwise. A long top-level run gets one second of wall-clock time for every
+200 clocks of its watchdog.
 
 Continuous integration
 ----------------------
@@ -1549,9 +1590,8 @@ so its times are upper bounds: 5,872 s of wall-clock time and 27,727 s of CPU
 time. The unit suites (2,821 s, of which the ``sched`` suite took 2,174 s)
 and then the mutants (3,011 s) were the longest path. The chip builds and
 their suites ended after 2,680 s, the formal proofs after 1,774 s and the
-coverage report took 11 s. It measured 99.7% of the RTL's lines (4,318 of
-4,332) and 98.9% of its branches (1,888 of 1,909), hit every cover point
-(``coverage: 141 passed, 0 failed``), passed the eight formal tasks and
+coverage report took 11 s. It gave the coverage totals under Coverage,
+passed the eight formal tasks and
 killed 34 of the 34 mutants. Of the top-level tests only ``suspend`` failed,
 on the 900 s wall-clock limit of that run, with no result in its log. Run
 alone on the same binary without the limit it passed (196 and 191 clocks,
