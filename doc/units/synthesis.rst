@@ -125,7 +125,7 @@ unit, and the worst-slack column covers the path groups reg2reg, in2reg,
 reg2out and in2out, so the port budget enters it. The five ``pnf_sched_*``
 rows are parts of ``pnf_sched``, whose row sums them over their instances
 (one table, 128 LUNs, eight channels, one pick pipeline and one event stage)
-with its own 30,053 cells. ``pnf_chan`` contains the sequencer, the PHY
+with its own 32,348 cells. ``pnf_chan`` contains the sequencer, the PHY
 interface and the page buffers, and ``pnf_bch_dec`` the four stages of one
 decoder.
 
@@ -140,89 +140,89 @@ decoder.
      - worst slack (ps)
      - worst path
    * - ``pnf_fe``
-     - 35,039
+     - 35,011
      - 6,902
-     - 5,083
-     - 2,076
-     - 1,079
+     - 5,072
+     - 2,111
+     - 1,072
      - in2out: ``cfg_init_done`` to ``fe_cmpl_rec_ready``
    * - ``pnf_ring_if``
-     - 13,136
-     - 2,782
-     - 1,933
-     - 1,520
-     - 726
-     - in2reg: ``cfg_ring[80]`` to ``sq_fetch_q[4]``
+     - 27,025
+     - 5,420
+     - 3,996
+     - 1,501
+     - 690
+     - in2reg: ``cfg_ring[1]`` to ``cq_issue_q[0]``
    * - ``pnf_cfg``
-     - 262,644
-     - 47,564
-     - 36,982
-     - 2,171
-     - 1,425
-     - in2reg: ``seq_cfg_mi_bank[4]`` to ``g_chan[4].u_chan.g_bank[0].u_seq_ram.ram_rdata[8]``
+     - 96,186
+     - 14,812
+     - 13,180
+     - 2,140
+     - 1,455
+     - in2reg: ``seq_cfg_retry_req[7]`` to ``cfg_ch_profile[8657]``
    * - ``pnf_sched``
-     - 419,629
-     - 50,757
-     - 53,218
-     - -918
-     - -918
-     - reg2reg: ``u_event/ev_q[46]`` to ``u_table/g_count[121].g_group[1].count_q[8]``
+     - 459,021
+     - 57,418
+     - 59,437
+     - 419
+     - 419
+     - reg2reg: ``u_event/ev_q[48]`` to ``g_ch[0].u_chan/bank_count_q[9]``
    * - ``pnf_sched_table``
-     - 133,124
+     - 132,099
      - 17,159
-     - 18,094
-     - 1,713
-     - 709
-     - in2reg: ``retire_tag[0]`` to ``g_count[118].g_group[0].count_q[6]``
+     - 17,893
+     - 1,695
+     - 653
+     - in2reg: ``retire_tag[0]`` to ``g_count[64].g_group[3].count_q[0]``
    * - ``pnf_sched_lun``
-     - 1,245
-     - 208
-     - 168
-     - 2,583
-     - 841
-     - in2out: ``ev_tag[5]`` to ``mate_out[10]``
+     - 1,529
+     - 230
+     - 202
+     - 2,355
+     - 791
+     - in2out: ``ev_tag[6]`` to ``mate_out[9]``
    * - ``pnf_sched_chan``
-     - 7,827
-     - 369
-     - 815
-     - 2,405
-     - 399
-     - in2out: ``want_reset[15]`` to ``direct_clun[0]``
+     - 8,009
+     - 811
+     - 1,034
+     - 1,765
+     - 316
+     - in2out: ``want_reset[7]`` to ``direct_clun[0]``
    * - ``pnf_sched_pick``
-     - 28,819
+     - 29,259
      - 3,185
-     - 3,559
-     - 1,818
-     - 365
-     - in2out: ``query_upper[213]`` to ``payload_raddr[3]``
+     - 3,539
+     - 1,748
+     - 328
+     - in2out: ``query_match[10]`` to ``payload_raddr[2]``
    * - ``pnf_sched_event``
-     - 5,657
-     - 659
-     - 712
-     - 2,354
-     - 849
+     - 5,670
+     - 661
+     - 715
+     - 2,401
+     - 885
      - in2out: ``cmpl_busy`` to ``staged_entering``
    * - ``pnf_chan``
-     - 82,070
-     - 13,339
-     - 11,737
-     - 1,357
-     - 549
-     - in2out: ``cfg_entries[142]`` to ``seq_sched_ready``
+     - 82,240
+     - 13,374
+     - 11,784
+     - 1,295
+     - 568
+     - in2out: ``cfg_entries[196]`` to ``seq_sched_ready``
    * - ``pnf_dmover``
-     - 187,534
-     - 35,434
-     - 27,665
-     - 1,225
-     - 972
-     - in2reg: ``hmem_dmover_aw_ready`` to ``u_wr.g_stream[0].head[17]``
+     - 192,612
+     - 36,461
+     - 28,406
+     - 1,270
+     - 936
+     - in2reg: ``hmem_dmover_aw_ready`` to ``u_wr.g_stream[1].head[17]``
    * - ``pnf_axi_master``
-     - 17,531
+     - 17,554
      - 3,571
-     - 2,535
-     - 2,264
-     - 1,099
-     - in2out: ``m_axi_bid[5]`` to ``m_axi_bready``
+     - 2,537
+     - 2,312
+     - 1,105
+     - in2out: ``m_axi_rid[5]`` to ``m_axi_rready``
    * - ``pnf_bch_enc_pool``
      - 125,013
      - 9,775
@@ -238,11 +238,11 @@ decoder.
      - 1,542
      - reg2reg: ``chien_ram_wdata[257]`` to ``u_chien.info_q[10]``
    * - ``pnf_rrm``
-     - 5,213
+     - 5,258
      - 1,028
-     - 803
-     - 2,247
-     - 976
+     - 800
+     - 2,170
+     - 900
      - in2out: ``dmover_rrm_page[48]`` to ``rrm_dmover_page_ready``
    * - ``pnf_cmpl``
      - 24,840
@@ -253,27 +253,23 @@ decoder.
      - reg2out: ``rr_next_q[2]`` to ``cmpl_seq_evt_ready[5]``
 
 The arrays that became macros are listed below. Every other array is built
-from flip-flops. In ``pnf_cfg`` the 16 retry tables are macros, while the 16
-sequence tables (64 x 32 bits, two banks in each of eight channels) are
-flip-flops and account for 32,768 of its 47,564 flip-flops.
-
-The ``pnf_cfg`` figures of this document were taken before the sequence
-tables grew to 128 words per bank. Both banks of a channel now sit in one
-256 x 32 ``pnf_ram_1p``, which ``make synth`` takes as ``pnf_ram_1p_256x32``
-and the layout flow builds from one ``fakeram7_256x32``. Synthesis and layout
-have not been run again since, so the flip-flop counts and the configuration
-bank's breakdown below describe the earlier flop tables.
+from flip-flops. In ``pnf_cfg`` the 16 retry tables and the eight sequence
+tables are macros. Both banks of a channel's sequence table sit in one
+256 x 32 ``pnf_ram_1p``, which the layout flow builds from one
+``fakeram7_256x32``.
 
 ================  ===========================  =====
 unit              macro                        count
 ================  ===========================  =====
 ``pnf_fe``        ``pnf_ram_1r1w_256x512``     1
 ``pnf_cfg``       ``pnf_ram_1r1w_256x32``      16
+\                 ``pnf_ram_1p_256x32``        8
 ``pnf_chan``      ``pnf_ram_1p_576x256``       2
 ``pnf_dmover``    ``pnf_ram_1p_256x256``       1
 ``pnf_bch_dec``   ``pnf_ram_1r1w_72x262``      1
 ``pnf_cmpl``      ``pnf_ram_1r1w_256x68``      1
 ``pnf_sched``     ``pnf_ram_1r1w_256x61``      1
+\                 ``pnf_ram_1r1w_256x21``      2
 ================  ===========================  =====
 
 Configuration bank
@@ -307,12 +303,13 @@ the ``cfg`` suite passes unchanged. On ASAP7 the unit went from 286,133 cells
 and 39,185 um^2 to 262,104 cells and 36,942 um^2, with the same 47,564
 flip-flops.
 
-What remains is needed by the register map and the ports. The sixteen
-sequence tables are flop arrays below the macro limit (32,768 flip-flops with
-their write enables and 64-to-1 read multiplexers), the profiles and entry
-tables leave the unit as flops because its ports carry both banks of every
-channel, and the LUN registers need 128-to-1 read
-multiplexers for the limits, error counts and failed flags.
+The breakdown above was taken while the sequence tables were still flop
+arrays of 64 words. They now sit in one 256 x 32 macro per channel, which
+took the unit to 96,186 cells and 14,812 flip-flops. What remains is needed
+by the register map and the ports. The profiles and entry tables leave the
+unit as flops because its ports carry both banks of every channel, and the
+LUN registers need 128-to-1 read multiplexers for the limits, error counts
+and failed flags.
 
 Ring build
 ~~~~~~~~~~
@@ -328,34 +325,31 @@ part                    instances  cells each  flip-flops   area (um^2)
 ======================  =========  ==========  ===========  ==============
 ``pnf_bch_dec``                 4     312,343       10,030          45,423
 ``pnf_bch_enc_pool``            1     125,013        9,775          18,820
-``pnf_sched``                   1     419,629       50,757          53,218
-``pnf_dmover``                  1     187,534       35,434          27,665
-``pnf_chan``                    8      82,070       13,339          11,737
-``pnf_cfg``                     1     262,644       47,564          36,982
-``pnf_fe``                      1      35,039        6,902           5,083
+``pnf_sched``                   1     459,021       57,418          59,437
+``pnf_dmover``                  1     192,612       36,461          28,406
+``pnf_chan``                    8      82,240       13,374          11,784
+``pnf_cfg``                     1      96,186       14,812          13,180
+``pnf_fe``                      1      35,011        6,902           5,072
 ``pnf_cmpl``                    1      24,840        4,953           3,663
-``pnf_rrm``                     1       5,213        1,028             803
-``pnf_axi_master``              1      17,531        3,571           2,535
-``pnf_ring_if``                 1      13,136        2,782           1,933
-top level                       1      50,087          116           5,067
-total                               3,046,598      309,714         431,359
+``pnf_rrm``                     1       5,258        1,028             800
+``pnf_axi_master``              1      17,554        3,571           2,537
+``pnf_ring_if``                 1      27,025        5,420           3,996
+top level                       1      49,933          116           5,032
+total                               2,939,724      287,568         416,909
 ======================  =========  ==========  ===========  ==============
 
 The top netlist was timed together with every unit netlist, the
-scheduler's included. The worst setup slack is -918 ps, on the scheduler's
-own path described below, and every endpoint with less than 900 ps of slack
-is inside the scheduler. The worst path from another unit into the scheduler
-starts at the active-bank flop of a channel in ``pnf_cfg``
-(``u_core.u_cfg`` ``g_chan[4].u_chan.active_bank``), selects that bank's LUN
-limits, leaves ``pnf_cfg`` after 450 ps and joins the scheduler's commit path
-to the table's LUN counters, with a slack of -147 ps. The worst path out of
-the scheduler has 1,980 ps. Outside the scheduler the worst setup slack is
-1,081 ps, between units. It starts at the completion unit's round-robin
-pointer (``u_core.u_cmpl`` ``rr_next_q``) and ends at the done-merge arbiter
-of the data mover (``u_core.u_dmover`` ``u_done_merge.grant_index``), 45 cells
-in all. The worst hold slack is 35 ps. The paths into, out of and outside
-the scheduler were reported by a timing run on the netlists of ``make synth``
-with ``report_checks -through`` the scheduler's pins.
+scheduler's included, and no endpoint fails. The worst setup slack is 419 ps,
+between flops inside the scheduler, from the event register
+(``u_core.u_sched`` ``u_event/ev_q[48]``) to a channel's bank count
+(``g_ch[0].u_chan/bank_count_q[9]``), 29 stages. From the inputs the worst
+slack is 1,674 ps (``m_axi_bid[5]`` to a write-response counter of
+``pnf_axi_master``), to the outputs 1,833 ps (``m_axi_wdata[245]``) and from
+input to output 1,105 ps (``m_axi_rid[5]`` to ``m_axi_rready``). The worst
+hold slack is 35 ps. The unit netlists were synthesized in one run of
+``make synth``, and the timing of the whole was repeated with
+``SYN_REUSE=1`` after the first timing run ran out of memory beside two
+layouts.
 
 Stream build
 ~~~~~~~~~~~~
