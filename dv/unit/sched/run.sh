@@ -1,11 +1,16 @@
 #!/usr/bin/env bash
-# usage: dv/unit/sched/run.sh [build folder]
+# usage: dv/unit/sched/run.sh [build folder] [test ...]
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 out=${1:-build/sched}
+shift || true
 mkdir -p "$out"
 
+# Verilator inlines every test task into one coroutine of about 75,000 lines of C++, which gcc
+# takes minutes to compile at -Os or -O1, so the bench is compiled at -O0.
 verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style -O1 \
+  -j "${PNF_BUILD_JOBS:-2}" --output-groups 0 --output-split-cfuncs 2000 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
   --top-module tb_sched -Mdir "$out/obj" -o tb_sched \
   -I"$here" \
   "$root/rtl/common/pnf_pkg.sv" \
@@ -41,6 +46,20 @@ runs=$(for t in $tests; do echo "$t - -"; done
   for s in 1 2 3; do echo "random_suspend _$s +SEED=$s"; done
   for s in 1 2; do echo "random_mp _$s +SEED=$s"; done
   for s in 1 2 3; do echo "random_mp_all _$s +SEED=$s"; done)
+
+# runs named on the command line alone, by log name (random_2, epoch_latched)
+if [ $# -gt 0 ]; then
+  selected=""
+  for name in "$@"; do
+    entry=$(echo "$runs" | awk -v name="$name" '{suffix = ($2 == "-") ? "" : $2} $1 suffix == name')
+    if [ -z "$entry" ]; then
+      echo "unknown test: $name"
+      exit 2
+    fi
+    selected+="$entry"$'\n'
+  done
+  runs=${selected%$'\n'}
+fi
 
 one() {
   local suffix=$2 args=$3
