@@ -157,7 +157,8 @@ run_one() {
 export -f run_one
 export build mode
 
-results=$(printf '%s\n' "${selected[@]}" | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2 $3')
+# longest watchdogs first, so that the last round does not start with the longest test
+results=$(printf '%s\n' "${selected[@]}" | sort -s -k3,3nr | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2 $3')
 echo "$results" | sort
 for entry in "${selected[@]}"; do
   read -r name seed _ <<< "$entry"
