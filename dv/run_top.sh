@@ -157,8 +157,24 @@ run_one() {
 export -f run_one
 export build mode
 
-# longest watchdogs first, so that the last round does not start with the longest test
-results=$(printf '%s\n' "${selected[@]}" | sort -s -k3,3nr | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2 $3')
+# Tests start longest first, by their wall-clock times in the last CI run, so that no long test
+# starts in the last round. Tests not named here start last, in the order of the suite.
+longest_first="suspend random pair_faults throughput fair_pick commit commit_cost commit_tables pairs
+recovery die_reset throughput_latency all_features closure_picks abort review reset main_path
+ecc_levels closure_epochs owed_restore invalid_pointers status restore_intake smoke"
+ordered=()
+for name in $longest_first; do
+  for entry in "${selected[@]}"; do
+    [ "${entry%% *}" = "$name" ] && ordered+=("$entry")
+  done
+done
+for entry in "${selected[@]}"; do
+  case " $(echo $longest_first) " in
+    *" ${entry%% *} "*) ;;
+    *) ordered+=("$entry") ;;
+  esac
+done
+results=$(printf '%s\n' "${ordered[@]}" | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2 $3')
 echo "$results" | sort
 for entry in "${selected[@]}"; do
   read -r name seed _ <<< "$entry"
