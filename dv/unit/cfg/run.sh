@@ -2,7 +2,10 @@
 build=${1:?build folder}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$build"
-verilator --binary --timing --assert ${PNF_COVERAGE:-} --build-jobs 4 -Wno-fatal -Wno-lint -Wno-style \
+# its test tasks become coroutines of about 20,000 lines of C++ each, compiled at -O0
+verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
+  -j "${PNF_BUILD_JOBS:-2}" --output-groups 0 --output-split-cfuncs 2000 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
   -Mdir "$build/obj" --top-module tb_pnf_cfg \
   "$root/rtl/common/pnf_pkg.sv" \
   "$root/rtl/common/pnf_seq_default_pkg.sv" \
