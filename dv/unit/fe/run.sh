@@ -1,7 +1,21 @@
 #!/bin/sh
 build=${1:?build folder}
+shift
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$build"
+
+# benches named after the build folder run alone
+benches="fe_ring fe_stream ring_if cmpl"
+for name in "$@"; do
+  case " $benches " in
+    *" $name "*) ;;
+    *)
+      echo "unknown test: $name"
+      exit 2
+      ;;
+  esac
+done
+selected="$*"
 total_passed=0
 total_failed=0
 
@@ -10,7 +24,13 @@ run_bench() {
   name=$1
   top=$2
   shift 2
-  verilator --binary --timing --assert ${PNF_COVERAGE:-} --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+  case " ${selected:-$benches} " in
+    *" $name "*) ;;
+    *) return ;;
+  esac
+  verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
+    -j "${PNF_BUILD_JOBS:-2}" --output-groups 0 --output-split-cfuncs 2000 \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
     -Mdir "$build/$name" --top-module "$top" "$@" > "$build/$name.build.log" 2>&1 || {
     cat "$build/$name.build.log"
     echo "build failed: $name"
