@@ -1,5 +1,6 @@
 #!/bin/sh
 build=${1:?build folder}
+shift
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 rtl="$root/rtl/common/pnf_pkg.sv
   $root/rtl/common/pnf_seq_default_pkg.sv
@@ -20,17 +21,35 @@ chan="$root/rtl/chan/pnf_phy_if.sv
   $root/dv/models/pnf_phy_model.sv"
 mkdir -p "$build"
 
-# the unit alone, then the channel with the nand and phy models
+# the unit alone, then the channel with the nand and phy models, or the benches named after the
+# build folder
+benches=${*:-tb_pnf_seq tb_pnf_seq_chan}
+for tb in $benches; do
+  case $tb in
+    tb_pnf_seq | tb_pnf_seq_chan) ;;
+    *)
+      echo "unknown test: $tb"
+      exit 2
+      ;;
+  esac
+done
 build_one() {
   verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
+    -j "${PNF_BUILD_JOBS:-2}" --output-groups 0 --output-split-cfuncs 2000 \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
     -Mdir "$build/$1" --top-module "$1" $2 > "$build/$1.build.log" 2>&1
 }
-build_one tb_pnf_seq "$rtl $root/dv/unit/seq/tb_pnf_seq.sv" &
-build_one tb_pnf_seq_chan "$rtl $chan $root/dv/unit/seq/tb_pnf_seq_chan.sv" &
+for tb in $benches; do
+  if [ "$tb" = tb_pnf_seq ]; then
+    build_one tb_pnf_seq "$rtl $root/dv/unit/seq/tb_pnf_seq.sv" &
+  else
+    build_one tb_pnf_seq_chan "$rtl $chan $root/dv/unit/seq/tb_pnf_seq_chan.sv" &
+  fi
+done
 wait
 
 # a build error is not a test result, so it ends the run without a count line
-for tb in tb_pnf_seq tb_pnf_seq_chan; do
+for tb in $benches; do
   if [ ! -x "$build/$tb/V$tb" ]; then
     cat "$build/$tb.build.log"
     echo "build of $tb failed"
@@ -40,7 +59,7 @@ done
 
 passed=0
 failed=0
-for tb in tb_pnf_seq tb_pnf_seq_chan; do
+for tb in $benches; do
   "$build/$tb/V$tb" +verilator+coverage+file+"$build/$tb.dat" > "$build/$tb.log" 2>&1
   grep -E '^(PASS|FAIL)' "$build/$tb.log"
   counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/$tb.log" | tail -1)
