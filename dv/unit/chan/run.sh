@@ -25,6 +25,8 @@ mkdir -p "$build"
 
 for tb in $tests; do
   verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
+    -j "${PNF_BUILD_JOBS:-2}" --output-groups 0 --output-split-cfuncs 2000 \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
     -Mdir "$build/$tb" --top-module "$tb" $src "$root/dv/unit/chan/$tb.sv" \
     > "$build/$tb.build.log" 2>&1 &
 done
