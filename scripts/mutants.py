@@ -6,9 +6,12 @@ them in control logic, and appends rows to dv/mutants.csv, keeping the rows
 already there. Each line gets the first operator of OPERATORS that applies.
 
 run: applies each row to a copy of the tree and runs the row's test suite
-there. A row is killed when the suite reports a failing test, which includes
-the testbench's cycle watchdog. A copy that does not build, or a suite that
-runs out of wall-clock time, is not a kill and is reported as such.
+there. A row that names tests in its tests column hands them to the suite
+command after the build folder, and only those run. A row is killed when the
+suite reports a failing test, which includes the testbench's cycle watchdog. A
+copy that does not build, a test name that the suite does not know, or a suite
+that runs out of wall-clock time, is not a kill and is reported as such. The
+output of each row's suite is kept in the build folder.
 """
 import argparse
 import concurrent.futures
@@ -20,7 +23,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants.csv"
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "suite", "waiver"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "suite", "waiver", "tests"]
 RESULT = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
 
 OPERATORS = [
@@ -70,7 +73,10 @@ def load():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
-        return list(csv.DictReader(handle))
+        rows = list(csv.DictReader(handle))
+    for row in rows:
+        row["tests"] = row.get("tests") or ""
+    return rows
 
 
 def save(rows):
@@ -108,7 +114,7 @@ def draw(args):
             old = open(path).read().splitlines()[int(number) - 1]
             rows.append({"id": "M%02d" % next_id, "unit": unit, "kind": kind, "file": path,
                          "line": number, "old": old.strip(), "new": mutate(old).strip(),
-                         "suite": suite, "waiver": ""})
+                         "suite": suite, "waiver": "", "tests": ""})
             next_id += 1
     save(rows)
     print("%d rows in %s" % (len(rows), TABLE))
@@ -139,7 +145,7 @@ def run_row(row, build, timeout):
         if entry.split() and entry.split()[0] == row["suite"]:
             command = entry.split(None, 1)[1].split()
     try:
-        proc = subprocess.run(command + [os.path.join(work, "build")], cwd=work,
+        proc = subprocess.run(command + [os.path.join(work, "build")] + row["tests"].split(), cwd=work,
                               capture_output=True, text=True, timeout=timeout)
         output = proc.stdout + proc.stderr
     except subprocess.TimeoutExpired:
@@ -147,6 +153,10 @@ def run_row(row, build, timeout):
     shutil.rmtree(work, ignore_errors=True)
     if output is None:
         return row, "no result (wall-clock time-out)"
+    with open(os.path.join(build, row["id"] + ".log"), "w") as log:
+        log.write(output)
+    if re.search(r"^unknown test", output, re.M):
+        return row, "no result (unknown test)"
     found = RESULT.findall(output)
     if found:
         return row, "killed" if int(found[-1][1]) > 0 else "survived"

@@ -55,7 +55,7 @@ ports.
 | `make test` | runs every suite in `dv/suites.txt` and ends with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on every shipped build (`lint-ring`, `lint-stream`) |
 | `make elab` | Yosys elaborates each unit and the top of every shipped build and fails on latches, logic loops, conflicting drivers and undriven nets |
-| `make mutants` | applies the mutants of `dv/mutants.csv` for the suites in `MUTANT_SUITES` and runs each against its suite |
+| `make mutants` | applies the mutants of `dv/mutants.csv` for the suites in `MUTANT_SUITES` and runs each against its suite, or against the tests of that suite that its row names |
 | `make test-long` | runs the long suites of `dv/suites_long.txt` (further top-level seeds, long measurements, the decoder's long mode), outside CI |
 | `make model` | runs the Murphi models (Debian package `rumur`), outside CI |
 | `make synth` | synthesizes the ring build on ASAP7 unit by unit (the scheduler from its parts) and times the top with every unit netlist |
