@@ -1096,6 +1096,29 @@ fails the target. In the last run of each suite every row was killed and none
 is waived. The four ``stream`` rows were killed by ``make mutants
 MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler cache.
 
+A row may also name, in its ``tests`` column, tests of its suite that killed
+the mutant in a run of the whole suite. Only those are then built and run, and
+a mutant that they do not kill is a survivor. A name that the suite does not
+know is reported as such and fails the target. The ``sched``, ``fe`` and
+``seq`` suite scripts take such names after their build folder: runs of the
+scheduler bench by log name (``read_bypass``, ``random_2``), the benches of
+``fe`` (``fe_ring``, ``fe_stream``, ``ring_if`` and ``cmpl``) and those of
+``seq`` (``tb_pnf_seq`` and ``tb_pnf_seq_chan``). The four ``fe`` rows, the
+five ``sched`` rows and the ``seq`` row M02 name tests. In the whole-suite
+runs of M18 and M19 every one of the 65 runs failed, and in that of M25 three
+(``staged_failed_lun``, which the row names, ``random_3`` and
+``random_mp_all_3``). Those of M06 and M23 were stopped once 10 and 5 runs had
+failed, because their failing runs go on to the bench's drain limit, and the
+rows name runs that had failed by then. ``fe_ring`` and ``fe_stream`` both
+killed M15, whose row names ``fe_ring``, and the other ``fe`` rows were run
+against the one bench that compiles their file, since the rest of the suite
+does not compile it. In the whole-suite run of M02 both ``seq`` benches
+failed, and the row names ``tb_pnf_seq_chan``, whose run took 46 s of CPU time
+against 186 s for the other bench, which ran to its watchdog. The other
+``seq`` rows name no test yet and run the whole suite. ``scripts/mutants.py
+run --jobs 2 fe``, with one compile job per bench, killed all four ``fe`` rows
+in 415 s of wall-clock time and 314 s of CPU time on the loaded machine.
+
 Coverage
 --------
 
@@ -1522,7 +1545,12 @@ more step. The mutants are built without coverage.
 The chip build is started first because it and the longest top-level test
 form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
 own text next to the build and skips the build when they have not changed,
-so the suite run reuses the early build. ``make elab`` elaborates every unit
+so the suite run reuses the early build. It starts its tests eight at a time,
+longest first by their wall-clock times in the last CI run, and a test that
+this order does not name starts after the others. In the suite's order,
+``pair_faults`` started in the third round and ended the suite 1,766 s after
+its start. The same times taken in the new order give an estimated 1,569 s,
+and in order of watchdog length 1,893 s. ``make elab`` elaborates every unit
 of a build alone and then the top with the units as black boxes. The ring
 build's units (``syn/elab_units.txt``) are elaborated at their default
 parameters, which are the ring build's, and the stream build's units
@@ -1533,15 +1561,45 @@ two-decoder pool, and the ring build 6.1 minutes. All Verilator builds share one
 ``ccache`` folder inside the build folder when ``ccache`` is installed, so a
 mutant copy recompiles only the C++ that its changed line touches.
 
+Verilator inlines a bench's test tasks into its initial process, which gives
+the ``sched`` bench one coroutine of about 75,000 lines of C++ and the
+``cfg``, ``dmover`` and ``seq`` benches coroutines of 15,000 to 64,000 lines.
+gcc compiled the file holding the scheduler's coroutine in 340 s at the
+default ``-Os`` and in 54 s at ``-O0`` on the same loaded machine, and took
+222 s at ``-O1`` without the precompiled header. The benches of the ``sched``,
+``cfg``, ``dmover``, ``seq``, ``chan`` and ``fe`` suites are therefore
+compiled at ``-O0``, with functions split at 2,000 statements, and with
+``PNF_BUILD_JOBS`` compile jobs each (default 2). The table compares the last
+CI run with each suite run alone with coverage on the same machine under a
+load average of 25 to 28. The ``seq`` and ``chan`` suites build their two
+benches at once, and were run with one job each. The ``chan`` benches hold no
+long coroutine, and their two runs took 207 s of CPU time at ``-O0`` against
+50 s in the last CI run, so that suite gains least.
+
+==========  ===================  ======================  =====================
+suite       last CI run, wall s  at ``-O0``, wall s      at ``-O0``, CPU s
+==========  ===================  ======================  =====================
+``sched``   2,174                562                     498
+``dmover``  1,044                320                     199
+``cfg``     707                  208                     177
+``seq``     705                  450                     211
+``chan``    675                  543                     467
+``fe``      436                  263                     228
+==========  ===================  ======================  =====================
+
 Every step keeps its log, exit status, wall-clock time and CPU time in
 ``build/ci``. The run ends with a table of the steps, the total wall-clock
 time, the sum of the steps' CPU time and the line ``N passed, N failed``,
 which counts the tests of every suite, the mutants, the formal tasks and one
 check each for lint and elab. A step that cannot run, such as a suite whose build failed,
 counts as failed. ``CI_JOBS`` (default 4) sets the job count of the suite
-runners and of the chip build, and ``CI_MUTANT_JOBS`` (default, the number of
-cores) that of the mutant runner, which starts once the unit suites and, in
-practice, the chip builds have finished.
+runners, ``CI_BUILD_JOBS`` (default, the number of cores) that of each chip
+build, and ``CI_MUTANT_JOBS`` (default, the number of cores) that of the
+mutant runner, which starts once the unit suites have finished. The mutant
+runner runs at nice 10, so that it takes the cores that the other steps leave
+idle and does not slow the top-level tests, and builds each mutant's bench
+with one compile job. The unit suites start in the order of
+``dv/suites.txt``, which begins with ``sched``, the longest.
 
 The last run of ``.ci/run`` on a clean clone of the merged tree ran on an
 eight-core machine that also carried two layout flows and a long simulation,
