@@ -1104,20 +1104,21 @@ know is reported as such and fails the target. The ``sched``, ``fe`` and
 scheduler bench by log name (``read_bypass``, ``random_2``), the benches of
 ``fe`` (``fe_ring``, ``fe_stream``, ``ring_if`` and ``cmpl``) and those of
 ``seq`` (``tb_pnf_seq`` and ``tb_pnf_seq_chan``). The four ``fe`` rows, the
-five ``sched`` rows and the ``seq`` row M02 name tests. In the whole-suite
-runs of M18 and M19 every one of the 65 runs failed, and in that of M25 three
-(``staged_failed_lun``, which the row names, ``random_3`` and
+five ``sched`` rows and the ``seq`` rows M02, M03 and M04 name tests. In the
+whole-suite runs of M18 and M19 every one of the 65 runs failed, and in that
+of M25 three (``staged_failed_lun``, which the row names, ``random_3`` and
 ``random_mp_all_3``). Those of M06 and M23 were stopped once 10 and 5 runs had
 failed, because their failing runs go on to the bench's drain limit, and the
 rows name runs that had failed by then. ``fe_ring`` and ``fe_stream`` both
 killed M15, whose row names ``fe_ring``, and the other ``fe`` rows were run
 against the one bench that compiles their file, since the rest of the suite
-does not compile it. In the whole-suite run of M02 both ``seq`` benches
-failed, and the row names ``tb_pnf_seq_chan``, whose run took 46 s of CPU time
-against 186 s for the other bench, which ran to its watchdog. The other
-``seq`` rows name no test yet and run the whole suite. ``scripts/mutants.py
-run --jobs 2 fe``, with one compile job per bench, killed all four ``fe`` rows
-in 415 s of wall-clock time and 314 s of CPU time on the loaded machine.
+does not compile it. In the whole-suite runs of M02, M03 and M04 both ``seq``
+benches failed. M03 and M04 name ``tb_pnf_seq``, the smaller build, and M02
+names ``tb_pnf_seq_chan``, whose run took 46 s of CPU time against 186 s for
+``tb_pnf_seq``, which ran to its watchdog. The other four ``seq`` rows name no
+test yet and run the whole suite. ``scripts/mutants.py run --jobs 2 fe``, with
+one compile job per bench, killed all four ``fe`` rows in 415 s of wall-clock
+time and 314 s of CPU time on the loaded machine.
 
 Coverage
 --------
