@@ -50,7 +50,7 @@ def run_row(row, build, build_jobs, timeout):
     shutil.rmtree(work, ignore_errors=True)
 
     output = open(log).read()
-    passed = re.search(r"^TEST %s PASS" % re.escape(row["test"]), output, re.M)
+    passed = re.search(r"^TEST %s PASS" % re.escape(row["test"]), output, re.M) and "%Error" not in output
     found = re.search(row["caught"], output, re.M)
     if passed:
         return row, "missed", "the test passed"
