@@ -134,6 +134,27 @@
     check(!tb_top.irq, "irq low after IRQ_STATUS is cleared");
     reg_write(REG_IRQ_CTRL, 32'h0);
 
+    // coalescing by count, then by the timer
+    reg_write(REG_IRQ_CTRL, 32'h0000_0300);
+    for (int n = 0; n < 3; n++) begin
+      reg_expect(REG_IRQ_STATUS, 0, 32'h1, $sformatf("IRQ_STATUS.PENDING after %0d of 3 completions", n));
+      submit(make_desc(OPC_READ_ID, 0, 0, 0), e);
+      wait_done(e, 50_000);
+    end
+    clocks(100);
+    reg_expect(REG_IRQ_STATUS, 1, 32'h1, "IRQ_STATUS.PENDING after 3 of 3 completions");
+    reg_write(REG_IRQ_STATUS, 32'h1);
+    reg_write(REG_IRQ_CTRL, 32'h0000_0800);
+    reg_write(REG_IRQ_TIMER, 3000);
+    submit(make_desc(OPC_READ_ID, 0, 0, 0), e);
+    wait_done(e, 50_000);
+    reg_expect(REG_IRQ_STATUS, 0, 32'h1, "IRQ_STATUS.PENDING before IRQ_TIMER has run out");
+    clocks(3200);
+    reg_expect(REG_IRQ_STATUS, 1, 32'h1, "IRQ_STATUS.PENDING once IRQ_TIMER has run out");
+    reg_write(REG_IRQ_STATUS, 32'h1);
+    reg_write(REG_IRQ_TIMER, 0);
+    reg_write(REG_IRQ_CTRL, 32'h0);
+
     // ring registers are locked after the first tail write
     reg_write(REG_SQ_BASE_LO, 32'h40, 2'b10);
     reg_write(REG_CQ_SIZE, 8, 2'b10);
