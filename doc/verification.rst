@@ -260,6 +260,114 @@ row                   test             bug, and the check that must fail
                                        each commit; the 1% loss check
 ====================  ===============  ===========================================
 
+Planted RTL faults
+~~~~~~~~~~~~~~~~~~
+
+The second group of ``dv/planted.csv`` holds one deliberate fault of the RTL
+for each feature of the feature list. Each changes one line, so that the
+feature breaks where a host would see it, and is applied to a copy like a test
+bug. ``scripts/planted.py ID...`` runs chosen rows. Every row builds a whole
+chip, so the rows are run one at a time. A run with an assertion error counts
+as a failing test, as in ``dv/run_top.sh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 40 28
+
+   * - row
+     - test
+     - fault
+     - result
+   * - ``suspend_limit``
+     - ``suspend``
+     - a LUN takes one suspension more than its suspend limit
+     - caught, ``ch 3 suspend limit 2: read 2 (row 100a02) ran in suspension 3, expected 0``
+   * - ``read_bypass``
+     - ``main_path``
+     - every command of a LUN is chained behind the one before it, whatever its block
+     - failed on the assertion ``a_head_oldest``, see below
+   * - ``block_hazard``
+     - ``review``
+     - every command enters the table as a head, so commands to one block are not ordered
+     - not run
+   * - ``epoch_per_channel``
+     - ``commit``
+     - every channel's scheduler takes the epoch of channel 0
+     - not run
+   * - ``retry_table_end``
+     - ``recovery``
+     - a read retries once past the end of its retry table
+     - not run
+   * - ``plane_pairs``
+     - ``pairs``
+     - no entry is offered as the plane 0 half of a pair
+     - not run
+   * - ``program_suspend``
+     - ``suspend``
+     - a running program is never suspended for a read
+     - not run
+   * - ``offline_sweep``
+     - ``abort``
+     - ``OFFLINE`` no longer marks the channel's queued commands
+     - not run
+   * - ``die_reset_status``
+     - ``die_reset``
+     - an operation stopped by a die reset completes SUCCESS
+     - not run
+   * - ``sequence_table_bank``
+     - ``commit_tables``
+     - the sequencer fetches from bank 0 in every epoch
+     - not run
+   * - ``scrambler_seed``
+     - ``main_path``
+     - the slot seed leaves out the row constant
+     - not run
+   * - ``encoder_level``
+     - ``ecc_levels``
+     - the encoder runs every page at t = 72
+     - not run
+   * - ``uncorrectable_report``
+     - ``recovery``
+     - a read with failed slots completes SUCCESS
+     - not run
+   * - ``busy_timeout_status``
+     - ``status``
+     - an operation that timed out completes SUCCESS
+     - not run
+   * - ``error_count``
+     - ``status``
+     - program failures are left out of ``ERR_COUNT``
+     - not run
+   * - ``irq_coalescing``
+     - ``smoke``
+     - ``THRESHOLD`` is taken as 1
+     - not run
+   * - ``cq_burst_length``
+     - ``throughput_latency``
+     - a completion burst that starts in the upper half of a beat is one beat short
+     - not run
+   * - ``sg_entries``
+     - ``main_path``
+     - the data mover stays on the first scatter-gather entry
+     - not run
+   * - ``tag_return``
+     - ``random``
+     - a returned tag is written to the free list as the slot's own index
+     - not run
+
+The ``read_bypass`` run failed on the bound assertion ``a_head_oldest`` of
+``pnf_sched_order_chk`` (chain head differs from the oldest entry of its
+block), which reached the error limit and stopped the simulation before the
+test's own bypass check. The row then named only the bypass check, so
+``scripts/planted.py`` reported it as missed. The row now names the assertion
+as well, and the log of that run matches it, but the row has not been run
+again. The bypass check of ``main_path`` and the coalescing checks of
+``smoke`` were added for the ``read_bypass`` and ``irq_coalescing`` rows, and
+both tests pass without the faults.
+
+The stream build has no row, because ``scripts/planted.py`` builds and runs the
+ring chip only.
+
 Tests
 -----
 
@@ -301,14 +409,16 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        channels 0 and 7 against the reset profile, entry table and sequence
        table, SLVERR on unmapped, read-only, active-view, out-of-range and
        locked registers, one READ_ID with its ID bytes, the interrupt status
-       and ``irq``.
+       and ``irq``, and interrupt coalescing by count (``THRESHOLD`` 3) and by
+       ``IRQ_TIMER``.
      - register map, reset, rings
    * - ``main_path``
      - 2
      - On all eight channels at t = 72: erase, program four pages (direct
        and SG buffers, scrambling off and on), array contents, read back
        through the other buffer kind, READ_ID, READ_STATUS (C0h), erase and
-       array check.
+       array check. On channel 1 a read must complete before a program to
+       another block of its LUN that was queued ahead of it.
      - main path, scrambler, page layout
    * - ``random``
      - 3, 8, 9

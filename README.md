@@ -65,7 +65,7 @@ ports.
 | `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the whole scheduler at one channel, the configuration epochs) and fails on any task that does not end PASS |
 | `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one), whole under 40,000 cells, at reduced sizes (`pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_sched`, and `pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
 | `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then runs `GLS_TESTS` (`smoke` by default) of the `GLS_TOP_BUILD` chip with the units of `GLS_TOP_UNITS` as netlists, outside CI |
-| `make planted` | applies each deliberate test bug of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
+| `make planted` | applies each deliberate test bug and RTL fault of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
 
 `.ci/run` installs galois and runs the test command of this table through
@@ -122,9 +122,9 @@ Built and tested at unit level:
 
 End to end on the ring build, with the NAND, PHY and AXI memory models and the
 reference model (`top` suite): register reset values and access rules,
-READ_ID through the rings (`smoke`); program, read back, erase, read ID and
+READ_ID through the rings and interrupt coalescing (`smoke`); program, read back, erase, read ID and
 status on all eight channels with SG lists and direct buffers, scrambling on
-and off (`main_path`); reset under traffic and first-clock accesses
+and off, a read passing a program queued to another block (`main_path`); reset under traffic and first-clock accesses
 (`reset`); design-review cases DR-1 to DR-3 (`review`); sustained reads
 (`throughput`); malformed descriptors that point into queued commands'
 buffers (`invalid_pointers`); random reads, programs, erases, suspensions,
