@@ -289,7 +289,7 @@ as a failing test, as in ``dv/run_top.sh``.
    * - ``block_hazard``
      - ``review``
      - every command enters the table as a head, so commands to one block are not ordered
-     - not run
+     - failed on the assertion ``a_head_oldest``, see below
    * - ``epoch_per_channel``
      - ``commit``
      - every channel's scheduler takes the epoch of channel 0
@@ -355,13 +355,14 @@ as a failing test, as in ``dv/run_top.sh``.
      - a returned tag is written to the free list as the slot's own index
      - not run
 
-The ``read_bypass`` run failed on the bound assertion ``a_head_oldest`` of
-``pnf_sched_order_chk`` (chain head differs from the oldest entry of its
-block), which reached the error limit and stopped the simulation before the
-test's own bypass check. The row then named only the bypass check, so
-``scripts/planted.py`` reported it as missed. The row now names the assertion
-as well, and the log of that run matches it, but the row has not been run
-again. The bypass check of ``main_path`` and the coalescing checks of
+The ``read_bypass`` and ``block_hazard`` runs failed on the bound assertion
+``a_head_oldest`` of ``pnf_sched_order_chk`` (chain head differs from the
+oldest entry of its block), which reached the error limit and stopped the
+simulation before the test's own check (the bypass check of ``main_path`` and
+the data comparison of ``review``). Each row then named only the test's check,
+so ``scripts/planted.py`` reported both as missed. The rows now name the
+assertion as well, and the logs of those runs match it, but neither row has
+been run again. The bypass check of ``main_path`` and the coalescing checks of
 ``smoke`` were added for the ``read_bypass`` and ``irq_coalescing`` rows, and
 both tests pass without the faults.
 
