@@ -6,9 +6,12 @@ module pnf_sched_fv
   parameter bit CHECK_DISPATCH = 1'b1,
   parameter bit CHECK_RETIRE = 1'b1,
   parameter bit CHECK_PICK = 1'b1,
+  parameter bit CHECK_LIVE = 1'b1,
+  parameter bit CHECK_STATE = 1'b1,
   localparam int unsigned FV_TAG_W = $clog2(FV_TAGS),
   localparam int unsigned FV_CH = 1,
   localparam int unsigned RETIRE_CLOCKS = FV_CH + 4,
+  localparam int unsigned PICK_CLOCKS = 8 * (FV_CH + 4) + 2,
   localparam int unsigned FV_LUNS = FV_CH * LUNS_PER_CH
 ) (
   input logic clk,
@@ -376,6 +379,473 @@ module pnf_sched_fv
     end
   end
 
+
+  // auxiliary invariants that make the retire and pick properties inductive
+  pnf_sched_lun_t [1:0] lun;
+  pnf_seq_op_t          op_held;
+  pnf_seq_evt_t         evt_held;
+  pnf_read_final_t      final_in;
+  pnf_buf_event_t       notice_in;
+  pnf_sched_staged_t    staged;
+  pnf_sched_grant_t     grant;
+  logic                 op_valid;
+  logic                 op_waits;
+
+  assign lun[0] = u_sched.lun_q[0];
+  assign lun[1] = u_sched.lun_q[1];
+  assign op_valid = u_sched.g_ch[0].u_chan.op_valid_q;
+  assign op_waits = u_sched.g_ch[0].u_chan.op_waits_assign_q;
+  assign op_held = u_sched.g_ch[0].u_chan.op_q;
+  assign evt_held = u_sched.u_event.evt_q[0];
+  assign final_in = u_sched.u_event.final_q;
+  assign notice_in = u_sched.u_event.staged_q;
+  assign staged = u_sched.staged_q[0];
+  assign grant = u_sched.commit_q.grant;
+
+  logic [FV_TAGS-1:0] at_commit;
+  logic [FV_TAGS-1:0] at_op;
+  logic [FV_TAGS-1:0] at_lun;
+  logic [FV_TAGS-1:0] at_evt;
+  logic [FV_TAGS-1:0] at_ev;
+  logic [FV_TAGS-1:0] at_final;
+  logic [FV_TAGS-1:0] at_ev_final;
+  logic [FV_TAGS-1:0] at_retire;
+  logic [FV_TAGS-1:0] at_staged;
+  logic [FV_TAGS-1:0] at_assign;
+  logic [FV_TAGS-1:0] owner_busy;
+  logic [FV_TAGS-1:0] holding;
+  logic [FV_TAGS-1:0] owner_early;
+
+  logic [1:0][5:0] holders;
+  logic [FV_TAGS-1:0] has_pred;
+  logic [1:0][3:0][COUNT_W-1:0] expected_count;
+  logic [1:0][3:0][COUNT_W-1:0] count_seen;
+
+  for (genvar l = 0; l < 2; l++) begin : g_count_seen
+    for (genvar g = 0; g < 4; g++) begin : g_group
+      assign count_seen[l][g] = u_sched.u_table.g_count[l].g_group[g].count_q;
+    end
+  end
+
+  always_comb begin
+    expected_count = '0;
+    has_pred = '0;
+    for (int i = 0; i < FV_TAGS; i++) begin
+      if (eligible[i]) begin
+        expected_count[u_sched.entry_lun[i][0]][group_of(u_sched.entry_class[i])] += 1'b1;
+      end
+      for (int j = 0; j < FV_TAGS; j++) begin
+        if (u_sched.entry_valid[j] && u_sched.u_table.has_next_q[j] && (u_sched.u_table.next_q[j] == TAG_W'(i))) begin
+          has_pred[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      holders[b] = {staged.valid && (staged.buf_id == 1'(b)),
+                    lun[0].own_valid && (lun[0].own_class == CLS_PROGRAM) && (lun[0].own_buf == 1'(b)),
+                    lun[1].own_valid && (lun[1].own_class == CLS_PROGRAM) && (lun[1].own_buf == 1'(b)),
+                    assign_valid && !assign_record.is_program && (assign_record.buf_id == 1'(b)),
+                    release_owed_q[b] || (u_sched.release_valid_q && (u_sched.release_q.buf_id == 1'(b))),
+                    u_sched.commit_valid_q && (grant.action != ACT_OTHER) && (grant.buf_id == 1'(b))};
+    end
+    for (int t = 0; t < FV_TAGS; t++) begin
+      at_commit[t] = u_sched.commit_valid_q && (grant.tag == TAG_W'(t));
+      at_op[t] = op_valid && (op_held.tag == TAG_W'(t));
+      at_lun[t] = lun[env_lun_q[t]].own_valid && (lun[env_lun_q[t]].own_tag == TAG_W'(t));
+      at_evt[t] = u_sched.u_event.evt_valid_q[0] && (evt_held.tag == TAG_W'(t));
+      at_ev[t] = u_sched.ev_seq_q && (u_sched.ev_q.tag == TAG_W'(t));
+      at_final[t] = u_sched.u_event.final_valid_q && (final_in.tag == TAG_W'(t));
+      at_ev_final[t] = u_sched.ev_final_q && (u_sched.ev_final_tag_q == TAG_W'(t));
+      at_retire[t] = retire && (retire_tag == TAG_W'(t));
+      at_staged[t] = staged.valid && (staged.tag == TAG_W'(t));
+      at_assign[t] = assign_valid && (assign_record.tag == TAG_W'(t));
+      owner_busy[t] = lun[env_lun_q[t]].seq_busy;
+      holding[t] = env_in_q[t] && (u_sched.entry_phase[t] == PH_RUNNING) && (env_class_q[t] == CLS_READ)
+                 && !read_ended_q[t] && !(at_op[t] && op_waits);
+      owner_early[t] = lun[env_lun_q[t]].final_early;
+    end
+  end
+
+  logic settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && CHECK_STATE) begin
+      // nothing the environment never sends has left a trace
+      for (int l = 2; l < LUNS_PER_CH; l++) begin
+        assert (u_sched.lun_q[l] == '0);
+      end
+      for (int l = 0; l < 2; l++) begin
+        assert (!lun[l].failed && !lun[l].resetting && !lun[l].reset_pending && !lun[l].park_valid);
+        assert (!lun[l].retry_pending && !lun[l].own_retried && !lun[l].own_pair_valid);
+        assert (!lun[l].pair_running && !lun[l].pair_final_early && !lun[l].pair_retry_pending);
+        assert (!lun[l].half_ended);
+        assert (!lun[l].own_valid || ((lun[l].own_tag < TAG_W'(FV_TAGS))
+                                      && env_in_q[FV_TAG_W'(lun[l].own_tag)]
+                                      && (env_lun_q[FV_TAG_W'(lun[l].own_tag)] == 1'(l))
+                                      && (lun[l].own_class == env_class_q[FV_TAG_W'(lun[l].own_tag)])
+                                      && (u_sched.entry_phase[lun[l].own_tag] == PH_RUNNING)));
+        assert (lun[l].own_valid || (!lun[l].seq_busy && !lun[l].final_early));
+        assert (!lun[l].final_early || (lun[l].seq_busy && (lun[l].own_class == CLS_READ)));
+        assert (!lun[l].own_valid || (lun[l].own_class == CLS_READ) || lun[l].seq_busy);
+        assert (lun[l].mate_hold == (lun[1-l].own_valid && lun[1-l].own_scope));
+      end
+      for (int e = 0; e < LUNS_PER_CH / 2; e++) begin
+        assert (!u_sched.g_ch[0].u_chan.restore_q[e].valid && !u_sched.g_ch[0].u_chan.restore_q[e].busy);
+      end
+      assert (u_sched.recovery_q == '0);
+      assert (u_sched.u_table.g_count[0].g_group[GRP_RESET].count_q == '0);
+      assert (u_sched.u_table.g_count[1].g_group[GRP_RESET].count_q == '0);
+      assert (u_sched.pick_action[0] inside {ACT_READ, ACT_STAGE, ACT_OTHER});
+      assert (u_sched.pick_action[1] inside {ACT_READ, ACT_STAGE, ACT_OTHER});
+      assert (!u_sched.retry_valid_q);
+      assert (u_sched.u_event.running_q == settled_q);
+      assert (settled_q || ((env_in_q == '0) && (env_running_q == '0) && (env_final_owed_q == '0)
+                            && (notice_owed_q == '0) && (release_owed_q == '0) && (done_q == '0)
+                            && !u_sched.u_event.evt_valid_q[0] && !u_sched.u_event.final_valid_q
+                            && !u_sched.u_event.staged_valid_q && !u_sched.ev_seq_q && !u_sched.ev_final_q
+                            && !u_sched.ev_staged_q && !u_sched.release_valid_q && !retire
+                            && !u_sched.u_pick.p1_valid_q && !u_sched.p2_valid_q && !u_sched.p3_valid_q
+                            && !u_sched.commit_valid_q && !op_valid && !assign_valid && !staged.valid
+                            && (u_sched.lun_q == '0)));
+      assert (u_sched.suspend_wait_q == '0);
+      assert (!u_sched.g_ch[0].u_chan.follow_valid_q);
+      assert (!u_sched.assign_pair_valid_q);
+
+      // one pick of the channel in flight, on LUN 0 or 1, with an action that matches its class
+      assert ($countones({u_sched.u_pick.p1_valid_q, u_sched.p2_valid_q, u_sched.p3_valid_q,
+                          u_sched.commit_valid_q}) <= 1);
+      assert (!u_sched.u_pick.p1_valid_q || ((u_sched.u_pick.p1_lun_q < 2)
+                                             && (u_sched.u_pick.p1_action_q inside {ACT_READ, ACT_STAGE,
+                                                                                   ACT_OTHER})));
+      assert (!u_sched.p2_valid_q || ((u_sched.p2_lun_q < 2)
+                                      && (u_sched.u_pick.p2_action_q inside {ACT_READ, ACT_STAGE, ACT_OTHER})));
+      assert (!u_sched.p3_valid_q || ((u_sched.p3_lun_q < 2) && (u_sched.p3_tag_q < TAG_W'(FV_TAGS))
+                                      && (u_sched.p3_action_q inside {ACT_READ, ACT_STAGE, ACT_OTHER})
+                                      && ((u_sched.p3_action_q == ACT_READ) == (u_sched.p3_class_q == CLS_READ))
+                                      && ((u_sched.p3_action_q == ACT_STAGE)
+                                          == (u_sched.p3_class_q == CLS_PROGRAM))));
+      assert (!(u_sched.p3_valid_q && u_sched.entry_valid[u_sched.p3_tag_q])
+              || ((u_sched.p3_class_q == u_sched.entry_class[u_sched.p3_tag_q])
+                  && (u_sched.entry_block[u_sched.p3_tag_q] == u_sched.p3_block_q)));
+      for (int t = 0; t < FV_TAGS; t++) begin
+        assert (!(u_sched.p2_valid_q && u_sched.query_match[t])
+                || (u_sched.entry_valid[t] && (u_sched.entry_phase[t] == PH_QUEUED)
+                    && (u_sched.entry_lun[t] == GLUN_W'(u_sched.p2_lun_q))
+                    && (group_of(u_sched.entry_class[t]) == ((u_sched.u_pick.p2_action_q == ACT_READ) ? GRP_READ
+                        : (u_sched.u_pick.p2_action_q == ACT_STAGE) ? GRP_PROGRAM : GRP_OTHER))));
+      end
+
+      // the copy agrees with the state it was taken from unless a change was marked since
+      if (u_sched.p3_valid_q && !u_sched.copy_stale_q) begin
+        assert (u_sched.copy_q.free == u_sched.lun_free[u_sched.p3_lun_q]);
+        assert (u_sched.copy_q.read_ok == u_sched.lun_read_ok[u_sched.p3_lun_q]);
+        assert (u_sched.copy_q.stageable == u_sched.lun_stageable[u_sched.p3_lun_q]);
+        assert (u_sched.copy_q.scope_free == u_sched.lun_scope_free[u_sched.p3_lun_q]);
+        assert (u_sched.copy_q.buf_available == u_sched.buf_available[0]);
+        assert (u_sched.copy_q.buf_idle == u_sched.buf_idle[0]);
+        assert (u_sched.copy_q.first_free_buf == u_sched.first_free_buf[0]);
+        assert (u_sched.copy_q.new_read_buffer == u_sched.new_read_buffer[0]);
+        assert (u_sched.copy_q.staged_valid == staged.valid);
+        assert (u_sched.copy_q.ch_busy || !u_sched.ch_busy[0]);
+        assert (!u_sched.copy_q.suspend_ok && !u_sched.copy_q.parked_read && !u_sched.copy_q.failed);
+      end
+
+      // commit register
+      if (u_sched.commit_valid_q) begin
+        assert ((grant.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(grant.tag)]);
+        assert (u_sched.commit_lun_q == 4'(env_lun_q[FV_TAG_W'(grant.tag)]));
+        assert (grant.opclass == env_class_q[FV_TAG_W'(grant.tag)]);
+        assert (!grant.pair_valid);
+        assert (grant.action inside {ACT_READ, ACT_STAGE, ACT_OTHER});
+        assert ((grant.action == ACT_READ) == (grant.opclass == CLS_READ));
+        assert ((grant.action == ACT_STAGE) == (grant.opclass == CLS_PROGRAM));
+        assert (u_sched.commit_q.op.tag == grant.tag);
+        assert (u_sched.commit_q.op.entry == entry_of(grant.opclass));
+        assert (u_sched.commit_q.op.lun == 4'(env_lun_q[FV_TAG_W'(grant.tag)]));
+        assert (u_sched.commit_q.op.buf_id == grant.buf_id);
+        assert (u_sched.entry_phase[grant.tag] == PH_QUEUED);
+        assert (!u_sched.entry_marked[grant.tag] && !u_sched.sweep_candidates[grant.tag]);
+        if (grant.action != ACT_STAGE) begin
+          assert (!lun[env_lun_q[FV_TAG_W'(grant.tag)]].own_valid);
+          assert (!op_valid);
+        end else begin
+          assert (!staged.valid);
+        end
+        if (grant.action != ACT_OTHER) begin
+          assert (!u_sched.g_ch[0].u_chan.buf_busy_q[grant.buf_id]);
+          assert (!assign_valid);
+        end
+      end
+
+      // op register, assign register and staged record
+      assert (!op_valid || ((op_held.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(op_held.tag)]
+                            && (op_held.entry == entry_of(env_class_q[FV_TAG_W'(op_held.tag)]))
+                            && (op_held.lun == 4'(env_lun_q[FV_TAG_W'(op_held.tag)]))
+                            && !op_held.pair_valid));
+      assert (!op_waits || (op_valid && (op_held.entry == EP_READ)));
+      assert (!assign_valid || ((assign_record.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(assign_record.tag)]
+                                && (assign_record.ch == '0)
+                                && (assign_record.is_program
+                                    == (env_class_q[FV_TAG_W'(assign_record.tag)] == CLS_PROGRAM))
+                                && (env_class_q[FV_TAG_W'(assign_record.tag)] inside {CLS_READ, CLS_PROGRAM})
+                                && u_sched.g_ch[0].u_chan.buf_busy_q[assign_record.buf_id]));
+      assert (!staged.valid || ((staged.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(staged.tag)]
+                                && (env_class_q[FV_TAG_W'(staged.tag)] == CLS_PROGRAM)
+                                && (staged.lun == 4'(env_lun_q[FV_TAG_W'(staged.tag)]))
+                                && !staged.pair_valid
+                                && (u_sched.entry_phase[staged.tag] == PH_STAGED)
+                                && u_sched.g_ch[0].u_chan.buf_busy_q[staged.buf_id]));
+      assert (!(assign_valid && assign_record.is_program)
+              || (staged.valid && (staged.tag == assign_record.tag) && (staged.buf_id == assign_record.buf_id)));
+      assert (!(assign_valid && !assign_record.is_program)
+              || (op_valid && (op_held.tag == assign_record.tag) && (op_held.buf_id == assign_record.buf_id)
+                  && (lun[op_held.lun[0]].own_buf == assign_record.buf_id)));
+      for (int b = 0; b < 2; b++) begin
+        assert (!notice_owed_q[b] || (staged.valid && (staged.buf_id == 1'(b)) && !staged.ready
+                                      && !u_sched.u_event.staged_valid_q && !u_sched.ev_staged_q));
+      end
+      assert (!u_sched.u_event.staged_valid_q || (staged.valid && (notice_in.buf_id == staged.buf_id)
+                                                  && !staged.ready && !u_sched.ev_staged_q
+                                                  && (notice_in.ch == '0)));
+      assert (!u_sched.ev_staged_q || (staged.valid && (u_sched.ev_staged_buf_q == staged.buf_id)
+                                       && !staged.ready && (u_sched.ev_ch_q == '0)));
+      assert (!staged.valid
+              || ($countones({at_assign[FV_TAG_W'(staged.tag)], notice_owed_q[staged.buf_id],
+                              u_sched.u_event.staged_valid_q, u_sched.ev_staged_q}) == (staged.ready ? 0 : 1)));
+
+      // every busy buffer has exactly one holder
+      for (int b = 0; b < 2; b++) begin
+        assert ($countones(holders[b]) <= 1);
+        assert (u_sched.g_ch[0].u_chan.buf_busy_q[b] == (holders[b][5:1] != '0));
+        assert (!release_ok_q[b] || release_owed_q[b]);
+        assert (!(release_owed_q[b] && u_sched.release_valid_q && (u_sched.release_q.buf_id == 1'(b))));
+      end
+      assert (!u_sched.release_valid_q || (u_sched.release_q.ch == '0));
+
+      // event registers
+      assert (!u_sched.u_event.evt_valid_q[0] || ((evt_held.tag < TAG_W'(FV_TAGS))
+                                                   && (evt_held.lun == 4'(env_lun_q[FV_TAG_W'(evt_held.tag)]))
+                                                   && (evt_held.entry == env_entry_q[FV_TAG_W'(evt_held.tag)])
+                                                   && (evt_held.kind == ((env_class_q[FV_TAG_W'(evt_held.tag)]
+                                                                          == CLS_READ) ? EVT_DOUT_DONE
+                                                                                       : EVT_DONE))));
+      assert (!u_sched.ev_seq_q || ((u_sched.ev_q.tag < TAG_W'(FV_TAGS))
+                                    && (u_sched.ev_lun_q == 4'(env_lun_q[FV_TAG_W'(u_sched.ev_q.tag)]))
+                                    && (u_sched.ev_ch_q == '0)
+                                    && (u_sched.ev_q.entry == env_entry_q[FV_TAG_W'(u_sched.ev_q.tag)])
+                                    && (u_sched.ev_q.kind == ((env_class_q[FV_TAG_W'(u_sched.ev_q.tag)] == CLS_READ)
+                                                              ? EVT_DOUT_DONE : EVT_DONE))));
+      assert (!u_sched.u_event.final_valid_q || (final_in.tag < TAG_W'(FV_TAGS)));
+      assert (!u_sched.ev_final_q || ((u_sched.ev_final_tag_q < TAG_W'(FV_TAGS))
+                                      && (u_sched.ev_lun_q == 4'(env_lun_q[FV_TAG_W'(u_sched.ev_final_tag_q)]))));
+      assert ($countones({u_sched.ev_seq_q, u_sched.ev_final_q, u_sched.ev_staged_q}) <= 1);
+      assert (!retire || (retire_tag < TAG_W'(FV_TAGS)));
+
+      // chain links and eligible counts of the table
+      for (int i = 0; i < FV_TAGS; i++) begin
+        if (!u_sched.entry_valid[i]) begin
+          assert (!u_sched.entry_head[i] && !u_sched.entry_marked[i] && !u_sched.u_table.tail_q[i]
+                  && !u_sched.u_table.has_next_q[i]);
+        end else begin
+          assert (u_sched.entry_head[i] || (u_sched.entry_phase[i] == PH_QUEUED));
+          assert (u_sched.u_table.tail_q[i] != u_sched.u_table.has_next_q[i]);
+          assert (!u_sched.u_table.has_next_q[i]
+                  || ((u_sched.u_table.next_q[i] < TAG_W'(FV_TAGS)) && (u_sched.u_table.next_q[i] != TAG_W'(i))
+                      && u_sched.entry_valid[u_sched.u_table.next_q[i]]
+                      && !u_sched.entry_head[u_sched.u_table.next_q[i]]
+                      && (u_sched.entry_lun[u_sched.u_table.next_q[i]] == u_sched.entry_lun[i])
+                      && (u_sched.entry_block[u_sched.u_table.next_q[i]] == u_sched.entry_block[i])));
+          assert (u_sched.entry_head[i] || has_pred[i]);
+          for (int j = 0; j < FV_TAGS; j++) begin
+            assert (!((i != j) && u_sched.u_table.has_next_q[i] && u_sched.u_table.has_next_q[j])
+                    || (u_sched.u_table.next_q[i] != u_sched.u_table.next_q[j]));
+            assert (!((i != j) && u_sched.u_table.tail_q[i] && u_sched.u_table.tail_q[j]
+                      && u_sched.entry_valid[j] && (u_sched.entry_lun[i] == u_sched.entry_lun[j]))
+                    || (u_sched.entry_block[i] != u_sched.entry_block[j]));
+          end
+        end
+      end
+      for (int l = 0; l < 2; l++) begin
+        for (int g = 0; g < 4; g++) begin
+          assert (count_seen[l][g] == expected_count[l][g]);
+        end
+      end
+
+      // where each tag is in its life
+      for (int t = 0; t < FV_TAGS; t++) begin
+        assert (u_sched.entry_valid[t] == env_in_q[t]);
+        assert (done_q[t] || (retire_wait_q[t] == '0));
+        assert (env_class_q[t] inside {CLS_READ, CLS_PROGRAM, CLS_ERASE, CLS_READ_ID, CLS_STATUS, CLS_FEATURE});
+        assert (!(env_running_q[t] || at_evt[t] || at_ev[t]) || (env_entry_q[t] == entry_of(env_class_q[t])));
+        if (env_in_q[t]) begin
+          assert (u_sched.entry_lun[t] == GLUN_W'(env_lun_q[t]));
+          assert (u_sched.entry_class[t] == env_class_q[t]);
+          assert (u_sched.entry_phase[t] != PH_STAGING);
+          assert (!u_sched.entry_marked[t] || (u_sched.entry_phase[t] != PH_RUNNING));
+          assert (!u_sched.sweep_candidates[t] || (u_sched.entry_phase[t] == PH_QUEUED));
+        end else begin
+          assert (!at_commit[t] && !at_op[t] && !at_lun[t] && !at_evt[t] && !at_ev[t] && !at_final[t]);
+          assert (!at_ev_final[t] && !at_staged[t] && !at_assign[t] && !done_q[t]);
+          assert (!env_running_q[t] && !env_final_owed_q[t]);
+          assert (!u_sched.sweep_candidates[t]);
+        end
+        if (env_in_q[t] && (u_sched.entry_phase[t] != PH_RUNNING)) begin
+          assert (!at_op[t] && !at_lun[t] && !at_evt[t] && !at_ev[t] && !at_final[t] && !at_ev_final[t]);
+          assert (!env_running_q[t] && !env_final_owed_q[t] && !done_q[t]);
+          assert (!read_ended_q[t] && !read_final_q[t]);
+          assert (!at_staged[t] || (u_sched.entry_phase[t] == PH_STAGED));
+          assert ((u_sched.entry_phase[t] != PH_STAGED) || at_staged[t] || at_retire[t]);
+          assert (!at_assign[t] || (u_sched.entry_phase[t] == PH_STAGED));
+        end
+        if (env_in_q[t] && (u_sched.entry_phase[t] == PH_RUNNING)) begin
+          assert (!at_commit[t] && !at_staged[t]);
+          if (env_class_q[t] != CLS_READ) begin
+            assert ($countones({at_op[t], env_running_q[t], at_evt[t], at_ev[t], at_retire[t]}) == 1);
+            assert (at_lun[t] == (at_op[t] || env_running_q[t] || at_evt[t] || at_ev[t]));
+            assert (done_q[t] == (at_evt[t] || at_ev[t] || at_retire[t]));
+            assert (!at_assign[t] && !env_final_owed_q[t] && !at_final[t] && !at_ev_final[t]);
+            assert (!env_running_q[t] || (env_entry_q[t] == entry_of(env_class_q[t])));
+          end else begin
+            assert ($countones({at_op[t], env_running_q[t], at_evt[t], at_ev[t]}) <= 1);
+            assert ($countones({at_op[t], env_final_owed_q[t], at_final[t], at_ev_final[t]}) <= 1);
+            assert (read_ended_q[t] == !(at_op[t] || env_running_q[t]));
+            assert (read_final_q[t] == !(at_op[t] || env_final_owed_q[t]));
+            assert (!at_assign[t] || (at_op[t] && op_waits));
+            assert (!(at_op[t] && op_waits) || at_assign[t]);
+            assert (!env_running_q[t] || (env_entry_q[t] == EP_READ));
+            if (holding[t]) begin
+              assert (release_owed_q[env_buf_q[t]] && !release_ok_q[env_buf_q[t]]);
+              assert (lun[env_lun_q[t]].own_buf == env_buf_q[t]);
+            end
+            for (int u = 0; u < FV_TAGS; u++) begin
+              assert (!(holding[t] && holding[u] && (t != u)) || (env_buf_q[t] != env_buf_q[u]));
+            end
+            if (read_ended_q[t] && !at_evt[t] && !at_ev[t] && read_final_q[t] && !at_final[t] && !at_ev_final[t]) begin
+              assert (at_retire[t] && !at_lun[t]);
+            end else begin
+              assert (at_lun[t] && !at_retire[t]);
+              assert (owner_busy[t] == !(read_ended_q[t] && !at_evt[t] && !at_ev[t]));
+              assert (owner_early[t] == (read_final_q[t] && !at_final[t] && !at_ev_final[t] && owner_busy[t]));
+            end
+            assert (!done_q[t] || (read_ended_q[t] && read_final_q[t]));
+          end
+        end
+      end
+    end
+  end
+
+  // clocks that an eligible head waits on a free LUN, CE mate and channel with no commit on its LUN, while
+  // no event, record, release, mark or epoch change reaches the scheduler
+  logic               quiet;
+  logic [FV_TAGS-1:0] pick_ready;
+  logic [FV_TAGS-1:0][5:0] pick_wait_q;
+
+  assign quiet = !evt_valid && !final_valid && !staged_valid && !release_valid && !offline && !abort
+               && (epoch == u_sched.epoch_q[0]) && !u_sched.event_pending && !u_sched.release_valid_q;
+
+  always_comb begin
+    for (int t = 0; t < FV_TAGS; t++) begin
+      pick_ready[t] = eligible[t] && u_sched.lun_free[env_lun_q[t]] && u_sched.lun_scope_free[env_lun_q[t]]
+                    && !u_sched.ch_busy[0] && !u_sched.assign_valid_q
+                    && ((env_class_q[t] != CLS_READ) || u_sched.buf_available[0])
+                    && ((env_class_q[t] != CLS_PROGRAM) || (u_sched.buf_available[0] && !staged.valid));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_wait_q <= '0;
+    end else begin
+      for (int t = 0; t < FV_TAGS; t++) begin
+        if (pick_ready[t] && quiet
+            && !(u_sched.commit_valid_q && (u_sched.commit_lun_q == 4'(env_lun_q[t])))) begin
+          pick_wait_q[t] <= pick_wait_q[t] + 1'b1;
+        end else begin
+          pick_wait_q[t] <= '0;
+        end
+      end
+    end
+  end
+
+  // rotation distance from each LUN and group pointer, and from the tag after a pick in flight, to each tag
+  function automatic logic [FV_TAG_W-1:0] distance(input logic [TAG_W-1:0] from, input int unsigned to);
+    return FV_TAG_W'(to) - FV_TAG_W'(from);
+  endfunction
+
+  pnf_sched_group_e         p2_group;
+  logic                     p2_found;
+  logic [TAG_W-1:0]         p2_tag;
+  logic [FV_TAGS-1:0]       p2_above;
+  logic [TAG_W-1:0]         p2_pointer;
+
+  assign p2_group = (u_sched.u_pick.p2_action_q == ACT_READ) ? GRP_READ
+                  : (u_sched.u_pick.p2_action_q == ACT_STAGE) ? GRP_PROGRAM : GRP_OTHER;
+  assign p2_found = u_sched.p2_valid_q && u_sched.u_pick.match_found;
+  assign p2_tag = u_sched.u_pick.match_tag;
+  assign p2_pointer = u_sched.u_pick.pointer_q[u_sched.p2_lun_q][p2_group];
+
+  always_comb begin
+    for (int i = 0; i < FV_TAGS; i++) begin
+      p2_above[i] = (i == 0) ? (p2_pointer == '0) : (i == FV_TAGS - 1) ? 1'b1 : (TAG_W'(i) >= p2_pointer);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && CHECK_LIVE) begin
+      for (int t = 0; t < FV_TAGS; t++) begin
+        assert (pick_wait_q[t] < 6'(PICK_CLOCKS));
+      end
+    end
+
+    if (rst_n && CHECK_PICK) begin
+      // rotation pointers stay inside the table, and the pick vector keeps the pointer it was found with
+      for (int l = 0; l < 2; l++) begin
+        for (int g = 0; g < 3; g++) begin
+          assert (u_sched.u_pick.pointer_q[l][g] < TAG_W'(FV_TAGS));
+        end
+      end
+      if (u_sched.p2_valid_q) begin
+        for (int i = 0; i < FV_TAGS; i++) begin
+          assert (u_sched.query_upper[i] == (u_sched.query_match[i] && p2_above[i]));
+        end
+      end
+
+      // passes and the distance still to go never add up to a full turn
+      for (int t = 0; t < FV_TAGS; t++) begin
+        if (eligible[t]) begin
+          assert (int'(passed_q[t]) + int'(distance(u_sched.u_pick.pointer_q[env_lun_q[t]][group_of(env_class_q[t])], t))
+                  < FV_TAGS);
+          if (u_sched.p2_valid_q && (u_sched.p2_lun_q == 4'(env_lun_q[t])) && (p2_group == group_of(env_class_q[t]))) begin
+            assert (u_sched.query_match[t] || (passed_q[t] == '0));
+          end
+          if (p2_found && (p2_tag != TAG_W'(t)) && (u_sched.p2_lun_q == 4'(env_lun_q[t]))
+              && (p2_group == group_of(env_class_q[t]))) begin
+            assert (int'(passed_q[t]) + int'(distance(p2_tag + 1'b1, t)) < FV_TAGS - 1);
+          end
+          if (u_sched.p3_valid_q && (u_sched.p3_tag_q != TAG_W'(t)) && (u_sched.p3_lun_q == 4'(env_lun_q[t]))
+              && (group_of(u_sched.p3_class_q) == group_of(env_class_q[t]))) begin
+            assert (int'(passed_q[t]) + int'(distance(u_sched.p3_tag_q + 1'b1, t)) < FV_TAGS - 1);
+          end
+          if (u_sched.commit_valid_q && (grant.tag != TAG_W'(t)) && (u_sched.commit_lun_q == 4'(env_lun_q[t]))
+              && (group_of(grant.opclass) == group_of(env_class_q[t]))) begin
+            assert (int'(passed_q[t]) + int'(distance(grant.tag + 1'b1, t)) < FV_TAGS - 1);
+          end
+        end
+      end
+    end
+  end
+
   // reachability
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -383,6 +853,7 @@ module pnf_sched_fv
       cover (command && (sched_seq_op[0].entry == EP_PROGRAM));
       cover (retire && (retire_tag < TAG_W'(FV_TAGS)) && u_sched.entry_marked[FV_TAG_W'(retire_tag)]);
       cover (passed_q[0] == (FV_TAG_W + 1)'(FV_TAGS - 1));
+      cover (pick_wait_q[0] == 6'd3);
     end
   end
 

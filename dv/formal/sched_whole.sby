@@ -1,24 +1,29 @@
 [tasks]
 dispatch
-progress
+retire
+pick
 cover
 
 [options]
 dispatch: mode prove
-progress: mode bmc
-progress: depth 20
+retire: mode prove
+retire: depth 8
+pick: mode bmc
+pick: depth 20
 cover: mode cover
 cover: depth 34
 
 [engines]
 dispatch: abc pdr
-progress: smtbmc yices
+retire: smtbmc yices
+pick: smtbmc yices
 cover: smtbmc yices
 
 [script]
-dispatch: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_RETIRE=0 -G CHECK_PICK=0
-progress: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0
-cover: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv
+dispatch: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_RETIRE=0 -G CHECK_PICK=0 -G CHECK_LIVE=0 -G CHECK_STATE=0
+retire: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0 -G CHECK_PICK=0 -G CHECK_LIVE=0
+pick: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0 -G CHECK_RETIRE=0 -G CHECK_LIVE=0
+cover: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_STATE=0
 prep -top pnf_sched_fv
 async2sync
 sim -clock clk -n 1 -w
