@@ -8,8 +8,8 @@ cover
 dispatch: mode prove
 retire: mode prove
 retire: depth 8
-pick: mode bmc
-pick: depth 20
+pick: mode prove
+pick: depth 8
 cover: mode cover
 cover: depth 34
 
