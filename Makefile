@@ -13,7 +13,7 @@ BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 # suites whose units pass their own tests, so their mutants run in CI
 MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec stream
 
-.PHONY: all lint elab test test-long coverage coverage-report planted model formal mutants synth gls pnr clean
+.PHONY: all lint elab test test-long coverage coverage-report planted model formal formal-long mutants synth gls pnr clean
 
 all: lint test elab
 
@@ -54,6 +54,10 @@ model:
 # scheduler and configuration epochs, proved at small sizes
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
+
+# the scheduler's liveness check, too slow for CI
+formal-long:
+	FORMAL_TASKS=sched_whole:live bash dv/formal/run.sh $(BUILD)/formal_long
 
 clean:
 	rm -rf $(BUILD)

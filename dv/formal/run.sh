@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
-# usage: dv/formal/run.sh [build folder]
+# usage: dv/formal/run.sh [build folder], with FORMAL_TASKS to run other tasks than those of make formal
 # every task must end PASS; a failed, undecided or missing run counts as a failure
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-build/formal}
 jobs=${FORMAL_JOBS:-2}
 export TMPDIR=/tmp
 
-tasks="sched_table:prove sched_table:cover sched_whole:dispatch sched_whole:retire sched_whole:pick sched_whole:cover
-sched_wide:bounded sched_wide:cover cfg_epoch:banks cfg_epoch:transfers cfg_epoch:cover"
+tasks=${FORMAL_TASKS:-"sched_table:prove sched_table:cover sched_whole:dispatch sched_whole:retire sched_whole:pick sched_whole:cover
+sched_wide:bounded sched_wide:cover cfg_epoch:banks cfg_epoch:transfers cfg_epoch:cover"}
 
 for tool in sby yosys yosys-abc yices-smt2; do
   if ! command -v "$tool" > /dev/null; then
