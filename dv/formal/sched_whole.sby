@@ -20,7 +20,7 @@ cover: depth 34
 dispatch: abc pdr
 retire: smtbmc yices
 pick: smtbmc yices
-live: smtbmc yices
+live: abc bmc3
 cover: smtbmc yices
 
 [script]

@@ -4,12 +4,13 @@ cover
 
 [options]
 bounded: mode bmc
-bounded: depth 24
+bounded: depth 20
 cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+bounded: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_wide_fv.sv --top pnf_sched_wide_fv

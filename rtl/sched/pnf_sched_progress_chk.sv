@@ -4,7 +4,11 @@ module pnf_sched_progress_chk
 #(
   parameter int unsigned NUM_CH = RING_NUM_CH,
   parameter int unsigned NUM_TAGS = pnf_pkg::NUM_TAGS,
-  localparam int unsigned RETIRE_CLOCKS = NUM_CH + 4
+  parameter int unsigned NUM_CE = RING_NUM_CE,
+  localparam int unsigned RETIRE_CLOCKS = NUM_CH + 4,
+  localparam int unsigned PICK_CLOCKS = 8 * NUM_CE * (NUM_CH + 4) + 2,
+  localparam int unsigned NUM_LUNS = NUM_CH * LUNS_PER_CH,
+  localparam int unsigned LUN_IDX_W = $clog2(NUM_LUNS)
 ) (
   input logic clk,
   // reset also gates the assertions, which lint reads as a synchronous use
@@ -57,8 +61,28 @@ module pnf_sched_progress_chk
   input logic             rrm_sched_final_valid,
   input logic             sched_rrm_final_ready,
   /* verilator lint_off UNUSEDSIGNAL */
-  input pnf_read_final_t  rrm_sched_final
+  input pnf_read_final_t  rrm_sched_final,
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // what a pick of a waiting head needs, and what may cancel it
+  input logic [NUM_LUNS-1:0]  lun_free,
+  input logic [NUM_LUNS-1:0]  lun_scope_free,
+  input logic [NUM_LUNS-1:0]  clear_failed,
+  input logic [NUM_CH-1:0]    ch_busy,
+  input logic [NUM_CH-1:0]    new_read_buffer,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input pnf_sched_staged_t [NUM_CH-1:0] staged,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic [NUM_CH-1:0]    mark_ch,
+  input logic [NUM_CH-1:0]    epoch_moved,
+  input logic                 assign_valid,
+  input logic                 commit_valid,
+  input logic [LUN_IDX_W-1:0] commit_lun,
+  input logic                 event_pending,
+  input logic                 retry_strobe,
+  input logic                 release_strobe,
+  input logic                 dmover_staged_valid,
+  input logic                 dmover_release_valid
 );
 
   function automatic logic command_entry(input pnf_entry_e entry);
@@ -117,6 +141,42 @@ module pnf_sched_progress_chk
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (final_q[t] && (outstanding_q[t] == '0)) begin
         ended[t] = 1'b1;
+      end
+    end
+  end
+
+  // clocks that an eligible head waits on a free LUN, CE mate and channel with no commit on its LUN, while
+  // nothing reaches the scheduler that could cancel a pick
+  logic                         quiet;
+  logic [NUM_TAGS-1:0]          pick_ready;
+  logic [NUM_TAGS-1:0][9:0]     pick_wait_q;
+
+  assign quiet = !(|seq_sched_evt_valid) && !rrm_sched_final_valid && !rrm_sched_retry_valid
+               && !dmover_staged_valid && !dmover_release_valid && !event_pending && !retry_strobe
+               && !release_strobe && !(|mark_ch) && !(|epoch_moved) && !(|clear_failed);
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      logic [LUN_IDX_W-1:0] lun;
+      int unsigned          ch;
+      lun = entry_lun[t][LUN_IDX_W-1:0];
+      ch = int'(entry_lun[t]) / LUNS_PER_CH;
+      pick_ready[t] = eligible[t] && lun_free[lun] && lun_scope_free[lun] && !ch_busy[ch] && !assign_valid
+                    && (!(entry_class[t] inside {CLS_READ, CLS_PROGRAM}) || new_read_buffer[ch])
+                    && ((entry_class[t] != CLS_PROGRAM) || !staged[ch].valid);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_wait_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (pick_ready[t] && quiet && !(commit_valid && (commit_lun == entry_lun[t][LUN_IDX_W-1:0]))) begin
+          pick_wait_q[t] <= pick_wait_q[t] + 1'b1;
+        end else begin
+          pick_wait_q[t] <= '0;
+        end
       end
     end
   end
@@ -221,13 +281,18 @@ module pnf_sched_progress_chk
     a_pick_bound: assert property (@(posedge clk) disable iff (!rst_n)
       passed_q[t] < (TAG_W + 1)'(NUM_TAGS))
       else $error("tag %0d passed over by %0d commits while eligible", t, passed_q[t]);
+
+    a_pick_soon: assert property (@(posedge clk) disable iff (!rst_n)
+      pick_wait_q[t] < 10'(PICK_CLOCKS))
+      else $error("tag %0d waited %0d quiet clocks on a free LUN without a commit there", t, PICK_CLOCKS);
   end
 
 endmodule
 
 bind pnf_sched pnf_sched_progress_chk #(
   .NUM_CH  (NUM_CH),
-  .NUM_TAGS(NUM_TAGS)
+  .NUM_TAGS(NUM_TAGS),
+  .NUM_CE  (NUM_CE)
 ) u_progress_chk (
   .clk                  (clk),
   .rst_n                (rst_n),
@@ -264,5 +329,21 @@ bind pnf_sched pnf_sched_progress_chk #(
   .rrm_sched_retry      (rrm_sched_retry),
   .rrm_sched_final_valid(rrm_sched_final_valid),
   .sched_rrm_final_ready(sched_rrm_final_ready),
-  .rrm_sched_final      (rrm_sched_final)
+  .rrm_sched_final      (rrm_sched_final),
+  .lun_free             (lun_free),
+  .lun_scope_free       (lun_scope_free),
+  .clear_failed         (cfg_lun_clear_failed),
+  .ch_busy              (ch_busy),
+  .new_read_buffer      (new_read_buffer),
+  .staged               (staged_q),
+  .mark_ch              (mark_ch),
+  .epoch_moved          (moved),
+  .assign_valid         (assign_valid_q),
+  .commit_valid         (commit_valid_q),
+  .commit_lun           (commit_lun_q),
+  .event_pending        (event_pending),
+  .retry_strobe         (retry_valid_q),
+  .release_strobe       (release_valid_q),
+  .dmover_staged_valid  (dmover_sched_staged_valid),
+  .dmover_release_valid (dmover_sched_release_valid)
 );
