@@ -52,18 +52,31 @@ Features not built
 
    * - item
      - reason
-   * - formal proof of dispatch and progress
-     - ``make formal`` proves on the whole scheduler, at one channel with
-       four tags, that a command goes to the sequencer once and only after
-       its commit, with no bound. That a tag retires once and within five
-       clocks of its end, and the pick bound, are proved to a depth of 20
-       clocks only. abc pdr ran for 15 minutes on the pick bound (frame 19)
-       and for 7 minutes on the retire bound (frame 14) without a result, on
-       the scheduler before the owed restore became a record of its own.
-       The proof's environment sends no suspension, pair, retry step, die
-       reset or timeout, so those paths are checked in simulation only, by
-       ``pnf_sched_progress_chk``. That an eligible head is picked at all is
-       not proved.
+   * - formal proof of the scheduler's progress
+     - ``make formal`` proves on the whole scheduler, at one channel of one
+       CE with four tags, that a command goes to the sequencer once and only
+       after its commit, that a tag retires once and within five clocks of
+       its end, and the pick bound, all with no bound, but in an environment
+       that sends no suspension, pair, retry step, die reset or timeout. The
+       widened environment adds suspension, pairs, busy timeouts, die resets
+       and failed LUNs, still without retry steps, and is checked to a depth
+       of 20 clocks only, for the dispatch properties and for retiring once.
+       The retire bound and the pick properties are not checked there, and
+       retry steps and restores are checked in simulation only, by
+       ``pnf_sched_progress_chk``. That an eligible head is picked at all
+       (a commit on its LUN within 42 quiet clocks) is not proved. k-induction
+       at k = 8 finds a counterexample to induction that starts from a wait
+       count that no run reaches, since a quiet wait can last longer than the
+       induction depth, and abc pdr ran for 23 minutes on a loaded machine
+       without a result. ``make formal-long`` runs it outside CI as a bounded check by abc
+       bmc3 to a depth of 48 clocks. A run reached 46 clocks without a
+       counterexample and was still on the next clock after 20 minutes. An
+       entry can first be eligible at clock 3, so only waits that begin in
+       the first few clocks are checked to the full bound. A whole
+       ``make formal`` run on this version, at a load average near 35, had
+       ``sched_whole dispatch`` stopped by its 30-minute limit, so the target
+       has not passed as a whole on this version and its time on an idle
+       machine has not been measured.
    * - layout (``make pnr``)
      - Partly run. ``make pnr`` lists 19 units (``syn/pnr/units.txt``), of
        which only those in the layout results of "Synthesis and timing"

@@ -1292,9 +1292,15 @@ task                       design and size               engine        result   
 ``sched_whole dispatch``   ``pnf_sched``, one channel,   abc pdr       unbounded           246    321
                            one CE, ``NUM_TAGS`` = 4,
                            blocks 0 and 1
-``sched_whole progress``   same                          smtbmc yices  bounded, 20 clocks  42     71
+``sched_whole retire``     same                          smtbmc yices  unbounded,          129    276
+                                                                       k-induction, k = 8
+``sched_whole pick``       same                          smtbmc yices  unbounded,          155    778
+                                                                       k-induction, k = 8
 ``sched_whole cover``      same                          smtbmc yices  every cover hit     165    260
                                                                        within 29 clocks
+``sched_wide bounded``     same, widened environment     abc bmc3      bounded, 20 clocks  352    926
+``sched_wide cover``       same                          smtbmc yices  every cover hit     89     475
+                                                                       within 17 clocks
 ``cfg_epoch banks``        ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
                            one CE                                      k-induction, k = 3
 ``cfg_epoch transfers``    same                          abc pdr       unbounded           70     146
@@ -1305,11 +1311,25 @@ task                       design and size               engine        result   
 The ``sched_table`` figures are from a run of its two tasks alone, one at a
 time, after the table's pick CAM, sweep candidates and marks learned to skip
 an entry with a write in flight, on a machine loaded by other builds. The
-``sched_whole`` figures are from runs of their own, two at a time, on the
-scheduler with the two-clock commit, on the same machine under a heavier load.
-The ``cfg_epoch`` figures are from an earlier whole ``make formal`` run (9
-minutes 55 seconds of wall-clock time). Wall-clock times of the same tasks varied by more than a
-factor of two between runs.
+``sched_whole dispatch`` and ``cover`` figures are from runs of their own, two
+at a time, on the scheduler with the two-clock commit, on the same machine
+under a heavier load. The ``sched_whole retire`` and ``pick`` and the
+``sched_wide`` figures are from runs of their own, two to five at a time, on
+a machine with a load average between 28 and 38 for its 8 cores. The
+``sched_wide bounded`` figures are abc's time and the wall-clock time to
+reach 20 clocks in a run with a larger depth. The ``cfg_epoch`` figures are
+from an earlier whole ``make formal`` run (9 minutes 55 seconds of wall-clock
+time). Wall-clock times of the same tasks varied by more than a factor of two
+between runs. A whole ``make formal`` run with two jobs on this
+version, on the same machine at a load average near 35, passed
+``sched_table prove``, ``sched_table cover`` and ``sched_whole retire``
+(1,698 s of wall-clock time and 176 s of CPU time for the last), and the
+30-minute limit of ``dv/formal/run.sh`` stopped ``sched_whole dispatch`` at
+frame 17 of abc pdr. The run was stopped before its other tasks ended, so
+``make formal`` has not passed as a whole on this version, and its time on an
+idle machine has not been measured. The CPU times in the table add up to
+about 1,700 s, which suggests about 15 minutes with two jobs on an idle
+machine.
 
 Scheduler table
 ~~~~~~~~~~~~~~~
@@ -1389,7 +1409,8 @@ holds. The environment is restricted to the scheduler's normal operation:
   abort, offline and the completion unit's ready are free in every clock.
 
 Suspension, pairs, read recovery, die resets, busy timeouts and failed LUNs are
-therefore outside the proof.
+outside these proofs. The widened harness below takes in all of them except
+read recovery, to a bounded depth.
 
 =====================================================  ==================================
 property                                               twin in
@@ -1410,34 +1431,138 @@ op in the sequencer
 an unmarked queued head is passed over by at most 3    ``a_pick_bound``
 commits (``NUM_TAGS`` - 1) of other entries of its
 LUN and group while it stays one
+an unmarked queued head whose LUN and CE mate are      ``a_pick_soon``
+free, whose channel has no op waiting and whose
+assign register is empty (and, for a read or a
+program, whose channel has a buffer for it and, for
+a program, no staged program) sees a commit on its
+LUN within 42 clocks, unless a sequencer event, a
+final record, a staged notice, a buffer release, a
+retry request, a mark, an epoch change or a cleared
+failure reaches the scheduler first
 =====================================================  ==================================
 
-The task ``dispatch`` proves the first two properties with no bound. The task
-``progress`` checks the other three to a depth of 20 clocks. The first read
-reaches the sequencer at clock 10 and the first program at clock 14. abc pdr,
-run on these two properties before the owed restore became a record of its
-own, ran for 7 minutes (retire bound, frame 14) and 15 minutes (pick bound,
-frame 19) without a result. The cover task reaches a read and a program
-in the sequencer, the sweep of a marked entry, and a head passed over by
-exactly three commits (at clock 29), so the pick bound is reached.
+The pick bound is the specification's at the small size. The specification
+allows at most 255 dispatches of other commands of the head's LUN and kind
+ahead of it and counts no cancelled pick, so the bound is 3 at four tags. A
+cancelled pick takes nothing, so cancelled picks of the head or of any other
+entry leave the count as it is, and the bound limits how many commands go
+first, not the time the head waits. The last property is the liveness that goes with it, written as
+a bound on a counter of quiet clocks. Its bound is 8 x ``NUM_CE`` x (``NUM_CH``
++ 4) + 2 clocks (770 in the ring build, 258 in the stream build, 42 here)
+because a pick of a channel takes at most ``NUM_CH`` + 4 clocks, the round
+robin serves the channel's 2 x ``NUM_CE`` LUNs in turn, and at most three
+picks of the head's LUN are cancelled: one in flight when the quiet stretch
+begins, whose copy a change before the stretch made stale, and two in the
+stretch, by a recovery grant and by a staged program dropped from a marked or
+failed LUN. That gives four rounds. A commit on the LUN ends the count,
+whichever entry it takes, so the property says that the LUN makes progress,
+and the pick bound limits how often the head's own kind passes it.
 
-The last property is the pick bound of the specification at the small size.
-It counts the picks that another entry takes, so it holds however many picks
-of the head's own LUN are cancelled or dropped. That the head is picked at all
-depends on its LUN being free and its channel taking a pick, which is a
-liveness property and is not proved.
+The task ``dispatch`` proves the first two properties with no bound by abc
+pdr. The task ``retire`` proves the retire properties with no bound by
+k-induction at k = 8. The task ``pick`` proves the pick bound with no bound by
+k-induction at k = 8. The liveness property has no unbounded proof.
+k-induction at k = 8 finds a counterexample to induction that starts from a
+wait count that no run reaches,
+since a quiet wait can last longer than the induction depth, and abc pdr ran
+for 23 minutes on a loaded machine without a result. The task ``live``, run by
+``make formal-long`` outside CI, checks it by abc bmc3 to a depth of 48
+clocks. A run reached 46 clocks without a counterexample in 17 s of abc's
+time and was still on the next clock 20 minutes later. An entry can first be
+eligible at clock 3, so only waits that begin in the first few clocks are
+checked to the full bound. The cover task reaches a read and a
+program in the sequencer, the sweep of a marked entry, a head passed over by
+exactly three commits (at clock 29), so the pick bound is reached, and a head
+that waits three quiet clocks on a free LUN.
+
+The induction closes because the harness also asserts invariants over its own
+record and the scheduler's registers, which are proved together with the
+properties (the ``CHECK_STATE`` assertions, never part of the RTL):
+
+* nothing of suspension, pairs, recovery, restores, die resets or failed LUNs
+  is ever set, and LUNs 2 to 15 of the channel keep their reset state;
+* the table holds exactly the tags that the harness has in the scheduler,
+  with their LUN and class; a successor link names a valid entry of the same
+  (LUN, block) that is not a head, no two links name one entry, every entry
+  that is not a head has a predecessor, a key has one tail, and each eligible
+  counter equals the number of eligible heads of its LUN and group;
+* at most one pick of the channel is in flight, on LUN 0 or 1, with an action
+  that matches its class, and a copy that no change mark has made stale equals
+  the LUN, CE mate, buffer and staged state that it was taken from (the
+  channel's busy flag can only have dropped);
+* the commit, op, assign and staged registers and the event stage each name a
+  tag in the scheduler with its LUN, class and entry point; a commit finds its
+  entry queued and unmarked, its LUN and op register free and its buffer idle;
+* every busy buffer has exactly one holder (a staged program, a running
+  program, a read's waiting assign or a read whose release is owed or in
+  flight), and two reads that hold buffers hold different ones;
+* each tag is in exactly one place of its life (queued, committed, staged, in
+  the op register, in the sequencer, in the event input register, in the
+  event stage or in the retire register), a read's data-out event and final
+  record are each in one place, and the LUN's busy and early-final flags agree
+  with them.
+
+For the pick bound the harness adds that every rotation pointer is below
+``NUM_TAGS``, that a pick vector in flight was found from the pointer that is
+still in place, and that for every eligible head the passes counted so far
+plus its rotation distance from the pointer of its LUN and group stay below
+``NUM_TAGS``, and one below from the tag after a pick of the same LUN and group
+in flight.
 
 ``pnf_sched_progress_chk`` is bound to ``pnf_sched`` in every build and in the
 ``sched`` suite's bench. It keeps the same record for all 256 tags and takes
 every event of the sequencers and the recovery manager, including retry steps,
 restores, stopped reads and pairs. A read's end there waits for each of its
 read ops in the sequencer (the read, every retry step and restore, and the
-other half of a pair) and for each retry request not yet sent. It passed all
-65 runs of the ``sched`` suite on the scheduler with its two-clock commit. On
-the scheduler before that change it passed the ``stream_main_path``,
+other half of a pair) and for each retry request not yet sent. Its quiet clocks
+for ``a_pick_soon`` exclude an event or record offered on any input of the
+scheduler, anything in its event stage, a release or retry strobe, a mark or
+epoch change on any channel and a cleared failure. With
+``a_pick_soon`` it passed all 65 runs of the ``sched`` suite, whose last C++
+files were compiled at ``-O1`` and ``-O0`` to shorten the build on the loaded
+machine. Without ``a_pick_soon`` it passed the ``stream_main_path``,
 ``stream_reset`` and ``stream_random`` runs of the stream build and the
-``smoke``, ``abort``, ``recovery``, ``die_reset``, ``pairs`` and ``fair_pick``
-runs of the ring build. The other top-level tests have not run with it.
+``smoke``, ``abort``, ``recovery``, ``die_reset``, ``pairs`` and
+``fair_pick`` runs of the ring build on an earlier scheduler. No top-level
+test has run with ``a_pick_soon``. A ring build for ``smoke`` was started and
+stopped before it finished.
+
+Widened environment
+~~~~~~~~~~~~~~~~~~~
+
+``pnf_sched_wide_fv`` drives the same scheduler size without the restrictions
+of the normal-operation harness, except that the recovery manager sends no
+retry request, so retry steps and restores are still outside. Die-reset
+descriptors are offered, multi-plane flags are free, ``EP_SUSPEND``,
+``EP_RESUME`` and ``EP_MP_FIRST`` take any validity and scope in both banks,
+and software may clear a failed LUN in any clock. The harness keeps a record
+of every op that the sequencer holds and answers each one with an event that
+a sequencer can send:
+
+* a command ends with its terminal event (``EVT_DOUT_DONE`` for a read,
+  ``EVT_DONE`` for any other) or ``EVT_TIMEOUT``, or with ``EVT_RESET_ABORT``
+  while a die reset is in the sequencer, and a die reset command is never
+  aborted;
+* the second half of a pair ends only after the first;
+* a suspend answers ``EVT_SUSPENDED``, ``EVT_NOT_SUSPENDED`` or
+  ``EVT_TIMEOUT``, a resume ``EVT_RESUMED`` or ``EVT_TIMEOUT``, and a LUN reset
+  ``EVT_DONE`` or ``EVT_TIMEOUT``;
+* a parked op ends only by a reset abort until its resume has answered;
+* a read whose data-out has ended, or that was stopped, may have its buffer
+  released;
+* the recovery manager sends one final record for each read, and for each
+  half of a read pair, after its dispatch.
+
+The task ``sched_wide bounded`` checks that a command goes to the sequencer
+once and only after its commit, that a committed entry has gone to the
+sequencer before it retires, and that a tag retires only while it is in the
+scheduler. It is a bounded check by abc bmc3 to a depth of 20 clocks. The
+task ``sched_wide cover`` reaches a suspension that parks its op, a pair in
+the sequencer, a timeout, a reset abort and a LUN reset in the sequencer, at
+clocks 17, 9, 10, 16 and 14, so the bounded check runs at least three clocks
+past each of them. The retire bound and the pick properties are not checked in
+the widened environment.
 
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~

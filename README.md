@@ -63,6 +63,7 @@ ports.
 | `make coverage` | builds and runs every suite (or `SUITES=...`) with Verilator line and user coverage and reports the line and branch coverage of the RTL per unit and in total, with the SVA cover points of the top-level tests |
 | `make coverage-report` | the same report on the coverage files of the last run (`make test COVERAGE=1`) |
 | `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the whole scheduler at one channel, the configuration epochs) and fails on any task that does not end PASS |
+| `make formal-long` | runs the bounded check of the whole scheduler's pick liveness, outside CI |
 | `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one), whole under 40,000 cells, at reduced sizes (`pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_sched`, and `pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
 | `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then runs `GLS_TESTS` (`smoke` by default) of the `GLS_TOP_BUILD` chip with the units of `GLS_TOP_UNITS` as netlists, outside CI |
 | `make planted` | applies each deliberate test bug of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
@@ -185,7 +186,10 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | encoder against galois | same parity | every t | `bch_enc` suite |
 | per-block order, table contents and eligible counts of the scheduler's command table, one channel, four tags, two LUNs, two blocks | proved at a small size | unbounded, k-induction (k = 3) | `make formal` (`sched_table prove`) |
 | whole scheduler, one channel, one CE, four tags, no suspension, pairs, recovery or resets: a command goes to the sequencer once and only after its commit | proved at a small size | unbounded, abc pdr | `make formal` (`sched_whole dispatch`) |
-| same size: a tag retires once and within 5 clocks of its end, and an eligible head is passed over by at most 3 commits of other tags | proved at a small size | bounded, 20 clocks | `make formal` (`sched_whole progress`) |
+| same size: a tag retires once and within 5 clocks of its end | proved at a small size | unbounded, k-induction (k = 8) | `make formal` (`sched_whole retire`) |
+| same size: an eligible head is passed over by at most 3 commits of other tags of its LUN and group | proved at a small size | unbounded, k-induction (k = 8) | `make formal` (`sched_whole pick`) |
+| same size: an eligible head on a free LUN, CE mate and channel sees a commit on its LUN within 42 clocks while no event, record, release, mark or epoch change arrives | proved at a small size | not proved; bounded, 46 clocks reached by abc bmc3 of the 48 set (see the known issues) | `make formal-long` (`sched_whole live`) |
+| same size with suspension, pairs, busy timeouts, die resets and failed LUNs, no retry steps: a command goes to the sequencer once and only after its commit, and a tag retires once | proved at a small size | bounded, 20 clocks | `make formal` (`sched_wide bounded`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
 | layout at 320 MHz, slow and fast corners, `pnf_sched_lun`, `pnf_sched_event` and `pnf_rrm` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +770, +758 and +768 ps (slow), hold +3.2, +6.9 and +9.2 ps (slow), removal of `rst_n` +18.0 ps in `pnf_rrm` (slow); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
