@@ -1298,7 +1298,7 @@ task                       design and size               engine        result   
                                                                        k-induction, k = 8
 ``sched_whole cover``      same                          smtbmc yices  every cover hit     165    260
                                                                        within 29 clocks
-``sched_wide bounded``     same, widened environment     abc bmc3      bounded, 20 clocks  352    926
+``sched_wide bounded``     same, widened environment     abc bmc3      bounded, 20 clocks  69     402
 ``sched_wide cover``       same                          smtbmc yices  every cover hit     89     475
                                                                        within 17 clocks
 ``cfg_epoch banks``        ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
@@ -1315,17 +1315,19 @@ an entry with a write in flight, on a machine loaded by other builds. The
 at a time, on the scheduler with the two-clock commit, on the same machine
 under a heavier load. The ``sched_whole retire`` and ``pick`` and the
 ``sched_wide`` figures are from runs of their own, two to five at a time, on
-a machine with a load average between 28 and 38 for its 8 cores. The
-``sched_wide bounded`` figures are abc's time and the wall-clock time to
-reach 20 clocks in a run with a larger depth. The ``cfg_epoch`` figures are
+a machine with a load average between 28 and 38 for its 8 cores, except the
+``sched_wide bounded`` figures, which are from the whole run described below.
+The ``cfg_epoch`` figures are
 from an earlier whole ``make formal`` run (9 minutes 55 seconds of wall-clock
 time). Wall-clock times of the same tasks varied by more than a factor of two
 between runs. A whole ``make formal`` run with two jobs on this
 version, on the same machine at a load average near 35, passed
-``sched_table prove``, ``sched_table cover`` and ``sched_whole retire``
-(1,698 s of wall-clock time and 176 s of CPU time for the last), and the
-30-minute limit of ``dv/formal/run.sh`` stopped ``sched_whole dispatch`` at
-frame 17 of abc pdr. The run was stopped before its other tasks ended, so
+``sched_table prove``, ``sched_table cover``, ``sched_whole retire`` (1,698 s
+of wall-clock time and 176 s of CPU time), ``sched_whole pick`` (1,592 s and
+170 s) and ``sched_wide bounded``, and the 30-minute limit of
+``dv/formal/run.sh`` stopped ``sched_whole dispatch`` at frame 17 of abc pdr.
+The run was stopped before its cover tasks and the ``cfg_epoch`` tasks ended,
+so
 ``make formal`` has not passed as a whole on this version, and its time on an
 idle machine has not been measured. The CPU times in the table add up to
 about 1,700 s, which suggests about 15 minutes with two jobs on an idle
