@@ -1330,7 +1330,7 @@ The run was stopped before its cover tasks and the ``cfg_epoch`` tasks ended,
 so
 ``make formal`` has not passed as a whole on this version, and its time on an
 idle machine has not been measured. The CPU times in the table add up to
-about 1,700 s, which suggests about 15 minutes with two jobs on an idle
+about 1,400 s, which suggests about 12 minutes with two jobs on an idle
 machine.
 
 Scheduler table
