@@ -1296,10 +1296,10 @@ task                       design and size               engine        result   
                                                                        k-induction, k = 8
 ``sched_whole pick``       same                          smtbmc yices  unbounded,          155    778
                                                                        k-induction, k = 8
-``sched_whole cover``      same                          smtbmc yices  every cover hit     165    260
+``sched_whole cover``      same                          smtbmc yices  every cover hit     195    1209
                                                                        within 29 clocks
 ``sched_wide bounded``     same, widened environment     abc bmc3      bounded, 20 clocks  69     402
-``sched_wide cover``       same                          smtbmc yices  every cover hit     89     475
+``sched_wide cover``       same                          smtbmc yices  every cover hit     86     335
                                                                        within 17 clocks
 ``cfg_epoch banks``        ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
                            one CE                                      k-induction, k = 3
@@ -1311,12 +1311,12 @@ task                       design and size               engine        result   
 The ``sched_table`` figures are from a run of its two tasks alone, one at a
 time, after the table's pick CAM, sweep candidates and marks learned to skip
 an entry with a write in flight, on a machine loaded by other builds. The
-``sched_whole dispatch`` and ``cover`` figures are from runs of their own, two
-at a time, on the scheduler with the two-clock commit, on the same machine
-under a heavier load. The ``sched_whole retire`` and ``pick`` and the
-``sched_wide`` figures are from runs of their own, two to five at a time, on
-a machine with a load average between 28 and 38 for its 8 cores, except the
-``sched_wide bounded`` figures, which are from the whole run described below.
+``sched_whole dispatch`` figures are from a run of its own, two at a time, on
+the scheduler with the two-clock commit, on the same machine under a heavier
+load. The ``sched_whole retire`` and ``pick`` figures are from runs of their
+own, two to five at a time, on a machine with a load average between 28 and 38
+for its 8 cores, and the ``sched_whole cover`` and ``sched_wide`` figures are
+from the whole run described below.
 The ``cfg_epoch`` figures are
 from an earlier whole ``make formal`` run (9 minutes 55 seconds of wall-clock
 time). Wall-clock times of the same tasks varied by more than a factor of two
@@ -1324,10 +1324,10 @@ between runs. A whole ``make formal`` run with two jobs on this
 version, on the same machine at a load average near 35, passed
 ``sched_table prove``, ``sched_table cover``, ``sched_whole retire`` (1,698 s
 of wall-clock time and 176 s of CPU time), ``sched_whole pick`` (1,592 s and
-170 s) and ``sched_wide bounded``, and the 30-minute limit of
-``dv/formal/run.sh`` stopped ``sched_whole dispatch`` at frame 17 of abc pdr.
-The run was stopped before its cover tasks and the ``cfg_epoch`` tasks ended,
-so
+170 s), ``sched_whole cover``, ``sched_wide bounded`` and ``sched_wide
+cover``, and the 30-minute limit of ``dv/formal/run.sh`` stopped
+``sched_whole dispatch`` at frame 17 of abc pdr. The run was stopped before
+the ``cfg_epoch`` tasks ended, so
 ``make formal`` has not passed as a whole on this version, and its time on an
 idle machine has not been measured. The CPU times in the table add up to
 about 1,400 s, which suggests about 12 minutes with two jobs on an idle
