@@ -41,6 +41,8 @@ suite=(
   "restore_intake 16 300000"
   "closure_picks 17 600000"
   "closure_epochs 18 600000"
+  "suspend_retry_mate 19 400000"
+  "suspend_chain 20 300000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

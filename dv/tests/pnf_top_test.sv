@@ -38,6 +38,8 @@ module pnf_top_test;
 `include "test_restore_intake.svh"
 `include "test_closure_picks.svh"
 `include "test_closure_epochs.svh"
+`include "test_suspend_retry_mate.svh"
+`include "test_suspend_chain.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -90,6 +92,8 @@ module pnf_top_test;
         "restore_intake": test_restore_intake();
         "closure_picks": test_closure_picks();
         "closure_epochs": test_closure_epochs();
+        "suspend_retry_mate": test_suspend_retry_mate();
+        "suspend_chain": test_suspend_chain();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
