@@ -406,6 +406,8 @@ module pnf_sched
   logic              [NUM_LUNS-1:0]   restore_running;
   logic              [NUM_LUNS/2-1:0] recovery_q;
   logic              [NUM_LUNS/2-1:0] recovery_lun_q;
+  logic              [NUM_LUNS/2-1:0] recovery_scope_q;
+  logic              [NUM_LUNS-1:0]   retry_scope;
   logic              [NUM_LUNS/2-1:0] recovery_set;
   logic              [CH_IDX_W-1:0]   staged_drop_ch;
 
@@ -457,6 +459,7 @@ module pnf_sched
       .ch_staged_scope (staged_scope[C]),
       .ce_recovery     (recovery_q[l / 2]),
       .ce_recovery_mine(recovery_q[l / 2] && (recovery_lun_q[l / 2] == 1'(l % 2))),
+      .ce_recovery_scope(recovery_scope_q[l / 2]),
       .restore_hold    (restore_hold[l]),
       .restore_ce      (restore_ce[l]),
       .restore_running (restore_running[l]),
@@ -514,6 +517,7 @@ module pnf_sched
     );
 
     assign sched_cfg_lun_failed[l] = lun_q[l].failed;
+    assign retry_scope[l] = cfg_ch_entries[C][lun_q[l].own_epoch[0]][EP_RETRY_READ].target_scope;
   end
 
   always_comb begin
@@ -541,7 +545,8 @@ module pnf_sched
     end
   end
 
-  // one recovery per CE, granted once the request is seen
+  // One recovery per CE, granted once the request is seen. The grant takes the scope of the read's
+  // retry step, which decides whether the loop also holds the CE mate.
   for (genvar e = 0; e < NUM_LUNS / 2; e++) begin : g_ce
     assign recovery_set[e] = !recovery_q[e] && (lun_q[2 * e].retry_pending || lun_q[2 * e + 1].retry_pending);
 
@@ -549,6 +554,7 @@ module pnf_sched
       if (!rst_n) begin
         recovery_q[e] <= 1'b0;
         recovery_lun_q[e] <= 1'b0;
+        recovery_scope_q[e] <= 1'b0;
       end else if (recovery_q[e]) begin
         if (lun_finalize[2 * e + int'(recovery_lun_q[e])]) begin
           recovery_q[e] <= 1'b0;
@@ -556,9 +562,11 @@ module pnf_sched
       end else if (lun_q[2 * e].retry_pending) begin
         recovery_q[e] <= 1'b1;
         recovery_lun_q[e] <= 1'b0;
+        recovery_scope_q[e] <= retry_scope[2*e];
       end else if (lun_q[2 * e + 1].retry_pending) begin
         recovery_q[e] <= 1'b1;
         recovery_lun_q[e] <= 1'b1;
+        recovery_scope_q[e] <= retry_scope[2*e+1];
       end
     end
   end

@@ -48,6 +48,7 @@ module pnf_sched_chk
   input pnf_sched_lun_t [NUM_LUNS-1:0] lun_q,
   input logic [NUM_LUNS-1:0]          restore_owe,
   input logic [NUM_LUNS-1:0]          restore_ce,
+  input logic [NUM_LUNS/2-1:0]        recovery_scope_q,
   input logic [NUM_CH-1:0][BUFS_PER_CH-1:0] buf_busy_q,
   input logic [NUM_CH-1:0][1:0][TAG_W+1:0] bank_count_q,
   input logic [NUM_CH-1:0]            sched_cfg_sweep_busy
@@ -244,6 +245,17 @@ module pnf_sched_chk
       else $error("second restore owed on CE %0d", e);
   end
 
+  // a retry step of a target-scope loop finds its CE mate with nothing in the sequencer or parked
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_retry_scope
+    logic [GLUN_W-1:0] glun;
+    assign glun = GLUN_W'(c * LUNS_PER_CH) + GLUN_W'(sched_seq_op[c].lun);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid[c] && seq_sched_ready[c] && (sched_seq_op[c].entry == EP_RETRY_READ)
+      && recovery_scope_q[glun[GLUN_W-1:1]]
+      |-> !lun_q[glun ^ GLUN_W'(1)].seq_busy && !lun_q[glun ^ GLUN_W'(1)].park_valid)
+      else $error("target-scope retry step of tag %0d beside a busy CE mate", sched_seq_op[c].tag);
+  end
+
   // only reads run beside a parked op
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_parked
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -313,6 +325,7 @@ bind pnf_sched pnf_sched_chk #(
   .lun_q                     (lun_q),
   .restore_owe               (restore_owe),
   .restore_ce                (restore_ce),
+  .recovery_scope_q          (recovery_scope_q),
   .buf_busy_q                (buf_busy_q),
   .bank_count_q              (bank_count_q),
   .sched_cfg_sweep_busy      (sched_cfg_sweep_busy)

@@ -19,6 +19,7 @@ module pnf_sched_lun
   input  logic            ch_staged_scope,
   input  logic            ce_recovery,
   input  logic            ce_recovery_mine,
+  input  logic            ce_recovery_scope,
   input  logic            restore_hold,
   input  logic            restore_ce,
   input  logic            restore_running,
@@ -94,6 +95,7 @@ module pnf_sched_lun
   logic bypass_due;
   logic read_wanted;
   logic quiet;
+  logic recovery_hold;
   logic suspension_read;
   logic op_running;
   logic held_read;
@@ -120,8 +122,11 @@ module pnf_sched_lun
   // A die reset also waits while the CE's restore is in the sequencer, so that the restore is not
   // stopped and owed a second time.
   assign lun_reset_hold = held_read || mate_in.held_read || restore_running;
-  assign quiet = !lun_q.mate_hold && lun_reset_idle && !lun_q.failed && !restore_hold && !ce_recovery;
-  assign lun_free = quiet && !lun_q.own_valid && !lun_q.park_valid;
+  // A LUN-scope retry loop holds only its own LUN. Under a target-scope loop the mate takes no new op,
+  // but its running erase or program can still be suspended for a read until the loop starts.
+  assign recovery_hold = ce_recovery_mine || (ce_recovery && ce_recovery_scope);
+  assign quiet = !lun_q.mate_hold && lun_reset_idle && !lun_q.failed && !restore_hold;
+  assign lun_free = quiet && !recovery_hold && !lun_q.own_valid && !lun_q.park_valid;
   assign lun_stageable = !lun_q.failed && lun_reset_idle && !lun_q.park_valid && !restore_hold
                        && (!lun_q.own_valid || (lun_q.own_class == CLS_READ));
   assign lun_scope_free = mate_in.free || mate_in.failed;
@@ -193,13 +198,14 @@ module pnf_sched_lun
   assign want_reset = lun_q.reset_pending && !lun_q.resetting && mate_in.reset_idle && !lun_reset_hold;
   assign want_resume = lun_q.park_valid && (lun_q.park_state == PARK_PARKED) && lun_reset_idle
                      && !lun_q.failed && !(lun_q.own_valid && lun_q.seq_busy) && !restore_hold
-                     && (ce_recovery
+                     && (recovery_hold
                          || (!lun_q.own_valid
                              && ((lun_q.reads_served >= cfg_limits.reads_per_suspend) || !read_wanted)));
   assign want_retry = lun_q.retry_pending && lun_q.own_valid && !lun_q.seq_busy && ce_recovery_mine
-                    && !mate_in.seq_busy && !lun_q.resetting && !mate_in.resetting
+                    && (ce_recovery_scope ? (!mate_in.seq_busy && !mate_in.park_valid) : !lun_q.mate_hold)
+                    && !lun_q.resetting && !mate_in.resetting
                     && ((lun_reset_idle && mate_in.reset_idle) || held_read)
-                    && !lun_q.park_valid && !mate_in.park_valid && !restore_ce;
+                    && !lun_q.park_valid && !restore_ce;
   assign want_staged = lun_free && (!ch_staged_scope || lun_scope_free)
                      && (!read_work || !read_buffer
                          || (lun_q.consecutive_reads >= cfg_limits.bypass_limit));
