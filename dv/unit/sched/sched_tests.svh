@@ -1168,6 +1168,93 @@
     check(cmds[13].dispatch_cycle > restore_end_cycle[11], "mate took an erase while a target-scope restore held it");
   endtask
 
+  // A LUN-scope retry loop of LUN 0 leaves LUN 1 to the scheduler, so a read to LUN 1 suspends its
+  // erase between the loop's steps and the erase is resumed before it ends.
+  task automatic test_retry_lun_scope_suspend();
+    int first_retry;
+    int last_retry;
+    int restore_at;
+    int suspend_at;
+    int arrive_at;
+    enable_suspend(0);
+    enable_retry(0, 1'b0);
+    cfg_lun_limits[1] = '{suspend_limit: 3'd3, reads_per_suspend: 3'd1, bypass_limit: 4'd15};
+    erase_latency = 3000;
+    retry_plan[2] = 4;
+    enqueue(1, CLS_ERASE, 0, 0, 1, 4);
+    wait_dispatch(1);
+    enqueue(2, CLS_READ, 0, 0, 0, 3);
+    while (first_op(EP_RETRY_READ, 2) < 0) @(posedge clk);
+    check(dut.recovery_q[0] && !dut.recovery_scope_q[0], "no LUN-scope recovery grant on the CE");
+    arrive_at = cycle;
+    enqueue(3, CLS_READ, 0, 0, 1, 6);
+    wait_idle();
+
+    first_retry = first_op(EP_RETRY_READ, 2);
+    last_retry = -1;
+    foreach (op_log[i]) begin
+      if (op_log[i].entry == EP_RETRY_READ && op_log[i].tag == 2) last_retry = op_log[i].cycle;
+    end
+    restore_at = first_op(EP_RETRY_RESTORE, 2);
+    suspend_at = first_op(EP_SUSPEND, 1);
+    check(first_retry > 0 && first_retry < cmds[1].final_cycle, "retry loop waited for the mate's erase");
+    check(suspend_at > first_retry && suspend_at < last_retry, "mate's erase not suspended between the loop's steps");
+    check(cmds[3].dispatch_cycle > suspend_at && cmds[3].dispatch_cycle - arrive_at < 200,
+          $sformatf("mate's read dispatched %0d clocks after it arrived", cmds[3].dispatch_cycle - arrive_at));
+    check(first_op(EP_RESUME, 1) > cmds[3].dispatch_cycle && cmds[1].final_cycle > first_op(EP_RESUME, 1),
+          "mate's erase not resumed after its read");
+    check(count_ops(EP_RETRY_READ, 2) == 4 && count_ops(EP_RETRY_RESTORE, 2) == 1, "retry steps or restore missing");
+    check(restore_at > last_retry && restore_epoch(2) == 0, "loop did not end with its restore");
+    check(retire_count[1] == 1 && retire_count[2] == 1 && retire_count[3] == 1, "a command not retired once");
+  endtask
+
+  // A target-scope loop of LUN 0 waits for the erase of LUN 1. A read to LUN 1 in that wait still
+  // suspends the erase, which is resumed and ends before the loop's first step.
+  task automatic test_retry_wait_suspend();
+    int first_retry;
+    int last_retry;
+    int restore_at;
+    int suspend_at;
+    int arrive_at;
+    enable_suspend(0);
+    enable_retry(0, 1'b1);
+    cfg_lun_limits[1] = '{suspend_limit: 3'd3, reads_per_suspend: 3'd2, bypass_limit: 4'd15};
+    erase_latency = 2000;
+    retry_plan[2] = 2;
+    enqueue(1, CLS_ERASE, 0, 0, 1, 4);
+    wait_dispatch(1);
+    enqueue(2, CLS_READ, 0, 0, 0, 3);
+    wait_dispatch(2);
+    for (int n = 0; n < 2000 && !dut.recovery_q[0]; n++) @(posedge clk);
+    wait_cycles(100);
+    check(dut.recovery_q[0] && dut.recovery_scope_q[0], "no target-scope recovery grant on the CE");
+    check(first_op(EP_RETRY_READ, 2) < 0, "retry step went while the CE mate erased");
+    arrive_at = cycle;
+    enqueue(3, CLS_READ, 0, 0, 1, 6);
+    wait_idle();
+
+    first_retry = first_op(EP_RETRY_READ, 2);
+    last_retry = -1;
+    foreach (op_log[i]) begin
+      if (op_log[i].entry == EP_RETRY_READ && op_log[i].tag == 2) last_retry = op_log[i].cycle;
+    end
+    restore_at = first_op(EP_RETRY_RESTORE, 2);
+    suspend_at = first_op(EP_SUSPEND, 1);
+    check(suspend_at > arrive_at && cmds[3].dispatch_cycle - arrive_at < 200,
+          $sformatf("mate's read dispatched %0d clocks after it arrived", cmds[3].dispatch_cycle - arrive_at));
+    check(first_op(EP_RESUME, 1) > cmds[3].dispatch_cycle, "mate's erase not resumed after its read");
+    check(first_retry > cmds[1].final_cycle && first_retry > cmds[3].final_cycle,
+          "retry step went before the mate was idle");
+    check(count_ops(EP_RETRY_READ, 2) == 2 && count_ops(EP_RETRY_RESTORE, 2) == 1, "retry steps or restore missing");
+    check(restore_at > last_retry && restore_epoch(2) == 0, "loop did not end with its restore");
+    foreach (op_log[i]) begin
+      if (op_log[i].cycle > first_retry && op_log[i].cycle < restore_at && op_log[i].tag != 2) begin
+        fail($sformatf("%s tag %0d went during a target-scope loop", op_log[i].entry.name(), op_log[i].tag));
+      end
+    end
+    check(retire_count[1] == 1 && retire_count[2] == 1 && retire_count[3] == 1, "a command not retired once");
+  endtask
+
   // the read retires at its final, so intake stays open while its restore is owed or running
   task automatic test_intake_during_restore();
     int sent;
@@ -1902,6 +1989,8 @@
       "restore_reset_commit": test_restore_reset_commit();
       "restore_after_timeout": test_restore_after_timeout();
       "restore_mate_suspend": test_restore_mate_suspend();
+      "retry_lun_scope_suspend": test_retry_lun_scope_suspend();
+      "retry_wait_suspend": test_retry_wait_suspend();
       "intake_during_restore": test_intake_during_restore();
       "pair_suspend_meets_end": test_pair_suspend_meets_end();
       "cr2_event_after_commit": test_cr2_event_after_commit();
