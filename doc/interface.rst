@@ -616,6 +616,13 @@ doorbell write in the clock the submission     the new tail is taken; descriptor
 ring wraps                                     the wrap
 read needing retries on a CE where the retry   the CE is granted to one recovery at a time; a parked operation
 feature write has target scope                 on the LUN is resumed and finished before the loop starts
+read to a LUN mid-erase or mid-program while   the read suspends the operation as on any other LUN, also between
+its CE mate runs a retry loop whose            and during the loop's steps; the loop goes on and ends with its
+``EP_RETRY_READ`` has LUN scope                restore
+read to a LUN mid-erase or mid-program while   the read suspends the operation, which is resumed after the read;
+its CE mate's retry loop, whose                the loop starts once the operation has ended, and the LUN takes
+``EP_RETRY_READ`` has target scope, waits for  no new operation until the looping read is final (and a
+that operation to end                          target-scope restore has ended)
 =============================================  ================================================================
 
 Host memory errors

@@ -108,8 +108,8 @@ field                    meaning
 =======================  =======================================================
 
 A LUN is free when no op holds it, nothing is parked on it, it is not held by
-its mate, no reset is pending or running, it has not failed, no owed restore of
-its CE holds it and its CE is not granted to a read recovery. A read
+its mate, no reset is pending or running, it has not failed, and neither an
+owed restore nor a read recovery of its CE holds it. A read
 holds its LUN from dispatch until it is final, including the decode and retry
 time after ``EVT_DOUT_DONE``.
 
@@ -231,8 +231,9 @@ op                      when
 owed restore            no reset covers the CE and the LUNs that the restore holds
                         are quiet (see Owed restore)
 ``EP_RESUME``           the parked op's suspension has ended (see below)
-retry step              a retry request waits and its LUN holds the CE's recovery
-                        grant with the CE quiet
+retry step              a retry request waits, its LUN holds the CE's recovery
+                        grant and the LUNs that the loop holds are idle (see
+                        Read recovery)
 staged program          the LUN is free and no read of that LUN can go first
 ======================  ============================================================
 
@@ -337,7 +338,7 @@ hold:
 * ``suspend_count`` is below ``cfg_lun_limits[lun].suspend_limit`` and
   ``reads_per_suspend`` is not zero,
 * ``EP_SUSPEND`` and ``EP_RESUME`` are valid in the bank of the op's epoch,
-* the LUN is not resetting, failed, in recovery or held by an owed restore.
+* the LUN is not resetting, failed or held by an owed restore.
 
 The commit reserves the read's buffer and loads the assign register, moves the
 op into the LUN's park record, increments ``suspend_count``, sets
@@ -361,8 +362,8 @@ While the op is parked, further reads of the LUN are dispatched one at a time
 as ordinary picks, each after the previous read is final, until
 ``reads_served`` reaches ``reads_per_suspend``. ``EP_RESUME`` is dispatched
 when nothing holds the LUN and either that cap is reached or no read may be
-picked, even if reads still wait. It is also dispatched when the LUN's CE is
-granted to a read recovery, as soon as the LUN's read is not in the sequencer.
+picked, even if reads still wait. It is also dispatched when a read recovery
+of the CE holds the LUN, as soon as the LUN's read is not in the sequencer.
 A resumed op may be suspended again while ``suspend_count`` is below the limit.
 At the limit, reads wait until the op ends. The count is cleared when the next
 erase or program takes the LUN.
@@ -578,9 +579,10 @@ A CE mate inside a suspension (suspend sent and its status not yet read, or a
 read of the suspension dispatched) therefore finishes that step before a
 target-scope restore starts, and takes no further step while the restore holds
 it. A LUN-scope restore leaves the mate free, so the mate's suspend, status
-read and read go on while the restore waits or runs. Note that the recovery
-grant already keeps both LUNs of the CE quiet for the whole retry loop, so a
-target-scope restore that is owed at the end of a loop finds the mate quiet.
+read and read go on while the restore waits or runs. A target-scope loop holds
+the mate until the read is final, so its restore finds the mate idle. After a
+LUN-scope loop whose ``EP_RETRY_RESTORE`` alone has target scope, the restore
+can find the mate inside a suspension and waits as described above.
 
 =====================  ==========================================================
 terminal event         record
@@ -614,18 +616,36 @@ Read recovery
 -------------
 
 A retry request from ``pnf_rrm`` is stored on its LUN. Its CE is granted to one
-recovery at a time, and while the grant stands no new op is picked for either
-LUN of the CE. Parked ops of the CE are resumed and run to their end. The retry
-step (``EP_RETRY_READ`` with ``retry_step`` and ``slot_mask``) is dispatched
-once neither LUN of the CE has an op in the sequencer or a parked op, no reset
-is pending and no restore is owed on the CE. A request with ``restore`` set
-creates the CE's owed restore instead (see Owed restore). A request of the
-second half of a read pair is never a restore, because that half runs its
-steps only after the handover. The grant ends when the read is final. A final
-record that arrives while the read or a retry step is still in the sequencer
-is held in ``final_early`` and takes effect at that op's last event. When both
-LUNs of a CE need recovery, the second waits for the first read to be final
-and for the first read's restore to end.
+recovery at a time (``recovery_q``), and the grant takes the scope of
+``EP_RETRY_READ`` in the bank of the read's epoch (``recovery_scope_q``). The
+grant holds the read's own LUN until the read is final. A parked op of that
+LUN is resumed as soon as the read is not in the sequencer and runs to its
+end before the first step.
+
+A LUN-scope loop holds nothing else. The CE mate is scheduled as beside any
+other op of the CE, so its picks, suspensions, reads inside a suspension and
+resumes go on before, between and during the loop's steps. A target-scope loop
+also holds the mate, which then takes no new op, because its steps need both
+LUNs idle and would otherwise wait for ever. An erase or program
+that the mate already runs can still be suspended for a read while the loop
+waits to start, and the mate's parked op is resumed as soon as that read is not
+in the sequencer. Each such suspension delays the start of the loop, at most
+``suspend_limit`` times for one op.
+
+The retry step (``EP_RETRY_READ`` with ``retry_step`` and ``slot_mask``) is
+dispatched once the read's LUN has no op in the sequencer and no parked op, no
+reset is pending or running on the CE and no restore is owed on the CE. A
+target-scope step also waits until the mate has no op in the sequencer and
+nothing parked, so its loop starts only after the mate's erase or program has
+ended. ``pnf_sched_chk`` asserts this for every target-scope step.
+
+A request with ``restore`` set creates the CE's owed restore instead (see Owed
+restore). A request of the second half of a read pair is never a restore,
+because that half runs its steps only after the handover. The grant ends when
+the read is final. A final record that arrives while the read or a retry step
+is still in the sequencer is held in ``final_early`` and takes effect at that
+op's last event. When both LUNs of a CE need recovery, the second waits for
+the first read to be final and for the first read's restore to end.
 
 Not implemented
 ---------------
@@ -792,6 +812,16 @@ test                        checks
 ``retry_mate_busy``         a read of LUN 0 needs two target-scope retry steps
                             while LUN 1 erases: no step goes before the erase
                             ends, then the loop and its restore run
+``retry_lun_scope_suspend`` a read of LUN 0 runs four LUN-scope retry steps
+                            while LUN 1 erases: the loop starts during the
+                            erase, a read of LUN 1 suspends it between two
+                            steps within 200 clocks of its arrival, the erase
+                            is resumed, and the loop ends with its restore
+``retry_wait_suspend``      a target-scope loop of LUN 0 waits for the erase of
+                            LUN 1: a read of LUN 1 in that wait suspends the
+                            erase within 200 clocks, the erase is resumed and
+                            ends, then the two steps and the restore run with
+                            no other op between them
 ``r5_reset_in_retry``       target reset stops a retry step after a commit:
                             restore of the read's epoch goes before the LUN's
                             next read, with ``a_busy_rises_active`` bound
