@@ -144,16 +144,6 @@ Weaknesses
        the suspend's turn in the channel's op register. Looking into the
        input stage from the commit was left out because the commit is the
        scheduler's failing timing path.
-   * - read to an erasing LUN while its CE mate recovers
-     - The recovery grant keeps both LUNs of a CE quiet for the whole retry
-       loop, whatever the scope of the retry entries, and the loop starts
-       only when the CE mate's running erase or program has ended. A read
-       that arrives at the erasing mate in that time is not served by a
-       suspension. It waits for the rest of the erase, then for the loop and
-       its restore, far past the 600 clocks of a suspension. The suspension
-       rules of the specification do not list this case, and no test measures
-       it. The wait ends with the erase and the loop, so nothing hangs, and
-       the read's data is not affected.
    * - tag of an owed restore
      - The read retires at its final record while its restore may still be
        owed or running with the read's tag, so intake can give the tag to a
