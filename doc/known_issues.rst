@@ -11,7 +11,8 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the merged tree. No test or cover point is listed at present.
+has passed on the merged tree. Only ``suspend_retry_mate`` is listed at
+present, described under "retry loop with LUN-scope entries" below.
 
 Gate-level checks
 -----------------
@@ -152,7 +153,13 @@ Weaknesses
        of the CE quiet for the whole loop, whatever the scope. A CE mate's
        suspend, status read and read therefore wait for the mate's running
        erase or program to end and for the whole loop, which can take the
-       mate's suspend latency far past 600 clocks. No test measures it.
+       mate's suspend latency far past 600 clocks. ``suspend_retry_mate``
+       (``top`` suite) measures it, with the read of the erasing LUN rung at
+       eight points of the mate's six-step loop. Its only run so far was
+       stopped by the runner's wall-clock limit (1,333 s) on a machine with
+       a load near 28 on eight cores, after about 330 CPU seconds and before
+       the test had printed anything, so the figure is not known and the test
+       is listed as failing.
    * - tag of an owed restore
      - The read retires at its final record while its restore may still be
        owed or running with the read's tag, so intake can give the tag to a

@@ -740,6 +740,42 @@ profile on channels 0 to 3 and the slow profile on channels 4 to 7.
        At least half the commits of a channel must land before the
        command's first bus cycle.
      - CR-4, CR-5
+   * - ``suspend_retry_mate``
+     - 19
+     - On every channel LUN 1 of CE 1 runs a retry loop with LUN-scope D5h
+       entries (feature 89h at pc 80, six steps, 2,500-clock feature busy
+       time) while LUN 0 erases for 90,000 clocks, with the suspend programs
+       of ``suspend`` in both banks and a suspend limit of 3 with one read
+       per suspension on LUN 0. A read of LUN 0 is rung at a different point
+       of the loop on each channel: after the first or third feature write
+       (channels 0 and 1), at data beat 3,400, 4,000, 4,300 or 4,500 of the
+       first read's 4,608 (channels 2 to 5, so that the loop starts while the
+       suspend is under way), and after the sixth step's or the restore's
+       feature write (channels 6 and 7). Each read must suspend the erase,
+       send its 00h less than 600 clocks after the suspend busy end, and
+       keep the fast path's bus hold. The loop must recover at step 6 with
+       entries 1 to 6 and then entry 0, each a D5h to LUN 1 in the read's
+       epoch. The test prints the worst figure on a ``SUSPEND_LATENCY``
+       line.
+     - suspend latency with the CE mate in a LUN-scope retry loop
+   * - ``suspend_chain``
+     - 20
+     - Reads queued under one doorbell while LUN 0 of CE 2 erases or
+       programs (60,000 clocks), several of them to one block, so that each
+       read of the block waits in its chain for the one before it. Channels
+       0 to 5 vary the suspend limit (2 to 4), the reads per suspension (1
+       to 4) and the mix of blocks and pages, with a program suspended on
+       channel 3 and four reads of one page on channel 4. The reads of one
+       block must reach the LUN in arrival order. The first read falls in
+       suspension 1, each later one in the suspension of the read before it
+       or the next one, no suspension takes more than
+       ``READS_PER_SUSPEND`` reads, and a read may wait for the end of the
+       operation only after every suspension allowed has been used. Every
+       read inside a suspension must send its 00h before the operation
+       ends, the operation must end once with one resume per suspension,
+       and every read is compared with the reference model. The test prints
+       the suspension of each read in the order the LUN took them.
+     - reads chained behind a read of the same suspension
 
 Cover points
 ------------
@@ -807,6 +843,9 @@ offline while picks commit                ``closure_picks``
 suspend beside the CE mate's restore      ``closure_epochs``
 commit between a doorbell and the         ``closure_epochs``
 command's first bus cycle
+suspend beside a LUN-scope retry loop     ``suspend_retry_mate``
+of the CE mate
+reads chained in one suspension           ``suspend_chain``
 ========================================  ================================================
 
 The ring build's testbench collects most of these as SVA ``cover property``
