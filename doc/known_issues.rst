@@ -170,9 +170,17 @@ Weaknesses
        ``EP_RETRY_RESTORE`` aside.
    * - read chained behind a read of the same suspension
      - A read that becomes a chain head only when the read before it on the
-       same block is final may lose the race against the resume, which is
-       dispatched when no read can be picked. The top-level tests queue reads
-       to different blocks, so this order is not checked there.
+       same block is final loses the race against the resume, which is
+       dispatched when no read can be picked. ``suspend_chain`` (``top``
+       suite, seed 20) passed with every such read in the next suspension,
+       so a chain of reads to one block gets one read per suspension
+       whatever ``READS_PER_SUSPEND`` allows, and once the suspend limit is
+       reached the rest of the chain waits for the end of the operation
+       (four reads of one block, limit 3 and two reads per suspension, gave
+       suspensions 1, 2, 3 and then the end of the erase). The
+       specification allows this, because it resumes the operation when no
+       read may go. A chained read joined the running suspension only when a
+       read of another block kept it open.
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.

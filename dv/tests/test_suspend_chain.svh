@@ -13,8 +13,11 @@
     int unsigned previous;
     int unsigned late = 0;
     string placement = "";
-    string what = $sformatf("ch %0d %s chain, limit %0d, %0d per suspension", ch, on_program ? "program" : "erase", limit,
-                            per_suspend);
+    string kind = "erase";
+    string what;
+
+    if (on_program) kind = "program";
+    what = $sformatf("ch %0d %s chain, limit %0d, %0d per suspension", ch, kind, limit, per_suspend);
 
     set_lun_limits(ch, ce, 0, limit, per_suspend);
     foreach (blocks[i]) begin
@@ -97,7 +100,7 @@
     note($sformatf("%s: suspensions of the reads in lun order:%s", what, placement));
     tb_top.phy_times[ch].t_bers = 5000;
     tb_top.phy_times[ch].t_prog = 2500;
-    hit($sformatf("suspend_chain_%s", on_program ? "program" : "erase"));
+    hit({"suspend_chain_", kind});
   endtask
 
   static task test_suspend_chain();
