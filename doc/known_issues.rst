@@ -119,11 +119,6 @@ Weaknesses
        reach a busy LUN, so its epoch can differ from that of the operation
        on the LUN. Idle cycles (the profile's gaps)
        are not checked for their epoch either.
-   * - commit cost on programs
-     - ``commit_cost_programs`` (``make test-long``) measured no loss (0.00%)
-       on the tree with the 64-word sequence table and the single-entry
-       completion writer. It has not been run since the 128-word table and
-       the completion bursts.
    * - retry length in the reference model
      - The reference model keeps one retry length per channel, not per epoch.
        ``commit_tables`` therefore sets the expected status and retry steps of

@@ -993,8 +993,9 @@ bytes per completed program between its fourth and its last four completions,
 in MB/s at 320 MHz. The test prints both rates of every channel and fails if
 any of channels 1 to 7 loses 1% or more, or fewer than three commits land. The
 last page of every LUN is read back and compared at the end. ``+PROGRAMS``
-sets the programs per LUN. Its last run, on the 64-word sequence table and the
-single-entry completion writer, took 1,212,672 clocks and gave these figures:
+sets the programs per LUN. Its last run, on the 128-word sequence table and
+the completion bursts, took 1,212,733 clocks and gave the same figures as the
+run before those changes:
 
 ====================================  =========================================
 figure                                value
