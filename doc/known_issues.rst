@@ -9,7 +9,8 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the merged tree. No test or cover point is listed at present.
+has passed on the merged tree. Only ``suspend_retry_mate`` is listed at
+present, described under "retry loop with LUN-scope entries" below.
 
 Gate-level checks
 -----------------
@@ -129,11 +130,6 @@ Weaknesses
        reach a busy LUN, so its epoch can differ from that of the operation
        on the LUN. Idle cycles (the profile's gaps)
        are not checked for their epoch either.
-   * - commit cost on programs
-     - ``commit_cost_programs`` (``make test-long``) measured no loss (0.00%)
-       on the tree with the 64-word sequence table and the single-entry
-       completion writer. It has not been run since the 128-word table and
-       the completion bursts.
    * - retry length in the reference model
      - The reference model keeps one retry length per channel, not per epoch.
        ``commit_tables`` therefore sets the expected status and retry steps of
@@ -167,9 +163,17 @@ Weaknesses
        ``EP_RETRY_RESTORE`` aside.
    * - read chained behind a read of the same suspension
      - A read that becomes a chain head only when the read before it on the
-       same block is final may lose the race against the resume, which is
-       dispatched when no read can be picked. The top-level tests queue reads
-       to different blocks, so this order is not checked there.
+       same block is final loses the race against the resume, which is
+       dispatched when no read can be picked. ``suspend_chain`` (``top``
+       suite, seed 20) passed with every such read in the next suspension,
+       so a chain of reads to one block gets one read per suspension
+       whatever ``READS_PER_SUSPEND`` allows, and once the suspend limit is
+       reached the rest of the chain waits for the end of the operation
+       (four reads of one block, limit 3 and two reads per suspension, gave
+       suspensions 1, 2, 3 and then the end of the erase). The
+       specification allows this, because it resumes the operation when no
+       read may go. A chained read joined the running suspension only when a
+       read of another block kept it open.
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.
