@@ -67,17 +67,20 @@ synth: synth-ring
 synth-%:
 	bash syn/syn_top.sh $(BUILD)/synth/$* $($*_F) $($*_TOP)
 
-# GLS_ARGS=--reuse keeps the netlists of an earlier run; GLS_TOP_UNITS are the units of the
-# GLS_TOP_BUILD build taken as netlists into its GLS_TESTS (smoke or stream_main_path by default)
-GLS_TOP_UNITS ?= pnf_ring_if pnf_rrm pnf_cmpl pnf_fe pnf_axi_master
+# GLS_ARGS=--reuse keeps the netlists of an earlier run; the top-level runs of GLS_TOP_RUNS follow,
+# or with GLS_TOP_UNITS set one run of those units of the GLS_TOP_BUILD build with GLS_TESTS (smoke or
+# stream_main_path by default)
+GLS_TOP_RUNS ?= syn/gls/top_runs.txt
+GLS_TOP_UNITS ?=
 GLS_TOP_BUILD ?= ring
 GLS_TESTS ?=
 
 # every unit netlist simulated from X through reset, then top-level tests with netlists, outside CI
 gls:
 	python3 scripts/gls.py --build $(BUILD)/gls $(GLS_ARGS); status=$$?; \
-	python3 scripts/gls.py --build $(BUILD)/gls --reuse --top-build $(GLS_TOP_BUILD) --top $(GLS_TOP_UNITS) \
-	  $(if $(GLS_TESTS),--tests $(GLS_TESTS)) && exit $$status
+	python3 scripts/gls.py --build $(BUILD)/gls --reuse \
+	  $(if $(GLS_TOP_UNITS),--top-build $(GLS_TOP_BUILD) --top $(GLS_TOP_UNITS) $(if $(GLS_TESTS),--tests $(GLS_TESTS)),--runs $(GLS_TOP_RUNS)) \
+	  && exit $$status
 
 # OpenROAD flow on every unit of syn/pnr/units.txt, or on UNIT alone, outside CI
 pnr:

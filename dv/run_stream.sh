@@ -44,7 +44,7 @@ chk_f=${PNF_CHK_F:-$root/rtl/pnf_stream_chk.f}
 
 # the build is skipped when its sources and options match the last good build
 stamp=$( (
-  echo "$rtl_f ${PNF_COVERAGE:-}"
+  echo "$rtl_f ${PNF_COVERAGE:-} ${PNF_OPT_FAST:-}"
   cat "$0" "$rtl_f" "$chk_f"
   find "$root/rtl" "$root/dv/tb" "$root/dv/tests" "$root/dv/models" "$root/dv/refmodel" \
     -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat
@@ -57,7 +57,7 @@ else
     --output-split 20000 --output-split-cfuncs 2000 \
     --timescale 1ns/1ps --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+    -MAKEFLAGS "OPT_FAST=${PNF_OPT_FAST:--O1} OPT_SLOW=-O0" \
     --Mdir "$build/obj" -o tb_stream_top --top-module tb_stream_top \
     -f "$rtl_f" \
     -f "$chk_f" \

@@ -84,11 +84,20 @@ chk_f=${PNF_CHK_F:-$root/rtl/pnf_ring_chk.f}
 # the build is skipped when its sources and options match the last good build, so that CI can
 # build the chip early, beside the other checks, and the suite run reuses it
 stamp=$( (
-  echo "$rtl_f ${PNF_COVERAGE:-}"
+  echo "$rtl_f ${PNF_COVERAGE:-} ${PNF_COVER_SKIP:-} ${PNF_OPT_FAST:-}"
   cat "$0" "$rtl_f" "$chk_f"
   find "$root/rtl" "$root/dv/tb" "$root/dv/tests" "$root/dv/models" "$root/dv/refmodel" \
     -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat
 ) | sha256sum | cut -d' ' -f1)
+# a cover bound into a unit that is taken as a netlist is left out, named in PNF_COVER_SKIP
+covers=()
+for name in pnf_core_cover pnf_cfg_chan_cover pnf_sched_lun_cover pnf_sched_cover pnf_ring_if_cover; do
+  case " ${PNF_COVER_SKIP:-} " in
+    *" $name "*) ;;
+    *) covers+=("$root/dv/tb/$name.sv") ;;
+  esac
+done
+
 if [ -x "$build/obj/tb_top" ] && [ "$(cat "$build/obj/stamp" 2> /dev/null)" = "$stamp" ]; then
   echo "build of tb_top is up to date"
 else
@@ -99,7 +108,7 @@ else
     --output-split 20000 --output-split-cfuncs 2000 --output-groups 64 \
     --timescale 1ns/1ps --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
-    -MAKEFLAGS "OPT_FAST=-O1" \
+    -MAKEFLAGS "OPT_FAST=${PNF_OPT_FAST:--O1}" \
     --Mdir "$build/obj" -o tb_top --top-module tb_top \
     -f "$rtl_f" \
     -f "$chk_f" \
@@ -111,11 +120,7 @@ else
     "$root/dv/models/pnf_axi_mem_model.sv" \
     "$root/dv/models/pnf_axil_master.sv" \
     "$root/dv/models/pnf_phy_model.sv" \
-    "$root/dv/tb/pnf_core_cover.sv" \
-    "$root/dv/tb/pnf_cfg_chan_cover.sv" \
-    "$root/dv/tb/pnf_sched_lun_cover.sv" \
-    "$root/dv/tb/pnf_sched_cover.sv" \
-    "$root/dv/tb/pnf_ring_if_cover.sv" \
+    "${covers[@]}" \
     "$root/dv/tests/pnf_top_test.sv" \
     "$root/dv/tb/tb_top.sv" > "$log" 2>&1
   if [ $? -ne 0 ]; then

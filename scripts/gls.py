@@ -352,18 +352,209 @@ def check_unit(build_name, unit, params, args):
             f"{synth_seconds:.0f}", f"{compile_seconds + run_seconds:.0f}", f"{max(compile_gb, run_gb):.1f}"]
 
 
-def flat_netlist(unit, folder, part_folders, netlists, out):
-    """Map the unit's cells to Yosys gates from their Liberty functions, because Verilator cannot read the cell models."""
-    libs = sorted(os.path.join(folder, "lib", name) for name in os.listdir(os.path.join(folder, "lib")) if name != "rams.lib")
-    script = "".join(f"read_liberty -ignore_miss_func {lib}; " for lib in libs)
-    script += "".join(f"read_verilog {netlist}; " for netlist in netlists)
-    script += f"hierarchy -top {unit}; "
-    # a part stays a module of its own, so that Verilator compiles one decoder for all of a pool's instances
-    script += "".join(f"setattr -mod -set keep_hierarchy 1 {os.path.basename(part)}; " for part in part_folders)
-    script += f"flatten; opt_clean; write_verilog -noattr {out}"
-    code, _, _ = run(["yosys", "-q", "-p", script], out + ".log")
-    if code != 0:
-        return False
+BRACE = re.compile(r"[{}]")
+LIBERTY_CELL = re.compile(r"^\s*cell\s*\(\s*\"?(\w+)\"?\s*\)\s*\{", re.M)
+LIBERTY_GROUP = re.compile(r"\b(pin|ff|latch)\s*\(\s*\"?([\w,\s]+?)\"?\s*\)\s*\{")
+FUNCTION_TOKEN = re.compile(r"\s*(?:(\w+)|(.))")
+OPERATORS = {"!": "~", "*": " & ", "&": " & ", "+": " | ", "|": " | ", "^": " ^ ", "(": "(", ")": ")"}
+CELL_HEADER = re.compile(r"^\s*(\w+)\s+(\\\S+ |\S+)\s*\($")
+CELL_PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
+
+
+def group_end(text, start):
+    depth = 1
+    for match in BRACE.finditer(text, start):
+        depth += 1 if match.group() == "{" else -1
+        if depth == 0:
+            return match.start()
+    raise ValueError("unbalanced braces in a Liberty file")
+
+
+def attribute(body, name):
+    match = re.search(rf"(?<![\w.])\b{name}\s*:\s*\"?([^\";]*)\"?\s*;", body)
+    return match.group(1).strip() if match else None
+
+
+def liberty_cells(paths):
+    """Input pins, output functions and flip-flop of every cell in the Liberty files."""
+    cells = {}
+    for path in paths:
+        with open(path) as handle:
+            text = handle.read()
+        position = 0
+        while True:
+            match = LIBERTY_CELL.search(text, position)
+            if not match:
+                break
+            position = group_end(text, match.end())
+            body = text[match.end():position]
+            cell = {"inputs": [], "outputs": {}, "ff": None, "latch": False}
+            inner = 0
+            while True:
+                group = LIBERTY_GROUP.search(body, inner)
+                if not group:
+                    break
+                inner = group_end(body, group.end())
+                content = body[group.end():inner]
+                kind, name = group.groups()
+                if kind == "pin":
+                    # the pin's own attributes, without its timing and power groups
+                    while "{" in content:
+                        content = re.sub(r"\{[^{}]*\}", "", content)
+                    direction = attribute(content, "direction")
+                    if direction == "input":
+                        cell["inputs"].append(name)
+                    elif direction == "output":
+                        cell["outputs"][name] = attribute(content, "function")
+                elif kind == "ff":
+                    cell["ff"] = {"state": name.split(",")[0].strip(),
+                                  "clocked_on": attribute(content, "clocked_on"),
+                                  "next_state": attribute(content, "next_state"),
+                                  "clear": attribute(content, "clear"),
+                                  "preset": attribute(content, "preset")}
+                else:
+                    cell["latch"] = True
+            cells[match.group(1)] = cell
+    return cells
+
+
+def expression(function, values):
+    """A Liberty function as a Verilog expression of the nets on the cell's pins."""
+    out = []
+    operand = False
+    for name, symbol in FUNCTION_TOKEN.findall(function.strip()):
+        if name:
+            if operand:
+                raise ValueError(f"implicit and in {function}")
+            out.append("1'b" + name if name in ("0", "1") else "(" + values[name] + ")")
+            operand = True
+        elif symbol:
+            if symbol not in OPERATORS or (symbol == "(" and operand):
+                raise ValueError(f"cannot translate {function}")
+            operand = symbol == ")"
+            out.append(OPERATORS[symbol])
+    return "".join(out)
+
+
+def read_instances(text, cells):
+    """The netlist's lines, with every standard cell instance as (cell, instance, pins)."""
+    lines = text.split("\n")
+    items = []
+    index = 0
+    while index < len(lines):
+        header = CELL_HEADER.match(lines[index])
+        if not header or header.group(1) not in cells:
+            items.append(lines[index])
+            index += 1
+            continue
+        pins = {}
+        index += 1
+        while not lines[index].strip().startswith(");"):
+            pin = CELL_PIN.match(lines[index])
+            if pin is None:
+                raise ValueError(f"cannot read {lines[index]}")
+            if pin.group(2).strip():
+                pins[pin.group(1)] = pin.group(2)
+            index += 1
+        index += 1
+        items.append((header.group(1), header.group(2), pins))
+    return items
+
+
+def flop_controls(cell, pins, constants):
+    """The asynchronous clear and preset of a flip-flop that are not tied off."""
+    controls = []
+    for kind in ("clear", "preset"):
+        function = cell["ff"][kind]
+        if not function:
+            continue
+        match = re.fullmatch(r"\s*(!?)\s*(\w+)\s*", function)
+        if not match:
+            raise ValueError(f"cannot translate {function}")
+        net = pins.get(match.group(2), "1'bx").strip()
+        low = match.group(1) == "!"
+        level = constants.get(net, net[-1] if net.startswith("1'") else None)
+        if level is None:
+            controls.append((kind, net, low))
+        elif level != ("1" if low else "0"):
+            raise ValueError(f"{kind} of a flip-flop is tied active")
+    return tuple(controls)
+
+
+def flop_blocks(groups):
+    """Declarations and always blocks of the flip-flops of one module."""
+    declarations, blocks = [], []
+    for (edge, clock, controls), group in groups.items():
+        name, width = group["name"], len(group["next"])
+        declarations.append(f"  reg [{width - 1}:0] {name};")
+        events = [f"{edge} {clock}"] + [f"{'negedge' if low else 'posedge'} {net}" for _, net, low in controls]
+        blocks.append(f"  always @({' or '.join(events)})")
+        prefix = "    "
+        # a clear and a preset at once leave the state at 0, as clear_preset_var1 gives
+        for kind, net, low in sorted(controls):
+            condition = f"!({net})" if low else f"({net})"
+            blocks.append(f"{prefix}if ({condition}) {name} <= {{{width}{{1'b{0 if kind == 'clear' else 1}}}}};")
+            prefix = "    else "
+        blocks.append(f"{prefix}begin")
+        blocks += [f"      {name}[{bit}] <= {value};" for bit, value in enumerate(group["next"])]
+        blocks.append("    end")
+    return declarations, blocks
+
+
+def simulation_netlist(text, cells):
+    """Replace each standard cell by an assignment of its Liberty function, and the flip-flops by registers.
+
+    The flip-flops of a module that share a clock, clear and preset are one vector in one always block,
+    because Verilator handles a few wide registers much faster than a hundred thousand small ones.
+    """
+    items = read_instances(text, cells)
+    constants = {}
+    for item in items:
+        if isinstance(item, tuple) and not cells[item[0]]["inputs"]:
+            for output, function in cells[item[0]]["outputs"].items():
+                if output in item[2] and function in ("0", "1"):
+                    constants[item[2][output].strip()] = function
+
+    out = []
+    groups = {}
+    first = None
+    for item in items:
+        if isinstance(item, str):
+            if item.startswith("endmodule"):
+                declarations, blocks = flop_blocks(groups)
+                out += blocks
+                if first is not None:
+                    out[first:first] = declarations
+                groups, first = {}, None
+            out.append(item)
+            continue
+        kind, instance, pins = item
+        cell = cells[kind]
+        if cell["latch"]:
+            raise ValueError(f"latch {instance} has no model")
+        if first is None:
+            first = len(out)
+        values = {name: pins.get(name, "1'bx") for name in cell["inputs"]}
+        if cell["ff"]:
+            clock = cell["ff"]["clocked_on"]
+            edge = "negedge" if clock.startswith("!") else "posedge"
+            key = (edge, pins[clock.lstrip("!").strip()], flop_controls(cell, pins, constants))
+            group = groups.setdefault(key, {"name": f"flop_group_{len(groups)}", "next": []})
+            values[cell["ff"]["state"]] = f"{group['name']}[{len(group['next'])}]"
+            group["next"].append(expression(cell["ff"]["next_state"], values))
+        for output, function in cell["outputs"].items():
+            if output in pins and function:
+                out.append(f"  assign {pins[output]} = {expression(function, values)};")
+    return "\n".join(out)
+
+
+def sim_netlist(unit, folder, netlists, out, cells):
+    """The unit's netlist and those of its parts with the cells as assignments, for Verilator."""
+    text = []
+    for netlist in netlists:
+        with open(netlist) as handle:
+            text.append(simulation_netlist(handle.read(), cells))
+    text = "\n".join(text)
 
     # the netlist takes the parameters that pnf_core passes, which were fixed at synthesis
     source = subprocess.run(["grep", "-rl", "--include=*.sv", rf"^module {unit}\b", os.path.join(ROOT, "rtl")],
@@ -371,22 +562,33 @@ def flat_netlist(unit, folder, part_folders, netlists, out):
     with open(source[0]) as handle:
         header = handle.read().split(f"module {unit}", 1)[1].split(") (", 1)[0]
     names = re.findall(r"^\s*parameter\s+(?:[\w:]+\s+)*(\w+)\s*=", header, re.M)
-    with open(out) as handle:
-        text = handle.read()
     start = text.index(f"module {unit}(")
     end = text.index(");", start) + 2
     text = text[:end] + "".join(f"\n  parameter {name} = 0;" for name in names) + text[end:]
     with open(out, "w") as handle:
-        handle.write(text)
-    return True
+        handle.write(text + "\n")
 
 
-def top_test(build_name, units, tests, args):
+def read_runs(path):
+    """Top-level runs as (name, build, tests, units), one a line: NAME BUILD TEST,TEST... UNIT..."""
+    runs = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split("#")[0].split()
+            if not words:
+                continue
+            if len(words) < 4 or words[1] not in BUILDS:
+                raise SystemExit(f"{path}:{number}: expected NAME BUILD TESTS UNIT...")
+            runs.append((words[0], words[1], words[2].split(","), words[3:]))
+    return runs
+
+
+def top_test(build_name, units, tests, args, name=None):
     """Build the chip with the named units as netlists at the build's own size and run the given tests."""
     filelist, unit_list = BUILDS[build_name]
     runner, checker_list = TOP_RUNS[build_name]
     sizes = dict(read_units(unit_list))
-    folder = os.path.join(args.build, "top" if build_name == "ring" else "top_" + build_name)
+    folder = os.path.join(args.build, name or ("top" if build_name == "ring" else "top_" + build_name))
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(ROOT, filelist)) as handle:
         rtl = [line.strip() for line in handle if line.strip()]
@@ -394,6 +596,8 @@ def top_test(build_name, units, tests, args):
         checkers = [line.strip() for line in handle if line.strip()]
     ram_folders = []
     netlists = []
+    covers = []
+    cells = None
     for unit in units:
         if unit not in sizes:
             print(f"top: {unit} is not a unit of the {build_name} build")
@@ -406,21 +610,31 @@ def top_test(build_name, units, tests, args):
         if result is None:
             return 1
         part_folders, unit_netlist_files = result
+        if cells is None:
+            lib_folder = os.path.join(unit_folder, "lib")
+            cells = liberty_cells(sorted(os.path.join(lib_folder, name) for name in os.listdir(lib_folder)
+                                         if name != "rams.lib"))
         out = os.path.join(folder, unit + ".v")
-        if not flat_netlist(unit, unit_folder, part_folders, unit_netlist_files, out):
-            print(f"top: netlist of {unit} could not be flattened, see {out}.log")
-            return 1
+        sim_netlist(unit, unit_folder, unit_netlist_files, out, cells)
         netlists.append(out)
         ram_folders += [unit_folder] + part_folders
-        replaced = {name + ".sv" for name in [unit] + [os.path.basename(part) for part in part_folders]}
-        rtl = [path for path in rtl if os.path.basename(path) not in replaced]
-        # a checker bound into the unit reads signals that the netlist no longer has
+        modules = [unit] + [os.path.basename(part) for part in part_folders]
+        rtl = [path for path in rtl if os.path.basename(path) not in {name + ".sv" for name in modules}]
+        # a checker bound into a netlist module reads signals that the netlist no longer has, and one
+        # bound into a module inside the unit binds nothing
         kept = []
         for path in checkers:
             with open(os.path.join(ROOT, path)) as handle:
-                if not re.search(rf"^bind\s+{unit}\s", handle.read(), re.M):
-                    kept.append(path)
+                text = handle.read()
+            if not any(re.search(rf"^bind\s+{name}\s", text, re.M) for name in modules):
+                kept.append(path)
         checkers = kept
+        for path in sorted(os.listdir(os.path.join(ROOT, "dv/tb"))):
+            if path.endswith("_cover.sv"):
+                with open(os.path.join(ROOT, "dv/tb", path)) as handle:
+                    text = handle.read()
+                if any(re.search(rf"^bind\s+{name}\s", text, re.M) for name in modules):
+                    covers.append(path[:-3])
     with open(os.path.join(folder, "rams.v"), "w") as handle:
         handle.write(ram_shims(ram_folders))
     with open(os.path.join(folder, "rtl.f"), "w") as handle:
@@ -428,7 +642,8 @@ def top_test(build_name, units, tests, args):
     with open(os.path.join(folder, "chk.f"), "w") as handle:
         handle.write("\n".join(os.path.join(ROOT, path) for path in checkers) + "\n")
     env = dict(os.environ, PNF_RTL_F=os.path.join(folder, "rtl.f"), PNF_CHK_F=os.path.join(folder, "chk.f"),
-               PNF_BUILD_JOBS=os.environ.get("PNF_BUILD_JOBS", "2"))
+               PNF_COVER_SKIP=" ".join(covers), PNF_BUILD_JOBS=os.environ.get("PNF_BUILD_JOBS", "2"),
+               PNF_OPT_FAST=os.environ.get("PNF_OPT_FAST", "-O0"))
     # the build stamp of the runner does not cover the netlists, so a change of theirs removes it
     digest = hashlib.sha256()
     for path in netlists + [os.path.join(folder, "rams.v")]:
@@ -442,7 +657,10 @@ def top_test(build_name, units, tests, args):
     with open(digest_path, "w") as handle:
         handle.write(digest.hexdigest())
     log_path = os.path.join(folder, "tests.log")
-    code, seconds, peak_gb = run(["bash", runner, os.path.join(folder, "run")] + tests, log_path, env)
+    while available_gb() < args.top_memory:
+        time.sleep(30)
+    code, seconds, peak_gb = run(["bash", runner, os.path.join(folder, "run")] + tests, log_path, env,
+                                 limit_gb=args.top_memory)
     with open(log_path) as handle:
         log = handle.read()
     print(log.strip())
@@ -463,10 +681,21 @@ def main():
     parser.add_argument("--tests", nargs="+", metavar="TEST",
                         help="top-level tests, smoke or stream_main_path by default")
     parser.add_argument("units", nargs="*", help="BUILD or BUILD:UNIT, every unit of both builds by default")
+    parser.add_argument("--runs", metavar="FILE", help="top-level runs, one a line: NAME BUILD TESTS UNIT...")
+    parser.add_argument("--top-memory", type=float, default=8.0,
+                        help="address space limit of each process of a top-level build and run in GB")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     if args.top:
         return top_test(args.top_build, args.top, args.tests or TOP_TESTS[args.top_build], args)
+    if args.runs:
+        failed = []
+        for name, build_name, tests, units in read_runs(args.runs):
+            print(f"top: run {name}", flush=True)
+            if top_test(build_name, units, tests, args, name) != 0:
+                failed.append(name)
+        print(f"top: {len(failed)} of the runs failed{': ' + ' '.join(failed) if failed else ''}")
+        return 1 if failed else 0
 
     selected = []
     for build_name, (_, unit_list) in BUILDS.items():
