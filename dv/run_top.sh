@@ -150,6 +150,8 @@ run_one() {
     coverage="$build/$label.$seed.dat"
     limit=$((watchdog / 200))
   fi
+  # a build with unit netlists runs slower, so PNF_TIME_SCALE multiplies the limit
+  limit=$((limit * ${PNF_TIME_SCALE:-1}))
   timeout "$limit" "$build/obj/tb_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+error+limit+1000 +verilator+coverage+file+"$coverage" +OUTDIR="$build" $extra > "$log" 2>&1

@@ -643,7 +643,7 @@ def top_test(build_name, units, tests, args, name=None):
         handle.write("\n".join(os.path.join(ROOT, path) for path in checkers) + "\n")
     env = dict(os.environ, PNF_RTL_F=os.path.join(folder, "rtl.f"), PNF_CHK_F=os.path.join(folder, "chk.f"),
                PNF_COVER_SKIP=" ".join(covers), PNF_BUILD_JOBS=os.environ.get("PNF_BUILD_JOBS", "2"),
-               PNF_OPT_FAST=os.environ.get("PNF_OPT_FAST", "-O0"))
+               PNF_OPT_FAST=os.environ.get("PNF_OPT_FAST", "-O0"), PNF_TIME_SCALE=os.environ.get("PNF_TIME_SCALE", "4"))
     # the build stamp of the runner does not cover the netlists, so a change of theirs removes it
     digest = hashlib.sha256()
     for path in netlists + [os.path.join(folder, "rams.v")]:
