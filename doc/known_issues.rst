@@ -16,8 +16,8 @@ has passed on the merged tree. No test or cover point is listed at present.
 Gate-level checks
 -----------------
 
-``make gls`` (outside CI) runs the checks below, described under gate-level
-checks in ``doc/units/synthesis.rst``.
+``make gls`` (outside CI) runs the checks below, which are described in the
+section "Gate-level checks" of "Synthesis and timing".
 
 .. list-table::
    :header-rows: 1
@@ -32,16 +32,24 @@ checks in ``doc/units/synthesis.rst``.
        limit, judging by 3.3 GB at 299,050 cells. The scheduler therefore
        runs at the stream build's size (four channels of four CEs) and the
        decoder pool with one decoder. Logic that exists only at the full
-       sizes is not checked.
+       sizes is not checked. The decoder pool has not been checked since
+       ``T_LIMIT`` was added to its stages.
    * - top-level tests with netlists
-     - Only ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and
-       ``pnf_axi_master`` have been netlists in a finished top-level run, in
-       the ring build, and their bound checkers were left out. Of the
-       top-level tests only ``smoke``, ``main_path``, ``reset``, ``random``,
-       ``status`` and ``abort`` have run on those netlists. A ring build with
-       the encoder pool as a netlist was stopped in Verilator's front end for
-       lack of time, and the decoder pool and the stream build have not been
-       run with netlists.
+     - In the ring build ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``,
+       ``pnf_fe``, ``pnf_axi_master`` and ``pnf_bch_enc_pool`` have been
+       netlists in passing top-level runs, and their bound checkers and
+       covers were left out. The encoder pool has passed ``smoke`` only, which
+       gives it no job, and ``main_path`` with it was stopped by the
+       runner's wall-clock limit without a verdict. ``pnf_cfg``, ``pnf_sched``,
+       ``pnf_chan``, ``pnf_dmover`` and ``pnf_bch_dec_pool`` of the ring build
+       and every unit of the stream build have not been netlists in a
+       finished top-level run, because the runs of ``syn/gls/top_runs.txt``
+       that take them were not reached. One ring build with the encoder pool
+       took 72 minutes with two compile jobs on the loaded machine, most of
+       it in the C++ compiler, and one build ran at a time. The scheduler and
+       the decoder of the ring build have not been synthesized at full size
+       for the chip. The decoder pool has no ``T_LIMIT`` of its own, so it
+       has no smaller build for the chip without a change of its RTL.
 
 Features not built
 ------------------

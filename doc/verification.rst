@@ -229,9 +229,10 @@ Gate-level checks
 
 ``make gls`` (outside CI) simulates the synthesized netlist of every unit in
 Icarus from X through reset and checks that its control outputs are known
-from the first clock after reset, and runs ``smoke`` with some units as
-netlists. The stimulus, the lists of control outputs and the results are
-given under gate-level checks in ``doc/units/synthesis.rst``.
+from the first clock after reset, and runs top-level tests of both builds
+with units as netlists. The stimulus, the lists of control outputs, the runs
+and the results are given in the section "Gate-level checks" of "Synthesis
+and timing".
 
 Planted test bugs
 -----------------

@@ -534,12 +534,15 @@ Gate-level checks
 stream build, simulates each netlist in Icarus Verilog from unknown state
 through reset, and then runs top-level tests with some units replaced by
 their netlists. It is driven by ``scripts/gls.py``. ``GLS_ARGS=--reuse``
-keeps the netlists of an earlier run. ``GLS_TOP_BUILD`` selects the chip
-(``ring`` by default, or ``stream``), ``GLS_TOP_UNITS`` names the units taken
-as netlists (``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and
-``pnf_axi_master`` by default) and ``GLS_TESTS`` the tests (``smoke`` in the
-ring build and ``stream_main_path`` in the stream build by default).
-Netlists and logs are written to ``build/gls``.
+keeps the netlists of an earlier run. The top-level runs are listed in
+``syn/gls/top_runs.txt`` (or the file named by ``GLS_TOP_RUNS``), one a line
+with its name, build, tests and the units taken as netlists, and run one
+after another. With ``GLS_TOP_UNITS`` set, a single run takes those units of
+the ``GLS_TOP_BUILD`` build (``ring`` by default, or ``stream``) as netlists
+into the tests of ``GLS_TESTS`` (``smoke`` in the ring build and
+``stream_main_path`` in the stream build by default). Netlists and logs are
+written to ``build/gls``, and each run of the list builds in a folder of its
+own name there.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -791,37 +794,93 @@ same 5,222 cells.
 Top-level tests with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Verilator cannot read the cell models, whose flip-flops are user-defined
-primitives. Each unit netlist is therefore mapped back to Yosys gates from
-the functions of the Liberty files (``read_liberty -ignore_miss_func``,
-``flatten``), given the parameter names that ``pnf_core`` passes, and put in
+Verilator cannot read the platform's cell models, whose flip-flops are
+user-defined primitives. For the chip, ``scripts/gls.py`` therefore writes a
+simulation model of each unit netlist into the run's folder, from the same
+RVT Liberty files of the slow corner that synthesis used. Every standard cell
+becomes one continuous assignment per output, the Liberty function of that
+output with the nets on the cell's pins in place of the pin names. The
+flip-flops of a module that share a clock and the same asynchronous clear and
+preset are kept as one register vector in one always block, which follows the
+cell's ``ff`` group (next state, clear, preset, and a clear that wins over a
+preset). A clear or preset tied off by a tie cell is left out. A latch has
+no model and stops the run. RAM
+macros keep the behavioural model of their wrapper. Nothing of the model is
+committed.
+
+Each cell output is thus one statement, and the encoder pool's 9,775
+flip-flops are three always blocks. The runs of ``ring_host`` below used an
+earlier model, in which Yosys read the Liberty files and flattened every cell
+into generic gates. That model gave each cell its function as a sum of
+products of inverters and two-input gates, and each cell pin a wire of its
+own, about seven assignments and seven wires per cell (35,500 of each for the
+5,222 cells of ``pnf_rrm``), and one always block per flip-flop. With it, a
+ring build with the encoder pool was stopped after 35 minutes in Verilator's
+front end at 4.0 GB.
+
+The netlist is given the parameter names that ``pnf_core`` passes and put in
 place of the unit's RTL in the build's file list. A part synthesized on its
-own (``pnf_bch_dec`` in a decoder pool) stays a module of its own, so
-Verilator compiles one decoder for all of the pool's instances. The netlist
-has the build's own size, so a unit that the reset check runs smaller (the
-decoder pool) is synthesized again at full size for the chip. The unit's
-bound checker is left out, because it reads internal signals that the
-netlist no longer has. ``dv/run_top.sh`` and ``dv/run_stream.sh`` take the
-file lists from ``PNF_RTL_F`` and ``PNF_CHK_F``. Flip-flops and RAM words
-start from random values (``+verilator+rand+reset+2``), as in every
-top-level test.
+own (``pnf_bch_dec`` in a decoder pool, the parts of ``pnf_sched``) stays a
+module of its own, so Verilator compiles one decoder for all of the pool's
+instances. The netlist has the build's own size, so a unit that the reset check runs smaller
+(the scheduler of the ring build, the decoder pool) is synthesized again at
+full size for the chip. Every checker and cover module bound into the unit
+or one of its parts is left out, because it reads internal signals that the
+netlist no longer has, and a checker bound into a module inside the unit
+(``pnf_seq`` inside ``pnf_chan``, for example) binds nothing. ``dv/run_top.sh``
+and ``dv/run_stream.sh`` take the file lists from ``PNF_RTL_F`` and
+``PNF_CHK_F``, the covers to leave out from ``PNF_COVER_SKIP`` and the C++
+optimization from ``PNF_OPT_FAST``, which ``scripts/gls.py`` sets to ``-O0``
+because most of the build time goes to the C++ compiler. Flip-flops and RAM
+words start from random values (``+verilator+rand+reset+2``), as in every
+top-level test. Each process of a build and run is limited to 8 GB of
+address space (``--top-memory``), and a run waits until the machine has that
+much memory available.
 
-====================  ==================================================
-item                  value
-====================  ==================================================
-units as netlists     ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``,
-                      ``pnf_fe``, ``pnf_axi_master``
-units as RTL          every other unit
-result                pass, 7,142 clocks and 831 checks, the figures of
-                      an RTL build
-Verilator build       59 minutes on a loaded machine
-                      (``PNF_BUILD_JOBS=2``)
-simulation            29 s
-====================  ==================================================
+Runs
+^^^^
 
-A first run with ``pnf_ring_if`` and ``pnf_rrm`` alone as netlists also
-passed. The same build then ran five tests of the default suite by hand,
-with the seeds and watchdogs of ``dv/run_top.sh``, and each passed:
+The table gives every top-level run with netlists that has finished. The
+units not named are RTL, with their checkers. The clock and the tests'
+watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - build
+     - units as netlists
+     - cells
+     - test
+     - result
+     - clocks
+     - checks
+   * - ``ring_host``
+     - ring
+     - ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe``,
+       ``pnf_axi_master``
+     - 94,743
+     - ``smoke``, ``main_path``, ``reset``, ``random``, ``status``,
+       ``abort``
+     - pass
+     - below
+     - below
+   * - ``ring_enc``
+     - ring
+     - ``pnf_bch_enc_pool``
+     - 125,573
+     - ``smoke``
+     - pass
+     - 9,190
+     - 1,087
+
+The ``ring_host`` runs used the earlier model, with the C++ compiled at
+``-O1``, and the netlist of ``pnf_rrm`` from before
+its ready change. Its ``smoke`` run passed with 7,142 clocks and 831 checks,
+the figures of an RTL build, after a Verilator build of 59 minutes on a
+loaded machine. A first run with ``pnf_ring_if`` and ``pnf_rrm`` alone as
+netlists also passed. The other five tests of that run were started by hand
+on the same build, with the seeds and watchdogs of ``dv/run_top.sh``:
 
 =============  ====  =======  =========  =========  ======  ========
 test           seed  clocks   submitted  completed  checks  time (s)
@@ -834,14 +893,39 @@ test           seed  clocks   submitted  completed  checks  time (s)
 =============  ====  =======  =========  =========  ======  ========
 
 The ``reset`` test resets the block under traffic, so not every submitted
-command completes. These runs used the netlist of ``pnf_rrm`` from before
-its ready change.
+command completes.
 
-The encoder pool was then taken as the only netlist of a ring build, at full
-size with two encoders (125,573 cells). Its Verilator build was stopped after
-35 minutes in Verilator's front end at 4.0 GB, before any C++ had been
-written, to leave the loaded machine to the layouts, so no test ran on it.
-The decoder pool and the stream build have not been run with netlists.
+The ``ring_enc`` build was made with ``scripts/gls.py --reuse --top
+pnf_bch_enc_pool``, the top-level step of ``make gls
+GLS_TOP_UNITS=pnf_bch_enc_pool``, on a machine with a load average near 28
+on its eight cores. It took 72 minutes. Verilator took 21 minutes (304 s of
+CPU time, 2.1 GB) and wrote 235 MB of C++ in 445 files, whose compilation at
+``-O0`` with two jobs took the other 49 minutes. ``smoke`` then ran in 121 s
+(89 s of CPU time). Note that ``smoke`` submits one read ID and no program,
+so the encoder pool sees reset and idle inputs only.
+
+``main_path``, which programs four pages on every channel at t = 72 and reads
+them back, was then run on the same build and stopped by the runner's
+wall-clock limit of 1,000 s after 9 minutes of CPU time, so it gave no
+verdict. At the rate of ``smoke`` (about 10 ms of CPU time per clock) its
+100,000 clocks need about 16 minutes of CPU time. The runner's limit is
+therefore multiplied by ``PNF_TIME_SCALE``, which ``scripts/gls.py`` sets
+to 4, and ``main_path`` has not run to its end with a netlist of the
+encoder pool.
+
+The other runs of ``syn/gls/top_runs.txt`` have not finished, so
+``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` and
+``pnf_bch_dec_pool`` of the ring build and every unit of the stream build
+have not yet been netlists in a finished top-level run. The
+``stream_host`` run was started and did not finish.
+The scheduler and the decoder pool of the ring build are listed at full size
+(about 420,000 cells, and one module of 312,343 cells for the four
+decoders), and neither has been synthesized for the chip. The ring
+testbench has the ring geometry built in, so a chip test of a smaller
+scheduler is the stream build's run (``stream_sched``, four channels of four
+CEs). The decoder pool has no ``T_LIMIT`` of its own, so it cannot be built
+for the chip at a lower t without a change of its RTL. ``stream_main_path``
+uses every t level, so it needs the full-strength decoder in any case.
 
 Layout
 ------
@@ -1084,5 +1168,6 @@ The following was not run:
   pool after ``T_LIMIT`` was added to its stages;
 * the top-level tests other than ``smoke``, ``main_path``, ``reset``,
   ``random``, ``status`` and ``abort`` on netlists, any of them with
-  ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` or the BCH pools
-  as netlists, and any test of the stream build with netlists.
+  ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` or the decoder
+  pool as netlists, the encoder pool as a netlist in any test but
+  ``smoke``, and any test of the stream build with netlists.

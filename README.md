@@ -64,7 +64,7 @@ ports.
 | `make coverage-report` | the same report on the coverage files of the last run (`make test COVERAGE=1`) |
 | `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the whole scheduler at one channel, the configuration epochs) and fails on any task that does not end PASS |
 | `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one), whole under 40,000 cells, at reduced sizes (`pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_sched`, and `pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
-| `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then runs `GLS_TESTS` (`smoke` by default) of the `GLS_TOP_BUILD` chip with the units of `GLS_TOP_UNITS` as netlists, outside CI |
+| `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then makes the top-level runs of `syn/gls/top_runs.txt` with units as netlists (or one run of the `GLS_TOP_UNITS` of the `GLS_TOP_BUILD` chip with `GLS_TESTS`), outside CI |
 | `make planted` | applies each deliberate test bug of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
 
@@ -190,6 +190,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | layout at 320 MHz, slow and fast corners, `pnf_sched_lun`, `pnf_sched_event` and `pnf_rrm` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +770, +758 and +768 ps (slow), hold +3.2, +6.9 and +9.2 ps (slow), removal of `rst_n` +18.0 ps in `pnf_rrm` (slow); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
+| `smoke` with `pnf_bch_enc_pool` as a netlist | pass | pass | `make gls GLS_TOP_UNITS=pnf_bch_enc_pool` |
 | scheduler pick order | no tag passes a waiting entry twice | 49,393 states, no error | `make model` (`pipe_fair` run) |
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed, none waived | `make mutants` |
