@@ -822,17 +822,21 @@ The netlist is given the parameter names that ``pnf_core`` passes and put in
 place of the unit's RTL in the build's file list. A part synthesized on its
 own (``pnf_bch_dec`` in a decoder pool, the parts of ``pnf_sched``) stays a
 module of its own, so Verilator compiles one decoder for all of the pool's
-instances. The netlist has the build's own size, so a unit that the reset check runs smaller
-(the scheduler of the ring build, the decoder pool) is synthesized again at
-full size for the chip. Every checker and cover module bound into the unit
-or one of its parts is left out, because it reads internal signals that the
-netlist no longer has, and a checker bound into a module inside the unit
-(``pnf_seq`` inside ``pnf_chan``, for example) binds nothing. ``dv/run_top.sh``
-and ``dv/run_stream.sh`` take the file lists from ``PNF_RTL_F`` and
-``PNF_CHK_F``, the covers to leave out from ``PNF_COVER_SKIP`` and the C++
-optimization from ``PNF_OPT_FAST``, which ``scripts/gls.py`` sets to ``-O0``
-because most of the build time goes to the C++ compiler. Flip-flops and RAM
-words start from random values (``+verilator+rand+reset+2``), as in every
+instances. The netlist has the build's own size, so a unit that the reset
+check runs smaller (the scheduler of the ring build, the decoder pool) is
+synthesized again at full size for the chip. Every checker and cover module
+bound into the unit or one of its parts is left out, because it reads
+internal signals that the netlist no longer has, and a checker bound into a
+module inside the unit (``pnf_seq`` inside ``pnf_chan``, for example) binds
+nothing.
+
+``dv/run_top.sh`` and ``dv/run_stream.sh`` take the file lists from
+``PNF_RTL_F`` and ``PNF_CHK_F`` and the C++ optimization from
+``PNF_OPT_FAST``, which ``scripts/gls.py`` sets to ``-O0`` because most of
+the build time goes to the C++ compiler. ``dv/run_top.sh`` also leaves out
+the covers named in ``PNF_COVER_SKIP`` and multiplies the wall-clock limit of
+each test by ``PNF_TIME_SCALE`` (4 from ``scripts/gls.py``). Flip-flops and
+RAM words start from random values (``+verilator+rand+reset+2``), as in every
 top-level test. Each process of a build and run is limited to 8 GB of
 address space (``--top-memory``), and a run waits until the machine has that
 much memory available.
