@@ -40,11 +40,13 @@ section "Gate-level checks" of "Synthesis and timing".
        netlists in passing top-level runs, and their bound checkers and
        covers were left out. The encoder pool has passed ``smoke`` only, which
        gives it no job, and ``main_path`` with it was stopped by the
-       runner's wall-clock limit without a verdict. ``pnf_cfg``, ``pnf_sched``,
+       runner's wall-clock limit without a verdict. The stream build with
+       ``pnf_stream_if``, ``pnf_fe``, ``pnf_rrm`` and ``pnf_cmpl`` as netlists
+       was built, and its ``stream_main_path`` was stopped unfinished. ``pnf_cfg``, ``pnf_sched``,
        ``pnf_chan``, ``pnf_dmover`` and ``pnf_bch_dec_pool`` of the ring build
        and every unit of the stream build have not been netlists in a
        finished top-level run, because the runs of ``syn/gls/top_runs.txt``
-       that take them were not reached. One ring build with the encoder pool
+       that take them were not reached or not finished. One ring build with the encoder pool
        took 72 minutes with two compile jobs on the loaded machine, most of
        it in the C++ compiler, and one build ran at a time. The scheduler and
        the decoder of the ring build have not been synthesized at full size

@@ -85,7 +85,8 @@ fi
 
 run_one() {
   local name=$1 seed=$2 watchdog=$3
-  timeout 1800 "$build/obj/tb_stream_top" +TEST="$name" +WATCHDOG="$watchdog" \
+  # a build with unit netlists runs slower, so PNF_TIME_SCALE multiplies the limit
+  timeout $((1800 * ${PNF_TIME_SCALE:-1})) "$build/obj/tb_stream_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+error+limit+1000 +verilator+coverage+file+"$build/$name.dat" > "$build/$name.log" 2>&1
   if grep -q "^TEST $name PASS" "$build/$name.log" && ! grep -q "%Error" "$build/$name.log"; then

@@ -833,9 +833,9 @@ nothing.
 ``dv/run_top.sh`` and ``dv/run_stream.sh`` take the file lists from
 ``PNF_RTL_F`` and ``PNF_CHK_F`` and the C++ optimization from
 ``PNF_OPT_FAST``, which ``scripts/gls.py`` sets to ``-O0`` because most of
-the build time goes to the C++ compiler. ``dv/run_top.sh`` also leaves out
-the covers named in ``PNF_COVER_SKIP`` and multiplies the wall-clock limit of
-each test by ``PNF_TIME_SCALE`` (4 from ``scripts/gls.py``). Flip-flops and
+the build time goes to the C++ compiler. Both multiply the wall-clock limit of
+each test by ``PNF_TIME_SCALE`` (4 from ``scripts/gls.py``), and
+``dv/run_top.sh`` also leaves out the covers named in ``PNF_COVER_SKIP``. Flip-flops and
 RAM words start from random values (``+verilator+rand+reset+2``), as in every
 top-level test. Each process of a build and run is limited to 8 GB of
 address space (``--top-memory``), and a run waits until the machine has that
@@ -911,19 +911,26 @@ so the encoder pool sees reset and idle inputs only.
 ``main_path``, which programs four pages on every channel at t = 72 and reads
 them back, was then run on the same build and stopped by the runner's
 wall-clock limit of 1,000 s after 9 minutes of CPU time, so it gave no
-verdict. At the rate of ``smoke`` (about 10 ms of CPU time per clock) its
-100,000 clocks need about 16 minutes of CPU time. The runner's limit is
-therefore multiplied by ``PNF_TIME_SCALE``, which ``scripts/gls.py`` sets
-to 4, and ``main_path`` has not run to its end with a netlist of the
+verdict. The runner's limit is now multiplied by ``PNF_TIME_SCALE``, which
+``scripts/gls.py`` sets to 4, and ``main_path`` has not run to its end with a netlist of the
 encoder pool.
 
 The other runs of ``syn/gls/top_runs.txt`` have not finished, so
 ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` and
 ``pnf_bch_dec_pool`` of the ring build and every unit of the stream build
-have not yet been netlists in a finished top-level run. The
-``stream_host`` run was started and did not finish.
-The scheduler and the decoder pool of the ring build are listed at full size
-(about 420,000 cells, and one module of 312,343 cells for the four
+have not yet been netlists in a finished top-level run.
+
+The ``stream_host`` build (``pnf_stream_if``, ``pnf_fe``, ``pnf_rrm`` and
+``pnf_cmpl``, 70,296 cells) took 23 minutes. Verilator took 7 minutes
+(159 s of CPU time, 1.0 GB) and wrote 113 MB of C++ in 177 files, whose
+compilation took 16 minutes. Its ``stream_main_path`` ran for 18 minutes
+(10.5 minutes of CPU time) and was stopped before it ended, so the run has
+no result. A second ``main_path`` on the ``ring_enc`` build, without the
+runner's limit, was stopped in the same way after 27 minutes (13 minutes of
+CPU time).
+
+The scheduler and the decoder pool of the ring build are listed at full
+size (about 420,000 cells, and one module of 312,343 cells for the four
 decoders), and neither has been synthesized for the chip. The ring
 testbench has the ring geometry built in, so a chip test of a smaller
 scheduler is the stream build's run (``stream_sched``, four channels of four
