@@ -9,13 +9,16 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the merged tree. No test or cover point is listed at present.
+has passed on the merged tree. Only ``suspend_retry_mate`` is listed at
+present. Its one run on the scheduler before the retry loop's hold followed
+the scope of its entries was stopped by the runner's wall-clock limit before
+it printed a result.
 
 Gate-level checks
 -----------------
 
-``make gls`` (outside CI) runs the checks below, described under gate-level
-checks in ``doc/units/synthesis.rst``.
+``make gls`` (outside CI) runs the checks below, which are described in the
+section "Gate-level checks" of "Synthesis and timing".
 
 .. list-table::
    :header-rows: 1
@@ -30,16 +33,26 @@ checks in ``doc/units/synthesis.rst``.
        limit, judging by 3.3 GB at 299,050 cells. The scheduler therefore
        runs at the stream build's size (four channels of four CEs) and the
        decoder pool with one decoder. Logic that exists only at the full
-       sizes is not checked.
+       sizes is not checked. The decoder pool has not been checked since
+       ``T_LIMIT`` was added to its stages.
    * - top-level tests with netlists
-     - Only ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe`` and
-       ``pnf_axi_master`` have been netlists in a finished top-level run, in
-       the ring build, and their bound checkers were left out. Of the
-       top-level tests only ``smoke``, ``main_path``, ``reset``, ``random``,
-       ``status`` and ``abort`` have run on those netlists. A ring build with
-       the encoder pool as a netlist was stopped in Verilator's front end for
-       lack of time, and the decoder pool and the stream build have not been
-       run with netlists.
+     - In the ring build ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``,
+       ``pnf_fe``, ``pnf_axi_master`` and ``pnf_bch_enc_pool`` have been
+       netlists in passing top-level runs, and their bound checkers and
+       covers were left out. The encoder pool has passed ``smoke`` only, which
+       gives it no job, and ``main_path`` with it was stopped by the
+       runner's wall-clock limit without a verdict. The stream build with
+       ``pnf_stream_if``, ``pnf_fe``, ``pnf_rrm`` and ``pnf_cmpl`` as netlists
+       was built, and its ``stream_main_path`` was stopped unfinished. ``pnf_cfg``, ``pnf_sched``,
+       ``pnf_chan``, ``pnf_dmover`` and ``pnf_bch_dec_pool`` of the ring build
+       and every unit of the stream build have not been netlists in a
+       finished top-level run, because the runs of ``syn/gls/top_runs.txt``
+       that take them were not reached or not finished. One ring build with the encoder pool
+       took 72 minutes with two compile jobs on the loaded machine, most of
+       it in the C++ compiler, and one build ran at a time. The scheduler and
+       the decoder of the ring build have not been synthesized at full size
+       for the chip. The decoder pool has no ``T_LIMIT`` of its own, so it
+       has no smaller build for the chip without a change of its RTL.
 
 Features not built
 ------------------
@@ -50,18 +63,31 @@ Features not built
 
    * - item
      - reason
-   * - formal proof of dispatch and progress
-     - ``make formal`` proves on the whole scheduler, at one channel with
-       four tags, that a command goes to the sequencer once and only after
-       its commit, with no bound. That a tag retires once and within five
-       clocks of its end, and the pick bound, are proved to a depth of 20
-       clocks only. abc pdr ran for 15 minutes on the pick bound (frame 19)
-       and for 7 minutes on the retire bound (frame 14) without a result, on
-       the scheduler before the owed restore became a record of its own.
-       The proof's environment sends no suspension, pair, retry step, die
-       reset or timeout, so those paths are checked in simulation only, by
-       ``pnf_sched_progress_chk``. That an eligible head is picked at all is
-       not proved.
+   * - formal proof of the scheduler's progress
+     - ``make formal`` proves on the whole scheduler, at one channel of one
+       CE with four tags, that a command goes to the sequencer once and only
+       after its commit, that a tag retires once and within five clocks of
+       its end, and the pick bound, all with no bound, but in an environment
+       that sends no suspension, pair, retry step, die reset or timeout. The
+       widened environment adds suspension, pairs, busy timeouts, die resets
+       and failed LUNs, still without retry steps, and is checked to a depth
+       of 20 clocks only, for the dispatch properties and for retiring once.
+       The retire bound and the pick properties are not checked there, and
+       retry steps and restores are checked in simulation only, by
+       ``pnf_sched_progress_chk``. That an eligible head is picked at all
+       (a commit on its LUN within 42 quiet clocks) is not proved. k-induction
+       at k = 8 finds a counterexample to induction that starts from a wait
+       count that no run reaches, since a quiet wait can last longer than the
+       induction depth, and abc pdr ran for 23 minutes on a loaded machine
+       without a result. ``make formal-long`` runs it outside CI as a bounded check by abc
+       bmc3 to a depth of 48 clocks. A run reached 46 clocks without a
+       counterexample and was still on the next clock after 20 minutes. An
+       entry can first be eligible at clock 3, so only waits that begin in
+       the first few clocks are checked to the full bound. A whole
+       ``make formal`` run on this version, at a load average near 35, had
+       ``sched_whole dispatch`` stopped by its 30-minute limit, so the target
+       has not passed as a whole on this version and its time on an idle
+       machine has not been measured.
    * - layout (``make pnr``)
      - Partly run. ``make pnr`` lists 19 units (``syn/pnr/units.txt``), of
        which only those in the layout results of "Synthesis and timing"
@@ -116,11 +142,6 @@ Weaknesses
        reach a busy LUN, so its epoch can differ from that of the operation
        on the LUN. Idle cycles (the profile's gaps)
        are not checked for their epoch either.
-   * - commit cost on programs
-     - ``commit_cost_programs`` (``make test-long``) measured no loss (0.00%)
-       on the tree with the 64-word sequence table and the single-entry
-       completion writer. It has not been run since the 128-word table and
-       the completion bursts.
    * - retry length in the reference model
      - The reference model keeps one retry length per channel, not per epoch.
        ``commit_tables`` therefore sets the expected status and retry steps of
@@ -144,16 +165,6 @@ Weaknesses
        the suspend's turn in the channel's op register. Looking into the
        input stage from the commit was left out because the commit is the
        scheduler's failing timing path.
-   * - read to an erasing LUN while its CE mate recovers
-     - The recovery grant keeps both LUNs of a CE quiet for the whole retry
-       loop, whatever the scope of the retry entries, and the loop starts
-       only when the CE mate's running erase or program has ended. A read
-       that arrives at the erasing mate in that time is not served by a
-       suspension. It waits for the rest of the erase, then for the loop and
-       its restore, far past the 600 clocks of a suspension. The suspension
-       rules of the specification do not list this case, and no test measures
-       it. The wait ends with the erase and the loop, so nothing hangs, and
-       the read's data is not affected.
    * - tag of an owed restore
      - The read retires at its final record while its restore may still be
        owed or running with the read's tag, so intake can give the tag to a
@@ -164,9 +175,17 @@ Weaknesses
        ``EP_RETRY_RESTORE`` aside.
    * - read chained behind a read of the same suspension
      - A read that becomes a chain head only when the read before it on the
-       same block is final may lose the race against the resume, which is
-       dispatched when no read can be picked. The top-level tests queue reads
-       to different blocks, so this order is not checked there.
+       same block is final loses the race against the resume, which is
+       dispatched when no read can be picked. ``suspend_chain`` (``top``
+       suite, seed 20) passed with every such read in the next suspension,
+       so a chain of reads to one block gets one read per suspension
+       whatever ``READS_PER_SUSPEND`` allows, and once the suspend limit is
+       reached the rest of the chain waits for the end of the operation
+       (four reads of one block, limit 3 and two reads per suspension, gave
+       suspensions 1, 2, 3 and then the end of the erase). The
+       specification allows this, because it resumes the operation when no
+       read may go. A chained read joined the running suspension only when a
+       read of another block kept it open.
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.

@@ -229,9 +229,10 @@ Gate-level checks
 
 ``make gls`` (outside CI) simulates the synthesized netlist of every unit in
 Icarus from X through reset and checks that its control outputs are known
-from the first clock after reset, and runs ``smoke`` with some units as
-netlists. The stimulus, the lists of control outputs and the results are
-given in the synthesis and timing document, section Gate-level checks.
+from the first clock after reset, and runs top-level tests of both builds
+with units as netlists. The stimulus, the lists of control outputs, the runs
+and the results are given in the section "Gate-level checks" of "Synthesis
+and timing".
 
 Planted test bugs
 -----------------
@@ -259,6 +260,115 @@ row                   test             bug, and the check that must fail
 ``commit_stall``      ``commit_cost``  host writes stall for 2,000 clocks after
                                        each commit; the 1% loss check
 ====================  ===============  ===========================================
+
+Planted RTL faults
+~~~~~~~~~~~~~~~~~~
+
+The second group of ``dv/planted.csv`` holds one deliberate fault of the RTL
+for each feature of the feature list. Each changes one line, so that the
+feature breaks where a host would see it, and is applied to a copy like a test
+bug. ``scripts/planted.py ID...`` runs chosen rows. Every row builds a whole
+chip, so the rows are run one at a time. A run with an assertion error counts
+as a failing test, as in ``dv/run_top.sh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 40 28
+
+   * - row
+     - test
+     - fault
+     - result
+   * - ``suspend_limit``
+     - ``suspend``
+     - a LUN takes one suspension more than its suspend limit
+     - caught, ``ch 3 suspend limit 2: read 2 (row 100a02) ran in suspension 3, expected 0``
+   * - ``read_bypass``
+     - ``main_path``
+     - every command of a LUN is chained behind the one before it, whatever its block
+     - failed on the assertion ``a_head_oldest``, see below
+   * - ``block_hazard``
+     - ``review``
+     - every command enters the table as a head, so commands to one block are not ordered
+     - failed on the assertion ``a_head_oldest``, see below
+   * - ``epoch_per_channel``
+     - ``commit``
+     - every channel's scheduler takes the epoch of channel 0
+     - not run
+   * - ``retry_table_end``
+     - ``recovery``
+     - a read retries once past the end of its retry table
+     - not run
+   * - ``plane_pairs``
+     - ``pairs``
+     - no entry is offered as the plane 0 half of a pair
+     - not run
+   * - ``program_suspend``
+     - ``suspend``
+     - a running program is never suspended for a read
+     - not run
+   * - ``offline_sweep``
+     - ``abort``
+     - ``OFFLINE`` no longer marks the channel's queued commands
+     - not run
+   * - ``die_reset_status``
+     - ``die_reset``
+     - an operation stopped by a die reset completes SUCCESS
+     - not run
+   * - ``sequence_table_bank``
+     - ``commit_tables``
+     - the sequencer fetches from bank 0 in every epoch
+     - not run
+   * - ``scrambler_seed``
+     - ``main_path``
+     - the slot seed leaves out the row constant
+     - not run
+   * - ``encoder_level``
+     - ``ecc_levels``
+     - the encoder runs every page at t = 72
+     - not run
+   * - ``uncorrectable_report``
+     - ``recovery``
+     - a read with failed slots completes SUCCESS
+     - not run
+   * - ``busy_timeout_status``
+     - ``status``
+     - an operation that timed out completes SUCCESS
+     - not run
+   * - ``error_count``
+     - ``status``
+     - program failures are left out of ``ERR_COUNT``
+     - not run
+   * - ``irq_coalescing``
+     - ``smoke``
+     - ``THRESHOLD`` is taken as 1
+     - not run
+   * - ``cq_burst_length``
+     - ``throughput_latency``
+     - a completion burst that starts in the upper half of a beat is one beat short
+     - not run
+   * - ``sg_entries``
+     - ``main_path``
+     - the data mover stays on the first scatter-gather entry
+     - not run
+   * - ``tag_return``
+     - ``random``
+     - a returned tag is written to the free list as the slot's own index
+     - not run
+
+The ``read_bypass`` and ``block_hazard`` runs failed on the bound assertion
+``a_head_oldest`` of ``pnf_sched_order_chk`` (chain head differs from the
+oldest entry of its block), which reached the error limit and stopped the
+simulation before the test's own check (the bypass check of ``main_path`` and
+the data comparison of ``review``). Each row then named only the test's check,
+so ``scripts/planted.py`` reported both as missed. The rows now name the
+assertion as well, and the logs of those runs match it, but neither row has
+been run again. The bypass check of ``main_path`` and the coalescing checks of
+``smoke`` were added for the ``read_bypass`` and ``irq_coalescing`` rows, and
+both tests pass without the faults.
+
+The stream build has no row, because ``scripts/planted.py`` builds and runs the
+ring chip only.
 
 Tests
 -----
@@ -303,14 +413,16 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        channels 0 and 7 against the reset profile, entry table and sequence
        table, SLVERR on unmapped, read-only, active-view, out-of-range and
        locked registers, one READ_ID with its ID bytes, the interrupt status
-       and ``irq``.
+       and ``irq``, and interrupt coalescing by count (``THRESHOLD`` 3) and by
+       ``IRQ_TIMER``.
      - register map, reset, rings
    * - ``main_path``
      - 2
      - On all eight channels at t = 72: erase, program four pages (direct
        and SG buffers, scrambling off and on), array contents, read back
        through the other buffer kind, READ_ID, READ_STATUS (C0h), erase and
-       array check.
+       array check. On channel 1 a read must complete before a program to
+       another block of its LUN that was queued ahead of it.
      - main path, scrambler, page layout
    * - ``random``
      - 3 (8, 9, 11 and 12 in ``make test-long``)
@@ -743,6 +855,45 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        At least half the commits of a channel must land before the
        command's first bus cycle.
      - CR-4, CR-5
+   * - ``suspend_retry_mate``
+     - 19
+     - On every channel LUN 1 of CE 1 runs a retry loop with LUN-scope D5h
+       entries (feature 89h at pc 80, six steps, 2,500-clock feature busy
+       time) while LUN 0 erases for 90,000 clocks, with the suspend programs
+       of ``suspend`` in both banks and a suspend limit of 3 with one read
+       per suspension on LUN 0. A read of LUN 0 is rung at a different point
+       of the loop on each channel: after the first or third feature write
+       (channels 0 and 1), at data beat 3,400, 4,000, 4,300 or 4,500 of the
+       first read's 4,608 (channels 2 to 5, so that the loop starts while the
+       suspend is under way), and after the sixth step's or the restore's
+       feature write (channels 6 and 7). Each read must suspend the erase,
+       send its 00h less than 600 clocks after the suspend busy end, and
+       keep the fast path's bus hold. The loop must recover at step 6 with
+       entries 1 to 6 and then entry 0, each a D5h to LUN 1 in the read's
+       epoch. The test prints the worst figure on a ``SUSPEND_LATENCY``
+       line.
+     - suspend latency with the CE mate in a LUN-scope retry loop
+   * - ``suspend_chain``
+     - 20
+     - Reads queued under one doorbell while LUN 0 of CE 2 erases or
+       programs (60,000 clocks), several of them to one block, so that each
+       read of the block waits in its chain for the one before it. Channels
+       0 to 5 vary the suspend limit (2 to 4), the reads per suspension (1
+       to 4) and the mix of blocks and pages, with a program suspended on
+       channel 3 and four reads of one page on channel 4. The reads of one
+       block must reach the LUN in arrival order. The first read falls in
+       suspension 1, each later one in the suspension of the read before it
+       or the next one, no suspension takes more than
+       ``READS_PER_SUSPEND`` reads, and a read may wait for the end of the
+       operation only after every suspension allowed has been used. Every
+       read inside a suspension must send its 00h before the operation
+       ends, the operation must end once with one resume per suspension,
+       and every read is compared with the reference model. The test prints
+       the suspension of each read in the order the LUN took them. Its first
+       run passed in 152,528 clocks, and only channel 1, where a read of
+       another block kept the suspension open, placed two reads of one
+       block in the same suspension.
+     - reads chained behind a read of the same suspension
 
 Cover points
 ------------
@@ -810,6 +961,9 @@ offline while picks commit                ``closure_picks``
 suspend beside the CE mate's restore      ``closure_epochs``
 commit between a doorbell and the         ``closure_epochs``
 command's first bus cycle
+suspend beside a LUN-scope retry loop     ``suspend_retry_mate``
+of the CE mate
+reads chained in one suspension           ``suspend_chain``
 ========================================  ================================================
 
 The ring build's testbench collects most of these as SVA ``cover property``
@@ -955,8 +1109,9 @@ bytes per completed program between its fourth and its last four completions,
 in MB/s at 320 MHz. The test prints both rates of every channel and fails if
 any of channels 1 to 7 loses 1% or more, or fewer than three commits land. The
 last page of every LUN is read back and compared at the end. ``+PROGRAMS``
-sets the programs per LUN. Its last run, on the 64-word sequence table and the
-single-entry completion writer, took 1,212,672 clocks and gave these figures:
+sets the programs per LUN. Its last run, on the 128-word sequence table and
+the completion bursts, took 1,212,733 clocks and gave the same figures as the
+run before those changes:
 
 ====================================  =========================================
 figure                                value
@@ -1133,6 +1288,30 @@ build, or a run that reaches its wall-clock limit, is reported as such and
 fails the target. In the last run of each suite every row was killed and none
 is waived. The four ``stream`` rows were killed by ``make mutants
 MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler cache.
+
+A row may also name, in its ``tests`` column, tests of its suite that killed
+the mutant in a run of the whole suite. Only those are then built and run, and
+a mutant that they do not kill is a survivor. A name that the suite does not
+know is reported as such and fails the target. The ``sched``, ``fe`` and
+``seq`` suite scripts take such names after their build folder: runs of the
+scheduler bench by log name (``read_bypass``, ``random_2``), the benches of
+``fe`` (``fe_ring``, ``fe_stream``, ``ring_if`` and ``cmpl``) and those of
+``seq`` (``tb_pnf_seq`` and ``tb_pnf_seq_chan``). The four ``fe`` rows, the
+five ``sched`` rows and the ``seq`` rows M02, M03 and M04 name tests. In the
+whole-suite runs of M18 and M19 every one of the 65 runs failed, and in that
+of M25 three (``staged_failed_lun``, which the row names, ``random_3`` and
+``random_mp_all_3``). Those of M06 and M23 were stopped once 10 and 5 runs had
+failed, because their failing runs go on to the bench's drain limit, and the
+rows name runs that had failed by then. ``fe_ring`` and ``fe_stream`` both
+killed M15, whose row names ``fe_ring``, and the other ``fe`` rows were run
+against the one bench that compiles their file, since the rest of the suite
+does not compile it. In the whole-suite runs of M02, M03 and M04 both ``seq``
+benches failed. M03 and M04 name ``tb_pnf_seq``, the smaller build, and M02
+names ``tb_pnf_seq_chan``, whose run took 46 s of CPU time against 186 s for
+``tb_pnf_seq``, which ran to its watchdog. The other four ``seq`` rows name no
+test yet and run the whole suite. ``scripts/mutants.py run --jobs 2 fe``, with
+one compile job per bench, killed all four ``fe`` rows in 415 s of wall-clock
+time and 314 s of CPU time on the loaded machine.
 
 Coverage
 --------
@@ -1333,9 +1512,15 @@ task                       design and size               engine        result   
 ``sched_whole dispatch``   ``pnf_sched``, one channel,   abc pdr       unbounded           246    321
                            one CE, ``NUM_TAGS`` = 4,
                            blocks 0 and 1
-``sched_whole progress``   same                          smtbmc yices  bounded, 20 clocks  42     71
-``sched_whole cover``      same                          smtbmc yices  every cover hit     165    260
+``sched_whole retire``     same                          smtbmc yices  unbounded,          129    276
+                                                                       k-induction, k = 8
+``sched_whole pick``       same                          smtbmc yices  unbounded,          155    778
+                                                                       k-induction, k = 8
+``sched_whole cover``      same                          smtbmc yices  every cover hit     195    1209
                                                                        within 29 clocks
+``sched_wide bounded``     same, widened environment     abc bmc3      bounded, 20 clocks  69     402
+``sched_wide cover``       same                          smtbmc yices  every cover hit     86     335
+                                                                       within 17 clocks
 ``cfg_epoch banks``        ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
                            one CE                                      k-induction, k = 3
 ``cfg_epoch transfers``    same                          abc pdr       unbounded           70     146
@@ -1346,11 +1531,27 @@ task                       design and size               engine        result   
 The ``sched_table`` figures are from a run of its two tasks alone, one at a
 time, after the table's pick CAM, sweep candidates and marks learned to skip
 an entry with a write in flight, on a machine loaded by other builds. The
-``sched_whole`` figures are from runs of their own, two at a time, on the
-scheduler with the two-clock commit, on the same machine under a heavier load.
-The ``cfg_epoch`` figures are from an earlier whole ``make formal`` run (9
-minutes 55 seconds of wall-clock time). Wall-clock times of the same tasks varied by more than a
-factor of two between runs.
+``sched_whole dispatch`` figures are from a run of its own, two at a time, on
+the scheduler with the two-clock commit, on the same machine under a heavier
+load. The ``sched_whole retire`` and ``pick`` figures are from runs of their
+own, two to five at a time, on a machine with a load average between 28 and 38
+for its 8 cores, and the ``sched_whole cover`` and ``sched_wide`` figures are
+from the whole run described below.
+The ``cfg_epoch`` figures are
+from an earlier whole ``make formal`` run (9 minutes 55 seconds of wall-clock
+time). Wall-clock times of the same tasks varied by more than a factor of two
+between runs. A whole ``make formal`` run with two jobs on this
+version, on the same machine at a load average near 35, passed
+``sched_table prove``, ``sched_table cover``, ``sched_whole retire`` (1,698 s
+of wall-clock time and 176 s of CPU time), ``sched_whole pick`` (1,592 s and
+170 s), ``sched_whole cover``, ``sched_wide bounded`` and ``sched_wide
+cover``, and the 30-minute limit of ``dv/formal/run.sh`` stopped
+``sched_whole dispatch`` at frame 17 of abc pdr. The run was stopped before
+the ``cfg_epoch`` tasks ended, so
+``make formal`` has not passed as a whole on this version, and its time on an
+idle machine has not been measured. The CPU times in the table add up to
+about 1,400 s, which suggests about 12 minutes with two jobs on an idle
+machine.
 
 Scheduler table
 ~~~~~~~~~~~~~~~
@@ -1430,7 +1631,8 @@ holds. The environment is restricted to the scheduler's normal operation:
   abort, offline and the completion unit's ready are free in every clock.
 
 Suspension, pairs, read recovery, die resets, busy timeouts and failed LUNs are
-therefore outside the proof.
+outside these proofs. The widened harness below takes in all of them except
+read recovery, to a bounded depth.
 
 =====================================================  ==================================
 property                                               twin in
@@ -1451,34 +1653,135 @@ op in the sequencer
 an unmarked queued head is passed over by at most 3    ``a_pick_bound``
 commits (``NUM_TAGS`` - 1) of other entries of its
 LUN and group while it stays one
+an unmarked queued head whose LUN and CE mate are      ``a_pick_soon``
+free, whose channel has no op waiting and whose
+assign register is empty (and, for a read or a
+program, whose channel has a buffer for it and, for
+a program, no staged program) sees a commit on its
+LUN within 42 clocks, unless a sequencer event, a
+final record, a staged notice, a buffer release, a
+retry request, a mark, an epoch change or a cleared
+failure reaches the scheduler first
 =====================================================  ==================================
 
-The task ``dispatch`` proves the first two properties with no bound. The task
-``progress`` checks the other three to a depth of 20 clocks. The first read
-reaches the sequencer at clock 10 and the first program at clock 14. abc pdr,
-run on these two properties before the owed restore became a record of its
-own, ran for 7 minutes (retire bound, frame 14) and 15 minutes (pick bound,
-frame 19) without a result. The cover task reaches a read and a program
-in the sequencer, the sweep of a marked entry, and a head passed over by
-exactly three commits (at clock 29), so the pick bound is reached.
+The pick bound is the specification's at the small size. The specification
+allows at most 255 dispatches of other commands of the head's LUN and kind
+ahead of it and counts no cancelled pick, so the bound is 3 at four tags. A
+cancelled pick takes nothing, so cancelled picks of the head or of any other
+entry leave the count as it is, and the bound limits how many commands go
+first, not the time the head waits. The last property is the liveness that goes with it, written as
+a bound on a counter of quiet clocks. Its bound is 8 x ``NUM_CE`` x (``NUM_CH``
++ 4) + 2 clocks (770 in the ring build, 258 in the stream build, 42 here)
+because a pick of a channel takes at most ``NUM_CH`` + 4 clocks, the round
+robin serves the channel's 2 x ``NUM_CE`` LUNs in turn, and at most three
+picks of the head's LUN are cancelled: one in flight when the quiet stretch
+begins, whose copy a change before the stretch made stale, and two in the
+stretch, by a recovery grant and by a staged program dropped from a marked or
+failed LUN. That gives four rounds. A commit on the LUN ends the count,
+whichever entry it takes, so the property says that the LUN makes progress,
+and the pick bound limits how often the head's own kind passes it.
 
-The last property is the pick bound of the specification at the small size.
-It counts the picks that another entry takes, so it holds however many picks
-of the head's own LUN are cancelled or dropped. That the head is picked at all
-depends on its LUN being free and its channel taking a pick, which is a
-liveness property and is not proved.
+The task ``dispatch`` proves the first two properties with no bound by abc
+pdr. The task ``retire`` proves the retire properties with no bound by
+k-induction at k = 8. The task ``pick`` proves the pick bound with no bound by
+k-induction at k = 8. The liveness property has no unbounded proof.
+k-induction at k = 8 finds a counterexample to induction that starts from a
+wait count that no run reaches,
+since a quiet wait can last longer than the induction depth, and abc pdr ran
+for 23 minutes on a loaded machine without a result. The task ``live``, run by
+``make formal-long`` outside CI, checks it by abc bmc3 to a depth of 48
+clocks. A run reached 46 clocks without a counterexample in 17 s of abc's
+time and was still on the next clock 20 minutes later. An entry can first be
+eligible at clock 3, so only waits that begin in the first few clocks are
+checked to the full bound. The cover task reaches a read and a
+program in the sequencer, the sweep of a marked entry, a head passed over by
+exactly three commits (at clock 29), so the pick bound is reached, and a head
+that waits three quiet clocks on a free LUN.
+
+The induction closes because the harness also asserts invariants over its own
+record and the scheduler's registers, which are proved together with the
+properties (the ``CHECK_STATE`` assertions, never part of the RTL):
+
+* nothing of suspension, pairs, recovery, restores, die resets or failed LUNs
+  is ever set, and LUNs 2 to 15 of the channel keep their reset state;
+* the table holds exactly the tags that the harness has in the scheduler,
+  with their LUN and class; a successor link names a valid entry of the same
+  (LUN, block) that is not a head, no two links name one entry, every entry
+  that is not a head has a predecessor, a key has one tail, and each eligible
+  counter equals the number of eligible heads of its LUN and group;
+* at most one pick of the channel is in flight, on LUN 0 or 1, with an action
+  that matches its class, and a copy that no change mark has made stale equals
+  the LUN, CE mate, buffer and staged state that it was taken from (the
+  channel's busy flag can only have dropped);
+* the commit, op, assign and staged registers and the event stage each name a
+  tag in the scheduler with its LUN, class and entry point; a commit finds its
+  entry queued and unmarked, its LUN and op register free and its buffer idle;
+* every busy buffer has exactly one holder (a staged program, a running
+  program, a read's waiting assign or a read whose release is owed or in
+  flight), and two reads that hold buffers hold different ones;
+* each tag is in exactly one place of its life (queued, committed, staged, in
+  the op register, in the sequencer, in the event input register, in the
+  event stage or in the retire register), a read's data-out event and final
+  record are each in one place, and the LUN's busy and early-final flags agree
+  with them.
+
+For the pick bound the harness adds that every rotation pointer is below
+``NUM_TAGS``, that a pick vector in flight was found from the pointer that is
+still in place, and that for every eligible head the passes counted so far
+plus its rotation distance from the pointer of its LUN and group stay below
+``NUM_TAGS``, and one below from the tag after a pick of the same LUN and group
+in flight.
 
 ``pnf_sched_progress_chk`` is bound to ``pnf_sched`` in every build and in the
 ``sched`` suite's bench. It keeps the same record for all 256 tags and takes
 every event of the sequencers and the recovery manager, including retry steps,
 restores, stopped reads and pairs. A read's end there waits for each of its
 read ops in the sequencer (the read, every retry step and restore, and the
-other half of a pair) and for each retry request not yet sent. It passed all
-65 runs of the ``sched`` suite on the scheduler with its two-clock commit,
-before ``retry_mate_busy`` was added. Being bound in both builds, it ran in
-every top-level and stream test of the last ``.ci/run``, which all passed
-except ``suspend`` on that run's wall-clock limit, as given under Continuous
+other half of a pair) and for each retry request not yet sent. Its quiet clocks
+for ``a_pick_soon`` exclude an event or record offered on any input of the
+scheduler, anything in its event stage, a release or retry strobe, a mark or
+epoch change on any channel and a cleared failure. With
+``a_pick_soon`` it passed all 65 runs of the ``sched`` suite. Without
+``a_pick_soon`` it was bound in every top-level and stream test of the last
+``.ci/run`` before the liveness bound was added, which all passed except
+``suspend`` on that run's wall-clock limit, as given under Continuous
 integration.
+
+Widened environment
+~~~~~~~~~~~~~~~~~~~
+
+``pnf_sched_wide_fv`` drives the same scheduler size without the restrictions
+of the normal-operation harness, except that the recovery manager sends no
+retry request, so retry steps and restores are still outside. Die-reset
+descriptors are offered, multi-plane flags are free, ``EP_SUSPEND``,
+``EP_RESUME`` and ``EP_MP_FIRST`` take any validity and scope in both banks,
+and software may clear a failed LUN in any clock. The harness keeps a record
+of every op that the sequencer holds and answers each one with an event that
+a sequencer can send:
+
+* a command ends with its terminal event (``EVT_DOUT_DONE`` for a read,
+  ``EVT_DONE`` for any other) or ``EVT_TIMEOUT``, or with ``EVT_RESET_ABORT``
+  while a die reset is in the sequencer, and a die reset command is never
+  aborted;
+* the second half of a pair ends only after the first;
+* a suspend answers ``EVT_SUSPENDED``, ``EVT_NOT_SUSPENDED`` or
+  ``EVT_TIMEOUT``, a resume ``EVT_RESUMED`` or ``EVT_TIMEOUT``, and a LUN reset
+  ``EVT_DONE`` or ``EVT_TIMEOUT``;
+* a parked op ends only by a reset abort until its resume has answered;
+* a read whose data-out has ended, or that was stopped, may have its buffer
+  released;
+* the recovery manager sends one final record for each read, and for each
+  half of a read pair, after its dispatch.
+
+The task ``sched_wide bounded`` checks that a command goes to the sequencer
+once and only after its commit, that a committed entry has gone to the
+sequencer before it retires, and that a tag retires only while it is in the
+scheduler. It is a bounded check by abc bmc3 to a depth of 20 clocks. The
+task ``sched_wide cover`` reaches a suspension that parks its op, a pair in
+the sequencer, a timeout, a reset abort and a LUN reset in the sequencer, at
+clocks 17, 9, 10, 16 and 14, so the bounded check runs at least three clocks
+past each of them. The retire bound and the pick properties are not checked in
+the widened environment.
 
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1563,7 +1866,12 @@ more step. The mutants are built without coverage.
 The chip build is started first because it and the longest top-level test
 form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
 own text next to the build and skips the build when they have not changed,
-so the suite run reuses the early build. ``make elab`` elaborates every unit
+so the suite run reuses the early build. It starts its tests eight at a time,
+longest first by their wall-clock times in the last CI run, and a test that
+this order does not name starts after the others. In the suite's order,
+``pair_faults`` started in the third round and ended the suite 1,766 s after
+its start. The same times taken in the new order give an estimated 1,569 s,
+and in order of watchdog length 1,893 s. ``make elab`` elaborates every unit
 of a build alone and then the top with the units as black boxes. The ring
 build's units (``syn/elab_units.txt``) are elaborated at their default
 parameters, which are the ring build's, and the stream build's units
@@ -1574,15 +1882,45 @@ two-decoder pool, and the ring build 6.1 minutes. All Verilator builds share one
 ``ccache`` folder inside the build folder when ``ccache`` is installed, so a
 mutant copy recompiles only the C++ that its changed line touches.
 
+Verilator inlines a bench's test tasks into its initial process, which gives
+the ``sched`` bench one coroutine of about 75,000 lines of C++ and the
+``cfg``, ``dmover`` and ``seq`` benches coroutines of 15,000 to 64,000 lines.
+gcc compiled the file holding the scheduler's coroutine in 340 s at the
+default ``-Os`` and in 54 s at ``-O0`` on the same loaded machine, and took
+222 s at ``-O1`` without the precompiled header. The benches of the ``sched``,
+``cfg``, ``dmover``, ``seq``, ``chan`` and ``fe`` suites are therefore
+compiled at ``-O0``, with functions split at 2,000 statements, and with
+``PNF_BUILD_JOBS`` compile jobs each (default 2). The table compares the last
+CI run with each suite run alone with coverage on the same machine under a
+load average of 25 to 28. The ``seq`` and ``chan`` suites build their two
+benches at once, and were run with one job each. The ``chan`` benches hold no
+long coroutine, and their two runs took 207 s of CPU time at ``-O0`` against
+50 s in the last CI run, so that suite gains least.
+
+==========  ===================  ======================  =====================
+suite       last CI run, wall s  at ``-O0``, wall s      at ``-O0``, CPU s
+==========  ===================  ======================  =====================
+``sched``   2,174                562                     498
+``dmover``  1,044                320                     199
+``cfg``     707                  208                     177
+``seq``     705                  450                     211
+``chan``    675                  543                     467
+``fe``      436                  263                     228
+==========  ===================  ======================  =====================
+
 Every step keeps its log, exit status, wall-clock time and CPU time in
 ``build/ci``. The run ends with a table of the steps, the total wall-clock
 time, the sum of the steps' CPU time and the line ``N passed, N failed``,
 which counts the tests of every suite, the mutants, the formal tasks and one
 check each for lint and elab. A step that cannot run, such as a suite whose build failed,
 counts as failed. ``CI_JOBS`` (default 4) sets the job count of the suite
-runners and of the chip build, and ``CI_MUTANT_JOBS`` (default, the number of
-cores) that of the mutant runner, which starts once the unit suites and, in
-practice, the chip builds have finished.
+runners, ``CI_BUILD_JOBS`` (default, the number of cores) that of each chip
+build, and ``CI_MUTANT_JOBS`` (default, the number of cores) that of the
+mutant runner, which starts once the unit suites have finished. The mutant
+runner runs at nice 10, so that it takes the cores that the other steps leave
+idle and does not slow the top-level tests, and builds each mutant's bench
+with one compile job. The unit suites start in the order of
+``dv/suites.txt``, which begins with ``sched``, the longest.
 
 The last run of ``.ci/run`` on a clean clone of the merged tree ran on an
 eight-core machine that also carried two layout flows and a long simulation,

@@ -41,6 +41,8 @@ suite=(
   "restore_intake 16 300000"
   "closure_picks 17 600000"
   "closure_epochs 18 600000"
+  "suspend_retry_mate 19 400000"
+  "suspend_chain 20 300000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -84,11 +86,20 @@ chk_f=${PNF_CHK_F:-$root/rtl/pnf_ring_chk.f}
 # the build is skipped when its sources and options match the last good build, so that CI can
 # build the chip early, beside the other checks, and the suite run reuses it
 stamp=$( (
-  echo "$rtl_f ${PNF_COVERAGE:-}"
+  echo "$rtl_f ${PNF_COVERAGE:-} ${PNF_COVER_SKIP:-} ${PNF_OPT_FAST:-}"
   cat "$0" "$rtl_f" "$chk_f"
   find "$root/rtl" "$root/dv/tb" "$root/dv/tests" "$root/dv/models" "$root/dv/refmodel" \
     -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat
 ) | sha256sum | cut -d' ' -f1)
+# a cover bound into a unit that is taken as a netlist is left out, named in PNF_COVER_SKIP
+covers=()
+for name in pnf_core_cover pnf_cfg_chan_cover pnf_sched_lun_cover pnf_sched_cover pnf_ring_if_cover; do
+  case " ${PNF_COVER_SKIP:-} " in
+    *" $name "*) ;;
+    *) covers+=("$root/dv/tb/$name.sv") ;;
+  esac
+done
+
 if [ -x "$build/obj/tb_top" ] && [ "$(cat "$build/obj/stamp" 2> /dev/null)" = "$stamp" ]; then
   echo "build of tb_top is up to date"
 else
@@ -99,7 +110,7 @@ else
     --output-split 20000 --output-split-cfuncs 2000 --output-groups 64 \
     --timescale 1ns/1ps --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
-    -MAKEFLAGS "OPT_FAST=-O1" \
+    -MAKEFLAGS "OPT_FAST=${PNF_OPT_FAST:--O1}" \
     --Mdir "$build/obj" -o tb_top --top-module tb_top \
     -f "$rtl_f" \
     -f "$chk_f" \
@@ -111,11 +122,7 @@ else
     "$root/dv/models/pnf_axi_mem_model.sv" \
     "$root/dv/models/pnf_axil_master.sv" \
     "$root/dv/models/pnf_phy_model.sv" \
-    "$root/dv/tb/pnf_core_cover.sv" \
-    "$root/dv/tb/pnf_cfg_chan_cover.sv" \
-    "$root/dv/tb/pnf_sched_lun_cover.sv" \
-    "$root/dv/tb/pnf_sched_cover.sv" \
-    "$root/dv/tb/pnf_ring_if_cover.sv" \
+    "${covers[@]}" \
     "$root/dv/tests/pnf_top_test.sv" \
     "$root/dv/tb/tb_top.sv" > "$log" 2>&1
   if [ $? -ne 0 ]; then
@@ -145,6 +152,8 @@ run_one() {
     coverage="$build/$label.$seed.dat"
     limit=$((watchdog / 200))
   fi
+  # a build with unit netlists runs slower, so PNF_TIME_SCALE multiplies the limit
+  limit=$((limit * ${PNF_TIME_SCALE:-1}))
   timeout "$limit" "$build/obj/tb_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+error+limit+1000 +verilator+coverage+file+"$coverage" +OUTDIR="$build" $extra > "$log" 2>&1
@@ -157,7 +166,24 @@ run_one() {
 export -f run_one
 export build mode
 
-results=$(printf '%s\n' "${selected[@]}" | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2 $3')
+# Tests start longest first, by their wall-clock times in the last CI run, so that no long test
+# starts in the last round. Tests not named here start last, in the order of the suite.
+longest_first="suspend random pair_faults throughput fair_pick commit commit_cost commit_tables pairs
+recovery die_reset throughput_latency all_features closure_picks abort review reset main_path
+ecc_levels closure_epochs owed_restore invalid_pointers status restore_intake smoke"
+ordered=()
+for name in $longest_first; do
+  for entry in "${selected[@]}"; do
+    [ "${entry%% *}" = "$name" ] && ordered+=("$entry")
+  done
+done
+for entry in "${selected[@]}"; do
+  case " $(echo $longest_first) " in
+    *" ${entry%% *} "*) ;;
+    *) ordered+=("$entry") ;;
+  esac
+done
+results=$(printf '%s\n' "${ordered[@]}" | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2 $3')
 echo "$results" | sort
 for entry in "${selected[@]}"; do
   read -r name seed _ <<< "$entry"

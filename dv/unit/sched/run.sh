@@ -1,11 +1,16 @@
 #!/usr/bin/env bash
-# usage: dv/unit/sched/run.sh [build folder]
+# usage: dv/unit/sched/run.sh [build folder] [test ...]
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 out=${1:-build/sched}
+shift || true
 mkdir -p "$out"
 
+# Verilator inlines every test task into one coroutine of about 75,000 lines of C++, which gcc
+# takes minutes to compile at -Os or -O1, so the bench is compiled at -O0.
 verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style -O1 \
+  -j "${PNF_BUILD_JOBS:-2}" --output-groups 0 --output-split-cfuncs 2000 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
   --top-module tb_sched -Mdir "$out/obj" -o tb_sched \
   -I"$here" \
   "$root/rtl/common/pnf_pkg.sv" \
@@ -32,7 +37,7 @@ retry_steps r1_parked_retry r1_both_luns_fail retry_mate_busy r5_reset_in_retry 
 sweep_offline_clear fair_pick suspend_next_buffer reads_beside_erase reset_between_steps suspend_meets_end
 mp_erase_pair mp_pair_abort mp_pair_timeout mp_pair_suspend mp_read_pair mp_program_pair mp_pair_half_fails
 mp_pair_staged_abort mp_pair_one_buffer final_before_restore restore_reset_commit restore_after_timeout
-restore_mate_suspend intake_during_restore pair_suspend_meets_end cr2_event_after_commit assign_wait_long
+restore_mate_suspend retry_lun_scope_suspend retry_wait_suspend intake_during_restore pair_suspend_meets_end cr2_event_after_commit assign_wait_long
 cr1_mate_commits cr2_suspend_write cr2_final_write cr3_offline_sweep cr5_epoch_between cancelled_pick"
 
 # name, log suffix and plusargs of every run; four runs at a time
@@ -41,6 +46,20 @@ runs=$(for t in $tests; do echo "$t - -"; done
   for s in 1 2 3; do echo "random_suspend _$s +SEED=$s"; done
   for s in 1 2; do echo "random_mp _$s +SEED=$s"; done
   for s in 1 2 3; do echo "random_mp_all _$s +SEED=$s"; done)
+
+# runs named on the command line alone, by log name (random_2, epoch_latched)
+if [ $# -gt 0 ]; then
+  selected=""
+  for name in "$@"; do
+    entry=$(echo "$runs" | awk -v name="$name" '{suffix = ($2 == "-") ? "" : $2} $1 suffix == name')
+    if [ -z "$entry" ]; then
+      echo "unknown test: $name"
+      exit 2
+    fi
+    selected+="$entry"$'\n'
+  done
+  runs=${selected%$'\n'}
+fi
 
 one() {
   local suffix=$2 args=$3

@@ -55,7 +55,7 @@ ports.
 | `make test` | runs every suite in `dv/suites.txt` and ends with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on every shipped build (`lint-ring`, `lint-stream`) |
 | `make elab` | Yosys elaborates each unit and the top of every shipped build and fails on latches, logic loops, conflicting drivers and undriven nets |
-| `make mutants` | applies the mutants of `dv/mutants.csv` for the suites in `MUTANT_SUITES` and runs each against its suite |
+| `make mutants` | applies the mutants of `dv/mutants.csv` for the suites in `MUTANT_SUITES` and runs each against its suite, or against the tests of that suite that its row names |
 | `make test-long` | runs the long suites of `dv/suites_long.txt` (further top-level seeds, long measurements, the decoder's long mode), outside CI |
 | `make model` | runs the Murphi models (Debian package `rumur`), outside CI |
 | `make synth` | synthesizes the ring build on ASAP7 unit by unit (the scheduler from its parts) and times the top with every unit netlist |
@@ -63,9 +63,10 @@ ports.
 | `make coverage` | builds and runs every suite (or `SUITES=...`) with Verilator line and user coverage and reports the line and branch coverage of the RTL per unit and in total, with the SVA cover points of the top-level tests |
 | `make coverage-report` | the same report on the coverage files of the last run (`make test COVERAGE=1`) |
 | `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the whole scheduler at one channel, the configuration epochs) and fails on any task that does not end PASS |
+| `make formal-long` | runs the bounded check of the whole scheduler's pick liveness, outside CI |
 | `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one), whole under 40,000 cells, at reduced sizes (`pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_sched`, and `pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
-| `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then runs `GLS_TESTS` (`smoke` by default) of the `GLS_TOP_BUILD` chip with the units of `GLS_TOP_UNITS` as netlists, outside CI |
-| `make planted` | applies each deliberate test bug of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
+| `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then makes the top-level runs of `syn/gls/top_runs.txt` with units as netlists (or one run of the `GLS_TOP_UNITS` of the `GLS_TOP_BUILD` chip with `GLS_TESTS`), outside CI |
+| `make planted` | applies each deliberate test bug and RTL fault of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
 
 `.ci/run` installs galois and runs the test command of this table through
@@ -122,9 +123,9 @@ Built and tested at unit level:
 
 End to end on the ring build, with the NAND, PHY and AXI memory models and the
 reference model (`top` suite): register reset values and access rules,
-READ_ID through the rings (`smoke`); program, read back, erase, read ID and
+READ_ID through the rings and interrupt coalescing (`smoke`); program, read back, erase, read ID and
 status on all eight channels with SG lists and direct buffers, scrambling on
-and off (`main_path`); reset under traffic and first-clock accesses
+and off, a read passing a program queued to another block (`main_path`); reset under traffic and first-clock accesses
 (`reset`); design-review cases DR-1 to DR-3 (`review`); sustained reads
 (`throughput`); malformed descriptors that point into queued commands'
 buffers (`invalid_pointers`); random reads, programs, erases, suspensions,
@@ -185,11 +186,15 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | encoder against galois | same parity | every t | `bch_enc` suite |
 | per-block order, table contents and eligible counts of the scheduler's command table, one channel, four tags, two LUNs, two blocks | proved at a small size | unbounded, k-induction (k = 3) | `make formal` (`sched_table prove`) |
 | whole scheduler, one channel, one CE, four tags, no suspension, pairs, recovery or resets: a command goes to the sequencer once and only after its commit | proved at a small size | unbounded, abc pdr | `make formal` (`sched_whole dispatch`) |
-| same size: a tag retires once and within 5 clocks of its end, and an eligible head is passed over by at most 3 commits of other tags | proved at a small size | bounded, 20 clocks | `make formal` (`sched_whole progress`) |
+| same size: a tag retires once and within 5 clocks of its end | proved at a small size | unbounded, k-induction (k = 8) | `make formal` (`sched_whole retire`) |
+| same size: an eligible head is passed over by at most 3 commits of other tags of its LUN and group | proved at a small size | unbounded, k-induction (k = 8) | `make formal` (`sched_whole pick`) |
+| same size: an eligible head on a free LUN, CE mate and channel sees a commit on its LUN within 42 clocks while no event, record, release, mark or epoch change arrives | proved at a small size | not proved; bounded, 46 clocks reached by abc bmc3 of the 48 set (see the known issues) | `make formal-long` (`sched_whole live`) |
+| same size with suspension, pairs, busy timeouts, die resets and failed LUNs, no retry steps: a command goes to the sequencer once and only after its commit, and a tag retires once | proved at a small size | bounded, 20 clocks | `make formal` (`sched_wide bounded`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
 | layout at 320 MHz, slow and fast corners, `pnf_sched_lun`, `pnf_sched_event` and `pnf_rrm` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +770, +758 and +768 ps (slow), hold +3.2, +6.9 and +9.2 ps (slow), removal of `rst_n` +18.0 ps in `pnf_rrm` (slow); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
+| `smoke` with `pnf_bch_enc_pool` as a netlist | pass | pass | `make gls GLS_TOP_UNITS=pnf_bch_enc_pool` |
 | scheduler pick order | no tag passes a waiting entry twice | 49,393 states, no error | `make model` (`pipe_fair` run) |
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed, none waived | `make mutants` |
