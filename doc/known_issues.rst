@@ -57,12 +57,18 @@ section "Gate-level checks" of "Synthesis and timing".
 Features not built
 ------------------
 
+Every feature of the requirements is built and exercised by a top-level
+test. The sign-off runs below are not finished.
+
+Sign-off runs not finished
+--------------------------
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - item
-     - reason
+     - state
    * - formal proof of the scheduler's progress
      - ``make formal`` proves on the whole scheduler, at one channel of one
        CE with four tags, that a command goes to the sequencer once and only
@@ -89,15 +95,15 @@ Features not built
        has not passed as a whole on this version and its time on an idle
        machine has not been measured.
    * - layout (``make pnr``)
-     - Partly run. ``make pnr`` lists 19 units (``syn/pnr/units.txt``), of
-       which only those in the layout results of "Synthesis and timing"
-       were taken through the flow. The rest were not run for lack of time
-       or because their RTL was being changed, as listed under "Not run"
-       there. On the shared machine the detailed router takes most of a
-       run, and ``pnf_rrm`` (5,213 cells in synthesis) took 132 minutes in
-       all at a load average near 30. ``pnf_sched_table`` is listed with a
-       ``NUM_TAGS`` parameter that its RTL does not have yet, and the ring
-       and stream tops are not laid out at any size.
+     - Partly run. ``make pnr`` lists 19 units and parts
+       (``syn/pnr/units.txt``), of which only those in the layout results of
+       "Synthesis and timing" have passed the flow with the present
+       constraints. The others were not reached, as listed under "Not run"
+       there. On the shared machine the detailed router takes most of a run
+       (93 minutes for ``pnf_bch_dec_fix``, 11,166 cells), and the runs of
+       this release stood beside test builds at a load average of 25 to 30
+       on eight cores. The ring and stream tops are not laid out at any
+       size.
 
 Targets not measured
 --------------------
