@@ -105,25 +105,6 @@ Sign-off runs not finished
        on eight cores. The ring and stream tops are not laid out at any
        size.
 
-Targets not measured
---------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - target
-     - state
-   * - setup and hold slack of both builds with the new scheduler
-     - ``pnf_sched`` alone now meets 3,125 ps with the port budgets
-       (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched``, given
-       in the synthesis document under Scheduler at 320 MHz). The ring
-       build's ``make synth`` and the stream build's
-       ``make synth-stream`` were not run again, so their figures still show
-       the scheduler's first attempt (-918 ps in the ring build), and the
-       paths from ``pnf_cfg`` into the new scheduler have been timed only
-       with the input budget.
-
 Weaknesses
 ----------
 

@@ -125,7 +125,7 @@ unit, and the worst-slack column covers the path groups reg2reg, in2reg,
 reg2out and in2out, so the port budget enters it. The five ``pnf_sched_*``
 rows are parts of ``pnf_sched``, whose row sums them over their instances
 (one table, 128 LUNs, eight channels, one pick pipeline and one event stage)
-with its own 32,348 cells. ``pnf_chan`` contains the sequencer, the PHY
+with its own 33,451 cells. ``pnf_chan`` contains the sequencer, the PHY
 interface and the page buffers, and ``pnf_bch_dec`` the four stages of one
 decoder.
 
@@ -161,12 +161,12 @@ decoder.
      - 1,455
      - in2reg: ``seq_cfg_retry_req[7]`` to ``cfg_ch_profile[8657]``
    * - ``pnf_sched``
-     - 459,021
-     - 57,418
-     - 59,437
-     - 419
-     - 419
-     - reg2reg: ``u_event/ev_q[48]`` to ``g_ch[0].u_chan/bank_count_q[9]``
+     - 461,532
+     - 57,482
+     - 59,675
+     - 331
+     - 331
+     - reg2reg: ``u_event/ev_q[47]`` to ``g_ch[0].u_chan/bank_count_q[9]``
    * - ``pnf_sched_table``
      - 132,099
      - 17,159
@@ -175,12 +175,12 @@ decoder.
      - 653
      - in2reg: ``retire_tag[0]`` to ``g_count[64].g_group[3].count_q[0]``
    * - ``pnf_sched_lun``
-     - 1,529
+     - 1,540
      - 230
-     - 202
-     - 2,355
-     - 791
-     - in2out: ``ev_tag[6]`` to ``mate_out[9]``
+     - 203
+     - 2,378
+     - 767
+     - in2out: ``ev_tag[2]`` to ``mate_out[9]``
    * - ``pnf_sched_chan``
      - 8,009
      - 811
@@ -325,7 +325,7 @@ part                    instances  cells each  flip-flops   area (um^2)
 ======================  =========  ==========  ===========  ==============
 ``pnf_bch_dec``                 4     312,343       10,030          45,423
 ``pnf_bch_enc_pool``            1     125,013        9,775          18,820
-``pnf_sched``                   1     459,021       57,418          59,437
+``pnf_sched``                   1     461,532       57,482          59,675
 ``pnf_dmover``                  1     192,612       36,461          28,406
 ``pnf_chan``                    8      82,240       13,374          11,784
 ``pnf_cfg``                     1      96,186       14,812          13,180
@@ -335,21 +335,22 @@ part                    instances  cells each  flip-flops   area (um^2)
 ``pnf_axi_master``              1      17,554        3,571           2,537
 ``pnf_ring_if``                 1      27,025        5,420           3,996
 top level                       1      49,933          116           5,032
-total                               2,939,724      287,568         416,909
+total                               2,942,235      287,632         417,147
 ======================  =========  ==========  ===========  ==============
 
 The top netlist was timed together with every unit netlist, the
-scheduler's included, and no endpoint fails. The worst setup slack is 419 ps,
+scheduler's included, and no endpoint fails. The worst setup slack is 331 ps,
 between flops inside the scheduler, from the event register
-(``u_core.u_sched`` ``u_event/ev_q[48]``) to a channel's bank count
+(``u_core.u_sched`` ``u_event/ev_q[47]``) to a channel's bank count
 (``g_ch[0].u_chan/bank_count_q[9]``), 29 stages. From the inputs the worst
 slack is 1,674 ps (``m_axi_bid[5]`` to a write-response counter of
 ``pnf_axi_master``), to the outputs 1,833 ps (``m_axi_wdata[245]``) and from
 input to output 1,105 ps (``m_axi_rid[5]`` to ``m_axi_rready``). The worst
 hold slack is 35 ps. The unit netlists were synthesized in one run of
-``make synth``, and the timing of the whole was repeated with
-``SYN_REUSE=1`` after the first timing run ran out of memory beside two
-layouts.
+``make synth``. ``pnf_sched_lun``, ``pnf_sched`` and the timing of the whole
+were run again with ``SYN_REUSE=1`` after the retry loop's hold was made to
+follow the scope of its entries. Before that change the worst setup slack was
+419 ps on the same path.
 
 Stream build
 ~~~~~~~~~~~~
@@ -357,8 +358,7 @@ Stream build
 ``make synth-stream`` synthesizes the stream build (four channels of four
 CEs, two decoders) in the same way, with every unit at the stream top's
 parameters. ``pnf_bch_dec`` and ``pnf_sched_chan`` have no parameters and
-were taken from the ring build's run (``SYN_REUSE=1``). The figures come from
-the scheduler's RTL of its first attempt at 320 MHz.
+are synthesized again with the same result as in the ring build.
 
 ======================  =========  ==========  ===========  ==============
 part                    instances  cells each  flip-flops   area (um^2)
@@ -366,24 +366,27 @@ part                    instances  cells each  flip-flops   area (um^2)
 ======================  =========  ==========  ===========  ==============
 ``pnf_bch_dec``                 2     312,343       10,030          45,423
 ``pnf_bch_enc_pool``            1     118,523        9,759          18,222
-``pnf_sched``                   1     270,090       31,750          33,936
-``pnf_dmover``                  1      95,714       18,166          14,062
-``pnf_chan``                    4      52,770        8,519           7,494
-``pnf_cfg``                     1     131,878       23,936          18,633
-``pnf_fe``                      1      35,025        6,902           5,079
+``pnf_sched``                   1     289,486       35,221          37,151
+``pnf_dmover``                  1      98,267       18,681          14,437
+``pnf_chan``                    4      53,187        8,538           7,531
+``pnf_cfg``                     1      49,303        7,560           6,725
+``pnf_fe``                      1      34,782        6,902           5,051
 ``pnf_cmpl``                    1      18,266        3,728           2,703
-``pnf_rrm``                     1       2,610          553             406
-``pnf_stream_if``               1      14,025        2,768           2,033
-top level                       1       9,835           55           1,022
-total                               1,531,732      151,753         216,918
+``pnf_rrm``                     1       2,592          553             406
+``pnf_stream_if``               1      14,973        3,144           2,239
+top level                       1       9,849           55           1,022
+total                               1,473,461      139,815         208,924
 ======================  =========  ==========  ===========  ==============
 
-The top netlist was timed together with every unit netlist. The worst setup
-slack is 13 ps, on the scheduler's path from the event register through the
-LUN flags, the commit and the table's phase port to a LUN counter (66 cells),
-which is shorter here because the scheduler holds half as many LUNs. The
-scheduler alone fails by 573 ps, because the input budget of 938 ps applies to
-its ports from ``pnf_cfg``. The worst hold slack is 35 ps.
+The top netlist was timed together with every unit netlist, and no endpoint
+fails. The worst setup slack is 1,177 ps, on the scheduler's path from the
+event register (``u_core.u_sched`` ``u_event/ev_q[58]``) to a channel's bank
+count, 38 stages. The scheduler alone, with the input budget of 938 ps on its
+ports from ``pnf_cfg``, has 558 ps from ``cfg_lun_limits`` to a table
+entry's phase. The worst hold slack is 35 ps. The unit netlists other than
+``pnf_sched`` come from one run of ``make synth-stream``, and ``pnf_sched``
+and the timing of the whole were run again with ``SYN_REUSE=1`` after the
+retry loop's hold was made to follow the scope of its entries.
 
 Scheduler at 320 MHz
 --------------------
@@ -392,35 +395,37 @@ The scheduler now copies the picked LUN's flags one stage before the commit,
 writes its commits and retires a clock after the decision and registers
 ``cfg_ch_epoch``, as the die scheduler's unit document describes under Commit
 and Stages.
-It meets 3,125 ps with the port budgets of ``syn/pnf.sdc`` in
-``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched``, at the ring
-build's eight channels of eight CEs. The parts were synthesized alone, and the
-scheduler with them as black boxes, and timed together.
+It meets 3,125 ps with the port budgets of ``syn/pnf.sdc`` at the ring
+build's eight channels of eight CEs. The figures below are those of
+``make synth``, where the parts were synthesized alone, the scheduler with
+them as black boxes, and all of them timed together
+(``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched`` runs the
+scheduler alone in the same way).
 
 =====================  =========  ==========  ==========  ==========  ==========  ==========
 part                   instances  cells each  flip-flops  area        setup       hold
                                               each        (um^2)      slack (ps)  slack (ps)
 =====================  =========  ==========  ==========  ==========  ==========  ==========
 ``pnf_sched_table``    1          132,099     17,159      17,893      653.4       80.0
-``pnf_sched_lun``      128        1,529       230         202         790.5       46.5
-``pnf_sched_chan``     8          7,953       811         1,032       323.6       63.4
+``pnf_sched_lun``      128        1,540       230         203         767.0       46.5
+``pnf_sched_chan``     8          8,009       811         1,034       315.6       63.1
 ``pnf_sched_pick``     1          29,259      3,185       3,539       327.9       80.5
 ``pnf_sched_event``    1          5,670       661         715         885.3       81.6
-``pnf_sched``          1          458,546     57,418      59,408      385.0       15.1
+``pnf_sched``          1          461,532     57,482      59,675      330.7       15.1
 =====================  =========  ==========  ==========  ==========  ==========  ==========
 
-The ``pnf_sched`` row sums its parts over their instances with its own 32,321
+The ``pnf_sched`` row sums its parts over their instances with its own 33,451
 cells. A part's slack is its own timing with the port budget, and the
 scheduler's row is the slack of the whole. No endpoint fails.
 
 ==========  ==========  ======================================================================
 group       slack (ps)  worst path
 ==========  ==========  ======================================================================
-reg2reg     385.0       event register (``u_event/ev_q[48]``) to a channel's bank count
-                        (``g_ch[0].u_chan/bank_count_q[19]``), 28 stages
-in2reg      674.3       ``cfg_lun_limits[841]`` to a table entry's phase
-                        (``u_table/entry_phase[6]``), 38 stages
-reg2out     1,672.6     event input register (``u_event/evt_valid_q[6]``) to
+reg2reg     330.7       event register (``u_event/ev_q[47]``) to a channel's bank count
+                        (``g_ch[0].u_chan/bank_count_q[9]``), 29 stages
+in2reg      612.8       ``cfg_lun_limits[951]`` to a table entry's phase
+                        (``u_table/entry_phase[420]``), 40 stages
+reg2out     1,672.7     event input register (``u_event/evt_valid_q[6]``) to
                         ``sched_fe_ready``, 10 stages
 in2out      none        no path runs from an input to an output
 ==========  ==========  ======================================================================
@@ -434,12 +439,11 @@ the input budget (128 endpoints). The path went through a LUN's
 the one staged dispatch among the channels, and then broadcast the chosen
 channel's staged record to all 128 LUNs (fanout 129, 1,100 ps of buffering)
 into their own-op fields. Each LUN now takes the staged record of its own
-channel, and the choice reaches it only as its one-bit hit. The figures above
-are from a later run, after the owed restore became a record of its own in the
-channels, which re-synthesized ``pnf_sched_lun``, ``pnf_sched_chan`` and the
-scheduler and kept the other parts (``SYN_REUSE=1``). The tables under
-Results and the ring and stream builds were not synthesized again and still
-show the scheduler before this change, with -918 ps inside it.
+channel, and the choice reaches it only as its one-bit hit. Alone with the
+port budgets, the scheduler then gave 385 ps between flops and 674 ps from
+its inputs. Making the retry loop's hold follow the scope of its entries
+added a per-CE scope register and the LUN's conditions ahead of the copy
+stage, which took the figures to those above.
 
 Outside the scheduler no unit has a negative setup slack at 3,125 ps. The
 tightest reg-to-reg paths of the other units are these:

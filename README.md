@@ -202,12 +202,12 @@ port in the first clock after it, and sustained reads.
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed, none waived | `make mutants` |
 | RTL line and branch coverage, every suite | 90% of lines and branches | 99.7% of lines (4,318 of 4,332), 98.9% of branches (1,888 of 1,909), every SVA cover point hit (`coverage: 141 passed, 0 failed`) | `make coverage` |
-| setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build | 0 ps or more | -918 ps inside `pnf_sched` (event register, LUN flags, commit, table LUN counters); +1,081 ps worst outside the scheduler | `make synth` |
-| setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +385 ps (between flops), +674 ps from inputs, hold +15 ps | `syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched` |
+| setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth` |
+| setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +613 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts) |
 | hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
-| standard cells of the ring build | none set | 3.05 million cells, 309,714 flip-flops, 431,359 um² | `make synth` |
-| setup and hold slack, stream build, same conditions | 0 ps or more | +13 ps setup, +35 ps hold (scheduler before its second attempt) | `make synth-stream` |
-| standard cells of the stream build | none set | 1.53 million cells, 151,753 flip-flops, 216,918 um² | `make synth-stream` |
+| standard cells of the ring build | none set | 2.94 million cells, 287,632 flip-flops, 417,147 um² | `make synth` |
+| setup and hold slack, stream build, same conditions | 0 ps or more | +1,177 ps setup, +35 ps hold; no endpoint fails | `make synth-stream` |
+| standard cells of the stream build | none set | 1.47 million cells, 139,815 flip-flops, 208,924 um² | `make synth-stream` |
 
 Synthesis and layout results per unit are given in the synthesis and timing
 document (`doc/units`).
