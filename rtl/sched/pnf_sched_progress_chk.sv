@@ -69,6 +69,7 @@ module pnf_sched_progress_chk
   input logic [NUM_LUNS-1:0]  lun_scope_free,
   input logic [NUM_LUNS-1:0]  clear_failed,
   input logic [NUM_CH-1:0]    ch_busy,
+  input logic [NUM_CH-1:0]    ch_init_done,
   input logic [NUM_CH-1:0]    new_read_buffer,
   /* verilator lint_off UNUSEDSIGNAL */
   input pnf_sched_staged_t [NUM_CH-1:0] staged,
@@ -161,7 +162,8 @@ module pnf_sched_progress_chk
       int unsigned          ch;
       lun = entry_lun[t][LUN_IDX_W-1:0];
       ch = int'(entry_lun[t]) / LUNS_PER_CH;
-      pick_ready[t] = eligible[t] && lun_free[lun] && lun_scope_free[lun] && !ch_busy[ch] && !assign_valid
+      pick_ready[t] = eligible[t] && lun_free[lun] && lun_scope_free[lun] && !ch_busy[ch] && ch_init_done[ch]
+                    && !assign_valid
                     && (!(entry_class[t] inside {CLS_READ, CLS_PROGRAM}) || new_read_buffer[ch])
                     && ((entry_class[t] != CLS_PROGRAM) || !staged[ch].valid);
     end
@@ -334,6 +336,7 @@ bind pnf_sched pnf_sched_progress_chk #(
   .lun_scope_free       (lun_scope_free),
   .clear_failed         (cfg_lun_clear_failed),
   .ch_busy              (ch_busy),
+  .ch_init_done         (seq_sched_init_done),
   .new_read_buffer      (new_read_buffer),
   .staged               (staged_q),
   .mark_ch              (mark_ch),
