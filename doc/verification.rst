@@ -1654,7 +1654,8 @@ an unmarked queued head is passed over by at most 3    ``a_pick_bound``
 commits (``NUM_TAGS`` - 1) of other entries of its
 LUN and group while it stays one
 an unmarked queued head whose LUN and CE mate are      ``a_pick_soon``
-free, whose channel has no op waiting and whose
+free, whose channel has finished its reset load and
+has no op waiting and whose
 assign register is empty (and, for a read or a
 program, whose channel has a buffer for it and, for
 a program, no staged program) sees a commit on its
@@ -1741,11 +1742,14 @@ other half of a pair) and for each retry request not yet sent. Its quiet clocks
 for ``a_pick_soon`` exclude an event or record offered on any input of the
 scheduler, anything in its event stage, a release or retry strobe, a mark or
 epoch change on any channel and a cleared failure. With
-``a_pick_soon`` it passed all 65 runs of the ``sched`` suite. Without
-``a_pick_soon`` it was bound in every top-level and stream test of the last
-``.ci/run`` before the liveness bound was added, which all passed except
-``suspend`` on that run's wall-clock limit, as given under Continuous
-integration.
+``a_pick_soon`` it passed all runs of the ``sched`` suite and the whole
+``top`` suite. Its first run in the stream build failed in ``stream_reset``
+and in the ``stream_top`` bench, where a head waited 258 clocks, the stream
+build's bound, while its channel's sequencer reloaded its table after reset.
+The check now counts a wait only while the channel has finished that load
+(``seq_sched_init_done``), as the scheduler's own channel-ready condition
+does, and ``stream_reset``, ``stream_main_path``, ``stream_random`` and the
+``stream_top`` bench passed with it.
 
 Widened environment
 ~~~~~~~~~~~~~~~~~~~
