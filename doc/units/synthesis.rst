@@ -1082,33 +1082,46 @@ laid out whole.
 unit                   cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time
                                (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       (min)
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
-``pnf_sched_lun``      2,808   301         53.1    770       3.2       1,029     18.1      0           7,229      17
+``pnf_sched_lun``      2,443   271         49.7    736       19.3      1,015     42.0      0           6,853      36
 ``pnf_sched_event``    9,138   968         51.7    758       6.9       1,026     16.8      0           39,923     84
 ``pnf_rrm``            7,472   968         43.2    768       9.2       1,031     17.1      0           25,915     132
+``pnf_bch_dec_fix``    11,166  1,574       41.7    926       30.6      1,107     37.7      0           47,350     126
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
 
-``pnf_rrm`` was laid out with ``rst_n`` timed as a port and a minimum input
-delay of 50 ps, which is stricter on hold than the present 130 ps, and with
-``NUM_CORES=3`` beside other work at a load average near 30. Its recovery and
-removal slack, which the setup and hold figures above include, were:
+``pnf_sched_lun`` and ``pnf_bch_dec_fix`` were laid out with the present
+constraints and ``NUM_CORES`` of 2 and 3 beside test builds at a load
+average of 25 to 30. ``pnf_rrm`` was laid out with ``rst_n`` timed as a port
+and a minimum input delay of 50 ps, which is stricter on hold than the
+present 130 ps, with ``NUM_CORES=3`` at a load average near 30. Their
+recovery and removal slack, which the setup and hold figures above include,
+were:
 
-=============  ===============  ===============
-corner         recovery (ps)    removal (ps)
-=============  ===============  ===============
-WC             1,622            18.0
-BC             1,928            26.2
-=============  ===============  ===============
+======================  =============  =============  =============  =============
+unit                    recovery WC    removal WC     recovery BC    removal BC
+                        (ps)           (ps)           (ps)           (ps)
+======================  =============  =============  =============  =============
+``pnf_sched_lun``       1,849          19.3           2,028          71.2
+``pnf_rrm``             1,622          18.0           1,928          26.2
+``pnf_bch_dec_fix``     2,192          43.4           2,208          70.5
+======================  =============  =============  =============  =============
 
-Its clock tree step found 171 endpoints short of hold and added 33 hold
-buffers. The detailed router took 36 minutes for its first iteration and
-went from 1,761 violations to 176, 57 and none in the fourth.
+The layout of ``pnf_sched_lun`` was made from its RTL before the retry loop's
+hold was made to follow the scope of its entries, which added one input and a
+few gates (1,529 to 1,540 cells in synthesis). Its clock tree step found no
+endpoint short of hold, and its detailed router went from 480 violations to
+59, 55, 3 and none in the fifth iteration. The run of ``pnf_bch_dec_fix`` was
+stopped in the detailed router and started again from its global routing
+result with the same sources and constraints. Its stages up to global
+routing took 28 minutes and the rest 98 minutes, of which the detailed router
+took 93. Its clock tree step found 69 endpoints short of hold and added 36
+hold buffers, and the router went from 2,275 violations to 164, 67 and none
+in the fourth iteration. ``pnf_rrm``'s clock tree step found 171 endpoints
+short of hold and added 33 hold buffers, and its router went from 1,761
+violations to 176, 57 and none in the fourth iteration.
 
-``pnf_sched_lun`` and ``pnf_sched_event`` were laid out with ``NUM_CORES=2``,
-with ``rst_n`` as a false path and a minimum input delay of 50 ps, before the
-present constraints, so neither has a recovery or removal figure.
-``pnf_sched_lun`` was run before pins were placed one track
-apart and before the macro views were added to the configuration, so its pins
-sat two tracks apart. It has no macro. In ``pnf_sched_event`` the flow found 557
+``pnf_sched_event`` was laid out with ``NUM_CORES=2``, with ``rst_n`` as a
+false path and a minimum input delay of 50 ps, before the present
+constraints, so it has no recovery or removal figure. The flow found 557
 endpoints short of hold after the clock tree and added 565 hold buffers. Its
 detailed router started from 2,215 violations, mostly end-of-line keep-out on
 M2, and reached none in its fifth iteration.
@@ -1116,27 +1129,27 @@ M2, and reached none in its fifth iteration.
 Runs not finished
 ~~~~~~~~~~~~~~~~~
 
-The runs below were started with ``rst_n`` timed as a port, each from its own
-copy of the sources, beside other work on a machine with a load average of 26
-to 33 on eight cores. The first three ran one after another with a minimum
-input delay of 50 ps and ``NUM_CORES=4``, and the runs queued after
-``pnf_rrm`` have the present constraints and ``NUM_CORES=3``. None reached
-the check by the stop, so none has a row in the table above.
+The runs below did not reach the check. All were started from a copy of the
+sources with ``rst_n`` timed as a port, beside other work at a load average of
+25 to 33 on eight cores.
 
 =========================  ===========  ==================================================
-unit                       input min    state at the stop
+unit                       input min    state
 =========================  ===========  ==================================================
-``pnf_bch_dec_fix``        50 ps        stopped in the clock tree step (``RSZ-0060``)
 ``pnf_axi_master``         50 ps        stopped in the clock tree step (``RSZ-0060``)
-``pnf_bch_dec_syn``        50 ps        in the detailed router
-``pnf_bch_dec_fix``        130 ps       in global routing
-``pnf_cmpl``               130 ps       queued behind ``pnf_bch_dec_syn``
+``pnf_bch_dec_syn``        50 ps        stopped in the seventh stubborn-tiles iteration
+                                        of the detailed router with 4 violations, after
+                                        three hours of detailed routing
+``pnf_bch_dec_syn``        130 ps       stopped in the detailed router to free memory
+                                        for the timing of the ring build
+``pnf_sched_event``        130 ps       in the detailed router at the stop
+``pnf_sched_chan``         130 ps       in the flow at the stop
 =========================  ===========  ==================================================
 
 The clock tree step of ``pnf_bch_dec_syn`` found 1,280 endpoints short of
-hold and added 3,092 hold buffers. With the present constraints the clock
-tree step of ``pnf_bch_dec_fix`` found 69 endpoints short of hold, against
-1,115 with 50 ps, and passed after adding 36 hold buffers.
+hold and added 3,092 hold buffers with a minimum input delay of 50 ps. With
+50 ps the clock tree step of ``pnf_bch_dec_fix`` had found 1,115 endpoints
+short of hold and stopped (``RSZ-0060``), against 69 with the present 130 ps.
 
 The flow warns (STA-1111) that the fast library's XOR, XNOR and half-adder
 cells carry timing arcs that the slow library's cells lack. These warnings
@@ -1152,19 +1165,18 @@ The following was not run:
 
 * layout (``make pnr``) of every unit but those in the layout results, so
   the synthesis figures above carry no wire, clock tree or placement effect;
-* the layouts of ``pnf_bch_dec_chien_t8``, ``pnf_bch_dec_bm_t16``,
-  ``pnf_bch_enc_pool_t32``, ``pnf_dmover_ch1`` and the second run of
-  ``pnf_axi_master`` and ``pnf_bch_dec_syn``, which were queued behind the
-  runs above and not reached;
-* the layouts of the scheduler's parts, ``pnf_sched_table_tags32``,
-  ``pnf_cfg_ch1``, ``pnf_chan_ce2``, ``pnf_fe``, ``pnf_ring_if`` and
-  ``pnf_stream_if``, whose RTL was being changed, and the ring and stream
-  tops at any size (``pnf_sched_table`` does not have its ``NUM_TAGS``
-  parameter yet);
+* the layouts of ``pnf_sched_pick``, ``pnf_sched_table_tags32``,
+  ``pnf_ring_if``, ``pnf_cmpl``, ``pnf_fe``, ``pnf_stream_if``,
+  ``pnf_dmover_ch1``, ``pnf_cfg_ch1``, ``pnf_chan_ce2``,
+  ``pnf_bch_dec_chien_t8``, ``pnf_bch_dec_bm_t16`` and
+  ``pnf_bch_enc_pool_t32``, and a finished run of ``pnf_axi_master``,
+  ``pnf_bch_dec_syn``, ``pnf_sched_event`` and ``pnf_sched_chan`` with the
+  present constraints, for lack of time, and the ring and stream tops at any
+  size;
 * the fast corner, and hold after clock tree synthesis, outside the layout
   results;
-* recovery and removal checks of ``rst_n`` in synthesis, and in every
-  layout but that of ``pnf_rrm``;
+* recovery and removal checks of ``rst_n`` in synthesis, and in the layout
+  of ``pnf_sched_event``;
 * ``pnf_bch_dec_pool`` as one flat module, which had not finished its coarse
   optimization after 31 minutes and was replaced by the decoder and its four
   stages on their own and by the top-level run;
