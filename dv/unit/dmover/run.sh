@@ -1,7 +1,8 @@
 #!/bin/sh
-# usage: run.sh <build folder>
+# usage: run.sh <build folder> [run ...], a run named by its last plusarg (seed=1, throughput)
 set -e
 build=${1:?build folder}
+shift
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 mkdir -p "$build"
@@ -27,12 +28,25 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno
 . "$root/dv/unit/count_log.sh"
 passed=0
 failed=0
+chosen=0
 for run in "+seed=1" "+seed=2" "+seed=3" "+seed=4 +throughput" "+seed=5 +capacity" "+seed=6 +reset" \
     "+seed=7 +directed" "+seed=8 +decoder_stall" "+seed=9 +assign_wait"; do
+  key=${run##*+}
+  if [ $# -gt 0 ]; then
+    case " $* " in
+      *" $key "*) ;;
+      *) continue ;;
+    esac
+    chosen=$((chosen + 1))
+  fi
   name=$(echo "$run" | tr -c 'a-z0-9\n' '_')
   "$build/obj/tb" $run +verilator+coverage+file+"$build/$name.dat" > "$build/$name.log" 2>&1 || true
   grep -E "^(PASS|FAIL)|write beats" "$build/$name.log" || true
   count_log "$build/$name.log"
 done
+if [ $# -gt 0 ] && [ "$chosen" -ne $# ]; then
+  echo "unknown test among: $*"
+  exit 2
+fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
