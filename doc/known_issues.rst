@@ -9,10 +9,7 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the merged tree. Only ``suspend_retry_mate`` is listed at
-present. Its one run on the scheduler before the retry loop's hold followed
-the scope of its entries was stopped by the runner's wall-clock limit before
-it printed a result.
+has passed on the merged tree. No test is listed at present.
 
 Gate-level checks
 -----------------
