@@ -162,7 +162,7 @@ channels at every t, the staging-order review case, random traffic with
 back-pressure on every stream, reset in mid-traffic with an offer on every
 port in the first clock after it, and sustained reads.
 
-`suspend_retry_mate` is listed in `dv/known_issues.txt` until it has passed on the merged tree.
+No test or cover point is listed as failing in `dv/known_issues.txt`.
 
 ## Measured results
 
@@ -179,6 +179,7 @@ port in the first clock after it, and sustained reads.
 | intake wait during a read's restore of retry entry 0, READ_ID doorbell to its 90h on an idle channel | none set (the test fails above the wait with no restore plus 300 clocks) | 41 clocks worst with a 30,000-clock restore running, 41 clocks with none | `top` suite (`restore_intake`) |
 | suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset and slow profile | 600 clocks | 196 clocks (reset profile, channel 6) and 191 clocks (slow profile, channel 7), three rounds each | `top` suite (`suspend`) |
 | same, eight rounds on every channel, reset profile on channels 0 to 3 and slow profile on channels 4 to 7 | 600 clocks | 403 clocks (reset profile) and 191 clocks (slow profile), erase suspended in all 64 rounds | `make test-long` (`suspend_latency`) |
+| suspend to read command, read to an erasing LUN while its CE mate runs a retry loop of LUN-scope entries, eight points of the loop on eight channels | 600 clocks | 204 clocks worst (channel 5), erase suspended in all 8 rounds | `top` suite (`suspend_retry_mate`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 396 clocks (reset profile), 418 (two-clock data cycle), worst of 8 rounds each | `chan` suite (`tb_pnf_chan_perf`) |
 | program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz, sequencer alone | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
