@@ -151,7 +151,7 @@ and shadow writes refused until it ends (`owed_restore`); intake during a
 restore (`restore_intake`); the closure review cases (`closure_picks`,
 `closure_epochs`); read, program and erase pairs, erase suspension and read
 retry at once on one channel on the reset contents (`all_features`); sustained
-reads with 300 clocks of host memory latency (`throughput_latency`). Every test checks that each accepted tag completes once,
+reads with 300 clocks of host memory latency (`throughput_latency`); a read suspending an erase while its CE mate runs a retry loop (`suspend_retry_mate`); reads chained to one block inside a suspension (`suspend_chain`). Every test checks that each accepted tag completes once,
 the read data against the reference model, and that no command's bus cycles
 mix two epochs.
 
