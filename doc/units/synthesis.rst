@@ -125,7 +125,7 @@ unit, and the worst-slack column covers the path groups reg2reg, in2reg,
 reg2out and in2out, so the port budget enters it. The five ``pnf_sched_*``
 rows are parts of ``pnf_sched``, whose row sums them over their instances
 (one table, 128 LUNs, eight channels, one pick pipeline and one event stage)
-with its own 30,053 cells. ``pnf_chan`` contains the sequencer, the PHY
+with its own 33,451 cells. ``pnf_chan`` contains the sequencer, the PHY
 interface and the page buffers, and ``pnf_bch_dec`` the four stages of one
 decoder.
 
@@ -140,89 +140,89 @@ decoder.
      - worst slack (ps)
      - worst path
    * - ``pnf_fe``
-     - 35,039
+     - 35,011
      - 6,902
-     - 5,083
-     - 2,076
-     - 1,079
+     - 5,072
+     - 2,111
+     - 1,072
      - in2out: ``cfg_init_done`` to ``fe_cmpl_rec_ready``
    * - ``pnf_ring_if``
-     - 13,136
-     - 2,782
-     - 1,933
-     - 1,520
-     - 726
-     - in2reg: ``cfg_ring[80]`` to ``sq_fetch_q[4]``
+     - 27,025
+     - 5,420
+     - 3,996
+     - 1,501
+     - 690
+     - in2reg: ``cfg_ring[1]`` to ``cq_issue_q[0]``
    * - ``pnf_cfg``
-     - 262,644
-     - 47,564
-     - 36,982
-     - 2,171
-     - 1,425
-     - in2reg: ``seq_cfg_mi_bank[4]`` to ``g_chan[4].u_chan.g_bank[0].u_seq_ram.ram_rdata[8]``
+     - 96,186
+     - 14,812
+     - 13,180
+     - 2,140
+     - 1,455
+     - in2reg: ``seq_cfg_retry_req[7]`` to ``cfg_ch_profile[8657]``
    * - ``pnf_sched``
-     - 419,629
-     - 50,757
-     - 53,218
-     - -918
-     - -918
-     - reg2reg: ``u_event/ev_q[46]`` to ``u_table/g_count[121].g_group[1].count_q[8]``
+     - 461,532
+     - 57,482
+     - 59,675
+     - 331
+     - 331
+     - reg2reg: ``u_event/ev_q[47]`` to ``g_ch[0].u_chan/bank_count_q[9]``
    * - ``pnf_sched_table``
-     - 133,124
+     - 132,099
      - 17,159
-     - 18,094
-     - 1,713
-     - 709
-     - in2reg: ``retire_tag[0]`` to ``g_count[118].g_group[0].count_q[6]``
+     - 17,893
+     - 1,695
+     - 653
+     - in2reg: ``retire_tag[0]`` to ``g_count[64].g_group[3].count_q[0]``
    * - ``pnf_sched_lun``
-     - 1,245
-     - 208
-     - 168
-     - 2,583
-     - 841
-     - in2out: ``ev_tag[5]`` to ``mate_out[10]``
+     - 1,540
+     - 230
+     - 203
+     - 2,378
+     - 767
+     - in2out: ``ev_tag[2]`` to ``mate_out[9]``
    * - ``pnf_sched_chan``
-     - 7,827
-     - 369
-     - 815
-     - 2,405
-     - 399
-     - in2out: ``want_reset[15]`` to ``direct_clun[0]``
+     - 8,009
+     - 811
+     - 1,034
+     - 1,765
+     - 316
+     - in2out: ``want_reset[7]`` to ``direct_clun[0]``
    * - ``pnf_sched_pick``
-     - 28,819
+     - 29,259
      - 3,185
-     - 3,559
-     - 1,818
-     - 365
-     - in2out: ``query_upper[213]`` to ``payload_raddr[3]``
+     - 3,539
+     - 1,748
+     - 328
+     - in2out: ``query_match[10]`` to ``payload_raddr[2]``
    * - ``pnf_sched_event``
-     - 5,657
-     - 659
-     - 712
-     - 2,354
-     - 849
+     - 5,670
+     - 661
+     - 715
+     - 2,401
+     - 885
      - in2out: ``cmpl_busy`` to ``staged_entering``
    * - ``pnf_chan``
-     - 82,070
-     - 13,339
-     - 11,737
-     - 1,357
-     - 549
-     - in2out: ``cfg_entries[142]`` to ``seq_sched_ready``
+     - 82,240
+     - 13,374
+     - 11,784
+     - 1,295
+     - 568
+     - in2out: ``cfg_entries[196]`` to ``seq_sched_ready``
    * - ``pnf_dmover``
-     - 187,534
-     - 35,434
-     - 27,665
-     - 1,225
-     - 972
-     - in2reg: ``hmem_dmover_aw_ready`` to ``u_wr.g_stream[0].head[17]``
+     - 192,612
+     - 36,461
+     - 28,406
+     - 1,270
+     - 936
+     - in2reg: ``hmem_dmover_aw_ready`` to ``u_wr.g_stream[1].head[17]``
    * - ``pnf_axi_master``
-     - 17,531
+     - 17,554
      - 3,571
-     - 2,535
-     - 2,264
-     - 1,099
-     - in2out: ``m_axi_bid[5]`` to ``m_axi_bready``
+     - 2,537
+     - 2,312
+     - 1,105
+     - in2out: ``m_axi_rid[5]`` to ``m_axi_rready``
    * - ``pnf_bch_enc_pool``
      - 125,013
      - 9,775
@@ -238,11 +238,11 @@ decoder.
      - 1,542
      - reg2reg: ``chien_ram_wdata[257]`` to ``u_chien.info_q[10]``
    * - ``pnf_rrm``
-     - 5,213
+     - 5,258
      - 1,028
-     - 803
-     - 2,247
-     - 976
+     - 800
+     - 2,170
+     - 900
      - in2out: ``dmover_rrm_page[48]`` to ``rrm_dmover_page_ready``
    * - ``pnf_cmpl``
      - 24,840
@@ -253,27 +253,23 @@ decoder.
      - reg2out: ``rr_next_q[2]`` to ``cmpl_seq_evt_ready[5]``
 
 The arrays that became macros are listed below. Every other array is built
-from flip-flops. In ``pnf_cfg`` the 16 retry tables are macros, while the 16
-sequence tables (64 x 32 bits, two banks in each of eight channels) are
-flip-flops and account for 32,768 of its 47,564 flip-flops.
-
-The ``pnf_cfg`` figures of this document were taken before the sequence
-tables grew to 128 words per bank. Both banks of a channel now sit in one
-256 x 32 ``pnf_ram_1p``, which ``make synth`` takes as ``pnf_ram_1p_256x32``
-and the layout flow builds from one ``fakeram7_256x32``. Synthesis and layout
-have not been run again since, so the flip-flop counts and the configuration
-bank's breakdown below describe the earlier flop tables.
+from flip-flops. In ``pnf_cfg`` the 16 retry tables and the eight sequence
+tables are macros. Both banks of a channel's sequence table sit in one
+256 x 32 ``pnf_ram_1p``, which the layout flow builds from one
+``fakeram7_256x32``.
 
 ================  ===========================  =====
 unit              macro                        count
 ================  ===========================  =====
 ``pnf_fe``        ``pnf_ram_1r1w_256x512``     1
 ``pnf_cfg``       ``pnf_ram_1r1w_256x32``      16
+\                 ``pnf_ram_1p_256x32``        8
 ``pnf_chan``      ``pnf_ram_1p_576x256``       2
 ``pnf_dmover``    ``pnf_ram_1p_256x256``       1
 ``pnf_bch_dec``   ``pnf_ram_1r1w_72x262``      1
 ``pnf_cmpl``      ``pnf_ram_1r1w_256x68``      1
 ``pnf_sched``     ``pnf_ram_1r1w_256x61``      1
+\                 ``pnf_ram_1r1w_256x21``      2
 ================  ===========================  =====
 
 Configuration bank
@@ -307,12 +303,13 @@ the ``cfg`` suite passes unchanged. On ASAP7 the unit went from 286,133 cells
 and 39,185 um^2 to 262,104 cells and 36,942 um^2, with the same 47,564
 flip-flops.
 
-What remains is needed by the register map and the ports. The sixteen
-sequence tables are flop arrays below the macro limit (32,768 flip-flops with
-their write enables and 64-to-1 read multiplexers), the profiles and entry
-tables leave the unit as flops because its ports carry both banks of every
-channel, and the LUN registers need 128-to-1 read
-multiplexers for the limits, error counts and failed flags.
+The breakdown above was taken while the sequence tables were still flop
+arrays of 64 words. They now sit in one 256 x 32 macro per channel, which
+took the unit to 96,186 cells and 14,812 flip-flops. What remains is needed
+by the register map and the ports. The profiles and entry tables leave the
+unit as flops because its ports carry both banks of every channel, and the
+LUN registers need 128-to-1 read multiplexers for the limits, error counts
+and failed flags.
 
 Ring build
 ~~~~~~~~~~
@@ -328,34 +325,32 @@ part                    instances  cells each  flip-flops   area (um^2)
 ======================  =========  ==========  ===========  ==============
 ``pnf_bch_dec``                 4     312,343       10,030          45,423
 ``pnf_bch_enc_pool``            1     125,013        9,775          18,820
-``pnf_sched``                   1     419,629       50,757          53,218
-``pnf_dmover``                  1     187,534       35,434          27,665
-``pnf_chan``                    8      82,070       13,339          11,737
-``pnf_cfg``                     1     262,644       47,564          36,982
-``pnf_fe``                      1      35,039        6,902           5,083
+``pnf_sched``                   1     461,532       57,482          59,675
+``pnf_dmover``                  1     192,612       36,461          28,406
+``pnf_chan``                    8      82,240       13,374          11,784
+``pnf_cfg``                     1      96,186       14,812          13,180
+``pnf_fe``                      1      35,011        6,902           5,072
 ``pnf_cmpl``                    1      24,840        4,953           3,663
-``pnf_rrm``                     1       5,213        1,028             803
-``pnf_axi_master``              1      17,531        3,571           2,535
-``pnf_ring_if``                 1      13,136        2,782           1,933
-top level                       1      50,087          116           5,067
-total                               3,046,598      309,714         431,359
+``pnf_rrm``                     1       5,258        1,028             800
+``pnf_axi_master``              1      17,554        3,571           2,537
+``pnf_ring_if``                 1      27,025        5,420           3,996
+top level                       1      49,933          116           5,032
+total                               2,942,235      287,632         417,147
 ======================  =========  ==========  ===========  ==============
 
 The top netlist was timed together with every unit netlist, the
-scheduler's included. The worst setup slack is -918 ps, on the scheduler's
-own path described below, and every endpoint with less than 900 ps of slack
-is inside the scheduler. The worst path from another unit into the scheduler
-starts at the active-bank flop of a channel in ``pnf_cfg``
-(``u_core.u_cfg`` ``g_chan[4].u_chan.active_bank``), selects that bank's LUN
-limits, leaves ``pnf_cfg`` after 450 ps and joins the scheduler's commit path
-to the table's LUN counters, with a slack of -147 ps. The worst path out of
-the scheduler has 1,980 ps. Outside the scheduler the worst setup slack is
-1,081 ps, between units. It starts at the completion unit's round-robin
-pointer (``u_core.u_cmpl`` ``rr_next_q``) and ends at the done-merge arbiter
-of the data mover (``u_core.u_dmover`` ``u_done_merge.grant_index``), 45 cells
-in all. The worst hold slack is 35 ps. The paths into, out of and outside
-the scheduler were reported by a timing run on the netlists of ``make synth``
-with ``report_checks -through`` the scheduler's pins.
+scheduler's included, and no endpoint fails. The worst setup slack is 331 ps,
+between flops inside the scheduler, from the event register
+(``u_core.u_sched`` ``u_event/ev_q[47]``) to a channel's bank count
+(``g_ch[0].u_chan/bank_count_q[9]``), 29 stages. From the inputs the worst
+slack is 1,674 ps (``m_axi_bid[5]`` to a write-response counter of
+``pnf_axi_master``), to the outputs 1,833 ps (``m_axi_wdata[245]``) and from
+input to output 1,105 ps (``m_axi_rid[5]`` to ``m_axi_rready``). The worst
+hold slack is 35 ps. The unit netlists were synthesized in one run of
+``make synth``. ``pnf_sched_lun``, ``pnf_sched`` and the timing of the whole
+were run again with ``SYN_REUSE=1`` after the retry loop's hold was made to
+follow the scope of its entries. Before that change the worst setup slack was
+419 ps on the same path.
 
 Stream build
 ~~~~~~~~~~~~
@@ -363,8 +358,7 @@ Stream build
 ``make synth-stream`` synthesizes the stream build (four channels of four
 CEs, two decoders) in the same way, with every unit at the stream top's
 parameters. ``pnf_bch_dec`` and ``pnf_sched_chan`` have no parameters and
-were taken from the ring build's run (``SYN_REUSE=1``). The figures come from
-the scheduler's RTL of its first attempt at 320 MHz.
+are synthesized again with the same result as in the ring build.
 
 ======================  =========  ==========  ===========  ==============
 part                    instances  cells each  flip-flops   area (um^2)
@@ -372,24 +366,27 @@ part                    instances  cells each  flip-flops   area (um^2)
 ======================  =========  ==========  ===========  ==============
 ``pnf_bch_dec``                 2     312,343       10,030          45,423
 ``pnf_bch_enc_pool``            1     118,523        9,759          18,222
-``pnf_sched``                   1     270,090       31,750          33,936
-``pnf_dmover``                  1      95,714       18,166          14,062
-``pnf_chan``                    4      52,770        8,519           7,494
-``pnf_cfg``                     1     131,878       23,936          18,633
-``pnf_fe``                      1      35,025        6,902           5,079
+``pnf_sched``                   1     289,486       35,221          37,151
+``pnf_dmover``                  1      98,267       18,681          14,437
+``pnf_chan``                    4      53,187        8,538           7,531
+``pnf_cfg``                     1      49,303        7,560           6,725
+``pnf_fe``                      1      34,782        6,902           5,051
 ``pnf_cmpl``                    1      18,266        3,728           2,703
-``pnf_rrm``                     1       2,610          553             406
-``pnf_stream_if``               1      14,025        2,768           2,033
-top level                       1       9,835           55           1,022
-total                               1,531,732      151,753         216,918
+``pnf_rrm``                     1       2,592          553             406
+``pnf_stream_if``               1      14,973        3,144           2,239
+top level                       1       9,849           55           1,022
+total                               1,473,461      139,815         208,924
 ======================  =========  ==========  ===========  ==============
 
-The top netlist was timed together with every unit netlist. The worst setup
-slack is 13 ps, on the scheduler's path from the event register through the
-LUN flags, the commit and the table's phase port to a LUN counter (66 cells),
-which is shorter here because the scheduler holds half as many LUNs. The
-scheduler alone fails by 573 ps, because the input budget of 938 ps applies to
-its ports from ``pnf_cfg``. The worst hold slack is 35 ps.
+The top netlist was timed together with every unit netlist, and no endpoint
+fails. The worst setup slack is 1,177 ps, on the scheduler's path from the
+event register (``u_core.u_sched`` ``u_event/ev_q[58]``) to a channel's bank
+count, 38 stages. The scheduler alone, with the input budget of 938 ps on its
+ports from ``pnf_cfg``, has 558 ps from ``cfg_lun_limits`` to a table
+entry's phase. The worst hold slack is 35 ps. The unit netlists other than
+``pnf_sched`` come from one run of ``make synth-stream``, and ``pnf_sched``
+and the timing of the whole were run again with ``SYN_REUSE=1`` after the
+retry loop's hold was made to follow the scope of its entries.
 
 Scheduler at 320 MHz
 --------------------
@@ -398,35 +395,37 @@ The scheduler now copies the picked LUN's flags one stage before the commit,
 writes its commits and retires a clock after the decision and registers
 ``cfg_ch_epoch``, as the die scheduler's unit document describes under Commit
 and Stages.
-It meets 3,125 ps with the port budgets of ``syn/pnf.sdc`` in
-``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched``, at the ring
-build's eight channels of eight CEs. The parts were synthesized alone, and the
-scheduler with them as black boxes, and timed together.
+It meets 3,125 ps with the port budgets of ``syn/pnf.sdc`` at the ring
+build's eight channels of eight CEs. The figures below are those of
+``make synth``, where the parts were synthesized alone, the scheduler with
+them as black boxes, and all of them timed together
+(``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched`` runs the
+scheduler alone in the same way).
 
 =====================  =========  ==========  ==========  ==========  ==========  ==========
 part                   instances  cells each  flip-flops  area        setup       hold
                                               each        (um^2)      slack (ps)  slack (ps)
 =====================  =========  ==========  ==========  ==========  ==========  ==========
 ``pnf_sched_table``    1          132,099     17,159      17,893      653.4       80.0
-``pnf_sched_lun``      128        1,529       230         202         790.5       46.5
-``pnf_sched_chan``     8          7,953       811         1,032       323.6       63.4
+``pnf_sched_lun``      128        1,540       230         203         767.0       46.5
+``pnf_sched_chan``     8          8,009       811         1,034       315.6       63.1
 ``pnf_sched_pick``     1          29,259      3,185       3,539       327.9       80.5
 ``pnf_sched_event``    1          5,670       661         715         885.3       81.6
-``pnf_sched``          1          458,546     57,418      59,408      385.0       15.1
+``pnf_sched``          1          461,532     57,482      59,675      330.7       15.1
 =====================  =========  ==========  ==========  ==========  ==========  ==========
 
-The ``pnf_sched`` row sums its parts over their instances with its own 32,321
+The ``pnf_sched`` row sums its parts over their instances with its own 33,451
 cells. A part's slack is its own timing with the port budget, and the
 scheduler's row is the slack of the whole. No endpoint fails.
 
 ==========  ==========  ======================================================================
 group       slack (ps)  worst path
 ==========  ==========  ======================================================================
-reg2reg     385.0       event register (``u_event/ev_q[48]``) to a channel's bank count
-                        (``g_ch[0].u_chan/bank_count_q[19]``), 28 stages
-in2reg      674.3       ``cfg_lun_limits[841]`` to a table entry's phase
-                        (``u_table/entry_phase[6]``), 38 stages
-reg2out     1,672.6     event input register (``u_event/evt_valid_q[6]``) to
+reg2reg     330.7       event register (``u_event/ev_q[47]``) to a channel's bank count
+                        (``g_ch[0].u_chan/bank_count_q[9]``), 29 stages
+in2reg      612.8       ``cfg_lun_limits[951]`` to a table entry's phase
+                        (``u_table/entry_phase[420]``), 40 stages
+reg2out     1,672.7     event input register (``u_event/evt_valid_q[6]``) to
                         ``sched_fe_ready``, 10 stages
 in2out      none        no path runs from an input to an output
 ==========  ==========  ======================================================================
@@ -440,12 +439,11 @@ the input budget (128 endpoints). The path went through a LUN's
 the one staged dispatch among the channels, and then broadcast the chosen
 channel's staged record to all 128 LUNs (fanout 129, 1,100 ps of buffering)
 into their own-op fields. Each LUN now takes the staged record of its own
-channel, and the choice reaches it only as its one-bit hit. The figures above
-are from a later run, after the owed restore became a record of its own in the
-channels, which re-synthesized ``pnf_sched_lun``, ``pnf_sched_chan`` and the
-scheduler and kept the other parts (``SYN_REUSE=1``). The tables under
-Results and the ring and stream builds were not synthesized again and still
-show the scheduler before this change, with -918 ps inside it.
+channel, and the choice reaches it only as its one-bit hit. Alone with the
+port budgets, the scheduler then gave 385 ps between flops and 674 ps from
+its inputs. Making the retry loop's hold follow the scope of its entries
+added a per-CE scope register and the LUN's conditions ahead of the copy
+stage, which took the figures to those above.
 
 Outside the scheduler no unit has a negative setup slack at 3,125 ps. The
 tightest reg-to-reg paths of the other units are these:
@@ -1084,33 +1082,46 @@ laid out whole.
 unit                   cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time
                                (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       (min)
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
-``pnf_sched_lun``      2,808   301         53.1    770       3.2       1,029     18.1      0           7,229      17
+``pnf_sched_lun``      2,443   271         49.7    736       19.3      1,015     42.0      0           6,853      36
 ``pnf_sched_event``    9,138   968         51.7    758       6.9       1,026     16.8      0           39,923     84
 ``pnf_rrm``            7,472   968         43.2    768       9.2       1,031     17.1      0           25,915     132
+``pnf_bch_dec_fix``    11,166  1,574       41.7    926       30.6      1,107     37.7      0           47,350     126
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
 
-``pnf_rrm`` was laid out with ``rst_n`` timed as a port and a minimum input
-delay of 50 ps, which is stricter on hold than the present 130 ps, and with
-``NUM_CORES=3`` beside other work at a load average near 30. Its recovery and
-removal slack, which the setup and hold figures above include, were:
+``pnf_sched_lun`` and ``pnf_bch_dec_fix`` were laid out with the present
+constraints and ``NUM_CORES`` of 2 and 3 beside test builds at a load
+average of 25 to 30. ``pnf_rrm`` was laid out with ``rst_n`` timed as a port
+and a minimum input delay of 50 ps, which is stricter on hold than the
+present 130 ps, with ``NUM_CORES=3`` at a load average near 30. Their
+recovery and removal slack, which the setup and hold figures above include,
+were:
 
-=============  ===============  ===============
-corner         recovery (ps)    removal (ps)
-=============  ===============  ===============
-WC             1,622            18.0
-BC             1,928            26.2
-=============  ===============  ===============
+======================  =============  =============  =============  =============
+unit                    recovery WC    removal WC     recovery BC    removal BC
+                        (ps)           (ps)           (ps)           (ps)
+======================  =============  =============  =============  =============
+``pnf_sched_lun``       1,849          19.3           2,028          71.2
+``pnf_rrm``             1,622          18.0           1,928          26.2
+``pnf_bch_dec_fix``     2,192          43.4           2,208          70.5
+======================  =============  =============  =============  =============
 
-Its clock tree step found 171 endpoints short of hold and added 33 hold
-buffers. The detailed router took 36 minutes for its first iteration and
-went from 1,761 violations to 176, 57 and none in the fourth.
+The layout of ``pnf_sched_lun`` was made from its RTL before the retry loop's
+hold was made to follow the scope of its entries, which added one input and a
+few gates (1,529 to 1,540 cells in synthesis). Its clock tree step found no
+endpoint short of hold, and its detailed router went from 480 violations to
+59, 55, 3 and none in the fifth iteration. The run of ``pnf_bch_dec_fix`` was
+stopped in the detailed router and started again from its global routing
+result with the same sources and constraints. Its stages up to global
+routing took 28 minutes and the rest 98 minutes, of which the detailed router
+took 93. Its clock tree step found 69 endpoints short of hold and added 36
+hold buffers, and the router went from 2,275 violations to 164, 67 and none
+in the fourth iteration. ``pnf_rrm``'s clock tree step found 171 endpoints
+short of hold and added 33 hold buffers, and its router went from 1,761
+violations to 176, 57 and none in the fourth iteration.
 
-``pnf_sched_lun`` and ``pnf_sched_event`` were laid out with ``NUM_CORES=2``,
-with ``rst_n`` as a false path and a minimum input delay of 50 ps, before the
-present constraints, so neither has a recovery or removal figure.
-``pnf_sched_lun`` was run before pins were placed one track
-apart and before the macro views were added to the configuration, so its pins
-sat two tracks apart. It has no macro. In ``pnf_sched_event`` the flow found 557
+``pnf_sched_event`` was laid out with ``NUM_CORES=2``, with ``rst_n`` as a
+false path and a minimum input delay of 50 ps, before the present
+constraints, so it has no recovery or removal figure. The flow found 557
 endpoints short of hold after the clock tree and added 565 hold buffers. Its
 detailed router started from 2,215 violations, mostly end-of-line keep-out on
 M2, and reached none in its fifth iteration.
@@ -1118,27 +1129,27 @@ M2, and reached none in its fifth iteration.
 Runs not finished
 ~~~~~~~~~~~~~~~~~
 
-The runs below were started with ``rst_n`` timed as a port, each from its own
-copy of the sources, beside other work on a machine with a load average of 26
-to 33 on eight cores. The first three ran one after another with a minimum
-input delay of 50 ps and ``NUM_CORES=4``, and the runs queued after
-``pnf_rrm`` have the present constraints and ``NUM_CORES=3``. None reached
-the check by the stop, so none has a row in the table above.
+The runs below did not reach the check. All were started from a copy of the
+sources with ``rst_n`` timed as a port, beside other work at a load average of
+25 to 33 on eight cores.
 
 =========================  ===========  ==================================================
-unit                       input min    state at the stop
+unit                       input min    state
 =========================  ===========  ==================================================
-``pnf_bch_dec_fix``        50 ps        stopped in the clock tree step (``RSZ-0060``)
 ``pnf_axi_master``         50 ps        stopped in the clock tree step (``RSZ-0060``)
-``pnf_bch_dec_syn``        50 ps        in the detailed router
-``pnf_bch_dec_fix``        130 ps       in global routing
-``pnf_cmpl``               130 ps       queued behind ``pnf_bch_dec_syn``
+``pnf_bch_dec_syn``        50 ps        stopped in the seventh stubborn-tiles iteration
+                                        of the detailed router with 4 violations, after
+                                        three hours of detailed routing
+``pnf_bch_dec_syn``        130 ps       stopped in the detailed router to free memory
+                                        for the timing of the ring build
+``pnf_sched_event``        130 ps       in the detailed router at the stop
+``pnf_sched_chan``         130 ps       in the flow at the stop
 =========================  ===========  ==================================================
 
 The clock tree step of ``pnf_bch_dec_syn`` found 1,280 endpoints short of
-hold and added 3,092 hold buffers. With the present constraints the clock
-tree step of ``pnf_bch_dec_fix`` found 69 endpoints short of hold, against
-1,115 with 50 ps, and passed after adding 36 hold buffers.
+hold and added 3,092 hold buffers with a minimum input delay of 50 ps. With
+50 ps the clock tree step of ``pnf_bch_dec_fix`` had found 1,115 endpoints
+short of hold and stopped (``RSZ-0060``), against 69 with the present 130 ps.
 
 The flow warns (STA-1111) that the fast library's XOR, XNOR and half-adder
 cells carry timing arcs that the slow library's cells lack. These warnings
@@ -1154,19 +1165,18 @@ The following was not run:
 
 * layout (``make pnr``) of every unit but those in the layout results, so
   the synthesis figures above carry no wire, clock tree or placement effect;
-* the layouts of ``pnf_bch_dec_chien_t8``, ``pnf_bch_dec_bm_t16``,
-  ``pnf_bch_enc_pool_t32``, ``pnf_dmover_ch1`` and the second run of
-  ``pnf_axi_master`` and ``pnf_bch_dec_syn``, which were queued behind the
-  runs above and not reached;
-* the layouts of the scheduler's parts, ``pnf_sched_table_tags32``,
-  ``pnf_cfg_ch1``, ``pnf_chan_ce2``, ``pnf_fe``, ``pnf_ring_if`` and
-  ``pnf_stream_if``, whose RTL was being changed, and the ring and stream
-  tops at any size (``pnf_sched_table`` does not have its ``NUM_TAGS``
-  parameter yet);
+* the layouts of ``pnf_sched_pick``, ``pnf_sched_table_tags32``,
+  ``pnf_ring_if``, ``pnf_cmpl``, ``pnf_fe``, ``pnf_stream_if``,
+  ``pnf_dmover_ch1``, ``pnf_cfg_ch1``, ``pnf_chan_ce2``,
+  ``pnf_bch_dec_chien_t8``, ``pnf_bch_dec_bm_t16`` and
+  ``pnf_bch_enc_pool_t32``, and a finished run of ``pnf_axi_master``,
+  ``pnf_bch_dec_syn``, ``pnf_sched_event`` and ``pnf_sched_chan`` with the
+  present constraints, for lack of time, and the ring and stream tops at any
+  size;
 * the fast corner, and hold after clock tree synthesis, outside the layout
   results;
-* recovery and removal checks of ``rst_n`` in synthesis, and in every
-  layout but that of ``pnf_rrm``;
+* recovery and removal checks of ``rst_n`` in synthesis, and in the layout
+  of ``pnf_sched_event``;
 * ``pnf_bch_dec_pool`` as one flat module, which had not finished its coarse
   optimization after 31 minutes and was replaced by the decoder and its four
   stages on their own and by the top-level run;

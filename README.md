@@ -102,7 +102,10 @@ Built and tested at unit level:
   offline sweeps with SWEEP_BUSY cleared by the last marked entry, erase and
   program suspension with its limits and no suspend once a pair's half has
   ended, the next free page buffer of a channel
-  for a read waiting to suspend, retry dispatch with one recovery per CE,
+  for a read waiting to suspend, retry dispatch with one recovery per CE, a
+  retry loop that holds only its own LUN when its entries have LUN scope and
+  lets the CE mate's running operation be suspended for a read until it
+  starts when they have target scope,
   multi-plane pairs of reads, programs and erases with each half completing on
   its own (`sched` suite, Murphi models)
 - channel sequencer with two contexts per LUN, 256-clock data chunks with at
@@ -148,7 +151,7 @@ and shadow writes refused until it ends (`owed_restore`); intake during a
 restore (`restore_intake`); the closure review cases (`closure_picks`,
 `closure_epochs`); read, program and erase pairs, erase suspension and read
 retry at once on one channel on the reset contents (`all_features`); sustained
-reads with 300 clocks of host memory latency (`throughput_latency`). Every test checks that each accepted tag completes once,
+reads with 300 clocks of host memory latency (`throughput_latency`); a read suspending an erase while its CE mate runs a retry loop (`suspend_retry_mate`); reads chained to one block inside a suspension (`suspend_chain`). Every test checks that each accepted tag completes once,
 the read data against the reference model, and that no command's bus cycles
 mix two epochs.
 
@@ -172,10 +175,11 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `stream_tests` suite (`stream_throughput`) |
 | commit cost, data bus busy lost by channels 1 to 7 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% to 0.01% (96.03% without, 96.03% with 4 commits) | `top` suite (`commit_cost`) |
 | commit cost, long run, 30 commits | under 1% | 0.03% at most | `make test-long` (`commit_cost_long`) |
-| commit cost on programs, program throughput of channels 1 to 7 (four LUNs per channel on separate CEs, tPROG 8,000 clocks, 320 MHz) with and without 23 commits on channel 0 | under 1% | 432.1 to 433.4 MB/s per channel both ways, 0.00% lost (run before the 128-word table and the completion bursts) | `make test-long` (`commit_cost_programs`) |
+| commit cost on programs, program throughput of channels 1 to 7 (four LUNs per channel on separate CEs, tPROG 8,000 clocks, 320 MHz) with and without 23 commits on channel 0 | under 1% | 432.1 to 433.4 MB/s per channel both ways, 0.00% lost | `make test-long` (`commit_cost_programs`) |
 | intake wait during a read's restore of retry entry 0, READ_ID doorbell to its 90h on an idle channel | none set (the test fails above the wait with no restore plus 300 clocks) | 41 clocks worst with a 30,000-clock restore running, 41 clocks with none | `top` suite (`restore_intake`) |
 | suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset and slow profile | 600 clocks | 196 clocks (reset profile, channel 6) and 191 clocks (slow profile, channel 7), three rounds each | `top` suite (`suspend`) |
 | same, eight rounds on every channel, reset profile on channels 0 to 3 and slow profile on channels 4 to 7 | 600 clocks | 403 clocks (reset profile) and 191 clocks (slow profile), erase suspended in all 64 rounds | `make test-long` (`suspend_latency`) |
+| suspend to read command, read to an erasing LUN while its CE mate runs a retry loop of LUN-scope entries, eight points of the loop on eight channels | 600 clocks | 204 clocks worst (channel 5), erase suspended in all 8 rounds | `top` suite (`suspend_retry_mate`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 396 clocks (reset profile), 418 (two-clock data cycle), worst of 8 rounds each | `chan` suite (`tb_pnf_chan_perf`) |
 | program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz, sequencer alone | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
@@ -191,7 +195,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | same size: an eligible head on a free LUN, CE mate and channel sees a commit on its LUN within 42 clocks while no event, record, release, mark or epoch change arrives | proved at a small size | not proved; bounded, 46 clocks reached by abc bmc3 of the 48 set (see the known issues) | `make formal-long` (`sched_whole live`) |
 | same size with suspension, pairs, busy timeouts, die resets and failed LUNs, no retry steps: a command goes to the sequencer once and only after its commit, and a tag retires once | proved at a small size | bounded, 20 clocks | `make formal` (`sched_wide bounded`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
-| layout at 320 MHz, slow and fast corners, `pnf_sched_lun`, `pnf_sched_event` and `pnf_rrm` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +770, +758 and +768 ps (slow), hold +3.2, +6.9 and +9.2 ps (slow), removal of `rst_n` +18.0 ps in `pnf_rrm` (slow); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
+| layout at 320 MHz, slow and fast corners, `pnf_sched_lun`, `pnf_sched_event`, `pnf_rrm` and `pnf_bch_dec_fix` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +736, +758, +768 and +926 ps (slow), hold +19.3, +6.9, +9.2 and +30.6 ps (slow), removal of `rst_n` +19.3, +18.0 and +43.4 ps (slow, not timed in `pnf_sched_event`); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
 | `smoke` with `pnf_bch_enc_pool` as a netlist | pass | pass | `make gls GLS_TOP_UNITS=pnf_bch_enc_pool` |
@@ -199,17 +203,21 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed, none waived | `make mutants` |
 | RTL line and branch coverage, every suite | 90% of lines and branches | 99.7% of lines (4,318 of 4,332), 98.9% of branches (1,888 of 1,909), every SVA cover point hit (`coverage: 141 passed, 0 failed`) | `make coverage` |
-| setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build | 0 ps or more | -918 ps inside `pnf_sched` (event register, LUN flags, commit, table LUN counters); +1,081 ps worst outside the scheduler | `make synth` |
-| setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +385 ps (between flops), +674 ps from inputs, hold +15 ps | `syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched` |
+| setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth` |
+| setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +613 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts) |
 | hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
-| standard cells of the ring build | none set | 3.05 million cells, 309,714 flip-flops, 431,359 um² | `make synth` |
-| setup and hold slack, stream build, same conditions | 0 ps or more | +13 ps setup, +35 ps hold (scheduler before its second attempt) | `make synth-stream` |
-| standard cells of the stream build | none set | 1.53 million cells, 151,753 flip-flops, 216,918 um² | `make synth-stream` |
+| standard cells of the ring build | none set | 2.94 million cells, 287,632 flip-flops, 417,147 um² | `make synth` |
+| setup and hold slack, stream build, same conditions | 0 ps or more | +1,177 ps setup, +35 ps hold; no endpoint fails | `make synth-stream` |
+| standard cells of the stream build | none set | 1.47 million cells, 139,815 flip-flops, 208,924 um² | `make synth-stream` |
 
-Both chip runs used the scheduler before its second timing attempt, which
-alone is 477,438 cells and 60,204 um². Synthesis results per unit are in
-`doc/units/synthesis.rst`.
+Synthesis and layout results per unit are given in the synthesis and timing
+document (`doc/units`).
 
 ## Known issues
 
-See `doc/known_issues.rst`.
+Every feature of the requirements is built and tested at the top level, and no
+known issue is a data corruption or a hang. Release 1.0 is not taken, because
+its sign-off runs are not finished: `make pnr` has passed four of the units
+and parts, and five units of the ring build and the encoder pool have run
+top-level tests as netlists. The list is in the known issues document
+(`doc/known_issues.rst`).
