@@ -87,10 +87,9 @@ Sign-off runs not finished
        counterexample and was still on the next clock after 20 minutes. An
        entry can first be eligible at clock 3, so only waits that begin in
        the first few clocks are checked to the full bound. A whole
-       ``make formal`` run on this version, at a load average near 35, had
-       ``sched_whole dispatch`` stopped by its 30-minute limit, so the target
-       has not passed as a whole on this version and its time on an idle
-       machine has not been measured.
+       ``make formal`` run in ``.ci/run`` on the merged tree passed every
+       task in 2,163 s of wall-clock time with two jobs, beside the other CI
+       steps and two layouts.
    * - layout (``make pnr``)
      - Partly run. ``make pnr`` lists 19 units and parts
        (``syn/pnr/units.txt``), of which only those in the layout results of
