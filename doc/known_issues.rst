@@ -89,7 +89,7 @@ Sign-off runs not finished
        the first few clocks are checked to the full bound. A whole
        ``make formal`` run in ``.ci/run`` on the merged tree passed every
        task in 2,163 s of wall-clock time with two jobs, beside the other CI
-       steps and two layouts.
+       steps and a synthesis run.
    * - layout (``make pnr``)
      - Partly run. ``make pnr`` lists 19 units and parts
        (``syn/pnr/units.txt``), of which only those in the layout results of
