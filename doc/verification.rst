@@ -1547,11 +1547,10 @@ of wall-clock time and 176 s of CPU time), ``sched_whole pick`` (1,592 s and
 170 s), ``sched_whole cover``, ``sched_wide bounded`` and ``sched_wide
 cover``, and the 30-minute limit of ``dv/formal/run.sh`` stopped
 ``sched_whole dispatch`` at frame 17 of abc pdr. The run was stopped before
-the ``cfg_epoch`` tasks ended, so
-``make formal`` has not passed as a whole on this version, and its time on an
-idle machine has not been measured. The CPU times in the table add up to
-about 1,400 s, which suggests about 12 minutes with two jobs on an idle
-machine.
+the ``cfg_epoch`` tasks ended. In the ``.ci/run`` of the merged tree, with
+two jobs beside the other CI steps and a synthesis run, the whole
+``make formal`` passed every task in 2,163 s of wall-clock time and 1,955 s
+of CPU time. Its time on an idle machine has not been measured.
 
 Scheduler table
 ~~~~~~~~~~~~~~~
