@@ -1082,15 +1082,15 @@ laid out whole.
 unit                   cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time
                                (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       (min)
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
-``pnf_sched_lun``      2,443   271         49.7    736       19.3      1,015     42.0      0           6,853      36
-``pnf_sched_event``    9,138   968         51.7    758       6.9       1,026     16.8      0           39,923     84
+``pnf_sched_lun``      2,431   272         50.0    769       26.6      1,030     42.8      0           6,844      15
+``pnf_sched_event``    8,571   926         49.5    754       15.3      1,026     48.0      0           38,951     81
 ``pnf_rrm``            7,472   968         43.2    768       9.2       1,031     17.1      0           25,915     132
 ``pnf_bch_dec_fix``    11,166  1,574       41.7    926       30.6      1,107     37.7      0           47,350     126
 =====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
 
-``pnf_sched_lun`` and ``pnf_bch_dec_fix`` were laid out with the present
-constraints and ``NUM_CORES`` of 2 and 3 beside test builds at a load
-average of 25 to 30. ``pnf_rrm`` was laid out with ``rst_n`` timed as a port
+``pnf_sched_lun``, ``pnf_sched_event`` and ``pnf_bch_dec_fix`` were laid
+out with the present constraints and ``NUM_CORES`` of 2, 3 and 3 beside test
+builds at a load average of 25 to 30. ``pnf_rrm`` was laid out with ``rst_n`` timed as a port
 and a minimum input delay of 50 ps, which is stricter on hold than the
 present 130 ps, with ``NUM_CORES=3`` at a load average near 30. Their
 recovery and removal slack, which the setup and hold figures above include,
@@ -1100,16 +1100,20 @@ were:
 unit                    recovery WC    removal WC     recovery BC    removal BC
                         (ps)           (ps)           (ps)           (ps)
 ======================  =============  =============  =============  =============
-``pnf_sched_lun``       1,849          19.3           2,028          71.2
+``pnf_sched_lun``       1,986          30.5           2,090          74.8
+``pnf_sched_event``     2,178          15.3           2,196          62.8
 ``pnf_rrm``             1,622          18.0           1,928          26.2
 ``pnf_bch_dec_fix``     2,192          43.4           2,208          70.5
 ======================  =============  =============  =============  =============
 
-The layout of ``pnf_sched_lun`` was made from its RTL before the retry loop's
-hold was made to follow the scope of its entries, which added one input and a
-few gates (1,529 to 1,540 cells in synthesis). Its clock tree step found no
-endpoint short of hold, and its detailed router went from 480 violations to
-59, 55, 3 and none in the fifth iteration. The run of ``pnf_bch_dec_fix`` was
+``pnf_sched_lun`` was laid out from the present RTL. Its clock tree step found
+no endpoint short of hold, and its detailed router went from 411 violations
+to 62, 21 and none in the fourth iteration. A run from the RTL before the
+retry loop's hold followed the scope of its entries also passed (setup +736
+ps, hold +19.3 ps at WC). The run of ``pnf_sched_event`` was held for 63
+minutes while a CI run took the machine, so its run time counts only the
+time it ran. Its detailed router went from 2,250 violations to 353, 183, 3 and
+none in the fifth iteration. The run of ``pnf_bch_dec_fix`` was
 stopped in the detailed router and started again from its global routing
 result with the same sources and constraints. Its stages up to global
 routing took 28 minutes and the rest 98 minutes, of which the detailed router
@@ -1118,13 +1122,6 @@ hold buffers, and the router went from 2,275 violations to 164, 67 and none
 in the fourth iteration. ``pnf_rrm``'s clock tree step found 171 endpoints
 short of hold and added 33 hold buffers, and its router went from 1,761
 violations to 176, 57 and none in the fourth iteration.
-
-``pnf_sched_event`` was laid out with ``NUM_CORES=2``, with ``rst_n`` as a
-false path and a minimum input delay of 50 ps, before the present
-constraints, so it has no recovery or removal figure. The flow found 557
-endpoints short of hold after the clock tree and added 565 hold buffers. Its
-detailed router started from 2,215 violations, mostly end-of-line keep-out on
-M2, and reached none in its fifth iteration.
 
 Runs not finished
 ~~~~~~~~~~~~~~~~~
@@ -1142,7 +1139,6 @@ unit                       input min    state
                                         three hours of detailed routing
 ``pnf_bch_dec_syn``        130 ps       stopped in the detailed router to free memory
                                         for the timing of the ring build
-``pnf_sched_event``        130 ps       in the detailed router at the stop
 ``pnf_sched_chan``         130 ps       in the flow at the stop
 =========================  ===========  ==================================================
 
@@ -1170,13 +1166,12 @@ The following was not run:
   ``pnf_dmover_ch1``, ``pnf_cfg_ch1``, ``pnf_chan_ce2``,
   ``pnf_bch_dec_chien_t8``, ``pnf_bch_dec_bm_t16`` and
   ``pnf_bch_enc_pool_t32``, and a finished run of ``pnf_axi_master``,
-  ``pnf_bch_dec_syn``, ``pnf_sched_event`` and ``pnf_sched_chan`` with the
+  ``pnf_bch_dec_syn`` and ``pnf_sched_chan`` with the
   present constraints, for lack of time, and the ring and stream tops at any
   size;
 * the fast corner, and hold after clock tree synthesis, outside the layout
   results;
-* recovery and removal checks of ``rst_n`` in synthesis, and in the layout
-  of ``pnf_sched_event``;
+* recovery and removal checks of ``rst_n`` in synthesis;
 * ``pnf_bch_dec_pool`` as one flat module, which had not finished its coarse
   optimization after 31 minutes and was replaced by the decoder and its four
   stages on their own and by the top-level run;

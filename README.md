@@ -195,7 +195,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | same size: an eligible head on a free LUN, CE mate and channel sees a commit on its LUN within 42 clocks while no event, record, release, mark or epoch change arrives | proved at a small size | not proved; bounded, 46 clocks reached by abc bmc3 of the 48 set (see the known issues) | `make formal-long` (`sched_whole live`) |
 | same size with suspension, pairs, busy timeouts, die resets and failed LUNs, no retry steps: a command goes to the sequencer once and only after its commit, and a tag retires once | proved at a small size | bounded, 20 clocks | `make formal` (`sched_wide bounded`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
-| layout at 320 MHz, slow and fast corners, `pnf_sched_lun`, `pnf_sched_event`, `pnf_rrm` and `pnf_bch_dec_fix` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +736, +758, +768 and +926 ps (slow), hold +19.3, +6.9, +9.2 and +30.6 ps (slow), removal of `rst_n` +19.3, +18.0 and +43.4 ps (slow, not timed in `pnf_sched_event`); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
+| layout at 320 MHz, slow and fast corners, `pnf_sched_lun`, `pnf_sched_event`, `pnf_rrm` and `pnf_bch_dec_fix` | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, setup +769, +754, +768 and +926 ps (slow), hold +26.6, +15.3, +9.2 and +30.6 ps (slow), removal of `rst_n` +30.5, +15.3, +18.0 and +43.4 ps (slow); every other unit not laid out (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
 | `smoke` with `pnf_bch_enc_pool` as a netlist | pass | pass | `make gls GLS_TOP_UNITS=pnf_bch_enc_pool` |
