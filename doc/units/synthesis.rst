@@ -1140,6 +1140,8 @@ unit                       input min    state
 ``pnf_bch_dec_syn``        130 ps       stopped in the detailed router to free memory
                                         for the timing of the ring build
 ``pnf_sched_chan``         130 ps       in the flow at the stop
+``pnf_ring_if``            130 ps       stopped in its first minutes to give a CI run
+                                        the machine
 =========================  ===========  ==================================================
 
 The clock tree step of ``pnf_bch_dec_syn`` found 1,280 endpoints short of
