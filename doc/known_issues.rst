@@ -89,7 +89,10 @@ Sign-off runs not finished
        the first few clocks are checked to the full bound. A whole
        ``make formal`` run in ``.ci/run`` on the merged tree passed every
        task in 2,163 s of wall-clock time with two jobs, beside the other CI
-       steps and a synthesis run.
+       steps and a synthesis run. A second run, beside two layouts at a
+       load average near 30, stopped ``sched_whole dispatch`` at its
+       30-minute limit in frame 19 of abc pdr after 639 s of CPU time, so
+       each task now has an hour and the dispatch proof starts first.
    * - layout (``make pnr``)
      - Partly run. ``make pnr`` lists 19 units and parts
        (``syn/pnr/units.txt``), of which only those in the layout results of

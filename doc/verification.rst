@@ -1492,7 +1492,7 @@ Formal proofs
 ``make formal`` runs ``dv/formal/run.sh``, which runs each SymbiYosys task
 below from its own ``.sby`` file in ``dv/formal`` and its harness in the same
 folder. A task passes only when SymbiYosys reports PASS. A failed or undecided
-proof, a task that runs past 30 minutes of wall-clock time and a missing tool
+proof, a task that runs past an hour of wall-clock time and a missing tool
 each fail the target.
 The harness drives every input of the design freely, states the rules of the
 design's neighbours as assumptions, and asserts the properties with immediate

@@ -6,7 +6,7 @@ out=${1:-build/formal}
 jobs=${FORMAL_JOBS:-2}
 export TMPDIR=/tmp
 
-tasks=${FORMAL_TASKS:-"sched_table:prove sched_table:cover sched_whole:dispatch sched_whole:retire sched_whole:pick sched_whole:cover
+tasks=${FORMAL_TASKS:-"sched_whole:dispatch sched_table:prove sched_table:cover sched_whole:retire sched_whole:pick sched_whole:cover
 sched_wide:bounded sched_wide:cover cfg_epoch:banks cfg_epoch:transfers cfg_epoch:cover"}
 
 for tool in sby yosys yosys-abc yices-smt2; do
@@ -21,7 +21,9 @@ one() {
   local file=${1%%:*} task=${1##*:}
   local dir="$out/${file}_$task"
   local begin=$(date +%s)
-  (cd "$root" && timeout 1800 sby -f -d "$dir" "dv/formal/$file.sby" "$task") > "$dir.log" 2>&1
+  # an hour of wall-clock time per task, because the dispatch proof took 30 minutes beside the
+  # other CI steps on a loaded machine
+  (cd "$root" && timeout 3600 sby -f -d "$dir" "dv/formal/$file.sby" "$task") > "$dir.log" 2>&1
   local verdict
   verdict=$(awk '{print $1; exit}' "$dir/status" 2> /dev/null)
   if [ "$verdict" = "PASS" ]; then
