@@ -90,7 +90,8 @@ def main():
     parser.add_argument("--list", default="dv/suites.txt")
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--skip", nargs="*", default=[])
-    parser.add_argument("--passed", help="file that receives the names of the suites with no failure")
+    parser.add_argument("--passed", help="file that receives the name of each suite that ends with no failure, "
+                        "as it ends")
     parser.add_argument("--coverage", action="store_true", help="build and run with coverage")
     args = parser.parse_args()
 
@@ -109,6 +110,8 @@ def main():
         known[key] = reason
 
     os.makedirs(args.build, exist_ok=True)
+    if args.passed:
+        open(args.passed, "w").close()
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         jobs = [pool.submit(run_suite, name, command, args.build, args.timeout,
@@ -116,6 +119,10 @@ def main():
                 for name, command in suites]
         for job in concurrent.futures.as_completed(jobs):
             results.append(job.result())
+            name, passed, failed = results[-1][:3]
+            if args.passed and failed == 0 and passed > 0:
+                with open(args.passed, "a") as handle:
+                    handle.write(name + "\n")
 
     total_passed, unexpected, known_failed = 0, 0, 0
     for name, passed, failed, failing, problem, elapsed, log_path in sorted(results):
@@ -133,11 +140,6 @@ def main():
         for test in failing:
             tag = "known" if test in waived else "new"
             print("    failing (%s): %s   log: %s" % (tag, test, log_path))
-    if args.passed:
-        with open(args.passed, "w") as handle:
-            for name, passed, failed, *_ in sorted(results):
-                if failed == 0 and passed > 0:
-                    handle.write(name + "\n")
     print("known issues failing as listed in dv/known_issues.txt: %d" % known_failed)
     print("%d passed, %d failed" % (total_passed, unexpected))
     return 1 if unexpected else 0
