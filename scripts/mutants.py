@@ -12,6 +12,16 @@ suite reports a failing test, which includes the testbench's cycle watchdog. A
 copy that does not build, a test name that the suite does not know, or a suite
 that runs out of wall-clock time, is not a kill and is reported as such. The
 output of each row's suite is kept in the build folder.
+
+When ccache is installed, up to four rows of one suite run one after another
+in one copy, with the line put back after each row. Verilator writes file
+names into its C++, so only a copy at the same path lets the compiler cache
+serve the files that a row leaves unchanged. Without ccache every row gets its
+own copy.
+
+With --wait, a suite's rows start once its name is a line of that file. With
+--until as well, the rows of a suite still missing from it when the --until
+file appears are not run, and neither pass nor fail.
 """
 import argparse
 import concurrent.futures
@@ -19,10 +29,14 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants.csv"
+# rows of one suite that share a copy, one after another
+ROWS_PER_COPY = 4
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "suite", "waiver", "tests"]
 RESULT = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
 
@@ -128,29 +142,40 @@ def locate(lines, row):
     return found[0] if len(found) == 1 else None
 
 
-def run_row(row, build, timeout):
-    work = os.path.abspath(os.path.join(build, row["id"]))
-    shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+def clear_binaries(folder):
+    # a failed build keeps the last row's simulator, which a suite script could then run
+    for parent, _, files in os.walk(folder):
+        for file in files:
+            path = os.path.join(parent, file)
+            if os.access(path, os.X_OK) and not os.path.islink(path):
+                os.remove(path)
+
+
+def run_row(row, work, build, timeout):
     path = os.path.join(work, row["file"])
-    lines = open(path).read().split("\n")
+    original = open(path).read()
+    lines = original.split("\n")
     index = locate(lines, row)
     if index is None:
-        shutil.rmtree(work, ignore_errors=True)
         return row, "line gone"
     lines[index] = lines[index].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
+    clear_binaries(os.path.join(work, "build"))
     command = None
     for entry in open("dv/suites.txt"):
         if entry.split() and entry.split()[0] == row["suite"]:
             command = entry.split(None, 1)[1].split()
+    proc = subprocess.Popen(command + [os.path.join(work, "build")] + row["tests"].split(), cwd=work,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
     try:
-        proc = subprocess.run(command + [os.path.join(work, "build")] + row["tests"].split(), cwd=work,
-                              capture_output=True, text=True, timeout=timeout)
-        output = proc.stdout + proc.stderr
+        output = proc.communicate(timeout=timeout)[0]
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         output = None
-    shutil.rmtree(work, ignore_errors=True)
+    finally:
+        open(path, "w").write(original)
     if output is None:
         return row, "no result (wall-clock time-out)"
     with open(os.path.join(build, row["id"] + ".log"), "w") as log:
@@ -166,22 +191,74 @@ def run_row(row, build, timeout):
     return row, "killed"
 
 
+def run_group(name, rows, build, timeout):
+    work = os.path.abspath(os.path.join(build, name))
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    results = [run_row(row, work, build, timeout) for row in rows]
+    shutil.rmtree(work, ignore_errors=True)
+    return results
+
+
+def read_names(path):
+    if not path or not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.strip() for line in handle if line.strip()}
+
+
 def run(args):
     rows = [row for row in load() if not args.suites or row["suite"] in args.suites]
     os.makedirs(args.build, exist_ok=True)
+    if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(args.build, "ccache")))
+    groups = {}
+    if os.environ.get("OBJCACHE") == "ccache":
+        suites = {}
+        for row in rows:
+            suites.setdefault(row["suite"], []).append(row)
+        for suite, members in suites.items():
+            copies = -(-len(members) // ROWS_PER_COPY)
+            for index, row in enumerate(members):
+                groups.setdefault("%s.%d" % (suite, index % copies + 1), []).append(row)
+    else:
+        for row in rows:
+            groups[row["id"]] = [row]
+    waiting = dict(groups)
+    states = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = []
+        while waiting:
+            ended = bool(args.until) and os.path.exists(args.until)
+            ready = read_names(args.wait) if args.wait else None
+            for name, members in list(waiting.items()):
+                if ready is None or members[0]["suite"] in ready:
+                    futures.append(pool.submit(run_group, name, members, args.build, args.timeout))
+                    del waiting[name]
+                elif ended or not args.until:
+                    for row in members:
+                        states[row["id"]] = "not run, its suite failed"
+                    del waiting[name]
+            if waiting:
+                time.sleep(5)
+        for future in futures:
+            for row, state in future.result():
+                states[row["id"]] = state
+
     counts = {}
     failures = 0
     kills = 0
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, state in pool.map(lambda row: run_row(row, args.build, args.timeout), rows):
-            if state == "survived" and row["waiver"]:
-                state = "survived, waived: " + row["waiver"]
-            elif state != "killed":
-                failures += 1
-            if state == "killed" or state.startswith("survived, waived"):
-                kills += 1
-            counts[state.split(",")[0]] = counts.get(state.split(",")[0], 0) + 1
-            print("%s %-10s %s:%s  %s" % (row["id"], row["unit"], row["file"], row["line"], state))
+    for row in rows:
+        state = states[row["id"]]
+        if state == "survived" and row["waiver"]:
+            state = "survived, waived: " + row["waiver"]
+        elif state not in ("killed", "not run, its suite failed"):
+            failures += 1
+        if state == "killed" or state.startswith("survived, waived"):
+            kills += 1
+        counts[state.split(",")[0]] = counts.get(state.split(",")[0], 0) + 1
+        print("%s %-10s %s:%s  %s" % (row["id"], row["unit"], row["file"], row["line"], state))
     print("mutants: " + ", ".join("%d %s" % (n, s) for s, n in sorted(counts.items())))
     print("%d passed, %d failed" % (kills, failures))
     return 1 if failures else 0
@@ -199,6 +276,8 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=3000)
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--wait", help="file that names the suites whose rows may start")
+    run_parser.add_argument("--until", help="file whose appearance ends the wait")
     run_parser.add_argument("suites", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
