@@ -41,10 +41,14 @@ for tb in $tests; do
   fi
 done
 
+for tb in $tests; do
+  "$build/$tb/V$tb" +verilator+error+limit+1000 +verilator+coverage+file+"$build/$tb.dat" > "$build/$tb.log" 2>&1 &
+done
+wait
+
 passed=0
 failed=0
 for tb in $tests; do
-  "$build/$tb/V$tb" +verilator+error+limit+1000 +verilator+coverage+file+"$build/$tb.dat" > "$build/$tb.log" 2>&1
   grep -vE '^[0-9]+ passed, [0-9]+ failed|^- ' "$build/$tb.log"
   counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/$tb.log" | tail -1)
   if [ -z "$counts" ]; then

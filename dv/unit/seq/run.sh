@@ -57,10 +57,14 @@ for tb in $benches; do
   fi
 done
 
+for tb in $benches; do
+  "$build/$tb/V$tb" +verilator+coverage+file+"$build/$tb.dat" > "$build/$tb.log" 2>&1 &
+done
+wait
+
 passed=0
 failed=0
 for tb in $benches; do
-  "$build/$tb/V$tb" +verilator+coverage+file+"$build/$tb.dat" > "$build/$tb.log" 2>&1
   grep -E '^(PASS|FAIL)' "$build/$tb.log"
   counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/$tb.log" | tail -1)
   if [ -z "$counts" ]; then
