@@ -13,11 +13,11 @@ copy that does not build, a test name that the suite does not know, or a suite
 that runs out of wall-clock time, is not a kill and is reported as such. The
 output of each row's suite is kept in the build folder.
 
-When ccache is installed, up to four rows of one suite run one after another
-in one copy, with the line put back after each row. Verilator writes file
-names into its C++, so only a copy at the same path lets the compiler cache
-serve the files that a row leaves unchanged. Without ccache every row gets its
-own copy.
+When ccache is installed, a suite gets one copy of the tree for every three of
+its rows, and each copy takes the suite's rows one after another, putting the
+line back after each row. Verilator writes file names into its C++, so only a
+copy at the same path lets the compiler cache serve the files that a row
+leaves unchanged. Without ccache every row gets its own copy.
 
 With --wait, a suite's rows start once its name is a line of that file. With
 --until as well, the rows of a suite still missing from it when the --until
@@ -27,6 +27,7 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import queue
 import re
 import shutil
 import signal
@@ -35,8 +36,8 @@ import sys
 import time
 
 TABLE = "dv/mutants.csv"
-# rows of one suite that share a copy, one after another
-ROWS_PER_COPY = 4
+# a suite gets one copy for every three of its rows
+ROWS_PER_COPY = 3
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "suite", "waiver", "tests"]
 RESULT = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
 
@@ -191,11 +192,20 @@ def run_row(row, work, build, timeout):
     return row, "killed"
 
 
-def run_group(name, rows, build, timeout):
+def run_copy(name, rows, build, timeout):
+    # the copies of one suite share its queue of rows, and each takes the next row when it is free
+    if rows.empty():
+        return []
     work = os.path.abspath(os.path.join(build, name))
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-    results = [run_row(row, work, build, timeout) for row in rows]
+    results = []
+    while True:
+        try:
+            row = rows.get_nowait()
+        except queue.Empty:
+            break
+        results.append(run_row(row, work, build, timeout))
     shutil.rmtree(work, ignore_errors=True)
     return results
 
@@ -213,19 +223,10 @@ def run(args):
     if shutil.which("ccache") and "OBJCACHE" not in os.environ:
         os.environ["OBJCACHE"] = "ccache"
         os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(args.build, "ccache")))
-    groups = {}
-    if os.environ.get("OBJCACHE") == "ccache":
-        suites = {}
-        for row in rows:
-            suites.setdefault(row["suite"], []).append(row)
-        for suite, members in suites.items():
-            copies = -(-len(members) // ROWS_PER_COPY)
-            for index, row in enumerate(members):
-                groups.setdefault("%s.%d" % (suite, index % copies + 1), []).append(row)
-    else:
-        for row in rows:
-            groups[row["id"]] = [row]
-    waiting = dict(groups)
+    shared = os.environ.get("OBJCACHE") == "ccache"
+    waiting = {}
+    for row in rows:
+        waiting.setdefault(row["suite"] if shared else row["id"], []).append(row)
     states = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         futures = []
@@ -234,7 +235,12 @@ def run(args):
             ready = read_names(args.wait) if args.wait else None
             for name, members in list(waiting.items()):
                 if ready is None or members[0]["suite"] in ready:
-                    futures.append(pool.submit(run_group, name, members, args.build, args.timeout))
+                    shared_rows = queue.Queue()
+                    for row in members:
+                        shared_rows.put(row)
+                    for index in range(-(-len(members) // ROWS_PER_COPY)):
+                        futures.append(pool.submit(run_copy, "%s.%d" % (name, index + 1), shared_rows,
+                                                   args.build, args.timeout))
                     del waiting[name]
                 elif ended or not args.until:
                     for row in members:
