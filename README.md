@@ -69,10 +69,11 @@ ports.
 | `make planted` | applies each deliberate test bug and RTL fault of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
 
-`.ci/run` installs galois and runs the test command of this table through
-its suite runner: the whole-chip builds start first, `make lint`, `make elab`,
-`make formal` and the unit suites run beside them, then the top-level suites
-run on the early builds and the mutants of every unit suite that passed. Every
+`.ci/run` installs galois, and ccache where it is missing, and runs the test
+command of this table through its suite runner: the whole-chip builds start
+first, `make lint`, `make elab`, `make formal` and the unit suites run beside
+them, the mutants of each unit suite start as soon as that suite has passed,
+and the top-level suites run on the early builds. Every
 test build collects coverage, and `make coverage-report` runs last on the
 suites' coverage files. It ends with each
 step's wall-clock and CPU time and `N passed, N failed`. Tests listed in
