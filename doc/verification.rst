@@ -1858,8 +1858,9 @@ of steps at once:
   top-level suite on that build;
 * ``make lint``;
 * ``make elab``;
-* every unit suite, then the mutants of the suites in ``MUTANT_SUITES`` whose
-  own run passed with no failure;
+* every unit suite, and beside them the mutants of each suite in
+  ``MUTANT_SUITES``, which start once that suite's own run has passed with no
+  failure;
 * ``make formal``, two tasks at a time.
 
 The chip builds and every suite run with coverage, and once the five groups
@@ -1881,9 +1882,23 @@ parameters, which are the ring build's, and the stream build's units
 (``syn/elab_units_stream.txt``) at the parameters that the stream top gives
 them, so no unit is elaborated twice at the same parameters. With two jobs
 the stream build takes 3.0 minutes of CPU time, most of it in the
-two-decoder pool, and the ring build 6.1 minutes. All Verilator builds share one
-``ccache`` folder inside the build folder when ``ccache`` is installed, so a
-mutant copy recompiles only the C++ that its changed line touches.
+two-decoder pool, and the ring build 6.1 minutes. Elaborated alone, the
+ring build's ``pnf_bch_dec_pool`` took 310 s of CPU time and ``pnf_sched``
+80 s, so each build is one long serial chain, and CI lints and elaborates the
+two builds at once (``make -j2``).
+
+``.ci/run`` installs ``ccache`` where it is missing, and all Verilator builds
+share one ``ccache`` folder inside the build folder. Verilator writes the
+paths of its sources into its C++, so a copy of the tree at a new path misses
+the cache. The mutant runner therefore gives a suite one copy for every three
+of its rows, and each copy takes the suite's rows one after another from a
+shared queue, putting the line back after each row. A row after the first in
+a copy recompiles only the C++ that its line changes. On the machine at a load
+average near 25, the ``cfg`` bench without coverage took 132 s of CPU time to
+build from an empty cache (``dv/unit/cfg/run.sh``). The eight ``cfg`` rows,
+run in one copy by ``scripts/mutants.py run --jobs 1 cfg``, took 749 s of CPU
+time, 335 s of it in simulation, so each row after the first took about 40 s
+to build. Without ``ccache`` every row gets a copy of its own.
 
 Verilator inlines a bench's test tasks into its initial process, which gives
 the ``sched`` bench one coroutine of about 75,000 lines of C++ and the
@@ -1896,7 +1911,8 @@ compiled at ``-O0``, with functions split at 2,000 statements, and with
 ``PNF_BUILD_JOBS`` compile jobs each (default 2). The table compares the last
 CI run with each suite run alone with coverage on the same machine under a
 load average of 25 to 28. The ``seq`` and ``chan`` suites build their two
-benches at once, and were run with one job each. The ``chan`` benches hold no
+benches at once, and were run with one job each. Both suites also run their
+two benches at once, which the table's runs did not. The ``chan`` benches hold no
 long coroutine, and their two runs took 207 s of CPU time at ``-O0`` against
 50 s in the last CI run, so that suite gains least.
 
@@ -1919,7 +1935,11 @@ check each for lint and elab. A step that cannot run, such as a suite whose buil
 counts as failed. ``CI_JOBS`` (default 4) sets the job count of the suite
 runners, ``CI_BUILD_JOBS`` (default, the number of cores) that of each chip
 build, and ``CI_MUTANT_JOBS`` (default, the number of cores) that of the
-mutant runner, which starts once the unit suites have finished. The mutant
+mutant runner. The mutant runner starts with the unit suites, and it starts a
+suite's rows once the suite runner has written that suite's name to the file
+of passed suites (``--wait``). The rows of a suite that is still missing from
+that file when the unit suites have ended are not run (``--until``), and the
+run's summary names their suites. The mutant
 runner runs at nice 10, so that it takes the cores that the other steps leave
 idle and does not slow the top-level tests, and builds each mutant's bench
 with one compile job. The unit suites start in the order of
