@@ -5,7 +5,7 @@ mkdir -p "$build"
 # its test tasks become coroutines of about 20,000 lines of C++ each, compiled at -O0
 verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
   -j "${PNF_BUILD_JOBS:-2}" --output-groups 0 --output-split-cfuncs 2000 \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+  -MAKEFLAGS "OPT_FAST=${PNF_OPT_FAST:--O0} OPT_SLOW=-O0" \
   -Mdir "$build/obj" --top-module tb_pnf_cfg -I"$root/dv/unit" \
   "$root/rtl/common/pnf_pkg.sv" \
   "$root/rtl/common/pnf_seq_default_pkg.sv" \

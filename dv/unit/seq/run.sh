@@ -36,7 +36,7 @@ done
 build_one() {
   verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
     -j "${PNF_BUILD_JOBS:-2}" --output-groups 0 --output-split-cfuncs 2000 \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+    -MAKEFLAGS "OPT_FAST=${PNF_OPT_FAST:--O0} OPT_SLOW=-O0" \
     -Mdir "$build/$1" --top-module "$1" $2 > "$build/$1.build.log" 2>&1
 }
 for tb in $benches; do
