@@ -1900,6 +1900,16 @@ run in one copy by ``scripts/mutants.py run --jobs 1 cfg``, took 749 s of CPU
 time, 335 s of it in simulation, so each row after the first took about 40 s
 to build. Without ``ccache`` every row gets a copy of its own.
 
+The ``cfg`` and ``seq`` suite scripts compile their benches' fast code at
+``PNF_OPT_FAST`` (default ``-O0``), and the mutant step of CI sets it to
+``-O1``, because a mutant that runs one of these benches to its watchdog
+spends most of its CPU time in simulation. At ``-O1`` the ``cfg`` bench without
+coverage took 160 s of CPU time to build against 132 s at ``-O0``, and the run
+of M05, which reaches the watchdog, took 24 s against 149 s. The
+``tb_pnf_seq_chan`` bench with coverage (``dv/unit/seq/run.sh``) took 154 s to
+build against 130 s and 16 s to run against 59 s. The unit suites themselves
+stay at ``-O0``.
+
 Verilator inlines a bench's test tasks into its initial process, which gives
 the ``sched`` bench one coroutine of about 75,000 lines of C++ and the
 ``cfg``, ``dmover`` and ``seq`` benches coroutines of 15,000 to 64,000 lines.
@@ -1959,4 +1969,5 @@ alone on the same binary without the limit it passed (196 and 191 clocks,
 613 s of CPU time with coverage), and the limit is now a second for every
 300 clocks of a test's watchdog, from 900 s to 2,400 s. The CI time on an
 idle machine has not been measured since the new tests and the scheduler's
-mutants were added.
+mutants were added, and ``.ci/run`` as a whole has not been run since the
+mutants were made to start with their own suites.
