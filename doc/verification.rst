@@ -1907,8 +1907,10 @@ spends most of its CPU time in simulation. At ``-O1`` the ``cfg`` bench without
 coverage took 160 s of CPU time to build against 132 s at ``-O0``, and the run
 of M05, which reaches the watchdog, took 24 s against 149 s. The
 ``tb_pnf_seq_chan`` bench with coverage (``dv/unit/seq/run.sh``) took 154 s to
-build against 130 s and 16 s to run against 59 s. The unit suites themselves
-stay at ``-O0``.
+build against 130 s and 16 s to run against 59 s. With the eight ``cfg``
+rows in one copy at ``-O1``, ``scripts/mutants.py run --jobs 1 cfg`` took
+677 s of CPU time against 749 s at ``-O0``, 41 s of it in simulation, and
+killed every row. The unit suites themselves stay at ``-O0``.
 
 Verilator inlines a bench's test tasks into its initial process, which gives
 the ``sched`` bench one coroutine of about 75,000 lines of C++ and the
