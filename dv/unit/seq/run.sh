@@ -36,7 +36,7 @@ done
 build_one() {
   verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
     -j "${PNF_BUILD_JOBS:-2}" --output-groups 0 --output-split-cfuncs 2000 \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+    -MAKEFLAGS "OPT_FAST=${PNF_OPT_FAST:--O0} OPT_SLOW=-O0" \
     -Mdir "$build/$1" --top-module "$1" $2 > "$build/$1.build.log" 2>&1
 }
 for tb in $benches; do
@@ -57,10 +57,14 @@ for tb in $benches; do
   fi
 done
 
+for tb in $benches; do
+  "$build/$tb/V$tb" +verilator+coverage+file+"$build/$tb.dat" > "$build/$tb.log" 2>&1 &
+done
+wait
+
 passed=0
 failed=0
 for tb in $benches; do
-  "$build/$tb/V$tb" +verilator+coverage+file+"$build/$tb.dat" > "$build/$tb.log" 2>&1
   grep -E '^(PASS|FAIL)' "$build/$tb.log"
   counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/$tb.log" | tail -1)
   if [ -z "$counts" ]; then
