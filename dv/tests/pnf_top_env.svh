@@ -40,6 +40,12 @@
   static longint unsigned last_completion_cycle;
   static bit tag_seen [NUM_TAGS];
 
+  // tag pool order, followed only by tests that start it right after a reset
+  static bit tag_order_check;
+  static bit [7:0] tag_free [$];
+  static int unsigned tag_waiting [$];
+  static bit [7:0] tag_expected [int unsigned];
+
   // cover points
   static int unsigned cover_hits [string];
 
@@ -90,9 +96,40 @@
     submit_busy = 1'b0;
     doorbell_holds = 0;
     cid_live.delete();
+    tag_order_check = 1'b0;
   endtask
 
   // register access
+
+  // The pool hands out 0 to 255 after reset and then every returned tag in the
+  // order the ring returned it, which is the order of the completion ring.
+  static function void tag_order_start();
+    tag_order_check = 1'b1;
+    tag_free.delete();
+    for (int t = 0; t < NUM_TAGS; t++) tag_free.push_back(8'(t));
+    tag_waiting.delete();
+    tag_expected.delete();
+  endfunction
+
+  static function void tag_order_resolve();
+    while (tag_waiting.size() != 0 && tag_free.size() != 0) begin
+      tag_expected[tag_waiting.pop_front()] = tag_free.pop_front();
+    end
+  endfunction
+
+  static function void tag_order_completed(pnf_cqe_t cqe);
+    if (!tag_expected.exists(cqe.cid)) begin
+      fail($sformatf("cid %0d completed with tag %0d before any tag was free for it", cqe.cid, cqe.tag));
+    end else begin
+      if (cqe.tag != tag_expected[cqe.cid]) begin
+        fail($sformatf("cid %0d carries tag %0d, expected %0d from the tag pool order", cqe.cid, cqe.tag,
+                       tag_expected[cqe.cid]));
+      end
+      tag_expected.delete(cqe.cid);
+    end
+    tag_free.push_back(cqe.tag);
+    tag_order_resolve();
+  endfunction
 
   static task reg_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data, logic [1:0] want = 2'b00);
     logic [1:0] resp;
@@ -310,6 +347,10 @@
     if (sq_tail == sq_entries - 1) hit("sq_wrap");
     write_descriptor(SQ_BASE + sq_tail * SQ_ENTRY_BYTES, desc);
     sq_tail = (sq_tail + 1) % sq_entries;
+    if (tag_order_check) begin
+      tag_waiting.push_back(desc.cid);
+      tag_order_resolve();
+    end
     cid_live[desc.cid] = 1'b1;
     outstanding++;
     submitted++;
@@ -384,6 +425,7 @@
     end
     expect_entry = ref_model.by_cid[cqe.cid];
     cid_live.delete(cqe.cid);
+    if (tag_order_check) tag_order_completed(cqe);
     expect_entry.completed = 1'b1;
     expect_entry.got_status = cqe.status;
     expect_entry.got_tag = cqe.tag;

@@ -257,6 +257,7 @@
     host_mem.backpressure(30, 4, 60);
     host_mem.reorder = 1'b1;
     fresh_state();
+    tag_order_start();
     wait_init();
     ring_setup(48, 12);
     start_poller();
@@ -281,6 +282,7 @@
     join
     random_traffic(4);
     wait_quiet(400_000);
+    tag_wrap_phase(7);
     check_ring_idle();
     check_error_counts();
     note($sformatf("%0d suspensions took effect", suspensions_seen()));
@@ -369,6 +371,25 @@
     ref_model.offline[ch] = 1'b0;
     submit(make_desc(OPC_READ_ID, ch, 0, 0), e);
     wait_done(e);
+  endtask
+
+  // an erase held while more than 256 commands pass it, so every tag is handed out again
+  static task tag_wrap_phase(int unsigned ch);
+    pnf_expect held;
+    pnf_expect e;
+    longint unsigned last_submit;
+    tb_top.phy_times[ch].t_bers = 60_000;
+    submit(make_desc(OPC_ERASE, ch, 0, 0, 700), held);
+    for (int n = 0; n < NUM_TAGS + 16; n++) begin
+      submit(make_desc(OPC_READ_STATUS, (ch + 1 + n % (NUM_CH - 1)) % NUM_CH, (n / NUM_CH) % 4, 0), e);
+    end
+    last_submit = tb_top.cycle;
+    wait_done(held, 200_000);
+    wait_quiet(100_000);
+    if (held.completed && held.completed_cycle > last_submit) hit("tag_wrap_held");
+    note($sformatf("ch %0d: the held erase ended %0d clocks after the last of %0d commands was submitted", ch,
+                   longint'(held.completed_cycle) - longint'(last_submit), NUM_TAGS + 16));
+    tb_top.phy_times[ch].t_bers = 5000;
   endtask
 
   // copy and commit an unchanged bank on channel 0 while traffic runs
