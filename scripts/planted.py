@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each deliberate test bug of dv/planted.csv to a copy, build the chip and run its test.
+"""Apply each deliberate bug of dv/planted.csv to a copy, build the chip there and run the row's test.
 
 A row is caught only when its test fails and the log holds the check the row names.
 """
@@ -13,6 +13,12 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/planted.csv"
+
+# script, build folder, binary and extra plusargs of each build; a test named stream_* runs on the stream build
+BUILDS = {
+    "ring": ("dv/run_top.sh", "build/top", "tb_top", ["+OUTDIR=build"]),
+    "stream": ("dv/run_stream.sh", "build/stream", "tb_stream_top", []),
+}
 
 
 def load():
@@ -32,16 +38,16 @@ def run_row(row, build, build_jobs, timeout):
         return row, "missed", "old text is not in the file exactly once"
     open(path, "w").write(text.replace(row["old"], row["new"]))
 
+    script, folder, binary, extra = BUILDS["stream" if row["test"].startswith("stream_") else "ring"]
     env = dict(os.environ, PNF_BUILD_JOBS=str(build_jobs))
-    proc = subprocess.run(["bash", "dv/run_top.sh", "--build-only", "build/top"], cwd=work, env=env,
+    proc = subprocess.run(["bash", script, "--build-only", folder], cwd=work, env=env,
                           capture_output=True, text=True)
     if proc.returncode != 0:
-        shutil.copy(os.path.join(work, "build/top/build.log"), log)
+        shutil.copy(os.path.join(work, folder, "build.log"), log)
         shutil.rmtree(work, ignore_errors=True)
         return row, "missed", "build failed"
-    command = ["build/top/obj/tb_top", "+TEST=" + row["test"], "+WATCHDOG=" + row["watchdog"],
-               "+verilator+seed+" + row["seed"], "+verilator+rand+reset+2", "+verilator+error+limit+1000",
-               "+OUTDIR=build"]
+    command = [os.path.join(folder, "obj", binary), "+TEST=" + row["test"], "+WATCHDOG=" + row["watchdog"],
+               "+verilator+seed+" + row["seed"], "+verilator+rand+reset+2", "+verilator+error+limit+1000"] + extra
     with open(log, "w") as handle:
         try:
             subprocess.run(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
