@@ -267,9 +267,9 @@ Planted RTL faults
 The second group of ``dv/planted.csv`` holds one deliberate fault of the RTL
 for each feature of the feature list. Each changes one line, so that the
 feature breaks where a host would see it, and is applied to a copy like a test
-bug. ``scripts/planted.py ID...`` runs chosen rows. Every row builds a whole
-chip, so the rows are run one at a time. A run with an assertion error counts
-as a failing test, as in ``dv/run_top.sh``.
+bug. ``scripts/planted.py ID...`` runs chosen rows, one at a time with two
+compile jobs, or two at once with one job each (``--jobs 2``). A run with an
+assertion error counts as a failing test, as in ``dv/run_top.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -354,7 +354,7 @@ as a failing test, as in ``dv/run_top.sh``.
    * - ``tag_return``
      - ``random``
      - a returned tag is written to the free list as the slot's own index
-     - not run
+     - caught, ``FAIL: [250160] cid 257 carries tag 0, expected 3 from the tag pool order``
 
 The ``read_bypass`` and ``block_hazard`` runs failed on the bound assertion
 ``a_head_oldest`` of ``pnf_sched_order_chk`` (chain head differs from the
@@ -367,8 +367,59 @@ been run again. The bypass check of ``main_path`` and the coalescing checks of
 ``smoke`` were added for the ``read_bypass`` and ``irq_coalescing`` rows, and
 both tests pass without the faults.
 
-The stream build has no row, because ``scripts/planted.py`` builds and runs the
-ring chip only.
+The ``tag_return`` fault gives the same tags as the design until the pool has
+handed out all 256 tags, and after that it still gives distinct tags unless a
+command is held while 256 others are taken. ``random`` submitted 215
+commands, so its checks could not see the fault. The test now follows the tag
+pool's order as the host unit's document gives it: 0 to 255 after reset, then
+every returned tag in the order the ring returned it, which is the order of
+the completion ring. A completion whose tag differs fails the test
+(``carries tag N, expected M from the tag pool order``). The test also ends with
+a phase that holds an erase on channel 7 for 60,000 clocks while 272 status
+reads pass through the other channels, so the pool wraps with a tag held, and
+the fault hands that tag out again (``a_alloc_free_tag`` of ``pnf_fe_chk``).
+With both, ``random`` (seed 3) passes on the product in ``dv/run_top.sh
+build/top random``, with 488 commands in 310,192 clocks, and the erase was
+still held 56,730 clocks after the last of the 272 reads was submitted. The
+fault's run failed first on the tag order, in the wrap phase, and then on
+``a_alloc_free_tag``.
+
+Every row builds a whole chip. Under a load average above 20 on the
+eight-core machine, one build with two compile jobs took about 50 minutes,
+most of it in the C++ compiler, so only the rows given with a result above
+have been run. A compiler cache does not shorten the rows. ``ccache`` is not
+installed, and Verilator writes every generated file again on each run, so a
+copy rebuilt in the same folder still recompiles every file. An object store
+keyed on each file's preprocessed text found no model file to reuse between
+the product and a row, because every model file includes the model's root
+header and that header differed between the two builds (its members were
+reordered).
+
+Stream rows
+~~~~~~~~~~~
+
+The third group of ``dv/planted.csv`` holds faults of the stream interface
+(``pnf_stream_if``). A row whose test name starts with ``stream_`` is built
+with ``dv/run_stream.sh`` and run on the stream build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 40 28
+
+   * - row
+     - test
+     - fault
+     - result
+   * - ``stream_skid``
+     - ``stream_random``
+     - a descriptor that arrives while the head waits keeps the skid
+       register's old contents, so the block runs an old descriptor again
+     - not run
+   * - ``stream_request_drop``
+     - ``stream_main_path``
+     - a data request is taken from the completion select while
+       ``m_cmpl_tready`` is low, so it leaves the port before the host takes it
+     - not run
 
 Tests
 -----
