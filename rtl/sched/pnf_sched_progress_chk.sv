@@ -83,7 +83,8 @@ module pnf_sched_progress_chk
   input logic                 retry_strobe,
   input logic                 release_strobe,
   input logic                 dmover_staged_valid,
-  input logic                 dmover_release_valid
+  input logic                 dmover_release_valid,
+  input logic                 cmpl_ready
 );
 
   function automatic logic command_entry(input pnf_entry_e entry);
@@ -148,13 +149,16 @@ module pnf_sched_progress_chk
 
   // clocks that an eligible head waits on a free LUN, CE mate and channel with no commit on its LUN, while
   // nothing reaches the scheduler that could cancel a pick
+  // A staged program that still waits for its data, and back-pressure from the completion unit, also stop
+  // the count. Past the bypass limit a read waits for a queued program, which cannot stage until the staged
+  // one has its data or, when marked, has been dropped through the completion register.
   logic                         quiet;
   logic [NUM_TAGS-1:0]          pick_ready;
   logic [NUM_TAGS-1:0][9:0]     pick_wait_q;
 
   assign quiet = !(|seq_sched_evt_valid) && !rrm_sched_final_valid && !rrm_sched_retry_valid
                && !dmover_staged_valid && !dmover_release_valid && !event_pending && !retry_strobe
-               && !release_strobe && !(|mark_ch) && !(|epoch_moved) && !(|clear_failed);
+               && !release_strobe && !(|mark_ch) && !(|epoch_moved) && !(|clear_failed) && cmpl_ready;
 
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin
@@ -163,7 +167,7 @@ module pnf_sched_progress_chk
       lun = entry_lun[t][LUN_IDX_W-1:0];
       ch = int'(entry_lun[t]) / LUNS_PER_CH;
       pick_ready[t] = eligible[t] && lun_free[lun] && lun_scope_free[lun] && !ch_busy[ch] && ch_init_done[ch]
-                    && !assign_valid
+                    && !assign_valid && !(staged[ch].valid && !staged[ch].ready)
                     && (!(entry_class[t] inside {CLS_READ, CLS_PROGRAM}) || new_read_buffer[ch])
                     && ((entry_class[t] != CLS_PROGRAM) || !staged[ch].valid);
     end
@@ -348,5 +352,6 @@ bind pnf_sched pnf_sched_progress_chk #(
   .retry_strobe         (retry_valid_q),
   .release_strobe       (release_valid_q),
   .dmover_staged_valid  (dmover_sched_staged_valid),
-  .dmover_release_valid (dmover_sched_release_valid)
+  .dmover_release_valid (dmover_sched_release_valid),
+  .cmpl_ready           (cmpl_sched_ready)
 );
