@@ -8,6 +8,8 @@ module pnf_sched_fv
   parameter bit CHECK_PICK = 1'b1,
   parameter bit CHECK_LIVE = 1'b1,
   parameter bit CHECK_STATE = 1'b1,
+  parameter bit ASSUME_STATE = 1'b0,
+  parameter int unsigned LIVE_CLOCKS = 8 * (1 + 4) + 2,
   localparam int unsigned FV_TAG_W = $clog2(FV_TAGS),
   localparam int unsigned FV_CH = 1,
   localparam int unsigned RETIRE_CLOCKS = FV_CH + 4,
@@ -281,6 +283,10 @@ module pnf_sched_fv
     end
   end
 
+  // The invariants and the pick bound are proved by the pick task and may be assumed by a task that only
+  // needs them as induction hypotheses.
+  `define FV_INVARIANT(expr) if (ASSUME_STATE) assume (expr); else assert (expr)
+
   // property state per tag
   logic [FV_TAGS-1:0]         committed_q;
   logic [FV_TAGS-1:0]         dispatched_q;
@@ -373,7 +379,7 @@ module pnf_sched_fv
       // a head that stays eligible is passed over by at most one commit of every other tag
       if (CHECK_PICK) begin
         for (int t = 0; t < FV_TAGS; t++) begin
-          assert (passed_q[t] < (FV_TAG_W + 1)'(FV_TAGS));
+          `FV_INVARIANT(passed_q[t] < (FV_TAG_W + 1)'(FV_TAGS));
         end
       end
     end
@@ -483,262 +489,262 @@ module pnf_sched_fv
     if (rst_n && CHECK_STATE) begin
       // nothing the environment never sends has left a trace
       for (int l = 2; l < LUNS_PER_CH; l++) begin
-        assert (u_sched.lun_q[l] == '0);
+        `FV_INVARIANT(u_sched.lun_q[l] == '0);
       end
       for (int l = 0; l < 2; l++) begin
-        assert (!lun[l].failed && !lun[l].resetting && !lun[l].reset_pending && !lun[l].park_valid);
-        assert (!lun[l].retry_pending && !lun[l].own_retried && !lun[l].own_pair_valid);
-        assert (!lun[l].pair_running && !lun[l].pair_final_early && !lun[l].pair_retry_pending);
-        assert (!lun[l].half_ended);
-        assert (!lun[l].own_valid || ((lun[l].own_tag < TAG_W'(FV_TAGS))
-                                      && env_in_q[FV_TAG_W'(lun[l].own_tag)]
-                                      && (env_lun_q[FV_TAG_W'(lun[l].own_tag)] == 1'(l))
-                                      && (lun[l].own_class == env_class_q[FV_TAG_W'(lun[l].own_tag)])
-                                      && (u_sched.entry_phase[lun[l].own_tag] == PH_RUNNING)));
-        assert (lun[l].own_valid || (!lun[l].seq_busy && !lun[l].final_early));
-        assert (!lun[l].final_early || (lun[l].seq_busy && (lun[l].own_class == CLS_READ)));
-        assert (!lun[l].own_valid || (lun[l].own_class == CLS_READ) || lun[l].seq_busy);
-        assert (lun[l].mate_hold == (lun[1-l].own_valid && lun[1-l].own_scope));
+        `FV_INVARIANT(!lun[l].failed && !lun[l].resetting && !lun[l].reset_pending && !lun[l].park_valid);
+        `FV_INVARIANT(!lun[l].retry_pending && !lun[l].own_retried && !lun[l].own_pair_valid);
+        `FV_INVARIANT(!lun[l].pair_running && !lun[l].pair_final_early && !lun[l].pair_retry_pending);
+        `FV_INVARIANT(!lun[l].half_ended);
+        `FV_INVARIANT(!lun[l].own_valid || ((lun[l].own_tag < TAG_W'(FV_TAGS))
+                                            && env_in_q[FV_TAG_W'(lun[l].own_tag)]
+                                            && (env_lun_q[FV_TAG_W'(lun[l].own_tag)] == 1'(l))
+                                            && (lun[l].own_class == env_class_q[FV_TAG_W'(lun[l].own_tag)])
+                                            && (u_sched.entry_phase[lun[l].own_tag] == PH_RUNNING)));
+        `FV_INVARIANT(lun[l].own_valid || (!lun[l].seq_busy && !lun[l].final_early));
+        `FV_INVARIANT(!lun[l].final_early || (lun[l].seq_busy && (lun[l].own_class == CLS_READ)));
+        `FV_INVARIANT(!lun[l].own_valid || (lun[l].own_class == CLS_READ) || lun[l].seq_busy);
+        `FV_INVARIANT(lun[l].mate_hold == (lun[1-l].own_valid && lun[1-l].own_scope));
       end
       for (int e = 0; e < LUNS_PER_CH / 2; e++) begin
-        assert (!u_sched.g_ch[0].u_chan.restore_q[e].valid && !u_sched.g_ch[0].u_chan.restore_q[e].busy);
+        `FV_INVARIANT(!u_sched.g_ch[0].u_chan.restore_q[e].valid && !u_sched.g_ch[0].u_chan.restore_q[e].busy);
       end
-      assert (u_sched.recovery_q == '0);
-      assert (u_sched.u_table.g_count[0].g_group[GRP_RESET].count_q == '0);
-      assert (u_sched.u_table.g_count[1].g_group[GRP_RESET].count_q == '0);
-      assert (u_sched.pick_action[0] inside {ACT_READ, ACT_STAGE, ACT_OTHER});
-      assert (u_sched.pick_action[1] inside {ACT_READ, ACT_STAGE, ACT_OTHER});
-      assert (!u_sched.retry_valid_q);
-      assert (u_sched.u_event.running_q == settled_q);
-      assert (settled_q || ((env_in_q == '0) && (env_running_q == '0) && (env_final_owed_q == '0)
-                            && (notice_owed_q == '0) && (release_owed_q == '0) && (done_q == '0)
-                            && !u_sched.u_event.evt_valid_q[0] && !u_sched.u_event.final_valid_q
-                            && !u_sched.u_event.staged_valid_q && !u_sched.ev_seq_q && !u_sched.ev_final_q
-                            && !u_sched.ev_staged_q && !u_sched.release_valid_q && !retire
-                            && !u_sched.u_pick.p1_valid_q && !u_sched.p2_valid_q && !u_sched.p3_valid_q
-                            && !u_sched.commit_valid_q && !op_valid && !assign_valid && !staged.valid
-                            && (u_sched.lun_q == '0)));
-      assert (u_sched.suspend_wait_q == '0);
-      assert (!u_sched.g_ch[0].u_chan.follow_valid_q);
-      assert (!u_sched.assign_pair_valid_q);
+      `FV_INVARIANT(u_sched.recovery_q == '0);
+      `FV_INVARIANT(u_sched.u_table.g_count[0].g_group[GRP_RESET].count_q == '0);
+      `FV_INVARIANT(u_sched.u_table.g_count[1].g_group[GRP_RESET].count_q == '0);
+      `FV_INVARIANT(u_sched.pick_action[0] inside {ACT_READ, ACT_STAGE, ACT_OTHER});
+      `FV_INVARIANT(u_sched.pick_action[1] inside {ACT_READ, ACT_STAGE, ACT_OTHER});
+      `FV_INVARIANT(!u_sched.retry_valid_q);
+      `FV_INVARIANT(u_sched.u_event.running_q == settled_q);
+      `FV_INVARIANT(settled_q || ((env_in_q == '0) && (env_running_q == '0) && (env_final_owed_q == '0)
+                                  && (notice_owed_q == '0) && (release_owed_q == '0) && (done_q == '0)
+                                  && !u_sched.u_event.evt_valid_q[0] && !u_sched.u_event.final_valid_q
+                                  && !u_sched.u_event.staged_valid_q && !u_sched.ev_seq_q && !u_sched.ev_final_q
+                                  && !u_sched.ev_staged_q && !u_sched.release_valid_q && !retire
+                                  && !u_sched.u_pick.p1_valid_q && !u_sched.p2_valid_q && !u_sched.p3_valid_q
+                                  && !u_sched.commit_valid_q && !op_valid && !assign_valid && !staged.valid
+                                  && (u_sched.lun_q == '0)));
+      `FV_INVARIANT(u_sched.suspend_wait_q == '0);
+      `FV_INVARIANT(!u_sched.g_ch[0].u_chan.follow_valid_q);
+      `FV_INVARIANT(!u_sched.assign_pair_valid_q);
 
       // one pick of the channel in flight, on LUN 0 or 1, with an action that matches its class
-      assert ($countones({u_sched.u_pick.p1_valid_q, u_sched.p2_valid_q, u_sched.p3_valid_q,
-                          u_sched.commit_valid_q}) <= 1);
-      assert (!u_sched.u_pick.p1_valid_q || ((u_sched.u_pick.p1_lun_q < 2)
-                                             && (u_sched.u_pick.p1_action_q inside {ACT_READ, ACT_STAGE,
-                                                                                   ACT_OTHER})));
-      assert (!u_sched.p2_valid_q || ((u_sched.p2_lun_q < 2)
-                                      && (u_sched.u_pick.p2_action_q inside {ACT_READ, ACT_STAGE, ACT_OTHER})));
-      assert (!u_sched.p3_valid_q || ((u_sched.p3_lun_q < 2) && (u_sched.p3_tag_q < TAG_W'(FV_TAGS))
-                                      && (u_sched.p3_action_q inside {ACT_READ, ACT_STAGE, ACT_OTHER})
-                                      && ((u_sched.p3_action_q == ACT_READ) == (u_sched.p3_class_q == CLS_READ))
-                                      && ((u_sched.p3_action_q == ACT_STAGE)
-                                          == (u_sched.p3_class_q == CLS_PROGRAM))));
-      assert (!(u_sched.p3_valid_q && u_sched.entry_valid[u_sched.p3_tag_q])
-              || ((u_sched.p3_class_q == u_sched.entry_class[u_sched.p3_tag_q])
-                  && (u_sched.entry_block[u_sched.p3_tag_q] == u_sched.p3_block_q)));
+      `FV_INVARIANT($countones({u_sched.u_pick.p1_valid_q, u_sched.p2_valid_q, u_sched.p3_valid_q,
+                                u_sched.commit_valid_q}) <= 1);
+      `FV_INVARIANT(!u_sched.u_pick.p1_valid_q || ((u_sched.u_pick.p1_lun_q < 2)
+                                                   && (u_sched.u_pick.p1_action_q inside {ACT_READ, ACT_STAGE,
+                                                                                         ACT_OTHER})));
+      `FV_INVARIANT(!u_sched.p2_valid_q || ((u_sched.p2_lun_q < 2)
+                                            && (u_sched.u_pick.p2_action_q inside {ACT_READ, ACT_STAGE, ACT_OTHER})));
+      `FV_INVARIANT(!u_sched.p3_valid_q || ((u_sched.p3_lun_q < 2) && (u_sched.p3_tag_q < TAG_W'(FV_TAGS))
+                                            && (u_sched.p3_action_q inside {ACT_READ, ACT_STAGE, ACT_OTHER})
+                                            && ((u_sched.p3_action_q == ACT_READ) == (u_sched.p3_class_q == CLS_READ))
+                                            && ((u_sched.p3_action_q == ACT_STAGE)
+                                                == (u_sched.p3_class_q == CLS_PROGRAM))));
+      `FV_INVARIANT(!(u_sched.p3_valid_q && u_sched.entry_valid[u_sched.p3_tag_q])
+                    || ((u_sched.p3_class_q == u_sched.entry_class[u_sched.p3_tag_q])
+                        && (u_sched.entry_block[u_sched.p3_tag_q] == u_sched.p3_block_q)));
       for (int t = 0; t < FV_TAGS; t++) begin
-        assert (!(u_sched.p2_valid_q && u_sched.query_match[t])
-                || (u_sched.entry_valid[t] && (u_sched.entry_phase[t] == PH_QUEUED)
-                    && (u_sched.entry_lun[t] == GLUN_W'(u_sched.p2_lun_q))
-                    && (group_of(u_sched.entry_class[t]) == ((u_sched.u_pick.p2_action_q == ACT_READ) ? GRP_READ
-                        : (u_sched.u_pick.p2_action_q == ACT_STAGE) ? GRP_PROGRAM : GRP_OTHER))));
+        `FV_INVARIANT(!(u_sched.p2_valid_q && u_sched.query_match[t])
+                      || (u_sched.entry_valid[t] && (u_sched.entry_phase[t] == PH_QUEUED)
+                          && (u_sched.entry_lun[t] == GLUN_W'(u_sched.p2_lun_q))
+                          && (group_of(u_sched.entry_class[t]) == ((u_sched.u_pick.p2_action_q == ACT_READ) ? GRP_READ
+                              : (u_sched.u_pick.p2_action_q == ACT_STAGE) ? GRP_PROGRAM : GRP_OTHER))));
       end
 
       // the copy agrees with the state it was taken from unless a change was marked since
       if (u_sched.p3_valid_q && !u_sched.copy_stale_q) begin
-        assert (u_sched.copy_q.free == u_sched.lun_free[u_sched.p3_lun_q]);
-        assert (u_sched.copy_q.read_ok == u_sched.lun_read_ok[u_sched.p3_lun_q]);
-        assert (u_sched.copy_q.stageable == u_sched.lun_stageable[u_sched.p3_lun_q]);
-        assert (u_sched.copy_q.scope_free == u_sched.lun_scope_free[u_sched.p3_lun_q]);
-        assert (u_sched.copy_q.buf_available == u_sched.buf_available[0]);
-        assert (u_sched.copy_q.buf_idle == u_sched.buf_idle[0]);
-        assert (u_sched.copy_q.first_free_buf == u_sched.first_free_buf[0]);
-        assert (u_sched.copy_q.new_read_buffer == u_sched.new_read_buffer[0]);
-        assert (u_sched.copy_q.staged_valid == staged.valid);
-        assert (u_sched.copy_q.ch_busy || !u_sched.ch_busy[0]);
-        assert (!u_sched.copy_q.suspend_ok && !u_sched.copy_q.parked_read && !u_sched.copy_q.failed);
+        `FV_INVARIANT(u_sched.copy_q.free == u_sched.lun_free[u_sched.p3_lun_q]);
+        `FV_INVARIANT(u_sched.copy_q.read_ok == u_sched.lun_read_ok[u_sched.p3_lun_q]);
+        `FV_INVARIANT(u_sched.copy_q.stageable == u_sched.lun_stageable[u_sched.p3_lun_q]);
+        `FV_INVARIANT(u_sched.copy_q.scope_free == u_sched.lun_scope_free[u_sched.p3_lun_q]);
+        `FV_INVARIANT(u_sched.copy_q.buf_available == u_sched.buf_available[0]);
+        `FV_INVARIANT(u_sched.copy_q.buf_idle == u_sched.buf_idle[0]);
+        `FV_INVARIANT(u_sched.copy_q.first_free_buf == u_sched.first_free_buf[0]);
+        `FV_INVARIANT(u_sched.copy_q.new_read_buffer == u_sched.new_read_buffer[0]);
+        `FV_INVARIANT(u_sched.copy_q.staged_valid == staged.valid);
+        `FV_INVARIANT(u_sched.copy_q.ch_busy || !u_sched.ch_busy[0]);
+        `FV_INVARIANT(!u_sched.copy_q.suspend_ok && !u_sched.copy_q.parked_read && !u_sched.copy_q.failed);
       end
 
       // commit register
       if (u_sched.commit_valid_q) begin
-        assert ((grant.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(grant.tag)]);
-        assert (u_sched.commit_lun_q == 4'(env_lun_q[FV_TAG_W'(grant.tag)]));
-        assert (grant.opclass == env_class_q[FV_TAG_W'(grant.tag)]);
-        assert (!grant.pair_valid);
-        assert (grant.action inside {ACT_READ, ACT_STAGE, ACT_OTHER});
-        assert ((grant.action == ACT_READ) == (grant.opclass == CLS_READ));
-        assert ((grant.action == ACT_STAGE) == (grant.opclass == CLS_PROGRAM));
-        assert (u_sched.commit_q.op.tag == grant.tag);
-        assert (u_sched.commit_q.op.entry == entry_of(grant.opclass));
-        assert (u_sched.commit_q.op.lun == 4'(env_lun_q[FV_TAG_W'(grant.tag)]));
-        assert (u_sched.commit_q.op.buf_id == grant.buf_id);
-        assert (u_sched.entry_phase[grant.tag] == PH_QUEUED);
-        assert (!u_sched.entry_marked[grant.tag] && !u_sched.sweep_candidates[grant.tag]);
+        `FV_INVARIANT((grant.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(grant.tag)]);
+        `FV_INVARIANT(u_sched.commit_lun_q == 4'(env_lun_q[FV_TAG_W'(grant.tag)]));
+        `FV_INVARIANT(grant.opclass == env_class_q[FV_TAG_W'(grant.tag)]);
+        `FV_INVARIANT(!grant.pair_valid);
+        `FV_INVARIANT(grant.action inside {ACT_READ, ACT_STAGE, ACT_OTHER});
+        `FV_INVARIANT((grant.action == ACT_READ) == (grant.opclass == CLS_READ));
+        `FV_INVARIANT((grant.action == ACT_STAGE) == (grant.opclass == CLS_PROGRAM));
+        `FV_INVARIANT(u_sched.commit_q.op.tag == grant.tag);
+        `FV_INVARIANT(u_sched.commit_q.op.entry == entry_of(grant.opclass));
+        `FV_INVARIANT(u_sched.commit_q.op.lun == 4'(env_lun_q[FV_TAG_W'(grant.tag)]));
+        `FV_INVARIANT(u_sched.commit_q.op.buf_id == grant.buf_id);
+        `FV_INVARIANT(u_sched.entry_phase[grant.tag] == PH_QUEUED);
+        `FV_INVARIANT(!u_sched.entry_marked[grant.tag] && !u_sched.sweep_candidates[grant.tag]);
         if (grant.action != ACT_STAGE) begin
-          assert (!lun[env_lun_q[FV_TAG_W'(grant.tag)]].own_valid);
-          assert (!op_valid);
+          `FV_INVARIANT(!lun[env_lun_q[FV_TAG_W'(grant.tag)]].own_valid);
+          `FV_INVARIANT(!op_valid);
         end else begin
-          assert (!staged.valid);
+          `FV_INVARIANT(!staged.valid);
         end
         if (grant.action != ACT_OTHER) begin
-          assert (!u_sched.g_ch[0].u_chan.buf_busy_q[grant.buf_id]);
-          assert (!assign_valid);
+          `FV_INVARIANT(!u_sched.g_ch[0].u_chan.buf_busy_q[grant.buf_id]);
+          `FV_INVARIANT(!assign_valid);
         end
       end
 
       // op register, assign register and staged record
-      assert (!op_valid || ((op_held.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(op_held.tag)]
-                            && (op_held.entry == entry_of(env_class_q[FV_TAG_W'(op_held.tag)]))
-                            && (op_held.lun == 4'(env_lun_q[FV_TAG_W'(op_held.tag)]))
-                            && !op_held.pair_valid));
-      assert (!op_waits || (op_valid && (op_held.entry == EP_READ)));
-      assert (!assign_valid || ((assign_record.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(assign_record.tag)]
-                                && (assign_record.ch == '0)
-                                && (assign_record.is_program
-                                    == (env_class_q[FV_TAG_W'(assign_record.tag)] == CLS_PROGRAM))
-                                && (env_class_q[FV_TAG_W'(assign_record.tag)] inside {CLS_READ, CLS_PROGRAM})
-                                && u_sched.g_ch[0].u_chan.buf_busy_q[assign_record.buf_id]));
-      assert (!staged.valid || ((staged.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(staged.tag)]
-                                && (env_class_q[FV_TAG_W'(staged.tag)] == CLS_PROGRAM)
-                                && (staged.lun == 4'(env_lun_q[FV_TAG_W'(staged.tag)]))
-                                && !staged.pair_valid
-                                && (u_sched.entry_phase[staged.tag] == PH_STAGED)
-                                && u_sched.g_ch[0].u_chan.buf_busy_q[staged.buf_id]));
-      assert (!(assign_valid && assign_record.is_program)
-              || (staged.valid && (staged.tag == assign_record.tag) && (staged.buf_id == assign_record.buf_id)));
-      assert (!(assign_valid && !assign_record.is_program)
-              || (op_valid && (op_held.tag == assign_record.tag) && (op_held.buf_id == assign_record.buf_id)
-                  && (lun[op_held.lun[0]].own_buf == assign_record.buf_id)));
+      `FV_INVARIANT(!op_valid || ((op_held.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(op_held.tag)]
+                                  && (op_held.entry == entry_of(env_class_q[FV_TAG_W'(op_held.tag)]))
+                                  && (op_held.lun == 4'(env_lun_q[FV_TAG_W'(op_held.tag)]))
+                                  && !op_held.pair_valid));
+      `FV_INVARIANT(!op_waits || (op_valid && (op_held.entry == EP_READ)));
+      `FV_INVARIANT(!assign_valid || ((assign_record.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(assign_record.tag)]
+                                      && (assign_record.ch == '0)
+                                      && (assign_record.is_program
+                                          == (env_class_q[FV_TAG_W'(assign_record.tag)] == CLS_PROGRAM))
+                                      && (env_class_q[FV_TAG_W'(assign_record.tag)] inside {CLS_READ, CLS_PROGRAM})
+                                      && u_sched.g_ch[0].u_chan.buf_busy_q[assign_record.buf_id]));
+      `FV_INVARIANT(!staged.valid || ((staged.tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(staged.tag)]
+                                      && (env_class_q[FV_TAG_W'(staged.tag)] == CLS_PROGRAM)
+                                      && (staged.lun == 4'(env_lun_q[FV_TAG_W'(staged.tag)]))
+                                      && !staged.pair_valid
+                                      && (u_sched.entry_phase[staged.tag] == PH_STAGED)
+                                      && u_sched.g_ch[0].u_chan.buf_busy_q[staged.buf_id]));
+      `FV_INVARIANT(!(assign_valid && assign_record.is_program)
+                    || (staged.valid && (staged.tag == assign_record.tag) && (staged.buf_id == assign_record.buf_id)));
+      `FV_INVARIANT(!(assign_valid && !assign_record.is_program)
+                    || (op_valid && (op_held.tag == assign_record.tag) && (op_held.buf_id == assign_record.buf_id)
+                        && (lun[op_held.lun[0]].own_buf == assign_record.buf_id)));
       for (int b = 0; b < 2; b++) begin
-        assert (!notice_owed_q[b] || (staged.valid && (staged.buf_id == 1'(b)) && !staged.ready
-                                      && !u_sched.u_event.staged_valid_q && !u_sched.ev_staged_q));
+        `FV_INVARIANT(!notice_owed_q[b] || (staged.valid && (staged.buf_id == 1'(b)) && !staged.ready
+                                            && !u_sched.u_event.staged_valid_q && !u_sched.ev_staged_q));
       end
-      assert (!u_sched.u_event.staged_valid_q || (staged.valid && (notice_in.buf_id == staged.buf_id)
-                                                  && !staged.ready && !u_sched.ev_staged_q
-                                                  && (notice_in.ch == '0)));
-      assert (!u_sched.ev_staged_q || (staged.valid && (u_sched.ev_staged_buf_q == staged.buf_id)
-                                       && !staged.ready && (u_sched.ev_ch_q == '0)));
-      assert (!staged.valid
-              || ($countones({at_assign[FV_TAG_W'(staged.tag)], notice_owed_q[staged.buf_id],
-                              u_sched.u_event.staged_valid_q, u_sched.ev_staged_q}) == (staged.ready ? 0 : 1)));
+      `FV_INVARIANT(!u_sched.u_event.staged_valid_q || (staged.valid && (notice_in.buf_id == staged.buf_id)
+                                                        && !staged.ready && !u_sched.ev_staged_q
+                                                        && (notice_in.ch == '0)));
+      `FV_INVARIANT(!u_sched.ev_staged_q || (staged.valid && (u_sched.ev_staged_buf_q == staged.buf_id)
+                                             && !staged.ready && (u_sched.ev_ch_q == '0)));
+      `FV_INVARIANT(!staged.valid
+                    || ($countones({at_assign[FV_TAG_W'(staged.tag)], notice_owed_q[staged.buf_id],
+                                    u_sched.u_event.staged_valid_q, u_sched.ev_staged_q}) == (staged.ready ? 0 : 1)));
 
       // every busy buffer has exactly one holder
       for (int b = 0; b < 2; b++) begin
-        assert ($countones(holders[b]) <= 1);
-        assert (u_sched.g_ch[0].u_chan.buf_busy_q[b] == (holders[b][5:1] != '0));
-        assert (!release_ok_q[b] || release_owed_q[b]);
-        assert (!(release_owed_q[b] && u_sched.release_valid_q && (u_sched.release_q.buf_id == 1'(b))));
+        `FV_INVARIANT($countones(holders[b]) <= 1);
+        `FV_INVARIANT(u_sched.g_ch[0].u_chan.buf_busy_q[b] == (holders[b][5:1] != '0));
+        `FV_INVARIANT(!release_ok_q[b] || release_owed_q[b]);
+        `FV_INVARIANT(!(release_owed_q[b] && u_sched.release_valid_q && (u_sched.release_q.buf_id == 1'(b))));
       end
-      assert (!u_sched.release_valid_q || (u_sched.release_q.ch == '0));
+      `FV_INVARIANT(!u_sched.release_valid_q || (u_sched.release_q.ch == '0));
 
       // event registers
-      assert (!u_sched.u_event.evt_valid_q[0] || ((evt_held.tag < TAG_W'(FV_TAGS))
-                                                   && (evt_held.lun == 4'(env_lun_q[FV_TAG_W'(evt_held.tag)]))
-                                                   && (evt_held.entry == env_entry_q[FV_TAG_W'(evt_held.tag)])
-                                                   && (evt_held.kind == ((env_class_q[FV_TAG_W'(evt_held.tag)]
-                                                                          == CLS_READ) ? EVT_DOUT_DONE
-                                                                                       : EVT_DONE))));
-      assert (!u_sched.ev_seq_q || ((u_sched.ev_q.tag < TAG_W'(FV_TAGS))
-                                    && (u_sched.ev_lun_q == 4'(env_lun_q[FV_TAG_W'(u_sched.ev_q.tag)]))
-                                    && (u_sched.ev_ch_q == '0)
-                                    && (u_sched.ev_q.entry == env_entry_q[FV_TAG_W'(u_sched.ev_q.tag)])
-                                    && (u_sched.ev_q.kind == ((env_class_q[FV_TAG_W'(u_sched.ev_q.tag)] == CLS_READ)
-                                                              ? EVT_DOUT_DONE : EVT_DONE))));
-      assert (!u_sched.u_event.final_valid_q || (final_in.tag < TAG_W'(FV_TAGS)));
-      assert (!u_sched.ev_final_q || ((u_sched.ev_final_tag_q < TAG_W'(FV_TAGS))
-                                      && (u_sched.ev_lun_q == 4'(env_lun_q[FV_TAG_W'(u_sched.ev_final_tag_q)]))));
-      assert ($countones({u_sched.ev_seq_q, u_sched.ev_final_q, u_sched.ev_staged_q}) <= 1);
-      assert (!retire || (retire_tag < TAG_W'(FV_TAGS)));
+      `FV_INVARIANT(!u_sched.u_event.evt_valid_q[0] || ((evt_held.tag < TAG_W'(FV_TAGS))
+                                                         && (evt_held.lun == 4'(env_lun_q[FV_TAG_W'(evt_held.tag)]))
+                                                         && (evt_held.entry == env_entry_q[FV_TAG_W'(evt_held.tag)])
+                                                         && (evt_held.kind == ((env_class_q[FV_TAG_W'(evt_held.tag)]
+                                                                                == CLS_READ) ? EVT_DOUT_DONE
+                                                                                             : EVT_DONE))));
+      `FV_INVARIANT(!u_sched.ev_seq_q || ((u_sched.ev_q.tag < TAG_W'(FV_TAGS))
+                                          && (u_sched.ev_lun_q == 4'(env_lun_q[FV_TAG_W'(u_sched.ev_q.tag)]))
+                                          && (u_sched.ev_ch_q == '0)
+                                          && (u_sched.ev_q.entry == env_entry_q[FV_TAG_W'(u_sched.ev_q.tag)])
+                                          && (u_sched.ev_q.kind == ((env_class_q[FV_TAG_W'(u_sched.ev_q.tag)] == CLS_READ)
+                                                                    ? EVT_DOUT_DONE : EVT_DONE))));
+      `FV_INVARIANT(!u_sched.u_event.final_valid_q || (final_in.tag < TAG_W'(FV_TAGS)));
+      `FV_INVARIANT(!u_sched.ev_final_q || ((u_sched.ev_final_tag_q < TAG_W'(FV_TAGS))
+                                            && (u_sched.ev_lun_q == 4'(env_lun_q[FV_TAG_W'(u_sched.ev_final_tag_q)]))));
+      `FV_INVARIANT($countones({u_sched.ev_seq_q, u_sched.ev_final_q, u_sched.ev_staged_q}) <= 1);
+      `FV_INVARIANT(!retire || (retire_tag < TAG_W'(FV_TAGS)));
 
       // chain links and eligible counts of the table
       for (int i = 0; i < FV_TAGS; i++) begin
         if (!u_sched.entry_valid[i]) begin
-          assert (!u_sched.entry_head[i] && !u_sched.entry_marked[i] && !u_sched.u_table.tail_q[i]
-                  && !u_sched.u_table.has_next_q[i]);
+          `FV_INVARIANT(!u_sched.entry_head[i] && !u_sched.entry_marked[i] && !u_sched.u_table.tail_q[i]
+                        && !u_sched.u_table.has_next_q[i]);
         end else begin
-          assert (u_sched.entry_head[i] || (u_sched.entry_phase[i] == PH_QUEUED));
-          assert (u_sched.u_table.tail_q[i] != u_sched.u_table.has_next_q[i]);
-          assert (!u_sched.u_table.has_next_q[i]
-                  || ((u_sched.u_table.next_q[i] < TAG_W'(FV_TAGS)) && (u_sched.u_table.next_q[i] != TAG_W'(i))
-                      && u_sched.entry_valid[u_sched.u_table.next_q[i]]
-                      && !u_sched.entry_head[u_sched.u_table.next_q[i]]
-                      && (u_sched.entry_lun[u_sched.u_table.next_q[i]] == u_sched.entry_lun[i])
-                      && (u_sched.entry_block[u_sched.u_table.next_q[i]] == u_sched.entry_block[i])));
-          assert (u_sched.entry_head[i] || has_pred[i]);
+          `FV_INVARIANT(u_sched.entry_head[i] || (u_sched.entry_phase[i] == PH_QUEUED));
+          `FV_INVARIANT(u_sched.u_table.tail_q[i] != u_sched.u_table.has_next_q[i]);
+          `FV_INVARIANT(!u_sched.u_table.has_next_q[i]
+                        || ((u_sched.u_table.next_q[i] < TAG_W'(FV_TAGS)) && (u_sched.u_table.next_q[i] != TAG_W'(i))
+                            && u_sched.entry_valid[u_sched.u_table.next_q[i]]
+                            && !u_sched.entry_head[u_sched.u_table.next_q[i]]
+                            && (u_sched.entry_lun[u_sched.u_table.next_q[i]] == u_sched.entry_lun[i])
+                            && (u_sched.entry_block[u_sched.u_table.next_q[i]] == u_sched.entry_block[i])));
+          `FV_INVARIANT(u_sched.entry_head[i] || has_pred[i]);
           for (int j = 0; j < FV_TAGS; j++) begin
-            assert (!((i != j) && u_sched.u_table.has_next_q[i] && u_sched.u_table.has_next_q[j])
-                    || (u_sched.u_table.next_q[i] != u_sched.u_table.next_q[j]));
-            assert (!((i != j) && u_sched.u_table.tail_q[i] && u_sched.u_table.tail_q[j]
-                      && u_sched.entry_valid[j] && (u_sched.entry_lun[i] == u_sched.entry_lun[j]))
-                    || (u_sched.entry_block[i] != u_sched.entry_block[j]));
+            `FV_INVARIANT(!((i != j) && u_sched.u_table.has_next_q[i] && u_sched.u_table.has_next_q[j])
+                          || (u_sched.u_table.next_q[i] != u_sched.u_table.next_q[j]));
+            `FV_INVARIANT(!((i != j) && u_sched.u_table.tail_q[i] && u_sched.u_table.tail_q[j]
+                            && u_sched.entry_valid[j] && (u_sched.entry_lun[i] == u_sched.entry_lun[j]))
+                          || (u_sched.entry_block[i] != u_sched.entry_block[j]));
           end
         end
       end
       for (int l = 0; l < 2; l++) begin
         for (int g = 0; g < 4; g++) begin
-          assert (count_seen[l][g] == expected_count[l][g]);
+          `FV_INVARIANT(count_seen[l][g] == expected_count[l][g]);
         end
       end
 
       // where each tag is in its life
       for (int t = 0; t < FV_TAGS; t++) begin
-        assert (u_sched.entry_valid[t] == env_in_q[t]);
-        assert (done_q[t] || (retire_wait_q[t] == '0));
-        assert (env_class_q[t] inside {CLS_READ, CLS_PROGRAM, CLS_ERASE, CLS_READ_ID, CLS_STATUS, CLS_FEATURE});
-        assert (!(env_running_q[t] || at_evt[t] || at_ev[t]) || (env_entry_q[t] == entry_of(env_class_q[t])));
+        `FV_INVARIANT(u_sched.entry_valid[t] == env_in_q[t]);
+        `FV_INVARIANT(done_q[t] || (retire_wait_q[t] == '0));
+        `FV_INVARIANT(env_class_q[t] inside {CLS_READ, CLS_PROGRAM, CLS_ERASE, CLS_READ_ID, CLS_STATUS, CLS_FEATURE});
+        `FV_INVARIANT(!(env_running_q[t] || at_evt[t] || at_ev[t]) || (env_entry_q[t] == entry_of(env_class_q[t])));
         if (env_in_q[t]) begin
-          assert (u_sched.entry_lun[t] == GLUN_W'(env_lun_q[t]));
-          assert (u_sched.entry_class[t] == env_class_q[t]);
-          assert (u_sched.entry_phase[t] != PH_STAGING);
-          assert (!u_sched.entry_marked[t] || (u_sched.entry_phase[t] != PH_RUNNING));
-          assert (!u_sched.sweep_candidates[t] || (u_sched.entry_phase[t] == PH_QUEUED));
+          `FV_INVARIANT(u_sched.entry_lun[t] == GLUN_W'(env_lun_q[t]));
+          `FV_INVARIANT(u_sched.entry_class[t] == env_class_q[t]);
+          `FV_INVARIANT(u_sched.entry_phase[t] != PH_STAGING);
+          `FV_INVARIANT(!u_sched.entry_marked[t] || (u_sched.entry_phase[t] != PH_RUNNING));
+          `FV_INVARIANT(!u_sched.sweep_candidates[t] || (u_sched.entry_phase[t] == PH_QUEUED));
         end else begin
-          assert (!at_commit[t] && !at_op[t] && !at_lun[t] && !at_evt[t] && !at_ev[t] && !at_final[t]);
-          assert (!at_ev_final[t] && !at_staged[t] && !at_assign[t] && !done_q[t]);
-          assert (!env_running_q[t] && !env_final_owed_q[t]);
-          assert (!u_sched.sweep_candidates[t]);
+          `FV_INVARIANT(!at_commit[t] && !at_op[t] && !at_lun[t] && !at_evt[t] && !at_ev[t] && !at_final[t]);
+          `FV_INVARIANT(!at_ev_final[t] && !at_staged[t] && !at_assign[t] && !done_q[t]);
+          `FV_INVARIANT(!env_running_q[t] && !env_final_owed_q[t]);
+          `FV_INVARIANT(!u_sched.sweep_candidates[t]);
         end
         if (env_in_q[t] && (u_sched.entry_phase[t] != PH_RUNNING)) begin
-          assert (!at_op[t] && !at_lun[t] && !at_evt[t] && !at_ev[t] && !at_final[t] && !at_ev_final[t]);
-          assert (!env_running_q[t] && !env_final_owed_q[t] && !done_q[t]);
-          assert (!read_ended_q[t] && !read_final_q[t]);
-          assert (!at_staged[t] || (u_sched.entry_phase[t] == PH_STAGED));
-          assert ((u_sched.entry_phase[t] != PH_STAGED) || at_staged[t] || at_retire[t]);
-          assert (!at_assign[t] || (u_sched.entry_phase[t] == PH_STAGED));
+          `FV_INVARIANT(!at_op[t] && !at_lun[t] && !at_evt[t] && !at_ev[t] && !at_final[t] && !at_ev_final[t]);
+          `FV_INVARIANT(!env_running_q[t] && !env_final_owed_q[t] && !done_q[t]);
+          `FV_INVARIANT(!read_ended_q[t] && !read_final_q[t]);
+          `FV_INVARIANT(!at_staged[t] || (u_sched.entry_phase[t] == PH_STAGED));
+          `FV_INVARIANT((u_sched.entry_phase[t] != PH_STAGED) || at_staged[t] || at_retire[t]);
+          `FV_INVARIANT(!at_assign[t] || (u_sched.entry_phase[t] == PH_STAGED));
         end
         if (env_in_q[t] && (u_sched.entry_phase[t] == PH_RUNNING)) begin
-          assert (!at_commit[t] && !at_staged[t]);
+          `FV_INVARIANT(!at_commit[t] && !at_staged[t]);
           if (env_class_q[t] != CLS_READ) begin
-            assert ($countones({at_op[t], env_running_q[t], at_evt[t], at_ev[t], at_retire[t]}) == 1);
-            assert (at_lun[t] == (at_op[t] || env_running_q[t] || at_evt[t] || at_ev[t]));
-            assert (done_q[t] == (at_evt[t] || at_ev[t] || at_retire[t]));
-            assert (!at_assign[t] && !env_final_owed_q[t] && !at_final[t] && !at_ev_final[t]);
-            assert (!env_running_q[t] || (env_entry_q[t] == entry_of(env_class_q[t])));
+            `FV_INVARIANT($countones({at_op[t], env_running_q[t], at_evt[t], at_ev[t], at_retire[t]}) == 1);
+            `FV_INVARIANT(at_lun[t] == (at_op[t] || env_running_q[t] || at_evt[t] || at_ev[t]));
+            `FV_INVARIANT(done_q[t] == (at_evt[t] || at_ev[t] || at_retire[t]));
+            `FV_INVARIANT(!at_assign[t] && !env_final_owed_q[t] && !at_final[t] && !at_ev_final[t]);
+            `FV_INVARIANT(!env_running_q[t] || (env_entry_q[t] == entry_of(env_class_q[t])));
           end else begin
-            assert ($countones({at_op[t], env_running_q[t], at_evt[t], at_ev[t]}) <= 1);
-            assert ($countones({at_op[t], env_final_owed_q[t], at_final[t], at_ev_final[t]}) <= 1);
-            assert (read_ended_q[t] == !(at_op[t] || env_running_q[t]));
-            assert (read_final_q[t] == !(at_op[t] || env_final_owed_q[t]));
-            assert (!at_assign[t] || (at_op[t] && op_waits));
-            assert (!(at_op[t] && op_waits) || at_assign[t]);
-            assert (!env_running_q[t] || (env_entry_q[t] == EP_READ));
+            `FV_INVARIANT($countones({at_op[t], env_running_q[t], at_evt[t], at_ev[t]}) <= 1);
+            `FV_INVARIANT($countones({at_op[t], env_final_owed_q[t], at_final[t], at_ev_final[t]}) <= 1);
+            `FV_INVARIANT(read_ended_q[t] == !(at_op[t] || env_running_q[t]));
+            `FV_INVARIANT(read_final_q[t] == !(at_op[t] || env_final_owed_q[t]));
+            `FV_INVARIANT(!at_assign[t] || (at_op[t] && op_waits));
+            `FV_INVARIANT(!(at_op[t] && op_waits) || at_assign[t]);
+            `FV_INVARIANT(!env_running_q[t] || (env_entry_q[t] == EP_READ));
             if (holding[t]) begin
-              assert (release_owed_q[env_buf_q[t]] && !release_ok_q[env_buf_q[t]]);
-              assert (lun[env_lun_q[t]].own_buf == env_buf_q[t]);
+              `FV_INVARIANT(release_owed_q[env_buf_q[t]] && !release_ok_q[env_buf_q[t]]);
+              `FV_INVARIANT(lun[env_lun_q[t]].own_buf == env_buf_q[t]);
             end
             for (int u = 0; u < FV_TAGS; u++) begin
-              assert (!(holding[t] && holding[u] && (t != u)) || (env_buf_q[t] != env_buf_q[u]));
+              `FV_INVARIANT(!(holding[t] && holding[u] && (t != u)) || (env_buf_q[t] != env_buf_q[u]));
             end
             if (read_ended_q[t] && !at_evt[t] && !at_ev[t] && read_final_q[t] && !at_final[t] && !at_ev_final[t]) begin
-              assert (at_retire[t] && !at_lun[t]);
+              `FV_INVARIANT(at_retire[t] && !at_lun[t]);
             end else begin
-              assert (at_lun[t] && !at_retire[t]);
-              assert (owner_busy[t] == !(read_ended_q[t] && !at_evt[t] && !at_ev[t]));
-              assert (owner_early[t] == (read_final_q[t] && !at_final[t] && !at_ev_final[t] && owner_busy[t]));
+              `FV_INVARIANT(at_lun[t] && !at_retire[t]);
+              `FV_INVARIANT(owner_busy[t] == !(read_ended_q[t] && !at_evt[t] && !at_ev[t]));
+              `FV_INVARIANT(owner_early[t] == (read_final_q[t] && !at_final[t] && !at_ev_final[t] && owner_busy[t]));
             end
-            assert (!done_q[t] || (read_ended_q[t] && read_final_q[t]));
+            `FV_INVARIANT(!done_q[t] || (read_ended_q[t] && read_final_q[t]));
           end
         end
       end
@@ -747,17 +753,20 @@ module pnf_sched_fv
 
   // clocks that an eligible head waits on a free LUN, CE mate and channel with no commit on its LUN, while
   // no event, record, release, mark or epoch change reaches the scheduler
+  // A staged program that still waits for its data, and back-pressure from the completion unit, also stop
+  // the count. Past the bypass limit a read waits for a queued program, which cannot stage until the staged
+  // one has its data or, when marked, has been dropped through the completion register.
   logic               quiet;
   logic [FV_TAGS-1:0] pick_ready;
   logic [FV_TAGS-1:0][5:0] pick_wait_q;
 
   assign quiet = !evt_valid && !final_valid && !staged_valid && !release_valid && !offline && !abort
-               && (epoch == u_sched.epoch_q[0]) && !u_sched.event_pending && !u_sched.release_valid_q;
+               && (epoch == u_sched.epoch_q[0]) && !u_sched.event_pending && !u_sched.release_valid_q && cmpl_ready;
 
   always_comb begin
     for (int t = 0; t < FV_TAGS; t++) begin
       pick_ready[t] = eligible[t] && u_sched.lun_free[env_lun_q[t]] && u_sched.lun_scope_free[env_lun_q[t]]
-                    && !u_sched.ch_busy[0] && !u_sched.assign_valid_q
+                    && !u_sched.ch_busy[0] && !u_sched.assign_valid_q && !(staged.valid && !staged.ready)
                     && ((env_class_q[t] != CLS_READ) || u_sched.buf_available[0])
                     && ((env_class_q[t] != CLS_PROGRAM) || (u_sched.buf_available[0] && !staged.valid));
     end
@@ -802,9 +811,10 @@ module pnf_sched_fv
   end
 
   always_ff @(posedge clk) begin
+    // a bound below the checker's implies it, and is inductive at a smaller depth
     if (rst_n && CHECK_LIVE) begin
       for (int t = 0; t < FV_TAGS; t++) begin
-        assert (pick_wait_q[t] < 6'(PICK_CLOCKS));
+        assert (pick_wait_q[t] < 6'(LIVE_CLOCKS));
       end
     end
 
@@ -812,34 +822,35 @@ module pnf_sched_fv
       // rotation pointers stay inside the table, and the pick vector keeps the pointer it was found with
       for (int l = 0; l < 2; l++) begin
         for (int g = 0; g < 3; g++) begin
-          assert (u_sched.u_pick.pointer_q[l][g] < TAG_W'(FV_TAGS));
+          `FV_INVARIANT(u_sched.u_pick.pointer_q[l][g] < TAG_W'(FV_TAGS));
         end
       end
       if (u_sched.p2_valid_q) begin
         for (int i = 0; i < FV_TAGS; i++) begin
-          assert (u_sched.query_upper[i] == (u_sched.query_match[i] && p2_above[i]));
+          `FV_INVARIANT(u_sched.query_upper[i] == (u_sched.query_match[i] && p2_above[i]));
         end
       end
 
       // passes and the distance still to go never add up to a full turn
       for (int t = 0; t < FV_TAGS; t++) begin
         if (eligible[t]) begin
-          assert (int'(passed_q[t]) + int'(distance(u_sched.u_pick.pointer_q[env_lun_q[t]][group_of(env_class_q[t])], t))
-                  < FV_TAGS);
+          `FV_INVARIANT(int'(passed_q[t])
+                        + int'(distance(u_sched.u_pick.pointer_q[env_lun_q[t]][group_of(env_class_q[t])], t))
+                        < FV_TAGS);
           if (u_sched.p2_valid_q && (u_sched.p2_lun_q == 4'(env_lun_q[t])) && (p2_group == group_of(env_class_q[t]))) begin
-            assert (u_sched.query_match[t] || (passed_q[t] == '0));
+            `FV_INVARIANT(u_sched.query_match[t] || (passed_q[t] == '0));
           end
           if (p2_found && (p2_tag != TAG_W'(t)) && (u_sched.p2_lun_q == 4'(env_lun_q[t]))
               && (p2_group == group_of(env_class_q[t]))) begin
-            assert (int'(passed_q[t]) + int'(distance(p2_tag + 1'b1, t)) < FV_TAGS - 1);
+            `FV_INVARIANT(int'(passed_q[t]) + int'(distance(p2_tag + 1'b1, t)) < FV_TAGS - 1);
           end
           if (u_sched.p3_valid_q && (u_sched.p3_tag_q != TAG_W'(t)) && (u_sched.p3_lun_q == 4'(env_lun_q[t]))
               && (group_of(u_sched.p3_class_q) == group_of(env_class_q[t]))) begin
-            assert (int'(passed_q[t]) + int'(distance(u_sched.p3_tag_q + 1'b1, t)) < FV_TAGS - 1);
+            `FV_INVARIANT(int'(passed_q[t]) + int'(distance(u_sched.p3_tag_q + 1'b1, t)) < FV_TAGS - 1);
           end
           if (u_sched.commit_valid_q && (grant.tag != TAG_W'(t)) && (u_sched.commit_lun_q == 4'(env_lun_q[t]))
               && (group_of(grant.opclass) == group_of(env_class_q[t]))) begin
-            assert (int'(passed_q[t]) + int'(distance(grant.tag + 1'b1, t)) < FV_TAGS - 1);
+            `FV_INVARIANT(int'(passed_q[t]) + int'(distance(grant.tag + 1'b1, t)) < FV_TAGS - 1);
           end
         end
       end
