@@ -5,6 +5,7 @@ module pnf_sched_wide_fv
   parameter int unsigned FV_TAGS = 4,
   localparam int unsigned FV_TAG_W = $clog2(FV_TAGS),
   localparam int unsigned FV_CH = 1,
+  localparam int unsigned RETIRE_CLOCKS = FV_CH + 4,
   localparam int unsigned FV_LUNS = FV_CH * LUNS_PER_CH
 ) (
   input logic clk,
@@ -21,7 +22,7 @@ module pnf_sched_wide_fv
   // sequencer of channel 0: which op an event answers, and how
   input logic                seq_ready,
   input logic                evt_valid,
-  input logic [1:0]          evt_source,
+  input logic [2:0]          evt_source,
   input logic [FV_TAG_W-1:0] evt_tag,
   input logic                evt_lun,
   input pnf_seq_evt_e        evt_kind,
@@ -36,8 +37,13 @@ module pnf_sched_wide_fv
   input logic release_buf,
 
   // read recovery
-  input logic                final_valid,
-  input logic [FV_TAG_W-1:0] final_tag,
+  input logic                      retry_valid,
+  input logic [FV_TAG_W-1:0]       retry_tag,
+  input logic                      retry_restore,
+  input logic [RETRY_STEP_W-1:0]   retry_step,
+  input logic [SLOTS_PER_PAGE-1:0] retry_mask,
+  input logic                      final_valid,
+  input logic [FV_TAG_W-1:0]       final_tag,
 
   input logic cmpl_ready,
 
@@ -50,10 +56,11 @@ module pnf_sched_wide_fv
   input logic             [1:0]         clear_failed
 );
 
-  localparam logic [1:0] SRC_COMMAND = 2'd0;
-  localparam logic [1:0] SRC_SUSPEND = 2'd1;
-  localparam logic [1:0] SRC_RESUME = 2'd2;
-  localparam logic [1:0] SRC_LUN_RESET = 2'd3;
+  localparam logic [2:0] SRC_COMMAND = 3'd0;
+  localparam logic [2:0] SRC_SUSPEND = 3'd1;
+  localparam logic [2:0] SRC_RESUME = 3'd2;
+  localparam logic [2:0] SRC_LUN_RESET = 3'd3;
+  localparam logic [2:0] SRC_RESTORE = 3'd4;
 
   // one reset clock, then free running
   logic started_q = 1'b0;
@@ -78,6 +85,7 @@ module pnf_sched_wide_fv
   logic                                  release_ready;
   logic                                  retry_ready;
   logic                                  final_ready;
+  pnf_retry_req_t                        retry_record;
   pnf_read_final_t                       final_record;
   logic                                  cmpl_valid;
   pnf_done_t                             cmpl_done;
@@ -122,6 +130,11 @@ module pnf_sched_wide_fv
   logic [1:0]              notice_owed_q;
   logic [1:0]              release_owed_q;
   logic [1:0]              release_ok_q;
+  logic [FV_TAGS-1:0]      decide_q;
+  logic [FV_TAGS-1:0]      stepped_q;
+  logic [FV_TAGS-1:0]      restore_asked_q;
+  logic [1:0]              restore_run_q;
+  logic [TAG_W-1:0]        restore_tag_q [2];
   logic                    resetting;
 
   logic [FV_TAGS-1:0] reset_cmd;
@@ -155,12 +168,23 @@ module pnf_sched_wide_fv
         seq_evt[0].lun = CLUN_W'(env_lun_q[evt_tag]);
         seq_evt[0].entry = EP_RESUME;
       end
+      SRC_RESTORE: begin
+        seq_evt[0].tag = restore_tag_q[evt_lun];
+        seq_evt[0].lun = CLUN_W'(evt_lun);
+        seq_evt[0].entry = EP_RETRY_RESTORE;
+      end
       default: begin
         seq_evt[0].tag = lun_reset_tag_q[evt_lun];
         seq_evt[0].lun = CLUN_W'(evt_lun);
         seq_evt[0].entry = EP_LUN_RESET;
       end
     endcase
+    retry_record = '0;
+    retry_record.tag = TAG_W'(retry_tag);
+    retry_record.lun = CLUN_W'(env_lun_q[retry_tag]);
+    retry_record.retry_step = retry_step;
+    retry_record.slot_mask = retry_mask;
+    retry_record.restore = retry_restore;
     final_record = '0;
     final_record.tag = TAG_W'(final_tag);
     final_record.buf_id = env_buf_q[final_tag];
@@ -192,9 +216,9 @@ module pnf_sched_wide_fv
     .dmover_sched_release_valid(release_valid),
     .sched_dmover_release_ready(release_ready),
     .dmover_sched_release      ('{ch: '0, buf_id: release_buf, host_error: 1'b0}),
-    .rrm_sched_retry_valid     (1'b0),
+    .rrm_sched_retry_valid     (retry_valid),
     .sched_rrm_retry_ready     (retry_ready),
-    .rrm_sched_retry           ('0),
+    .rrm_sched_retry           (retry_record),
     .rrm_sched_final_valid     (final_valid),
     .sched_rrm_final_ready     (final_ready),
     .rrm_sched_final           (final_record),
@@ -217,6 +241,7 @@ module pnf_sched_wide_fv
   logic             dispatch;
   logic             command;
   logic             event_taken;
+  logic             retry_taken;
   logic             final_taken;
   logic             assign_taken;
   logic             notice_taken;
@@ -232,6 +257,7 @@ module pnf_sched_wide_fv
   assign command = dispatch && (op.entry inside {EP_READ, EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_READ_STATUS,
                                                  EP_FEATURE, EP_RESET});
   assign event_taken = evt_valid && sched_seq_evt_ready[0];
+  assign retry_taken = retry_valid && retry_ready;
   assign final_taken = final_valid && final_ready;
   assign assign_taken = assign_valid && assign_ready;
   assign notice_taken = staged_valid && staged_ready;
@@ -256,16 +282,24 @@ module pnf_sched_wide_fv
       notice_owed_q <= '0;
       release_owed_q <= '0;
       release_ok_q <= '0;
+      decide_q <= '0;
+      stepped_q <= '0;
+      restore_asked_q <= '0;
+      restore_run_q <= '0;
       for (int t = 0; t < FV_TAGS; t++) begin
         cmd_entry_q[t] <= EP_READ;
         first_tag_q[t] <= '0;
       end
       lun_reset_tag_q[0] <= '0;
       lun_reset_tag_q[1] <= '0;
+      restore_tag_q[0] <= '0;
+      restore_tag_q[1] <= '0;
     end else begin
       if (intake) begin
         env_in_q[fe_tag] <= 1'b1;
         env_lun_q[fe_tag] <= fe_lun;
+        stepped_q[fe_tag] <= 1'b0;
+        restore_asked_q[fe_tag] <= 1'b0;
       end
       if (retire && (retire_tag < TAG_W'(FV_TAGS))) begin
         env_in_q[FV_TAG_W'(retire_tag)] <= 1'b0;
@@ -294,6 +328,23 @@ module pnf_sched_wide_fv
         lun_reset_q[op.lun[0]] <= 1'b1;
         lun_reset_tag_q[op.lun[0]] <= op.tag;
       end
+      if (dispatch && (op.entry == EP_RETRY_READ)) begin
+        cmd_q[FV_TAG_W'(op.tag)] <= 1'b1;
+        cmd_entry_q[FV_TAG_W'(op.tag)] <= EP_RETRY_READ;
+      end
+      if (dispatch && (op.entry == EP_RETRY_RESTORE)) begin
+        restore_run_q[op.lun[0]] <= 1'b1;
+        restore_tag_q[op.lun[0]] <= op.tag;
+      end
+
+      // recovery decides after each data-out, by a retry step, a restore or the final record
+      if (retry_taken) begin
+        decide_q[retry_tag] <= 1'b0;
+        stepped_q[retry_tag] <= 1'b1;
+        if (retry_restore) begin
+          restore_asked_q[retry_tag] <= 1'b1;
+        end
+      end
 
       // events
       if (event_taken) begin
@@ -305,6 +356,13 @@ module pnf_sched_wide_fv
             if (cmd_entry_q[evt_tag] == EP_READ) begin
               release_ok_q[env_buf_q[evt_tag]] <= 1'b1;
             end
+            if ((cmd_entry_q[evt_tag] inside {EP_READ, EP_RETRY_READ}) && (evt_kind == EVT_DOUT_DONE)
+                && final_owed_q[evt_tag]) begin
+              decide_q[evt_tag] <= 1'b1;
+            end
+          end
+          SRC_RESTORE: begin
+            restore_run_q[evt_lun] <= 1'b0;
           end
           SRC_SUSPEND: begin
             suspend_q[evt_tag] <= 1'b0;
@@ -325,6 +383,7 @@ module pnf_sched_wide_fv
       end
       if (final_taken) begin
         final_owed_q[final_tag] <= 1'b0;
+        decide_q[final_tag] <= 1'b0;
       end
 
       // buffers
@@ -350,15 +409,15 @@ module pnf_sched_wide_fv
   always_comb begin
     if (rst_n) begin
       assume (!fe_valid || (!env_in_q[fe_tag] && !cmd_q[fe_tag] && !suspend_q[fe_tag] && !resume_q[fe_tag]
-                            && !parked_q[fe_tag] && !final_owed_q[fe_tag]));
+                            && !parked_q[fe_tag] && !final_owed_q[fe_tag] && !decide_q[fe_tag]));
       assume (fe_class inside {CLS_READ, CLS_PROGRAM, CLS_ERASE, CLS_READ_ID, CLS_STATUS, CLS_FEATURE, CLS_RESET});
 
       // a command ends with its own kind of terminal event, or is stopped while a reset runs, and the
       // second half of a pair ends after the first; a parked op only ends by a reset
       if (evt_valid && (evt_source == SRC_COMMAND)) begin
         assume (cmd_q[evt_tag] && !(second_q[evt_tag] && cmd_q[first_tag_q[evt_tag]]));
-        assume (terminal && (evt_kind != EVT_DOUT_DONE || cmd_entry_q[evt_tag] == EP_READ)
-                && (evt_kind != EVT_DONE || cmd_entry_q[evt_tag] != EP_READ)
+        assume (terminal && (evt_kind != EVT_DOUT_DONE || (cmd_entry_q[evt_tag] inside {EP_READ, EP_RETRY_READ}))
+                && (evt_kind != EVT_DONE || !(cmd_entry_q[evt_tag] inside {EP_READ, EP_RETRY_READ}))
                 && (evt_kind != EVT_RESET_ABORT || (resetting && !reset_cmd[evt_tag])));
         assume (!parked_q[evt_tag] || (evt_kind == EVT_RESET_ABORT));
       end
@@ -371,26 +430,105 @@ module pnf_sched_wide_fv
       if (evt_valid && (evt_source == SRC_LUN_RESET)) begin
         assume (lun_reset_q[evt_lun] && (evt_kind inside {EVT_DONE, EVT_TIMEOUT}));
       end
+      if (evt_valid && (evt_source == SRC_RESTORE)) begin
+        assume (restore_run_q[evt_lun] && ((evt_kind inside {EVT_DONE, EVT_TIMEOUT})
+                                           || ((evt_kind == EVT_RESET_ABORT) && resetting)));
+      end
+      assume (evt_source <= SRC_RESTORE);
 
-      assume (!final_valid || final_owed_q[final_tag]);
+      // a retry step or restore answers a data-out, and after a retry step the final waits for the restore
+      assume (!retry_valid || (decide_q[retry_tag] && (!retry_restore || stepped_q[retry_tag])));
+      assume (!final_valid || (final_owed_q[final_tag] && (!stepped_q[final_tag] || restore_asked_q[final_tag])));
       assume (!staged_valid || notice_owed_q[staged_buf]);
       assume (!release_valid || (release_owed_q[release_buf] && release_ok_q[release_buf]));
     end
   end
 
   // property state per tag
-  logic [FV_TAGS-1:0] committed_q;
-  logic [FV_TAGS-1:0] dispatched_q;
+  logic [FV_TAGS-1:0]             committed_q;
+  logic [FV_TAGS-1:0]             dispatched_q;
+  logic [FV_TAGS-1:0][2:0]        outstanding_q;
+  logic [FV_TAGS-1:0]             final_seen_q;
+  logic [FV_TAGS-1:0]             owed_q;
+  logic [FV_TAGS-1:0][3:0]        retire_wait_q;
+  logic [FV_TAGS-1:0][FV_TAG_W:0] passed_q;
+  logic [FV_TAGS-1:0]             eligible;
+  logic [FV_TAGS-1:0]             ended;
+  logic [FV_TAGS-1:0][2:0]        outstanding;
+  logic                           read_op;
+  logic                           read_event;
+
+  assign read_op = dispatch && (op.entry inside {EP_READ, EP_RETRY_READ, EP_RETRY_RESTORE});
+  assign read_event = event_taken && (seq_evt[0].entry inside {EP_READ, EP_RETRY_READ, EP_RETRY_RESTORE})
+                    && (((seq_evt[0].entry == EP_RETRY_RESTORE) && (evt_kind == EVT_DONE))
+                        || (evt_kind inside {EVT_DOUT_DONE, EVT_TIMEOUT, EVT_RESET_ABORT}));
+
+  // a command ends at its terminal event, and a read at its final record once none of its steps, restore
+  // or retry requests is left
+  always_comb begin
+    for (int t = 0; t < FV_TAGS; t++) begin
+      eligible[t] = u_sched.entry_valid[t] && u_sched.entry_head[t] && !u_sched.entry_marked[t]
+                  && (u_sched.entry_phase[t] == PH_QUEUED);
+      ended[t] = (event_taken && (seq_evt[0].tag == TAG_W'(t))
+                  && (seq_evt[0].entry inside {EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_READ_STATUS, EP_FEATURE,
+                                               EP_RESET})
+                  && (evt_kind inside {EVT_DONE, EVT_TIMEOUT, EVT_RESET_ABORT}))
+               || (final_seen_q[t] && (outstanding_q[t] == '0));
+
+      // read steps and restores of the tag in the sequencer, and its retry requests not yet sent
+      outstanding[t] = outstanding_q[t];
+      if (read_op && (op.entry == EP_READ)
+          && ((op.tag == TAG_W'(t)) || (op.pair_valid && (op.pair_tag == TAG_W'(t))))) begin
+        outstanding[t] = outstanding[t] + 3'd1;
+      end
+      if (read_event && (seq_evt[0].tag == TAG_W'(t)) && (outstanding[t] != '0)) begin
+        outstanding[t] = outstanding[t] - 3'd1;
+      end
+      if (retry_taken && (retry_tag == FV_TAG_W'(t))) begin
+        outstanding[t] = outstanding[t] + 3'd1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed_q <= '0;
       dispatched_q <= '0;
+      outstanding_q <= '0;
+      final_seen_q <= '0;
+      owed_q <= '0;
+      retire_wait_q <= '0;
+      passed_q <= '0;
     end else begin
       for (int t = 0; t < FV_TAGS; t++) begin
         if (intake && (fe_tag == FV_TAG_W'(t))) begin
           committed_q[t] <= 1'b0;
           dispatched_q[t] <= 1'b0;
+          final_seen_q[t] <= 1'b0;
+        end
+        if (final_taken && (final_tag == FV_TAG_W'(t))) begin
+          final_seen_q[t] <= 1'b1;
+        end
+
+        outstanding_q[t] <= (intake && (fe_tag == FV_TAG_W'(t))) ? '0 : outstanding[t];
+
+        // clocks from the end to the retire
+        if (retire && (retire_tag == TAG_W'(t))) begin
+          owed_q[t] <= 1'b0;
+          retire_wait_q[t] <= '0;
+        end else if (owed_q[t]) begin
+          retire_wait_q[t] <= retire_wait_q[t] + 1'b1;
+        end else if (ended[t] && env_in_q[t]) begin
+          owed_q[t] <= 1'b1;
+        end
+
+        // commits of other entries of the LUN and group while the entry stays eligible
+        if (!eligible[t]) begin
+          passed_q[t] <= '0;
+        end else if (u_sched.take_valid && u_sched.set_valid && (u_sched.set_tag != TAG_W'(t))
+                     && (u_sched.take_lun == u_sched.entry_lun[t])
+                     && (u_sched.take_group == group_of(u_sched.entry_class[t]))) begin
+          passed_q[t] <= passed_q[t] + 1'b1;
         end
         if ((u_sched.set_valid && (u_sched.set_tag == TAG_W'(t)) && (u_sched.set_phase == PH_RUNNING))
             || (u_sched.pair_set_valid && (u_sched.pair_set_tag == TAG_W'(t))
@@ -418,8 +556,16 @@ module pnf_sched_wide_fv
         assert (!(retire && (retire_tag == TAG_W'(t)) && committed_q[t]) || dispatched_q[t]);
       end
 
-      // an accepted tag retires once
+      // an accepted tag retires once, and soon after its end
       assert (!retire || ((retire_tag < TAG_W'(FV_TAGS)) && env_in_q[FV_TAG_W'(retire_tag)]));
+      for (int t = 0; t < FV_TAGS; t++) begin
+        assert (retire_wait_q[t] < 4'(RETIRE_CLOCKS));
+      end
+
+      // a head that stays eligible is passed over by at most one commit of every other tag
+      for (int t = 0; t < FV_TAGS; t++) begin
+        assert (passed_q[t] < (FV_TAG_W + 1)'(FV_TAGS));
+      end
     end
   end
 
@@ -431,6 +577,8 @@ module pnf_sched_wide_fv
       cover (event_taken && (evt_kind == EVT_TIMEOUT));
       cover (event_taken && (evt_kind == EVT_RESET_ABORT));
       cover (dispatch && (op.entry == EP_LUN_RESET));
+      cover (dispatch && (op.entry == EP_RETRY_READ));
+      cover (event_taken && (evt_source == SRC_RESTORE) && (evt_kind == EVT_DONE));
     end
   end
 

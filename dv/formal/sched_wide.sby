@@ -4,7 +4,7 @@ cover
 
 [options]
 bounded: mode bmc
-bounded: depth 20
+bounded: depth 25
 cover: mode cover
 cover: depth 24
 
