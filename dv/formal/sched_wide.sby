@@ -1,15 +1,19 @@
 [tasks]
 bounded
+deep
 cover
 
 [options]
 bounded: mode bmc
-bounded: depth 25
+bounded: depth 20
+deep: mode bmc
+deep: depth 25
 cover: mode cover
 cover: depth 24
 
 [engines]
 bounded: abc bmc3
+deep: abc bmc3
 cover: smtbmc yices
 
 [script]
