@@ -72,27 +72,41 @@ Sign-off runs not finished
        after its commit, that a tag retires once and within five clocks of
        its end, and the pick bound, all with no bound, but in an environment
        that sends no suspension, pair, retry step, die reset or timeout. The
-       widened environment adds suspension, pairs, busy timeouts, die resets
-       and failed LUNs, still without retry steps, and is checked to a depth
-       of 20 clocks only, for the dispatch properties and for retiring once.
-       The retire bound and the pick properties are not checked there, and
-       retry steps and restores are checked in simulation only, by
-       ``pnf_sched_progress_chk``. That an eligible head is picked at all
-       (a commit on its LUN within 42 quiet clocks) is not proved. k-induction
-       at k = 8 finds a counterexample to induction that starts from a wait
-       count that no run reaches, since a quiet wait can last longer than the
-       induction depth, and abc pdr ran for 23 minutes on a loaded machine
-       without a result. ``make formal-long`` runs it outside CI as a bounded check by abc
-       bmc3 to a depth of 48 clocks. A run reached 46 clocks without a
-       counterexample and was still on the next clock after 20 minutes. An
-       entry can first be eligible at clock 3, so only waits that begin in
-       the first few clocks are checked to the full bound. A whole
-       ``make formal`` run in ``.ci/run`` on the merged tree passed every
-       task in 2,163 s of wall-clock time with two jobs, beside the other CI
-       steps and a synthesis run. A second run, beside two layouts at a
-       load average near 30, stopped ``sched_whole dispatch`` at its
-       30-minute limit in frame 19 of abc pdr after 639 s of CPU time, so
-       each task now has an hour and the dispatch proof starts first.
+       liveness property (a commit on an eligible head's LUN within 42 quiet
+       clocks) is proved with no bound in the same environment by
+       k-induction at k = 17, as a bound of 16 clocks, but only by
+       ``make formal-long`` outside CI, so that ``make formal`` takes no
+       longer. With the invariants of the pick task assumed it took 87 s of
+       CPU time and 279 s of wall-clock time on a loaded machine, and 740 s
+       and 2,273 s with them asserted. Quiet clocks no longer include those in
+       which a staged program of the channel waits for its data, or the
+       completion unit is not ready, in the proof and in
+       ``pnf_sched_progress_chk`` alike. A bounded check of the property as
+       first written found a read past the bypass limit that waited, with no
+       input, for a program that could
+       not stage while another program waited for its data (a wait of 16
+       clocks at clock 26, and it never ends without the staged notice), and
+       k-induction found a read that waited for a marked staged program to
+       be dropped while the completion unit held back. Both waits follow the
+       specification and are set by the neighbours. The widened environment
+       adds suspension, pairs, busy timeouts, die resets, failed LUNs, retry
+       steps and restores, and is checked by ``make formal`` only to a depth
+       of 20 clocks, for the dispatch properties, for retiring once and
+       within five clocks and for the pick bound. The first restore ends at
+       clock 22, so ``make formal-long`` runs the same check to 25 clocks,
+       which passed in 3,063 s of wall-clock time on a loaded machine, close
+       to the hour that ``dv/formal/run.sh`` gives a task. The harness's
+       recovery manager never sends a retry request ahead of the data-out
+       event it answers, and the liveness property is not checked there. A
+       whole ``make formal`` run in ``.ci/run`` on the merged tree, before the widened harness took in retry steps, passed
+       every task in 2,163 s of wall-clock time with two jobs, beside the
+       other CI steps and a synthesis run. The widened bounded check with
+       retry steps took 535 s of wall-clock time and 69 s of CPU time alone,
+       and the whole ``make formal`` has not been run again. Another whole
+       run, beside two layouts at a load average near 30, stopped
+       ``sched_whole dispatch`` at its 30-minute limit in frame 19 of abc pdr
+       after 639 s of CPU time, so each task now has an hour and the dispatch
+       proof starts first.
    * - layout (``make pnr``)
      - Partly run. ``make pnr`` lists 19 units and parts
        (``syn/pnr/units.txt``), of which only those in the layout results of

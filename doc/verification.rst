@@ -1512,15 +1512,19 @@ task                       design and size               engine        result   
 ``sched_whole dispatch``   ``pnf_sched``, one channel,   abc pdr       unbounded           246    321
                            one CE, ``NUM_TAGS`` = 4,
                            blocks 0 and 1
-``sched_whole retire``     same                          smtbmc yices  unbounded,          129    276
+``sched_whole retire``     same                          smtbmc yices  unbounded,          164    445
                                                                        k-induction, k = 8
-``sched_whole pick``       same                          smtbmc yices  unbounded,          155    778
+``sched_whole pick``       same                          smtbmc yices  unbounded,          181    777
                                                                        k-induction, k = 8
-``sched_whole cover``      same                          smtbmc yices  every cover hit     195    1209
+``sched_whole cover``      same                          smtbmc yices  every cover hit     176    743
                                                                        within 29 clocks
-``sched_wide bounded``     same, widened environment     abc bmc3      bounded, 20 clocks  69     402
-``sched_wide cover``       same                          smtbmc yices  every cover hit     86     335
-                                                                       within 17 clocks
+``sched_whole live``       same                          smtbmc yices  unbounded,          87     279
+                                                                       k-induction,
+                                                                       k = 17
+``sched_wide bounded``     same, widened environment     abc bmc3      bounded, 20 clocks  69     535
+``sched_wide deep``        same                          abc bmc3      bounded, 25 clocks  676    3063
+``sched_wide cover``       same                          smtbmc yices  every cover hit     133    487
+                                                                       within 22 clocks
 ``cfg_epoch banks``        ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
                            one CE                                      k-induction, k = 3
 ``cfg_epoch transfers``    same                          abc pdr       unbounded           70     146
@@ -1528,20 +1532,23 @@ task                       design and size               engine        result   
                                                                        within 280 clocks
 =========================  ============================  ============  ==================  =====  ======
 
+The tasks ``sched_whole live`` and ``sched_wide deep`` run only in
+``make formal-long``, outside CI, so that ``make formal`` takes no longer.
+Their figures, and those of ``sched_whole retire``, ``sched_whole pick``,
+``sched_whole cover``, ``sched_wide bounded`` and ``sched_wide cover``, are
+from runs of their own on the present harnesses, two at a time, on a
+machine with a load average between 25 and 38 for its 8 cores.
 The ``sched_table`` figures are from a run of its two tasks alone, one at a
 time, after the table's pick CAM, sweep candidates and marks learned to skip
 an entry with a write in flight, on a machine loaded by other builds. The
 ``sched_whole dispatch`` figures are from a run of its own, two at a time, on
 the scheduler with the two-clock commit, on the same machine under a heavier
-load. The ``sched_whole retire`` and ``pick`` figures are from runs of their
-own, two to five at a time, on a machine with a load average between 28 and 38
-for its 8 cores, and the ``sched_whole cover`` and ``sched_wide`` figures are
-from the whole run described below.
+load.
 The ``cfg_epoch`` figures are
 from an earlier whole ``make formal`` run (9 minutes 55 seconds of wall-clock
 time). Wall-clock times of the same tasks varied by more than a factor of two
-between runs. A whole ``make formal`` run with two jobs on this
-version, on the same machine at a load average near 35, passed
+between runs. A whole ``make formal`` run with two jobs on the
+previous version, on the same machine at a load average near 35, passed
 ``sched_table prove``, ``sched_table cover``, ``sched_whole retire`` (1,698 s
 of wall-clock time and 176 s of CPU time), ``sched_whole pick`` (1,592 s and
 170 s), ``sched_whole cover``, ``sched_wide bounded`` and ``sched_wide
@@ -1550,7 +1557,10 @@ cover``, and the 30-minute limit of ``dv/formal/run.sh`` stopped
 the ``cfg_epoch`` tasks ended. In the ``.ci/run`` of the merged tree, with
 two jobs beside the other CI steps and a synthesis run, the whole
 ``make formal`` passed every task in 2,163 s of wall-clock time and 1,955 s
-of CPU time. Its time on an idle machine has not been measured.
+of CPU time. Both whole runs were made before the widened harness took in
+retry steps and restores, and the whole ``make formal`` has not been run
+since. Its time on an idle machine
+has not been measured.
 
 Scheduler table
 ~~~~~~~~~~~~~~~
@@ -1630,8 +1640,8 @@ holds. The environment is restricted to the scheduler's normal operation:
   abort, offline and the completion unit's ready are free in every clock.
 
 Suspension, pairs, read recovery, die resets, busy timeouts and failed LUNs are
-outside these proofs. The widened harness below takes in all of them except
-read recovery, to a bounded depth.
+outside these proofs. The widened harness below takes in all of them, to a
+bounded depth.
 
 =====================================================  ==================================
 property                                               twin in
@@ -1661,7 +1671,10 @@ a program, no staged program) sees a commit on its
 LUN within 42 clocks, unless a sequencer event, a
 final record, a staged notice, a buffer release, a
 retry request, a mark, an epoch change or a cleared
-failure reaches the scheduler first
+failure reaches the scheduler first. Clocks in which
+a staged program of its channel still waits for its
+data, or the completion unit is not ready, are not
+counted.
 =====================================================  ==================================
 
 The pick bound is the specification's at the small size. The specification
@@ -1681,19 +1694,30 @@ failed LUN. That gives four rounds. A commit on the LUN ends the count,
 whichever entry it takes, so the property says that the LUN makes progress,
 and the pick bound limits how often the head's own kind passes it.
 
+Two waits are set by the neighbours and not by the scheduler, so they are not
+counted. Past the bypass limit a read waits for a program queued on its LUN,
+and that program cannot stage while another program of the channel is staged
+and still waits for its data from the data mover. A staged program of a marked
+or failed LUN is dropped through the completion register, which waits while
+the completion unit is not ready, and a read of its LUN that has reached the
+bypass limit waits for the drop. Both waits were found by the proof below
+(see the known issues), and neither breaks the specification, which puts the
+program first after ``bypass_limit`` reads and stages one program per channel.
+
 The task ``dispatch`` proves the first two properties with no bound by abc
 pdr. The task ``retire`` proves the retire properties with no bound by
 k-induction at k = 8. The task ``pick`` proves the pick bound with no bound by
-k-induction at k = 8. The liveness property has no unbounded proof.
-k-induction at k = 8 finds a counterexample to induction that starts from a
-wait count that no run reaches,
-since a quiet wait can last longer than the induction depth, and abc pdr ran
-for 23 minutes on a loaded machine without a result. The task ``live``, run by
-``make formal-long`` outside CI, checks it by abc bmc3 to a depth of 48
-clocks. A run reached 46 clocks without a counterexample in 17 s of abc's
-time and was still on the next clock 20 minutes later. An entry can first be
-eligible at clock 3, so only waits that begin in the first few clocks are
-checked to the full bound. The cover task reaches a read and a
+k-induction at k = 8. The task ``live``, run by ``make formal-long`` outside
+CI, proves the liveness property with no bound by k-induction at k = 17. It
+proves a bound of 16 quiet clocks (``LIVE_CLOCKS``), which implies the bound of
+42. The induction has to span a whole wait, so the smaller bound is what lets
+it close at a depth that can be run. The task sets the harness parameter
+``ASSUME_STATE``, which turns the invariants below and the pick bound into
+assumptions. That is sound because the ``pick`` task proves all of them with no
+bound on the same harness and environment, and ``make formal-long`` runs it
+beside ``live``. With the invariants asserted instead, the same proof passed in
+740 s of CPU time and 2,273 s of wall-clock time.
+The cover task reaches a read and a
 program in the sequencer, the sweep of a marked entry, a head passed over by
 exactly three commits (at clock 29), so the pick bound is reached, and a head
 that waits three quiet clocks on a free LUN.
@@ -1740,10 +1764,13 @@ read ops in the sequencer (the read, every retry step and restore, and the
 other half of a pair) and for each retry request not yet sent. Its quiet clocks
 for ``a_pick_soon`` exclude an event or record offered on any input of the
 scheduler, anything in its event stage, a release or retry strobe, a mark or
-epoch change on any channel and a cleared failure. With
+epoch change on any channel, a cleared failure, a clock in which the completion
+unit is not ready and, for a head, a clock in which a staged program of its
+channel waits for its data. With
 ``a_pick_soon`` it passed all runs of the ``sched`` suite and the whole
-``top`` suite. Its first run in the stream build failed in ``stream_reset``
-and in the ``stream_top`` bench, where a head waited 258 clocks, the stream
+``top`` suite. The last two exclusions came with the unbounded proof, and the
+``sched`` suite (68 tests) and the ``top`` test ``smoke`` passed with them.
+Its first run in the stream build failed in ``stream_reset`` and in the ``stream_top`` bench, where a head waited 258 clocks, the stream
 build's bound, while its channel's sequencer reloaded its table after reset.
 The check now counts a wait only while the channel has finished that load
 (``seq_sched_init_done``), as the scheduler's own channel-ready condition
@@ -1754,8 +1781,7 @@ Widened environment
 ~~~~~~~~~~~~~~~~~~~
 
 ``pnf_sched_wide_fv`` drives the same scheduler size without the restrictions
-of the normal-operation harness, except that the recovery manager sends no
-retry request, so retry steps and restores are still outside. Die-reset
+of the normal-operation harness. Die-reset
 descriptors are offered, multi-plane flags are free, ``EP_SUSPEND``,
 ``EP_RESUME`` and ``EP_MP_FIRST`` take any validity and scope in both banks,
 and software may clear a failed LUN in any clock. The harness keeps a record
@@ -1773,18 +1799,39 @@ a sequencer can send:
 * a parked op ends only by a reset abort until its resume has answered;
 * a read whose data-out has ended, or that was stopped, may have its buffer
   released;
+* a retry step ends with ``EVT_DOUT_DONE`` or ``EVT_TIMEOUT``, or with
+  ``EVT_RESET_ABORT`` while a die reset is in the sequencer, and a restore in
+  the sequencer ends the same way with ``EVT_DONE`` in place of
+  ``EVT_DOUT_DONE``;
+* after each data-out of a read or retry step whose final record is still
+  owed, the recovery manager may send one retry request with a free step and
+  slot mask, and once a retry step has run, the request may instead be the
+  restore;
 * the recovery manager sends one final record for each read, and for each
-  half of a read pair, after its dispatch.
+  half of a read pair, after its dispatch, and once a retry step has run,
+  only after the restore has been requested.
 
-The task ``sched_wide bounded`` checks that a command goes to the sequencer
-once and only after its commit, that a committed entry has gone to the
-sequencer before it retires, and that a tag retires only while it is in the
-scheduler. It is a bounded check by abc bmc3 to a depth of 20 clocks. The
-task ``sched_wide cover`` reaches a suspension that parks its op, a pair in
-the sequencer, a timeout, a reset abort and a LUN reset in the sequencer, at
-clocks 17, 9, 10, 16 and 14, so the bounded check runs at least three clocks
-past each of them. The retire bound and the pick properties are not checked in
-the widened environment.
+The recovery manager in the harness asks for a retry step or the restore only
+after the data-out event has reached the scheduler, as the ``sched`` suite's
+bench does, so a request that overtakes its data-out event is not part of the
+check.
+
+The task ``sched_wide bounded`` checks the properties of the table above except
+``a_pick_soon``: a command goes to the sequencer once and only after its
+commit, a committed entry has gone to the sequencer before it retires, a tag
+retires only while it is in the scheduler and within 5 clocks of its end, and
+an unmarked queued head is passed over by at most 3 commits of its LUN and
+group. The end of a read waits, as in ``pnf_sched_progress_chk``, for its read
+ops and restore in the sequencer and its retry requests not yet sent. It is a
+bounded check by abc bmc3 to a depth of 20 clocks, and the task
+``sched_wide deep`` of ``make formal-long`` runs the same check to 25 clocks.
+The task ``sched_wide cover`` reaches a pair in the sequencer, a timeout, a LUN
+reset in the sequencer, a reset abort, a retry step in the sequencer, a
+suspension that parks its op and a restore that ends, at clocks 9, 10, 14, 16,
+16, 17 and 22. The 20-clock check therefore runs at least three clocks past
+each of them but the restore's end, and the 25-clock check runs three clocks
+past that too. The liveness property is not checked in the widened
+environment.
 
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~
