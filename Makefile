@@ -55,10 +55,9 @@ model:
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
 
-# the scheduler's liveness proof and the deeper widened check, kept out of CI to hold the time of make formal
-# The liveness proof assumes the invariants and the pick bound, so the pick task that proves them runs beside it.
+# the widened scheduler check past the end of a restore, kept out of CI for its time
 formal-long:
-	FORMAL_TASKS="sched_whole:pick sched_whole:live sched_wide:deep" bash dv/formal/run.sh $(BUILD)/formal_long
+	FORMAL_TASKS="sched_wide:deep" bash dv/formal/run.sh $(BUILD)/formal_long
 
 clean:
 	rm -rf $(BUILD)

@@ -74,9 +74,8 @@ Sign-off runs not finished
        that sends no suspension, pair, retry step, die reset or timeout. The
        liveness property (a commit on an eligible head's LUN within 42 quiet
        clocks) is proved with no bound in the same environment by
-       k-induction at k = 17, as a bound of 16 clocks, but only by
-       ``make formal-long`` outside CI, so that ``make formal`` takes no
-       longer. With the invariants of the pick task assumed it took 87 s of
+       k-induction at k = 17, as a bound of 16 clocks, by ``make formal``.
+       With the invariants of the pick task assumed it took 87 s of
        CPU time and 279 s of wall-clock time on a loaded machine, and 740 s
        and 2,273 s with them asserted. Quiet clocks no longer include those in
        which a staged program of the channel waits for its data, or the

@@ -1583,8 +1583,8 @@ task                       design and size               engine        result   
                                                                        within 280 clocks
 =========================  ============================  ============  ==================  =====  ======
 
-The tasks ``sched_whole live`` and ``sched_wide deep`` run only in
-``make formal-long``, outside CI, so that ``make formal`` takes no longer.
+The task ``sched_wide deep`` runs only in ``make formal-long``, outside CI,
+for its time.
 Their figures, and those of ``sched_whole retire``, ``sched_whole pick``,
 ``sched_whole cover``, ``sched_wide bounded`` and ``sched_wide cover``, are
 from runs of their own on the present harnesses, two at a time, on a
@@ -1758,14 +1758,13 @@ program first after ``bypass_limit`` reads and stages one program per channel.
 The task ``dispatch`` proves the first two properties with no bound by abc
 pdr. The task ``retire`` proves the retire properties with no bound by
 k-induction at k = 8. The task ``pick`` proves the pick bound with no bound by
-k-induction at k = 8. The task ``live``, run by ``make formal-long`` outside
-CI, proves the liveness property with no bound by k-induction at k = 17. It
+k-induction at k = 8. The task ``live`` proves the liveness property with no bound by k-induction at k = 17. It
 proves a bound of 16 quiet clocks (``LIVE_CLOCKS``), which implies the bound of
 42. The induction has to span a whole wait, so the smaller bound is what lets
 it close at a depth that can be run. The task sets the harness parameter
 ``ASSUME_STATE``, which turns the invariants below and the pick bound into
 assumptions. That is sound because the ``pick`` task proves all of them with no
-bound on the same harness and environment, and ``make formal-long`` runs it
+bound on the same harness and environment, and ``make formal`` runs it
 beside ``live``. With the invariants asserted instead, the same proof passed in
 740 s of CPU time and 2,273 s of wall-clock time.
 The cover task reaches a read and a

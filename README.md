@@ -63,7 +63,7 @@ ports.
 | `make coverage` | builds and runs every suite (or `SUITES=...`) with Verilator line and user coverage and reports the line and branch coverage of the RTL per unit and in total, with the SVA cover points of the top-level tests |
 | `make coverage-report` | the same report on the coverage files of the last run (`make test COVERAGE=1`) |
 | `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the whole scheduler at one channel, the configuration epochs) and fails on any task that does not end PASS |
-| `make formal-long` | runs the unbounded proof of the whole scheduler's pick liveness, with the pick proof whose invariants it assumes, and the widened scheduler check to 25 clocks, outside CI |
+| `make formal-long` | runs the widened scheduler check to 25 clocks, outside CI |
 | `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one), whole under 40,000 cells, at reduced sizes (`pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_sched`, and `pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
 | `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then makes the top-level runs of `syn/gls/top_runs.txt` with units as netlists (or one run of the `GLS_TOP_UNITS` of the `GLS_TOP_BUILD` chip with `GLS_TESTS`), outside CI |
 | `make planted` | applies each deliberate test bug and RTL fault of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
@@ -193,7 +193,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | whole scheduler, one channel, one CE, four tags, no suspension, pairs, recovery or resets: a command goes to the sequencer once and only after its commit | proved at a small size | unbounded, abc pdr | `make formal` (`sched_whole dispatch`) |
 | same size: a tag retires once and within 5 clocks of its end | proved at a small size | unbounded, k-induction (k = 8) | `make formal` (`sched_whole retire`) |
 | same size: an eligible head is passed over by at most 3 commits of other tags of its LUN and group | proved at a small size | unbounded, k-induction (k = 8) | `make formal` (`sched_whole pick`) |
-| same size: an eligible head on a free LUN, CE mate and channel sees a commit on its LUN within 42 clocks while no event, record, release, mark or epoch change arrives, the completion unit is ready and no staged program waits for its data | proved at a small size | unbounded, k-induction (k = 17) on a bound of 16 clocks, with the invariants proved by `sched_whole pick` assumed, 87 s of CPU time and 279 s of wall-clock time on a loaded machine (see the known issues) | `make formal-long` (`sched_whole live`) |
+| same size: an eligible head on a free LUN, CE mate and channel sees a commit on its LUN within 42 clocks while no event, record, release, mark or epoch change arrives, the completion unit is ready and no staged program waits for its data | proved at a small size | unbounded, k-induction (k = 17) on a bound of 16 clocks, with the invariants proved by `sched_whole pick` assumed, 87 s of CPU time and 279 s of wall-clock time on a loaded machine (see the known issues) | `make formal` (`sched_whole live`) |
 | same size with suspension, pairs, busy timeouts, die resets, failed LUNs, retry steps and restores: a command goes to the sequencer once and only after its commit, a tag retires once and within 5 clocks of its end, and an eligible head is passed over by at most 3 commits | proved at a small size | bounded, 20 clocks | `make formal` (`sched_wide bounded`) |
 | same, to 25 clocks, past the end of a restore | proved at a small size | bounded, 25 clocks, 676 s of CPU time and 3,063 s of wall-clock time on a loaded machine | `make formal-long` (`sched_wide deep`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
