@@ -5,46 +5,49 @@ module pnf_stream_test;
   import pnf_nand_model_pkg::*;
   import pnf_top_regs_pkg::*;
 
+  // The tests are static methods of a class for the reason given in the ring build's test program.
+  class pnf_stream_suite;
+
   localparam int unsigned NUM_CH = STREAM_NUM_CH;
   localparam int unsigned NUM_CE = STREAM_NUM_CE;
   localparam int unsigned HOST_PAGE_BEATS = PAGE_DATA_BYTES / WORD_BYTES;
   localparam int unsigned SLOT_BEATS = SLOT_DATA_BYTES / WORD_BYTES;
 
-  string test_name;
-  int unsigned failures;
-  int unsigned checks;
-  pnf_ref_model ref_model;
+  static string test_name;
+  static int unsigned failures;
+  static int unsigned checks;
+  static pnf_ref_model ref_model;
 
   // back-pressure, in percent of clocks
-  int unsigned cmd_gap_pct;
-  int unsigned wdata_gap_pct;
-  int unsigned rdata_stall_pct;
-  int unsigned cmpl_stall_pct;
+  static int unsigned cmd_gap_pct;
+  static int unsigned wdata_gap_pct;
+  static int unsigned rdata_stall_pct;
+  static int unsigned cmpl_stall_pct;
 
   // host copy of the tag sequence
-  int unsigned tag_pool[$];
-  int unsigned awaiting_tag[$];
-  int unsigned tag_of_cid[int unsigned];
-  int unsigned cid_of_tag[int unsigned];
+  static int unsigned tag_pool[$];
+  static int unsigned awaiting_tag[$];
+  static int unsigned tag_of_cid[int unsigned];
+  static int unsigned cid_of_tag[int unsigned];
 
   // commands
-  int unsigned next_cid;
-  int unsigned outstanding;
-  int unsigned submitted;
-  int unsigned completed;
-  int unsigned status_count[16];
-  bit cid_live[int unsigned];
-  pnf_desc_t cmd_queue[$];
-  pnf_ref_page program_page[int unsigned];
-  longint unsigned completion_cycle[int unsigned];
+  static int unsigned next_cid;
+  static int unsigned outstanding;
+  static int unsigned submitted;
+  static int unsigned completed;
+  static int unsigned status_count[16];
+  static bit cid_live[int unsigned];
+  static pnf_desc_t cmd_queue[$];
+  static pnf_ref_page program_page[int unsigned];
+  static longint unsigned completion_cycle[int unsigned];
 
   // data requests and pages
-  int unsigned request_queue[$];
-  int unsigned request_order[$];
-  bit requested[int unsigned];
-  longint unsigned page_sent_cycle[int unsigned];
-  bit wdata_early;
-  int unsigned early_cid;
+  static int unsigned request_queue[$];
+  static int unsigned request_order[$];
+  static bit requested[int unsigned];
+  static longint unsigned page_sent_cycle[int unsigned];
+  static bit wdata_early;
+  static int unsigned early_cid;
 
   // read data as it arrives, by tag
   class pnf_read_capture;
@@ -63,7 +66,7 @@ module pnf_stream_test;
     endfunction
   endclass
 
-  pnf_read_capture capture[int unsigned];
+  static pnf_read_capture capture[int unsigned];
 
   // completions waiting one clock for their data to be judged
   typedef struct {
@@ -71,46 +74,46 @@ module pnf_stream_test;
     longint unsigned cycle;
   } pnf_pending_cqe_t;
 
-  pnf_pending_cqe_t judge_queue[$];
+  static pnf_pending_cqe_t judge_queue[$];
 
   // stream checks
-  int unsigned reset_violations;
-  int unsigned hold_violations;
-  bit host_stop;
+  static int unsigned reset_violations;
+  static int unsigned hold_violations;
+  static bit host_stop;
 
-  function automatic void fail(string what);
+  static function void fail(string what);
     failures++;
     $display("FAIL: [%0d] %s", tb_stream_top.cycle, what);
   endfunction
 
-  function automatic void note(string what);
+  static function void note(string what);
     $display("[%0d] %s", tb_stream_top.cycle, what);
   endfunction
 
-  function automatic void check(bit condition, string what);
+  static function void check(bit condition, string what);
     checks++;
     if (!condition) fail(what);
   endfunction
 
-  task automatic clocks(int unsigned count);
+  static task clocks(int unsigned count);
     repeat (count) @(posedge tb_stream_top.clk);
   endtask
 
   // register access
 
-  task automatic reg_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data, logic [1:0] want = 2'b00);
+  static task reg_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data, logic [1:0] want = 2'b00);
     logic [1:0] resp;
     tb_stream_top.u_axil.write(addr, data, resp);
     if (resp != want) fail($sformatf("register write %05h = %08h responded %0d, expected %0d", addr, data, resp, want));
   endtask
 
-  task automatic reg_read(logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data);
+  static task reg_read(logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data);
     logic [1:0] resp;
     tb_stream_top.u_axil.read(addr, data, resp);
     if (resp != 2'b00) fail($sformatf("register read %05h responded %0d", addr, resp));
   endtask
 
-  task automatic wait_init(int unsigned limit = 200_000);
+  static task wait_init(int unsigned limit = 200_000);
     logic [31:0] status;
     longint unsigned start = tb_stream_top.cycle;
     do begin
@@ -123,7 +126,7 @@ module pnf_stream_test;
 
   // host state
 
-  task automatic host_reset_state();
+  static task host_reset_state();
     ref_model = new(NUM_CH, NUM_CE);
     ref_model.id_bytes = 32'hB655_D7EC;
     tag_pool.delete();
@@ -144,14 +147,14 @@ module pnf_stream_test;
     judge_queue.delete();
   endtask
 
-  task automatic hold_reset(int unsigned count = 20);
+  static task hold_reset(int unsigned count = 20);
     tb_stream_top.rst_n = 1'b0;
     clocks(count);
     host_reset_state();
     tb_stream_top.rst_n <= 1'b1;
   endtask
 
-  function automatic void assign_tags();
+  static function void assign_tags();
     while (awaiting_tag.size() != 0 && tag_pool.size() != 0) begin
       int unsigned cid = awaiting_tag.pop_front();
       int unsigned tag = tag_pool.pop_front();
@@ -160,7 +163,7 @@ module pnf_stream_test;
     end
   endfunction
 
-  function automatic int unsigned take_cid();
+  static function int unsigned take_cid();
     int unsigned cid;
     do begin
       cid = next_cid;
@@ -169,7 +172,7 @@ module pnf_stream_test;
     return cid;
   endfunction
 
-  function automatic pnf_desc_t make_desc(pnf_opcode_e opcode, int unsigned ch, int unsigned ce, int unsigned lun,
+  static function pnf_desc_t make_desc(pnf_opcode_e opcode, int unsigned ch, int unsigned ce, int unsigned lun,
                                           int unsigned block = 0, int unsigned page = 0, int unsigned t_level = 9,
                                           bit scramble = 1'b0);
     pnf_desc_t desc = '0;
@@ -184,7 +187,7 @@ module pnf_stream_test;
     return desc;
   endfunction
 
-  function automatic void submit(pnf_desc_t desc, output pnf_expect expect_entry, input pnf_ref_page page = null);
+  static function void submit(pnf_desc_t desc, output pnf_expect expect_entry, input pnf_ref_page page = null);
     desc.cid = take_cid();
     if (desc.opcode == OPC_PROGRAM && page == null) begin
       page = new();
@@ -200,7 +203,7 @@ module pnf_stream_test;
 
   // command stream
 
-  task automatic cmd_driver();
+  static task cmd_driver();
     bit active = 1'b0;
     pnf_desc_t current = '0;
     forever begin
@@ -226,7 +229,7 @@ module pnf_stream_test;
 
   // write-data stream, pages in request order
 
-  function automatic bit [WORD_BITS-1:0] page_beat(pnf_ref_page page, int unsigned beat);
+  static function bit [WORD_BITS-1:0] page_beat(pnf_ref_page page, int unsigned beat);
     bit [WORD_BITS-1:0] word;
     for (int b = 0; b < WORD_BYTES; b++) begin
       word[8*b+:8] = (beat < HOST_PAGE_BEATS) ? page.data[WORD_BYTES * beat + b] : page.meta[b];
@@ -234,7 +237,7 @@ module pnf_stream_test;
     return word;
   endfunction
 
-  task automatic wdata_driver();
+  static task wdata_driver();
     bit active = 1'b0;
     bit have_page = 1'b0;
     int unsigned cid = 0;
@@ -292,7 +295,7 @@ module pnf_stream_test;
 
   // read-data stream
 
-  task automatic rdata_sink();
+  static task rdata_sink();
     bit in_packet = 1'b0;
     int unsigned packet_tag = 0;
     bit packet_meta = 1'b0;
@@ -358,7 +361,7 @@ module pnf_stream_test;
 
   // completion stream
 
-  task automatic cmpl_sink();
+  static task cmpl_sink();
     forever begin
       @(posedge tb_stream_top.clk);
       if (!tb_stream_top.rst_n) begin
@@ -382,7 +385,7 @@ module pnf_stream_test;
     end
   endtask
 
-  function automatic void data_request(pnf_cqe_t cqe);
+  static function void data_request(pnf_cqe_t cqe);
     checks++;
     if (!cid_live.exists(cqe.cid) || !program_page.exists(cqe.cid)) begin
       fail($sformatf("data request for cid %0d, which is no program in flight", cqe.cid));
@@ -403,7 +406,7 @@ module pnf_stream_test;
   endfunction
 
   // judge completions one clock after they were taken, so that every beat before them is in
-  task automatic judge();
+  static task judge();
     forever begin
       @(posedge tb_stream_top.clk);
       #1;
@@ -414,7 +417,7 @@ module pnf_stream_test;
     end
   endtask
 
-  function automatic void judge_cqe(pnf_cqe_t cqe, longint unsigned cycle);
+  static function void judge_cqe(pnf_cqe_t cqe, longint unsigned cycle);
     pnf_expect expect_entry;
     string where;
     pnf_read_capture read;
@@ -473,7 +476,7 @@ module pnf_stream_test;
     ref_model.count_error(expect_entry.desc, cqe.status);
   endfunction
 
-  function automatic void judge_read(pnf_expect expect_entry, pnf_cqe_t cqe, pnf_read_capture read,
+  static function void judge_read(pnf_expect expect_entry, pnf_cqe_t cqe, pnf_read_capture read,
                                      longint unsigned cycle, string where);
     pnf_version_e state;
     pnf_ref_page page = ref_model.expected_read(expect_entry, state);
@@ -529,7 +532,7 @@ module pnf_stream_test;
 
   // stream rules seen at the ports
 
-  task automatic port_checker();
+  static task port_checker();
     bit rdata_held = 1'b0;
     bit cmpl_held = 1'b0;
     bit [WORD_BITS-1:0] rdata_data;
@@ -563,7 +566,7 @@ module pnf_stream_test;
 
   // waiting
 
-  task automatic wait_quiet(int unsigned limit = 1_000_000);
+  static task wait_quiet(int unsigned limit = 1_000_000);
     longint unsigned start = tb_stream_top.cycle;
     while ((outstanding != 0 || judge_queue.size() != 0) && tb_stream_top.cycle - start < limit) clocks(64);
     if (outstanding != 0) begin
@@ -572,7 +575,7 @@ module pnf_stream_test;
     end
   endtask
 
-  task automatic wait_done(pnf_expect expect_entry, int unsigned limit = 400_000);
+  static task wait_done(pnf_expect expect_entry, int unsigned limit = 400_000);
     longint unsigned start = tb_stream_top.cycle;
     while (!expect_entry.completed && tb_stream_top.cycle - start < limit) clocks(16);
     if (!expect_entry.completed) begin
@@ -582,7 +585,7 @@ module pnf_stream_test;
     end
   endtask
 
-  task automatic give_up();
+  static task give_up();
     int unsigned listed = 0;
     foreach (cid_live[cid]) begin
       pnf_expect e = ref_model.by_cid[cid];
@@ -595,7 +598,7 @@ module pnf_stream_test;
     finish_test();
   endtask
 
-  function automatic void set_nand_times(longint unsigned t_r, longint unsigned t_prog, longint unsigned t_bers);
+  static function void set_nand_times(longint unsigned t_r, longint unsigned t_prog, longint unsigned t_bers);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       tb_stream_top.phy_times[ch].t_r = t_r;
       tb_stream_top.phy_times[ch].t_prog = t_prog;
@@ -603,7 +606,7 @@ module pnf_stream_test;
     end
   endfunction
 
-  function automatic void model_checks();
+  static function void model_checks();
     int unsigned total = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       check(tb_stream_top.busy_errors[ch] == 0, $sformatf("channel %0d: %0d commands reached a busy LUN", ch,
@@ -618,7 +621,7 @@ module pnf_stream_test;
     check(tb_stream_top.u_axil.errors == 0, $sformatf("AXI-Lite master saw %0d hung transfers", tb_stream_top.u_axil.errors));
   endfunction
 
-  task automatic check_tags_free(int unsigned limit = 20_000);
+  static task check_tags_free(int unsigned limit = 20_000);
     logic [31:0] status;
     longint unsigned start = tb_stream_top.cycle;
     do begin
@@ -630,7 +633,7 @@ module pnf_stream_test;
     check(tag_pool.size() == NUM_TAGS, $sformatf("host tag sequence holds %0d free tags", tag_pool.size()));
   endtask
 
-  task automatic finish_test();
+  static task finish_test();
     clocks(4);
     model_checks();
     if (outstanding != 0) fail($sformatf("%0d commands still outstanding at the end", outstanding));
@@ -644,19 +647,19 @@ module pnf_stream_test;
     $finish;
   endtask
 
-  function automatic void watchdog_expired();
+  static function void watchdog_expired();
     model_checks();
     $display("TEST %s FAIL (watchdog, %0d outstanding)", test_name, outstanding);
     $finish;
   endfunction
 
-  task automatic bring_up();
+  static task bring_up();
     wait_init();
   endtask
 
 `include "test_stream.svh"
 
-  initial begin
+  static task run();
     failures = 0;
     checks = 0;
     next_cid = 1;
@@ -701,6 +704,14 @@ module pnf_stream_test;
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish_test();
-  end
+  endtask
+
+  endclass
+
+  function automatic void watchdog_expired();
+    pnf_stream_suite::watchdog_expired();
+  endfunction
+
+  initial pnf_stream_suite::run();
 
 endmodule

@@ -1,6 +1,6 @@
   // program, read back, erase, read id and status on every channel
 
-  task automatic test_stream_main_path();
+  static task test_stream_main_path();
     pnf_expect programs[$];
     pnf_expect e;
     hold_reset();
@@ -43,7 +43,7 @@
   endtask
 
   // LUN 0 erasing, then program A to LUN 0 and program B to LUN 1 of the same CE
-  task automatic test_stream_review();
+  static task test_stream_review();
     pnf_expect erase_entry;
     pnf_expect program_a;
     pnf_expect program_b;
@@ -81,7 +81,7 @@
   endtask
 
   // random traffic with back-pressure on every stream
-  task automatic test_stream_random();
+  static task test_stream_random();
     int unsigned commands;
     pnf_expect e;
     if (!$value$plusargs("COMMANDS=%d", commands)) commands = 240;
@@ -117,7 +117,7 @@
   endtask
 
   // reset in mid-traffic, then a transfer on every port in the first clock after reset
-  task automatic test_stream_reset();
+  static task test_stream_reset();
     pnf_expect e;
     pnf_expect first_program;
     pnf_ref_page page;
@@ -171,7 +171,7 @@
   localparam int unsigned STP_WARM = 3;
   localparam int unsigned STP_COUNT = 10;
 
-  task automatic test_stream_throughput();
+  static task test_stream_throughput();
     pnf_expect e;
     int unsigned reads_done[NUM_CH];
     longint unsigned mark_cycle[NUM_CH][2];
