@@ -18,6 +18,8 @@ suite=(
   "stream_random 23 3000000"
   "stream_reset 24 600000"
   "stream_throughput 25 1500000"
+  "stream_all_features 26 1500000"
+  "stream_commit_dout 27 600000"
 )
 
 if [ $# -gt 0 ]; then

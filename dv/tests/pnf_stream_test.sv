@@ -642,6 +642,7 @@ module pnf_stream_test;
     for (int ch = 0; ch < NUM_CH; ch++) note($sformatf("channel %0d: %0d data beats", ch, tb_stream_top.data_beats[ch]));
     note($sformatf("submitted %0d completed %0d checks %0d", submitted, completed, checks));
     for (int st = 0; st < 16; st++) if (status_count[st] != 0) $display("COVER status_%s %0d", status_name(st), status_count[st]);
+    foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
     if (failures == 0) $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL (%0d failures)", test_name, failures);
     $finish;
@@ -658,6 +659,9 @@ module pnf_stream_test;
   endtask
 
 `include "test_stream.svh"
+`include "stream_env.svh"
+`include "test_stream_commit_dout.svh"
+`include "test_stream_all_features.svh"
 
   static task run();
     failures = 0;
@@ -701,6 +705,8 @@ module pnf_stream_test;
       "stream_random": test_stream_random();
       "stream_reset": test_stream_reset();
       "stream_throughput": test_stream_throughput();
+      "stream_all_features": test_stream_all_features();
+      "stream_commit_dout": test_stream_commit_dout();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish_test();
