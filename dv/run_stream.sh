@@ -20,6 +20,10 @@ suite=(
   "stream_throughput 25 1500000"
   "stream_all_features 26 1500000"
   "stream_commit_dout 27 600000"
+  "stream_retry_swap 28 600000"
+  "stream_suspend_limit 29 800000"
+  "stream_die_reset 30 800000"
+  "stream_offline 31 800000"
 )
 
 if [ $# -gt 0 ]; then

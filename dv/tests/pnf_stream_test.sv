@@ -662,6 +662,10 @@ module pnf_stream_test;
 `include "stream_env.svh"
 `include "test_stream_commit_dout.svh"
 `include "test_stream_all_features.svh"
+`include "test_stream_retry_swap.svh"
+`include "test_stream_suspend_limit.svh"
+`include "test_stream_die_reset.svh"
+`include "test_stream_offline.svh"
 
   static task run();
     failures = 0;
@@ -707,6 +711,10 @@ module pnf_stream_test;
       "stream_throughput": test_stream_throughput();
       "stream_all_features": test_stream_all_features();
       "stream_commit_dout": test_stream_commit_dout();
+      "stream_retry_swap": test_stream_retry_swap();
+      "stream_suspend_limit": test_stream_suspend_limit();
+      "stream_die_reset": test_stream_die_reset();
+      "stream_offline": test_stream_offline();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish_test();
