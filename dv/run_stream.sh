@@ -24,6 +24,7 @@ suite=(
   "stream_suspend_limit 29 800000"
   "stream_die_reset 30 800000"
   "stream_offline 31 800000"
+  "stream_status 34 600000"
 )
 
 if [ $# -gt 0 ]; then

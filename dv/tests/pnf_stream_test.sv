@@ -666,6 +666,7 @@ module pnf_stream_test;
 `include "test_stream_suspend_limit.svh"
 `include "test_stream_die_reset.svh"
 `include "test_stream_offline.svh"
+`include "test_stream_status.svh"
 
   static task run();
     failures = 0;
@@ -715,6 +716,7 @@ module pnf_stream_test;
       "stream_suspend_limit": test_stream_suspend_limit();
       "stream_die_reset": test_stream_die_reset();
       "stream_offline": test_stream_offline();
+      "stream_status": test_stream_status();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish_test();
