@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
-# usage: dv/run_stream.sh [--build-only] [build folder] [test ...]
+# usage: dv/run_stream.sh [--build-only | --long] [build folder] [test ...]
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 mode=default
-if [ "${1:-}" = --build-only ]; then
-  mode=build-only
-  shift
-fi
+case ${1:-} in
+  --build-only | --long)
+    mode=${1#--}
+    shift
+    ;;
+esac
 build=${1:-build/stream}
 shift || true
 
@@ -24,8 +26,16 @@ suite=(
   "stream_suspend_limit 29 800000"
   "stream_die_reset 30 800000"
   "stream_offline 31 800000"
+  "stream_commit_cost 32 600000"
   "stream_status 34 600000"
 )
+
+# long measurements, run by make test-long and never in CI
+long=(
+  "stream_commit_cost_long 33 3000000"
+)
+
+[ "$mode" = long ] && suite=("${long[@]}")
 
 if [ $# -gt 0 ]; then
   selected=()
@@ -91,9 +101,10 @@ if [ "$mode" = build-only ]; then
 fi
 
 run_one() {
-  local name=$1 seed=$2 watchdog=$3
+  local name=$1 seed=$2 watchdog=$3 limit=1800
+  [ "$mode" = long ] && limit=$((watchdog / 200))
   # a build with unit netlists runs slower, so PNF_TIME_SCALE multiplies the limit
-  timeout $((1800 * ${PNF_TIME_SCALE:-1})) "$build/obj/tb_stream_top" +TEST="$name" +WATCHDOG="$watchdog" \
+  timeout $((limit * ${PNF_TIME_SCALE:-1})) "$build/obj/tb_stream_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+error+limit+1000 +verilator+coverage+file+"$build/$name.dat" > "$build/$name.log" 2>&1
   if grep -q "^TEST $name PASS" "$build/$name.log" && ! grep -q "%Error" "$build/$name.log"; then
@@ -103,7 +114,7 @@ run_one() {
   fi
 }
 export -f run_one
-export build
+export build mode
 
 results=$(printf '%s\n' "${selected[@]}" | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2')
 echo "$results" | sort

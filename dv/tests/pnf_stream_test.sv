@@ -666,6 +666,7 @@ module pnf_stream_test;
 `include "test_stream_suspend_limit.svh"
 `include "test_stream_die_reset.svh"
 `include "test_stream_offline.svh"
+`include "test_stream_commit_cost.svh"
 `include "test_stream_status.svh"
 
   static task run();
@@ -716,6 +717,8 @@ module pnf_stream_test;
       "stream_suspend_limit": test_stream_suspend_limit();
       "stream_die_reset": test_stream_die_reset();
       "stream_offline": test_stream_offline();
+      "stream_commit_cost": test_stream_commit_cost();
+      "stream_commit_cost_long": test_stream_commit_cost(16);
       "stream_status": test_stream_status();
       default: fail($sformatf("no test named %s", test_name));
     endcase
