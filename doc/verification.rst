@@ -1162,6 +1162,13 @@ same clock is already collected. Throughout every test a checker counts any
 clock in which a ready or valid of the streams is high in reset, or an output
 stream changes its payload or drops its valid before the transfer.
 
+The stream tests are static methods of one class (``pnf_stream_suite``) for
+the same reason as the ring build's tests, each test in its own include file,
+and their helpers for commits, retry tables, suspension and the NAND event log
+(``stream_env.svh``) follow those of the ring build. The tests that run a case
+on one channel keep programs and read-backs at every t level on the other
+channels throughout.
+
 For a read, every slot outside ``fail_map`` must have sent exactly one packet,
 in slot order, of 32 consecutive beats with ``tlast`` on the last, and no
 failed slot may have sent one. The metadata packet must follow the slot
@@ -1171,28 +1178,85 @@ decoded slots are compared with the reference model's page. A program's
 completion must come after the last beat of its page, and a program that
 completed SUCCESS or PROGRAM_FAIL must have had a data request.
 
-=====================  ====  ================================================================
-test                   seed  what it does
-=====================  ====  ================================================================
-``stream_main_path``   21    READ_ID and READ_STATUS on every channel, erases, then programs
-                             and reads back three pages on two LUNs of every channel with
-                             every t level and scrambling on and off, with back-pressure on
-                             ``m_rdata`` and ``m_cmpl``
-``stream_review``      22    LUN 0 of CE 0 erasing, program A to LUN 0, then program B to
-                             LUN 1. B's data request must come first, B must complete while
-                             the erase runs and A only after it. Both pages are read back.
-``stream_random``      23    240 random reads, programs, erases, READ_ID and READ_STATUS on
-                             few blocks of every LUN, with random gaps on ``s_cmd`` and
-                             ``s_wdata`` and random ``tready`` on ``m_rdata`` and ``m_cmpl``
-``stream_reset``       24    40 commands cut by a reset in mid-traffic. In the first clock
-                             after the reset a descriptor and the first beat of its page are
-                             offered; ``s_wdata`` must not take the beat before the data
-                             request. The block then carries traffic again.
-``stream_throughput``  25    sustained reads with four LUNs per channel on separate CEs,
-                             tR = 4,000 clocks, t = 72, two reads in flight per LUN, no
-                             back-pressure. Each channel's data-bus busy over reads 13 to 52
-                             of the channel must be 90% or more.
-=====================  ====  ================================================================
+===========================  ====  ================================================================
+test                         seed  what it does
+===========================  ====  ================================================================
+``stream_main_path``         21    READ_ID and READ_STATUS on every channel, erases, then programs
+                                   and reads back three pages on two LUNs of every channel with
+                                   every t level and scrambling on and off, with back-pressure on
+                                   ``m_rdata`` and ``m_cmpl``
+``stream_review``            22    LUN 0 of CE 0 erasing, program A to LUN 0, then program B to
+                                   LUN 1. B's data request must come first, B must complete while
+                                   the erase runs and A only after it. Both pages are read back.
+``stream_random``            23    240 random reads, programs, erases, READ_ID and READ_STATUS on
+                                   few blocks of every LUN, with random gaps on ``s_cmd`` and
+                                   ``s_wdata`` and random ``tready`` on ``m_rdata`` and ``m_cmpl``
+``stream_reset``             24    40 commands cut by a reset in mid-traffic. In the first clock
+                                   after the reset a descriptor and the first beat of its page are
+                                   offered; ``s_wdata`` must not take the beat before the data
+                                   request. The block then carries traffic again.
+``stream_throughput``        25    sustained reads with four LUNs per channel on separate CEs,
+                                   tR = 4,000 clocks, t = 72, two reads in flight per LUN, no
+                                   back-pressure. Each channel's data-bus busy over reads 13 to 52
+                                   of the channel must be 90% or more.
+``stream_all_features``      26    Suspend and resume programs, retry tables of seven steps and the
+                                   retry length are committed on channel 1 while eight commands of
+                                   the channel are in flight. An erase pair, an erase of another CE
+                                   suspended by one read and then by two queued reads, and two reads
+                                   that recover at retry steps 3 (t = 72) and 2 (t = 16) run at once.
+                                   A slower profile is then committed while a read is in its
+                                   data-out, and a program pair and a read pair follow under it.
+                                   The other channels carry programs and read-backs at every t level
+                                   throughout, and the host holds ``m_rdata`` and ``m_cmpl`` back
+                                   in 30% of clocks.
+``stream_commit_dout``       27    A slower profile committed on channel 2 at data-out beat 1,024 of
+                                   a read, with ``m_rdata`` held back in 40% of clocks. The read must
+                                   end in its old epoch at one clock a beat, SHADOW_BUSY must be set
+                                   and COMMIT, COPY and a shadow write must respond SLVERR until it
+                                   ends, the next read must run at two clocks a beat, and a copy and
+                                   a second commit are taken after the drain.
+``stream_retry_swap``        28    New retry tables committed on channel 2 while a read is in step 5
+                                   of its loop. The loop must finish at step 7 with the offsets and
+                                   epoch of its own bank, and a read after the commit must recover at
+                                   step 3 of the new table.
+``stream_suspend_limit``     29    One read at a time sent to a LUN mid-erase, with a suspend limit of
+                                   3 on channel 0 and 2 on channel 1. The reads up to the limit must
+                                   each run in a suspension of their own and issue 00h within 600
+                                   clocks after the suspend busy ends, the next read must wait for
+                                   the erase, and the next erase must be suspended again.
+``stream_die_reset``         30    RESET_LUN to LUN 0 of channel 3, CE 1 while both LUNs of the CE
+                                   are programming and five reads are queued behind them, with
+                                   traffic on CE 2. Both programs must complete ABORTED_BY_RESET and
+                                   leave their pages unwritten, and no queued read may reach the
+                                   array before the FFh.
+``stream_offline``           31    Channel 1 taken offline with 40 reads and programs queued on four
+                                   LUNs while the host sends pages slowly. Queued commands complete
+                                   ABORTED or normally, at most six complete normally after the
+                                   write, later commands complete OFFLINE without a data request,
+                                   SWEEP_BUSY clears, no CE is selected for 5,000 clocks, and the
+                                   channel carries traffic again once it is back in service.
+``stream_commit_cost``       32    Sustained reads on four LUNs of every channel, tR = 4,000 clocks,
+                                   three reads per LUN, run once without and once with a
+                                   copy-and-commit on channel 0 every 1,500 clocks. Each other
+                                   channel must lose under 1% of its data-bus busy.
+``stream_commit_cost_long``  33    The same with 16 reads per LUN, in the long list
+                                   (``dv/run_stream.sh --long``, ``make test-long``). It has not
+                                   been run.
+``stream_status``            34    PROGRAM_FAIL and ERASE_FAIL on channel 0, program and erase
+                                   refused under write protect on channel 1, an erase and a read
+                                   that never end time out on channel 2 (one FFh follows, and the
+                                   read sends no metadata packet), and a read with two slots far
+                                   past t on channel 3 completes UNCORRECTABLE with fail map 0208h
+                                   and no packet for those slots. ERR_COUNT of every LUN must match
+                                   the completions.
+===========================  ====  ================================================================
+
+The stream build's top-level tests do not run a channel abort
+(``CH_ABORT``), a die reset during data-out or a retry loop, program
+suspension, CE_ENABLE, the failed mark of a LUN, SET_FEATURE descriptors or
+the interrupt. These share their logic with the
+ring build, whose top-level tests run them. The abort of a program with its
+page owed runs in the ``stream_top`` suite below.
 
 The ``stream`` suite tests the stream interface alone against models of the
 front end and the data mover, with random back-pressure on every port, the

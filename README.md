@@ -160,7 +160,18 @@ End to end on the stream build (`pnf_stream_top`, file list
 models and reference model (`stream_tests` suite): main path on all four
 channels at every t, the staging-order review case, random traffic with
 back-pressure on every stream, reset in mid-traffic with an offer on every
-port in the first clock after it, and sustained reads.
+port in the first clock after it, and sustained reads. The same build runs
+read, program and erase pairs, erase suspension, read retry and commits of
+the sequence table, the retry tables and a profile on one live channel while
+the host holds back the read-data and completion streams
+(`stream_all_features`), and the five corner cases of the requirements: a
+profile commit during data-out (`stream_commit_dout`), a retry-table swap in
+step 5 (`stream_retry_swap`), the suspend limit on the third suspension
+(`stream_suspend_limit`), FFh to a LUN mid-program with reads queued
+(`stream_die_reset`) and a channel taken offline with 40 commands queued
+(`stream_offline`). Program and erase fails, write protect, busy timeouts and
+uncorrectable slots run in `stream_status`, and the commit cost in
+`stream_commit_cost`.
 
 No test or cover point is listed as failing in `dv/known_issues.txt`.
 
@@ -175,11 +186,13 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `stream_tests` suite (`stream_throughput`) |
 | commit cost, data bus busy lost by channels 1 to 7 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% to 0.01% (96.03% without, 96.03% with 4 commits) | `top` suite (`commit_cost`) |
 | commit cost, long run, 30 commits | under 1% | 0.03% at most | `make test-long` (`commit_cost_long`) |
+| commit cost, stream build, data bus busy lost by channels 1 to 3 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% (96.03% without, 96.03% with 4 commits); the 16-read long run has not been run | `stream_tests` suite (`stream_commit_cost`) |
 | commit cost on programs, program throughput of channels 1 to 7 (four LUNs per channel on separate CEs, tPROG 8,000 clocks, 320 MHz) with and without 23 commits on channel 0 | under 1% | 432.1 to 433.4 MB/s per channel both ways, 0.00% lost | `make test-long` (`commit_cost_programs`) |
 | intake wait during a read's restore of retry entry 0, READ_ID doorbell to its 90h on an idle channel | none set (the test fails above the wait with no restore plus 300 clocks) | 41 clocks worst with a 30,000-clock restore running, 41 clocks with none | `top` suite (`restore_intake`) |
 | suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset and slow profile | 600 clocks | 196 clocks (reset profile, channel 6) and 191 clocks (slow profile, channel 7), three rounds each | `top` suite (`suspend`) |
 | same, eight rounds on every channel, reset profile on channels 0 to 3 and slow profile on channels 4 to 7 | 600 clocks | 403 clocks (reset profile) and 191 clocks (slow profile), erase suspended in all 64 rounds | `make test-long` (`suspend_latency`) |
 | suspend to read command, read to an erasing LUN while its CE mate runs a retry loop of LUN-scope entries, eight points of the loop on eight channels | 600 clocks | 204 clocks worst (channel 5), erase suspended in all 8 rounds | `top` suite (`suspend_retry_mate`) |
+| suspend to read command, stream build, one read at a time to an erasing LUN, suspend limits 3 and 2, host back-pressure on read data and completions | 600 clocks | 91 clocks in each of 7 suspensions | `stream_tests` suite (`stream_suspend_limit`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 396 clocks (reset profile), 418 (two-clock data cycle), worst of 8 rounds each | `chan` suite (`tb_pnf_chan_perf`) |
 | program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz, sequencer alone | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
