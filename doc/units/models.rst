@@ -199,6 +199,12 @@ The flips are spread with a stride of 1,009 bits over the first ``span_bytes``
 (1,026) bytes of the slot, so they are distinct and fall inside the codeword at
 every t. They are the same on every read with the same offset.
 
+A slot whose bit in ``exact`` is set flips exactly the bits listed in
+``exact_bits[k]`` instead, at every offset. A bit is numbered as slot byte
+times 8 plus the bit within the byte (bit 0 the least significant), and the
+list may reach into the parity bytes, so that a test can place a pattern that
+it has computed, such as another codeword with a few flips.
+
 With ``log_events`` set, a target appends a ``pnf_nand_event_t`` to
 ``events`` for every array confirm (30h, 10h, D0h and their multi-plane forms),
 every FFh and FAh, and every parameter beat of EFh or D5h. A record holds the

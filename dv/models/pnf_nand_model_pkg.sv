@@ -62,6 +62,10 @@ package pnf_nand_model_pkg;
     bit [7:0]    right_offset = 8'd0;
     int unsigned span_bytes = SLOT_DATA_BYTES + SLOT_META_BYTES;
 
+    // slots that flip exactly the listed bits (slot byte * 8 + bit) at every offset
+    bit [SLOTS_PER_PAGE-1:0] exact;
+    int unsigned exact_bits [SLOTS_PER_PAGE][$];
+
     function new(input int unsigned errors = 0);
       foreach (base[k]) begin
         base[k] = errors;
@@ -649,7 +653,11 @@ package pnf_nand_model_pkg;
       offset = lun[l].features[8'h89][7:0];
       for (int k = 0; k < SLOTS_PER_PAGE; k++) begin
         int unsigned bits[$];
-        error_bits(row, k, spec.errors_at(k, offset), spec.span_bytes, bits);
+        if (spec.exact[k]) begin
+          bits = spec.exact_bits[k];
+        end else begin
+          error_bits(row, k, spec.errors_at(k, offset), spec.span_bytes, bits);
+        end
         foreach (bits[i]) begin
           int unsigned byte_index;
           byte_index = k * SLOT_BYTES + bits[i] / 8;
