@@ -43,6 +43,7 @@ suite=(
   "closure_epochs 18 600000"
   "suspend_retry_mate 19 400000"
   "suspend_chain 20 300000"
+  "ecc_miscorrect 21 600000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -40,6 +40,7 @@ module pnf_top_test;
 `include "test_closure_epochs.svh"
 `include "test_suspend_retry_mate.svh"
 `include "test_suspend_chain.svh"
+`include "test_ecc_miscorrect.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -94,6 +95,7 @@ module pnf_top_test;
         "closure_epochs": test_closure_epochs();
         "suspend_retry_mate": test_suspend_retry_mate();
         "suspend_chain": test_suspend_chain();
+        "ecc_miscorrect": test_ecc_miscorrect();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
