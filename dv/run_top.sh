@@ -44,6 +44,7 @@ suite=(
   "suspend_retry_mate 19 400000"
   "suspend_chain 20 300000"
   "ecc_miscorrect 21 600000"
+  "suspend_sweep 22 900000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

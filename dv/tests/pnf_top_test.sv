@@ -41,6 +41,7 @@ module pnf_top_test;
 `include "test_suspend_retry_mate.svh"
 `include "test_suspend_chain.svh"
 `include "test_ecc_miscorrect.svh"
+`include "test_suspend_sweep.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -96,6 +97,7 @@ module pnf_top_test;
         "suspend_retry_mate": test_suspend_retry_mate();
         "suspend_chain": test_suspend_chain();
         "ecc_miscorrect": test_ecc_miscorrect();
+        "suspend_sweep": test_suspend_sweep();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
