@@ -45,6 +45,7 @@ suite=(
   "suspend_chain 20 300000"
   "ecc_miscorrect 21 600000"
   "suspend_sweep 22 900000"
+  "timeout_poll 23 300000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

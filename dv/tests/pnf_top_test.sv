@@ -42,6 +42,7 @@ module pnf_top_test;
 `include "test_suspend_chain.svh"
 `include "test_ecc_miscorrect.svh"
 `include "test_suspend_sweep.svh"
+`include "test_timeout_poll.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -98,6 +99,7 @@ module pnf_top_test;
         "suspend_chain": test_suspend_chain();
         "ecc_miscorrect": test_ecc_miscorrect();
         "suspend_sweep": test_suspend_sweep();
+        "timeout_poll": test_timeout_poll();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
