@@ -4,7 +4,7 @@
 
   typedef enum int {
     SWEEP_SUSPENDED,
-    SWEEP_LATE_CYCLE,
+    SWEEP_CYCLE_AT_END,
     SWEEP_NO_CYCLE,
     SWEEP_AFTER
   } sweep_case_e;
@@ -21,6 +21,7 @@
   static bit sweep_mate_stop [NUM_CH];
   static int unsigned sweep_counts [string][4];
   static longint unsigned sweep_worst [string];
+  static longint sweep_latest_cycle [string];
 
   static task sweep_fetch_monitor();
     sweep_burst_t pending[$];
@@ -143,7 +144,7 @@
 
       // outcome of the round
       if (w.suspensions != suspensions) outcome = SWEEP_SUSPENDED;
-      else if (die.suspend_commands != suspends) outcome = SWEEP_LATE_CYCLE;
+      else if (die.suspend_commands != suspends) outcome = SWEEP_CYCLE_AT_END;
       else if (arrival <= end_at) outcome = SWEEP_NO_CYCLE;
       else outcome = SWEEP_AFTER;
       suspend_at = 0;
@@ -183,6 +184,9 @@
                           log.cycles[i].at, log.cycles[final_status].at));
         end
       end
+      if (outcome == SWEEP_CYCLE_AT_END && longint'(suspend_at) - longint'(w.op_ends[$]) > sweep_latest_cycle[kind_name]) begin
+        sweep_latest_cycle[kind_name] = longint'(suspend_at) - longint'(w.op_ends[$]);
+      end
       sweep_counts[kind_name][outcome]++;
       hit($sformatf("sweep_%s_%s", kind_name, outcome.name()));
     end
@@ -200,6 +204,8 @@
     end
     sweep_worst["erase"] = 0;
     sweep_worst["program"] = 0;
+    sweep_latest_cycle["erase"] = -1_000_000;
+    sweep_latest_cycle["program"] = -1_000_000;
     sweep_monitor_stop = 1'b0;
     fork
       sweep_fetch_monitor();
@@ -221,9 +227,11 @@
     sweep_monitor_stop = 1'b1;
 
     foreach (sweep_counts[name]) begin
-      $display("SUSPEND_SWEEP %s: %0d suspended, %0d with 61h after the end, %0d with no suspend cycle, %0d arrived after the end, worst latency %0d clocks",
-               name, sweep_counts[name][SWEEP_SUSPENDED], sweep_counts[name][SWEEP_LATE_CYCLE],
-               sweep_counts[name][SWEEP_NO_CYCLE], sweep_counts[name][SWEEP_AFTER], sweep_worst[name]);
+      $display({"SUSPEND_SWEEP %s: %0d suspended, %0d with a 61h that found the op ended (started %0d clocks after the end",
+                " at the latest), %0d with no suspend cycle, %0d arrived after the end, worst latency %0d clocks"},
+               name, sweep_counts[name][SWEEP_SUSPENDED], sweep_counts[name][SWEEP_CYCLE_AT_END],
+               sweep_latest_cycle[name], sweep_counts[name][SWEEP_NO_CYCLE], sweep_counts[name][SWEEP_AFTER],
+               sweep_worst[name]);
       check(sweep_counts[name][SWEEP_NO_CYCLE] != 0,
             $sformatf("%s sweep: no round ended the op between the read's arrival and its suspend cycle", name));
       check(sweep_counts[name][SWEEP_SUSPENDED] != 0, $sformatf("%s sweep: no round suspended the op", name));
