@@ -81,7 +81,10 @@ decode that succeeds is a miscorrection, and the injected bits together with
 galois's flips give the bytes in which the host data must differ from the
 programmed data. The test writes the patterns at its start and galois runs in
 the background while the first reads run, so it needs the ``galois`` package on
-the path of ``python3``.
+the path of ``python3``. ``ecc_miscorrect`` has galois build its patterns
+as well. ``dv/tests/bch_miscorrect.py`` writes the codeword of another
+message plus at most t flips for each slot, and the NAND model flips exactly
+those bits, so that the decoder must take the slot to that other codeword.
 
 Suspension
 ----------
@@ -894,6 +897,68 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        another block kept the suspension open, placed two reads of one
        block in the same suspension.
      - reads chained behind a read of the same suspension
+   * - ``ecc_miscorrect``
+     - 21
+     - On channels 1, 4 and 6, one page at t = 8, 40 and 72 each, with the
+       level rotated per channel. Two slots of every page read back as the
+       programmed codeword plus the codeword of another message (one or two
+       data bits set, and one metadata bit in the first slot), with t
+       further flips in the first slot and 1 to t - 1 in the second.
+       ``dv/tests/bch_miscorrect.py`` builds these patterns with galois at
+       test time and ``bch_decide.py`` decides them, and the NAND model
+       flips exactly those bits. Every other slot gets up to t errors. The
+       array image after each program, then the read, which must complete
+       SUCCESS with ``max_corrected`` and every data and metadata byte as
+       galois decides, so that both slots carry the other message's bits.
+       Galois must decide every pattern as a correction of exactly its flip
+       count.
+     - miscorrection at three values of t
+   * - ``suspend_sweep``
+     - 22
+     - On every channel LUN 0 of CE 0 runs 14 rounds of an erase (channels
+       0 to 3) or a program (channels 4 to 7) to a new block, every other
+       one set to fail, and a read of a programmed page of another block.
+       The operation's busy time is cut so that it ends a set number of
+       clocks after the read's arrival (the last beat of its submission
+       entry on ``m_axi``): 3,000 and 600 clocks in the first two rounds,
+       then -6 to 135 clocks in steps of 3 over the four channels of each
+       kind. On odd channels the CE mate erases all the time, so that
+       ready comes from 78h polls. Each round is counted as suspended, as a
+       61h that found the operation ended when its address cycles were done,
+       as a round with no suspend cycle although the read arrived before the
+       end, or as a read that arrived after the end. Every round must give one 00h of the read and
+       one end of the operation, each command completes once with the
+       reference model's status and data, no 61h may follow a 78h status
+       read of the LUN that started after the end, a suspended round must
+       send its 00h within 600 clocks of the suspend busy end with one
+       resume, and any other round must send no resume and its 00h after
+       the end. Each kind must have at least one suspended round and one
+       round with no suspend cycle. The test prints the counts, the latest
+       start of a 61h after the end and the worst latency per kind on
+       ``SUSPEND_SWEEP`` lines. The pins do not show whether the scheduler
+       had committed a suspend in a round without a suspend cycle. On the
+       channels where R/B# tells, every 61h that was sent started 22 to 25
+       clocks after the read's arrival, and rounds that ended the operation
+       6 clocks after the arrival sent none while rounds that ended it 12
+       clocks after sent one. The suspend is therefore committed within
+       about 12 clocks of the arrival, long before the operation's status
+       read, in the rounds counted as having no suspend cycle.
+     - suspend that finds its operation finished, suspend latency
+   * - ``timeout_poll``
+     - 23
+     - On channels 0 to 3 an erase of LUN 0 of CE 0 never ends while LUN 1
+       of the CE programs, so that ready comes from 78h polls every 200
+       clocks. The erase timeout is 20,000 clocks plus 50 times the channel
+       number, which places the deadline at another point of the poll
+       interval on each channel. Channel 4 has no busy mate, so R/B# tells.
+       The erase must complete TIMEOUT and the mate's program
+       ABORTED_BY_RESET. The die reset's FFh must not come before the
+       timeout after the D0h, and not later than the timeout after D0h and
+       ``T_WB`` (16 clocks allowed for the D0h cycle itself), plus one poll
+       interval and one poll segment where polls run, plus 64 clocks for
+       the reset's dispatch, which the specification does not bound. No poll
+       of the LUN may start more than one poll interval after that deadline.
+     - busy timeout during status polls
 
 Cover points
 ------------
