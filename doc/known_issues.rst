@@ -9,7 +9,9 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the merged tree. No test is listed at present.
+has passed on the merged tree. ``ecc_miscorrect``, ``suspend_sweep`` and
+``timeout_poll`` are listed at present. Each passed on the branch that added
+it and has not yet run on the merged tree.
 
 Gate-level checks
 -----------------
@@ -136,11 +138,12 @@ Weaknesses
      - The 600-clock figure is measured on random channel-level and
        top-level cases, not proved.
    * - suspend that finds its operation finished, at the top level
-     - The ``suspend`` test ends the operation in the clock its 61h starts on
-       the bus, so the suspend program runs against a ready LUN. The narrower
-       case of an operation that ends while its suspend waits to start, where
-       the suspend sends no cycle at all, is covered by the ``sched`` and
-       ``seq`` suites only.
+     - ``suspend_sweep`` ends an erase or program at swept clocks around a
+       read's arrival, and its rounds with no suspend cycle are counted from
+       the pins alone. Whether the scheduler had committed a suspend in such
+       a round is inferred from the 22 to 25 clocks between the arrival and a
+       61h on the channels where R/B# tells, not observed. The ``sched``
+       and ``seq`` suites check the suspend that sends no cycle directly.
    * - suspend against events still in the scheduler's input stage
      - The scheduler stops committing a suspend once the operation's terminal
        event, or that of either half of a pair, has reached the LUN. An event
@@ -175,13 +178,20 @@ Weaknesses
    * - busy timeout during polls
      - A poll already running when the timer expires finishes first, so the
        timeout can be late by one poll interval and one poll segment.
+       ``timeout_poll`` checks that bound with a 200-clock poll interval at
+       four points of the interval. The die reset's FFh came 139 to 169
+       clocks after the timeout with polls running and 60 clocks with R/B#.
+       The test allows the reset 64 clocks for its dispatch, a figure that
+       the specification does not give.
    * - miscorrection at the top level
-     - ``ecc_levels`` checks a slot that galois decodes past t against the
-       bytes its flips change, but the error bits of the NAND model have never
-       given such a slot. Every one of its 81 slots with t + 1 to t + 8 errors
-       failed in galois and in the decoder, so that branch of the check has
-       not run. The ``bch_dec`` suite compares the decoder's slot with
-       galois's for every case of t + 1 to t + 8 errors.
+     - The error bits of the NAND model have never given ``ecc_levels`` a
+       slot that galois decodes past t to another codeword. Every one of its
+       81 slots with t + 1 to t + 8 errors failed in galois and in the
+       decoder, so its own reading of galois's flips has not run.
+       ``ecc_miscorrect`` runs the same comparison on 18 slots at t = 8, 40
+       and 72 that galois decodes to another codeword, with patterns that
+       galois builds, and the ``bch_dec`` suite compares the decoder's slot
+       with galois's for every case of t + 1 to t + 8 errors.
    * - descriptor fetch rate
      - One submission burst is in flight at a time, so descriptors are fetched
        at up to four per host-memory round trip, about 12 per 1,000 clocks at
