@@ -180,8 +180,8 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset and slow profile | 600 clocks | 196 clocks (reset profile, channel 6) and 191 clocks (slow profile, channel 7), three rounds each | `top` suite (`suspend`) |
 | same, eight rounds on every channel, reset profile on channels 0 to 3 and slow profile on channels 4 to 7 | 600 clocks | 403 clocks (reset profile) and 191 clocks (slow profile), erase suspended in all 64 rounds | `make test-long` (`suspend_latency`) |
 | suspend to read command, read to an erasing LUN while its CE mate runs a retry loop of LUN-scope entries, eight points of the loop on eight channels | 600 clocks | 204 clocks worst (channel 5), erase suspended in all 8 rounds | `top` suite (`suspend_retry_mate`) |
-| suspend to read command, the end of an erase or program swept from 6 clocks before to 135 clocks after the read's arrival, 14 rounds on each channel | 600 clocks | 191 clocks worst, suspended in 29 of 56 erase and 28 of 56 program rounds | `top` suite (`suspend_sweep`) |
-| busy timeout with 78h polls every 200 clocks, FFh of the die reset after the timeout, four points of the poll interval | one poll interval and one poll segment late at most | 139 to 169 clocks (60 clocks with R/B# and no polls) | `top` suite (`timeout_poll`) |
+| suspend to read command, the end of an erase or program placed from just before the read's arrival to 135 clocks after it in steps of 3, and at 600 and 3,000 clocks, 14 rounds on each channel | 600 clocks | 191 clocks worst, suspended in 29 of 56 erase and 28 of 56 program rounds | `top` suite (`suspend_sweep`) |
+| busy timeout with 78h polls every 200 clocks, FFh of the die reset after the timeout, four points of the poll interval | one poll interval and one poll segment late at most | FFh 139 to 169 clocks after the D0h and the timeout (60 clocks with R/B# and no polls) | `top` suite (`timeout_poll`) |
 | data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
 | suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 396 clocks (reset profile), 418 (two-clock data cycle), worst of 8 rounds each | `chan` suite (`tb_pnf_chan_perf`) |
 | program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz, sequencer alone | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
