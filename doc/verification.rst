@@ -942,7 +942,13 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        6 clocks after the arrival sent none while rounds that ended it 12
        clocks after sent one. The suspend is therefore committed within
        about 12 clocks of the arrival, long before the operation's status
-       read, in the rounds counted as having no suspend cycle.
+       read, in the rounds counted as having no suspend cycle. In its run 29
+       of 56 erase rounds and 28 of 56 program rounds suspended the
+       operation, 4 and 6 rounds sent no suspend cycle, and the worst latency
+       was 191 clocks. A 61h that found the operation ended started at most
+       10 clocks after the end where R/B# tells and 78 clocks after it where
+       polls run, always before a status read of the LUN that found it
+       ready.
      - suspend that finds its operation finished, suspend latency
    * - ``timeout_poll``
      - 23

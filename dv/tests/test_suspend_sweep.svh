@@ -227,8 +227,7 @@
     sweep_monitor_stop = 1'b1;
 
     foreach (sweep_counts[name]) begin
-      $display({"SUSPEND_SWEEP %s: %0d suspended, %0d with a 61h that found the op ended (started %0d clocks after the end",
-                " at the latest), %0d with no suspend cycle, %0d arrived after the end, worst latency %0d clocks"},
+      $display("SUSPEND_SWEEP %s: %0d suspended, %0d with a 61h that found the op ended (started %0d clocks after the end at the latest), %0d with no suspend cycle, %0d arrived after the end, worst latency %0d clocks",
                name, sweep_counts[name][SWEEP_SUSPENDED], sweep_counts[name][SWEEP_CYCLE_AT_END],
                sweep_latest_cycle[name], sweep_counts[name][SWEEP_NO_CYCLE], sweep_counts[name][SWEEP_AFTER],
                sweep_worst[name]);
