@@ -40,6 +40,9 @@ module pnf_top_test;
 `include "test_closure_epochs.svh"
 `include "test_suspend_retry_mate.svh"
 `include "test_suspend_chain.svh"
+`include "test_ecc_miscorrect.svh"
+`include "test_suspend_sweep.svh"
+`include "test_timeout_poll.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -94,6 +97,9 @@ module pnf_top_test;
         "closure_epochs": test_closure_epochs();
         "suspend_retry_mate": test_suspend_retry_mate();
         "suspend_chain": test_suspend_chain();
+        "ecc_miscorrect": test_ecc_miscorrect();
+        "suspend_sweep": test_suspend_sweep();
+        "timeout_poll": test_timeout_poll();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
