@@ -35,21 +35,26 @@ section "Gate-level checks" of "Synthesis and timing".
    * - top-level tests with netlists
      - In the ring build ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``,
        ``pnf_fe``, ``pnf_axi_master`` and ``pnf_bch_enc_pool`` have been
-       netlists in passing top-level runs, and their bound checkers and
-       covers were left out. The encoder pool has passed ``smoke`` only, which
-       gives it no job, and ``main_path`` with it was stopped by the
-       runner's wall-clock limit without a verdict. The stream build with
-       ``pnf_stream_if``, ``pnf_fe``, ``pnf_rrm`` and ``pnf_cmpl`` as netlists
-       was built, and its ``stream_main_path`` was stopped unfinished. ``pnf_cfg``, ``pnf_sched``,
-       ``pnf_chan``, ``pnf_dmover`` and ``pnf_bch_dec_pool`` of the ring build
-       and every unit of the stream build have not been netlists in a
-       finished top-level run, because the runs of ``syn/gls/top_runs.txt``
-       that take them were not reached or not finished. One ring build with the encoder pool
-       took 72 minutes with two compile jobs on the loaded machine, most of
-       it in the C++ compiler, and one build ran at a time. The scheduler and
-       the decoder of the ring build have not been synthesized at full size
-       for the chip. The decoder pool has no ``T_LIMIT`` of its own, so it
-       has no smaller build for the chip without a change of its RTL.
+       netlists in passing top-level runs. The encoder pool has passed
+       ``smoke`` only, which gives it no job, and ``main_path`` with it was
+       stopped by the runner's wall-clock limit without a verdict. The
+       stream build with every unit except the scheduler and the decoder
+       pool as netlists (``stream_main``) was built, and its
+       ``stream_main_path`` and ``stream_review`` had not ended after 80
+       minutes at 10 to 25 clocks a second. ``pnf_cfg``, ``pnf_sched``,
+       ``pnf_chan``, ``pnf_dmover`` and ``pnf_bch_dec_pool`` of the ring
+       build and every unit of the stream build have therefore not been
+       netlists in a finished top-level run. The runs ``ring_chan``,
+       ``ring_cfg``, ``ring_sched``, ``ring_dec``, ``stream_sched`` and
+       ``stream_dec`` of ``syn/gls/top_runs.txt`` were not started, because
+       one build with 400,000 cells of netlist took 46 minutes with three
+       compile jobs on the loaded machine and one big build runs at a time.
+       The ring build's scheduler and the decoder of both builds have not
+       been synthesized at full size for the chip. The decoder pool has no
+       ``T_LIMIT`` of its own, so it has no smaller build for the chip
+       without a change of its RTL. The bound checkers of a unit that is a
+       netlist, and those bound into modules inside it, are left out of
+       every such run.
 
 Features not built
 ------------------

@@ -913,19 +913,49 @@ verdict. The runner's limit is now multiplied by ``PNF_TIME_SCALE``, which
 ``scripts/gls.py`` sets to 4, and ``main_path`` has not run to its end with a netlist of the
 encoder pool.
 
-The other runs of ``syn/gls/top_runs.txt`` have not finished, so
-``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` and
-``pnf_bch_dec_pool`` of the ring build and every unit of the stream build
-have not yet been netlists in a finished top-level run.
+The ``stream_main`` build takes every unit of the stream build except the
+scheduler and the decoder pool as a netlist, at the stream build's own size
+(399,132 cells). It was made with ``scripts/gls.py --reuse --top-build stream
+--top`` and the eight units, the top-level step of ``make gls
+GLS_TOP_BUILD=stream GLS_TOP_UNITS=...``, with ``PNF_BUILD_JOBS=3``,
+``PNF_TIME_SCALE=6`` and ``--top-memory 9``, and the same units make up the
+``stream_main`` line of ``syn/gls/top_runs.txt``. The build took 46 minutes
+at a load average of 22 to 27. Verilator took 21 minutes (566 s of CPU time,
+4.1 GB) and wrote 321 MB of C++ in 455 files, whose compilation at ``-O0``
+with three jobs took the other 23 minutes. The netlist of ``pnf_chan`` is one
+module for the four channels, so it is compiled once. ``stream_main_path`` (seed 21)
+was then started through the runner, and ``stream_review`` (seed 22, the
+seed and watchdog of ``dv/run_stream.sh``) was started beside it on the same
+binary. Both ran at 10 to 25 clocks a second at a load average near 25, and
+neither had ended after 80 minutes, at about 80,000 and 55,000 clocks, so
+the run has no result yet.
 
-The ``stream_host`` build (``pnf_stream_if``, ``pnf_fe``, ``pnf_rrm`` and
-``pnf_cmpl``, 70,296 cells) took 23 minutes. Verilator took 7 minutes
-(159 s of CPU time, 1.0 GB) and wrote 113 MB of C++ in 177 files, whose
-compilation took 16 minutes. Its ``stream_main_path`` ran for 18 minutes
-(10.5 minutes of CPU time) and was stopped before it ended, so the run has
-no result. A second ``main_path`` on the ``ring_enc`` build, without the
-runner's limit, was stopped in the same way after 27 minutes (13 minutes of
-CPU time).
+The bound checkers of the eight units (``pnf_stream_if_chk``,
+``pnf_fe_chk``, ``pnf_rrm_chk``, ``pnf_cmpl_chk``, ``pnf_cfg_chk``,
+``pnf_dmover_chk`` and ``pnf_bch_enc_chk``) are left out of this build, and
+those bound into modules inside them (``pnf_cfg_epoch_chk`` in
+``pnf_cfg_chan``, and ``pnf_seq_chk``, ``pnf_phy_if_chk`` and
+``pnf_pbuf_chk`` in ``pnf_chan``) bind nothing. The build keeps the checkers of
+the scheduler and the decoder pool, ``pnf_stream_owed_chk`` on the top and
+the testbench's own checks against the reference model and the PHY model.
+
+The stream build's scheduler (``stream_sched``) and decoder pool
+(``stream_dec``), and ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``,
+``pnf_dmover`` and ``pnf_bch_dec_pool`` of the ring build, have not been
+netlists in a finished top-level run. Their runs of ``syn/gls/top_runs.txt``
+were not started, because one build of this size takes about 45 minutes on
+the shared machine and one big build runs at a time. The stream build's
+scheduler (292,254 cells with its parts) has been synthesized at its full
+size for the chip, and its decoder pool has not.
+
+An earlier ``stream_host`` build (``pnf_stream_if``, ``pnf_fe``,
+``pnf_rrm`` and ``pnf_cmpl``, 70,296 cells) took 23 minutes. Verilator took
+7 minutes (159 s of CPU time, 1.0 GB) and wrote 113 MB of C++ in 177 files,
+whose compilation took 16 minutes. Its ``stream_main_path`` ran for 18
+minutes (10.5 minutes of CPU time) and was stopped before it ended, so that
+run has no result. A second ``main_path`` on the ``ring_enc`` build, without
+the runner's limit, was stopped in the same way after 27 minutes (13 minutes
+of CPU time).
 
 The scheduler and the decoder pool of the ring build are listed at full
 size (about 420,000 cells, and one module of 312,343 cells for the four
