@@ -37,14 +37,13 @@ section "Gate-level checks" of "Synthesis and timing".
        ``pnf_fe``, ``pnf_axi_master`` and ``pnf_bch_enc_pool`` have been
        netlists in passing top-level runs. The encoder pool has passed
        ``smoke`` only, which gives it no job, and ``main_path`` with it was
-       stopped by the runner's wall-clock limit without a verdict. The
-       stream build with every unit except the scheduler and the decoder
-       pool as netlists (``stream_main``) was built, and its
-       ``stream_main_path`` and ``stream_review`` had not ended after 80
-       minutes at 10 to 25 clocks a second. ``pnf_cfg``, ``pnf_sched``,
+       stopped by the runner's wall-clock limit without a verdict. In the
+       stream build every unit except the scheduler and the decoder pool
+       has been a netlist in passing runs of ``stream_main_path`` and
+       ``stream_review`` (``stream_main``). ``pnf_cfg``, ``pnf_sched``,
        ``pnf_chan``, ``pnf_dmover`` and ``pnf_bch_dec_pool`` of the ring
-       build and every unit of the stream build have therefore not been
-       netlists in a finished top-level run. The runs ``ring_chan``,
+       build, and ``pnf_sched`` and ``pnf_bch_dec_pool`` of the stream build,
+       have not been netlists in a finished top-level run. The runs ``ring_chan``,
        ``ring_cfg``, ``ring_sched``, ``ring_dec``, ``stream_sched`` and
        ``stream_dec`` of ``syn/gls/top_runs.txt`` were not started, because
        one build with 400,000 cells of netlist took 46 minutes with three

@@ -875,6 +875,15 @@ watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``.
      - pass
      - 9,190
      - 1,087
+   * - ``stream_main``
+     - stream
+     - ``pnf_stream_if``, ``pnf_fe``, ``pnf_rrm``, ``pnf_cmpl``,
+       ``pnf_cfg``, ``pnf_chan``, ``pnf_dmover``, ``pnf_bch_enc_pool``
+     - 399,132
+     - ``stream_main_path``, ``stream_review``
+     - pass
+     - 114,573 and 87,789
+     - 105 and 26
 
 The ``ring_host`` runs used the earlier model, with the C++ compiled at
 ``-O1``, and the netlist of ``pnf_rrm`` from before
@@ -923,12 +932,23 @@ GLS_TOP_BUILD=stream GLS_TOP_UNITS=...``, with ``PNF_BUILD_JOBS=3``,
 at a load average of 22 to 27. Verilator took 21 minutes (566 s of CPU time,
 4.1 GB) and wrote 321 MB of C++ in 455 files, whose compilation at ``-O0``
 with three jobs took the other 23 minutes. The netlist of ``pnf_chan`` is one
-module for the four channels, so it is compiled once. ``stream_main_path`` (seed 21)
-was then started through the runner, and ``stream_review`` (seed 22, the
-seed and watchdog of ``dv/run_stream.sh``) was started beside it on the same
-binary. Both ran at 10 to 25 clocks a second at a load average near 25, and
-neither had ended after 80 minutes, at about 80,000 and 55,000 clocks, so
-the run has no result yet.
+module for the four channels, so it is compiled once. ``stream_main_path``
+(seed 21) then ran through the runner, and ``stream_review`` ran beside it on
+the same binary, outside the runner but with its seed (22) and watchdog. Both
+passed with no assertion error:
+
+=====================  =======  =========  =========  ======  ========  =======
+test                   clocks   submitted  completed  checks  time (s)  CPU (s)
+=====================  =======  =========  =========  ======  ========  =======
+``stream_main_path``   114,573  66         66         105     3,678     1,617
+``stream_review``      87,789   5          5          26      3,164     1,199
+=====================  =======  =========  =========  ======  ========  =======
+
+``stream_main_path`` moved 55,297 to 59,905 data beats on each of the four
+channels, and its one uncorrectable completion is the read of the erased
+page at its end, which the test allows. ``stream_review`` uses channel 1
+only. Both ran at 10 to 25 clocks a second while the load average was near
+25, and at about 60 when it fell to 12.
 
 The bound checkers of the eight units (``pnf_stream_if_chk``,
 ``pnf_fe_chk``, ``pnf_rrm_chk``, ``pnf_cmpl_chk``, ``pnf_cfg_chk``,
