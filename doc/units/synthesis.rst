@@ -787,7 +787,11 @@ After ``T_LIMIT`` was added to the encoder, the ring build's encoder pool was
 checked again at its full size and passed with the same 125,573 cells (217 s,
 1.4 GB, on a loaded machine). ``pnf_rrm`` was checked again after the
 script's netlist step was shared with the top-level runs and passed with the
-same 5,222 cells.
+same 5,222 cells. After ``T_LIMIT`` was added to the decoder's stages, the
+decoder pool was checked again with one decoder in both builds and passed
+with the same cell counts (327,888 cells in 151 s and 321,385 cells in 96 s,
+3.5 and 3.4 GB). Its decoder part took 43 minutes to synthesize on the
+loaded machine.
 
 Top-level tests with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
