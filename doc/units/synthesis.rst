@@ -628,11 +628,11 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - ring
      - ``pnf_ring_if``
      -
-     - 13,088
-     - 9 + 4
+     - 26,817
+     - 10 + 5
      - pass
-     - 16
-     - 0.2
+     - 9
+     - 0.3
    * - ring
      - ``pnf_sched``
      - four channels of four CEs
@@ -679,7 +679,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 327,888
      - 3 + 2
      - pass
-     - 165
+     - 151
      - 3.5
    * - ring
      - ``pnf_rrm``
@@ -700,34 +700,34 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - stream
      - ``pnf_cfg``
      -
-     - 137,127
+     - 53,859
      - 21 + 5
      - pass
-     - 179
-     - 1.5
+     - 26
+     - 0.7
    * - stream
      - ``pnf_fe``
      -
-     - 34,379
+     - 34,253
      - 10 + 4
      - pass
-     - 44
+     - 12
      - 0.4
    * - stream
      - ``pnf_stream_if``
      -
-     - 14,804
-     - 11 + 7
+     - 14,790
+     - 12 + 8
      - pass
-     - 12
+     - 7
      - 0.2
    * - stream
      - ``pnf_chan``
      -
-     - 55,696
+     - 54,493
      - 24 + 11
      - pass
-     - 89
+     - 20
      - 0.7
    * - stream
      - ``pnf_dmover``
@@ -751,7 +751,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 321,385
      - 3 + 2
      - pass
-     - 127
+     - 96
      - 3.4
    * - stream
      - ``pnf_rrm``
@@ -791,7 +791,13 @@ same 5,222 cells. After ``T_LIMIT`` was added to the decoder's stages, the
 decoder pool was checked again with one decoder in both builds and passed
 with the same cell counts (327,888 cells in 151 s and 321,385 cells in 96 s,
 3.5 and 3.4 GB). Its decoder part took 43 minutes to synthesize on the
-loaded machine.
+loaded machine. The ring build's ``pnf_ring_if`` and the stream build's
+``pnf_cfg``, ``pnf_fe``, ``pnf_stream_if`` and ``pnf_chan`` were checked
+again on the present RTL, that of the ``stream_main`` run below, and the
+table gives those figures. Both interfaces have gained a tag return to the front end since
+their first check, so ``ring_fe_free_tag`` and ``host_fe_free_tag`` are
+payloads under ``ring_fe_free_valid`` and ``host_fe_free_valid`` in their
+lists. The other rows are from earlier RTL.
 
 Top-level tests with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -890,8 +896,8 @@ watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``.
      - 105 and 26
 
 The ``ring_host`` runs used the earlier model, with the C++ compiled at
-``-O1``, and the netlist of ``pnf_rrm`` from before
-its ready change. Its ``smoke`` run passed with 7,142 clocks and 831 checks,
+``-O1``, the netlist of ``pnf_rrm`` from before
+its ready change, and that of ``pnf_ring_if`` from before its tag return. Its ``smoke`` run passed with 7,142 clocks and 831 checks,
 the figures of an RTL build, after a Verilator build of 59 minutes on a
 loaded machine. A first run with ``pnf_ring_if`` and ``pnf_rrm`` alone as
 netlists also passed. The other five tests of that run were started by hand
