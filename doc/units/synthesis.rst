@@ -620,10 +620,10 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - ring
      - ``pnf_fe``
      -
-     - 34,420
+     - 34,333
      - 10 + 4
      - pass
-     - 45
+     - 13
      - 0.4
    * - ring
      - ``pnf_ring_if``
@@ -663,7 +663,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 16,983
      - 7 + 22
      - pass
-     - 18
+     - 5
      - 0.2
    * - ring
      - ``pnf_bch_enc_pool``
@@ -695,7 +695,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 25,030
      - 6 + 1
      - pass
-     - 41
+     - 8
      - 0.3
    * - stream
      - ``pnf_cfg``
@@ -735,7 +735,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 99,667
      - 18 + 11
      - pass
-     - 161
+     - 36
      - 1.1
    * - stream
      - ``pnf_bch_enc_pool``
@@ -743,7 +743,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 120,817
      - 3 + 2
      - pass
-     - 84
+     - 39
      - 1.3
    * - stream
      - ``pnf_bch_dec_pool``
@@ -767,7 +767,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 18,495
      - 6 + 1
      - pass
-     - 27
+     - 5
      - 0.2
 
 Two outputs were unknown after reset because a ready was selected by a
@@ -791,13 +791,15 @@ same 5,222 cells. After ``T_LIMIT`` was added to the decoder's stages, the
 decoder pool was checked again with one decoder in both builds and passed
 with the same cell counts (327,888 cells in 151 s and 321,385 cells in 96 s,
 3.5 and 3.4 GB). Its decoder part took 43 minutes to synthesize on the
-loaded machine. The ring build's ``pnf_ring_if`` and the stream build's
-``pnf_cfg``, ``pnf_fe``, ``pnf_stream_if`` and ``pnf_chan`` were checked
-again on the present RTL, that of the ``stream_main`` run below, and the
-table gives those figures. Both interfaces have gained a tag return to the front end since
+loaded machine. Every unit of the stream build but the scheduler, and
+``pnf_ring_if``, ``pnf_fe``, ``pnf_axi_master``, ``pnf_rrm`` and
+``pnf_cmpl`` of the ring build, were checked again on the present RTL, that
+of the ``stream_main`` run below, and the table gives those figures. Both interfaces have gained a tag return to the front end since
 their first check, so ``ring_fe_free_tag`` and ``host_fe_free_tag`` are
 payloads under ``ring_fe_free_valid`` and ``host_fe_free_valid`` in their
-lists. The other rows are from earlier RTL.
+lists. The rows of ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``,
+``pnf_dmover`` and ``pnf_bch_enc_pool`` of the ring build are from earlier
+RTL.
 
 Top-level tests with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
