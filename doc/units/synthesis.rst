@@ -794,10 +794,10 @@ with the same cell counts (327,888 cells in 151 s and 321,385 cells in 96 s,
 loaded machine. Every unit of the stream build but the scheduler, and
 ``pnf_ring_if``, ``pnf_fe``, ``pnf_axi_master``, ``pnf_rrm`` and
 ``pnf_cmpl`` of the ring build, were checked again on the present RTL, that
-of the ``stream_main`` run below, and the table gives those figures. Both interfaces have gained a tag return to the front end since
-their first check, so ``ring_fe_free_tag`` and ``host_fe_free_tag`` are
-payloads under ``ring_fe_free_valid`` and ``host_fe_free_valid`` in their
-lists. The rows of ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``,
+of the ``stream_main`` run below, and the table gives those figures. Both
+interfaces have gained a tag return to the front end since their first
+check, so ``ring_fe_free_tag`` and ``host_fe_free_tag`` are payloads under
+``ring_fe_free_valid`` and ``host_fe_free_valid`` in their lists. The rows of ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``,
 ``pnf_dmover`` and ``pnf_bch_enc_pool`` of the ring build are from earlier
 RTL.
 
