@@ -636,10 +636,10 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - ring
      - ``pnf_sched``
      - four channels of four CEs
-     - 299,050
+     - 292,254
      - 12 + 3
      - pass
-     - 511
+     - 139
      - 3.3
    * - ring
      - ``pnf_chan``
@@ -791,15 +791,14 @@ same 5,222 cells. After ``T_LIMIT`` was added to the decoder's stages, the
 decoder pool was checked again with one decoder in both builds and passed
 with the same cell counts (327,888 cells in 151 s and 321,385 cells in 96 s,
 3.5 and 3.4 GB). Its decoder part took 43 minutes to synthesize on the
-loaded machine. Every unit of the stream build but the scheduler, and
-``pnf_ring_if``, ``pnf_fe``, ``pnf_axi_master``, ``pnf_rrm`` and
+loaded machine. Every unit of the stream build, the scheduler included,
+and ``pnf_ring_if``, ``pnf_fe``, ``pnf_axi_master``, ``pnf_rrm`` and
 ``pnf_cmpl`` of the ring build, were checked again on the present RTL, that
 of the ``stream_main`` run below, and the table gives those figures. Both
 interfaces have gained a tag return to the front end since their first
 check, so ``ring_fe_free_tag`` and ``host_fe_free_tag`` are payloads under
-``ring_fe_free_valid`` and ``host_fe_free_valid`` in their lists. The rows of ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``,
-``pnf_dmover`` and ``pnf_bch_enc_pool`` of the ring build are from earlier
-RTL.
+``ring_fe_free_valid`` and ``host_fe_free_valid`` in their lists. The rows of ``pnf_cfg``, ``pnf_chan``, ``pnf_dmover`` and
+``pnf_bch_enc_pool`` of the ring build are from earlier RTL.
 
 Top-level tests with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
