@@ -620,26 +620,26 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - ring
      - ``pnf_fe``
      -
-     - 34,420
+     - 34,333
      - 10 + 4
      - pass
-     - 45
+     - 13
      - 0.4
    * - ring
      - ``pnf_ring_if``
      -
-     - 13,088
-     - 9 + 4
+     - 26,817
+     - 10 + 5
      - pass
-     - 16
-     - 0.2
+     - 9
+     - 0.3
    * - ring
      - ``pnf_sched``
      - four channels of four CEs
-     - 299,050
+     - 292,254
      - 12 + 3
      - pass
-     - 511
+     - 139
      - 3.3
    * - ring
      - ``pnf_chan``
@@ -663,7 +663,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 16,983
      - 7 + 22
      - pass
-     - 18
+     - 5
      - 0.2
    * - ring
      - ``pnf_bch_enc_pool``
@@ -679,7 +679,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 327,888
      - 3 + 2
      - pass
-     - 165
+     - 151
      - 3.5
    * - ring
      - ``pnf_rrm``
@@ -695,39 +695,39 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 25,030
      - 6 + 1
      - pass
-     - 41
+     - 8
      - 0.3
    * - stream
      - ``pnf_cfg``
      -
-     - 137,127
+     - 53,859
      - 21 + 5
      - pass
-     - 179
-     - 1.5
+     - 26
+     - 0.7
    * - stream
      - ``pnf_fe``
      -
-     - 34,379
+     - 34,253
      - 10 + 4
      - pass
-     - 44
+     - 12
      - 0.4
    * - stream
      - ``pnf_stream_if``
      -
-     - 14,804
-     - 11 + 7
+     - 14,790
+     - 12 + 8
      - pass
-     - 12
+     - 7
      - 0.2
    * - stream
      - ``pnf_chan``
      -
-     - 55,696
+     - 54,493
      - 24 + 11
      - pass
-     - 89
+     - 20
      - 0.7
    * - stream
      - ``pnf_dmover``
@@ -735,7 +735,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 99,667
      - 18 + 11
      - pass
-     - 161
+     - 36
      - 1.1
    * - stream
      - ``pnf_bch_enc_pool``
@@ -743,7 +743,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 120,817
      - 3 + 2
      - pass
-     - 84
+     - 39
      - 1.3
    * - stream
      - ``pnf_bch_dec_pool``
@@ -751,7 +751,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 321,385
      - 3 + 2
      - pass
-     - 127
+     - 96
      - 3.4
    * - stream
      - ``pnf_rrm``
@@ -767,7 +767,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 18,495
      - 6 + 1
      - pass
-     - 27
+     - 5
      - 0.2
 
 Two outputs were unknown after reset because a ready was selected by a
@@ -787,7 +787,18 @@ After ``T_LIMIT`` was added to the encoder, the ring build's encoder pool was
 checked again at its full size and passed with the same 125,573 cells (217 s,
 1.4 GB, on a loaded machine). ``pnf_rrm`` was checked again after the
 script's netlist step was shared with the top-level runs and passed with the
-same 5,222 cells.
+same 5,222 cells. After ``T_LIMIT`` was added to the decoder's stages, the
+decoder pool was checked again with one decoder in both builds and passed
+with the same cell counts (327,888 cells in 151 s and 321,385 cells in 96 s,
+3.5 and 3.4 GB). Its decoder part took 43 minutes to synthesize on the
+loaded machine. Every unit of the stream build, the scheduler included,
+and ``pnf_ring_if``, ``pnf_fe``, ``pnf_axi_master``, ``pnf_rrm`` and
+``pnf_cmpl`` of the ring build, were checked again on the present RTL, that
+of the ``stream_main`` run below, and the table gives those figures. Both
+interfaces have gained a tag return to the front end since their first
+check, so ``ring_fe_free_tag`` and ``host_fe_free_tag`` are payloads under
+``ring_fe_free_valid`` and ``host_fe_free_valid`` in their lists. The rows of ``pnf_cfg``, ``pnf_chan``, ``pnf_dmover`` and
+``pnf_bch_enc_pool`` of the ring build are from earlier RTL.
 
 Top-level tests with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -875,10 +886,19 @@ watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``.
      - pass
      - 9,190
      - 1,087
+   * - ``stream_main``
+     - stream
+     - ``pnf_stream_if``, ``pnf_fe``, ``pnf_rrm``, ``pnf_cmpl``,
+       ``pnf_cfg``, ``pnf_chan``, ``pnf_dmover``, ``pnf_bch_enc_pool``
+     - 399,132
+     - ``stream_main_path``, ``stream_review``
+     - pass
+     - 114,573 and 87,789
+     - 105 and 26
 
 The ``ring_host`` runs used the earlier model, with the C++ compiled at
-``-O1``, and the netlist of ``pnf_rrm`` from before
-its ready change. Its ``smoke`` run passed with 7,142 clocks and 831 checks,
+``-O1``, the netlist of ``pnf_rrm`` from before
+its ready change, and that of ``pnf_ring_if`` from before its tag return. Its ``smoke`` run passed with 7,142 clocks and 831 checks,
 the figures of an RTL build, after a Verilator build of 59 minutes on a
 loaded machine. A first run with ``pnf_ring_if`` and ``pnf_rrm`` alone as
 netlists also passed. The other five tests of that run were started by hand
@@ -913,19 +933,60 @@ verdict. The runner's limit is now multiplied by ``PNF_TIME_SCALE``, which
 ``scripts/gls.py`` sets to 4, and ``main_path`` has not run to its end with a netlist of the
 encoder pool.
 
-The other runs of ``syn/gls/top_runs.txt`` have not finished, so
-``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` and
-``pnf_bch_dec_pool`` of the ring build and every unit of the stream build
-have not yet been netlists in a finished top-level run.
+The ``stream_main`` build takes every unit of the stream build except the
+scheduler and the decoder pool as a netlist, at the stream build's own size
+(399,132 cells). It was made with ``scripts/gls.py --reuse --top-build stream
+--top`` and the eight units, the top-level step of ``make gls
+GLS_TOP_BUILD=stream GLS_TOP_UNITS=...``, with ``PNF_BUILD_JOBS=3``,
+``PNF_TIME_SCALE=6`` and ``--top-memory 9``, and the same units make up the
+``stream_main`` line of ``syn/gls/top_runs.txt``. The build took 46 minutes
+at a load average of 22 to 27. Verilator took 21 minutes (566 s of CPU time,
+4.1 GB) and wrote 321 MB of C++ in 455 files, whose compilation at ``-O0``
+with three jobs took the other 23 minutes. The netlist of ``pnf_chan`` is one
+module for the four channels, so it is compiled once. ``stream_main_path``
+(seed 21) then ran through the runner, and ``stream_review`` ran beside it on
+the same binary, outside the runner but with its seed (22) and watchdog. Both
+passed with no assertion error:
 
-The ``stream_host`` build (``pnf_stream_if``, ``pnf_fe``, ``pnf_rrm`` and
-``pnf_cmpl``, 70,296 cells) took 23 minutes. Verilator took 7 minutes
-(159 s of CPU time, 1.0 GB) and wrote 113 MB of C++ in 177 files, whose
-compilation took 16 minutes. Its ``stream_main_path`` ran for 18 minutes
-(10.5 minutes of CPU time) and was stopped before it ended, so the run has
-no result. A second ``main_path`` on the ``ring_enc`` build, without the
-runner's limit, was stopped in the same way after 27 minutes (13 minutes of
-CPU time).
+=====================  =======  =========  =========  ======  ========  =======
+test                   clocks   submitted  completed  checks  time (s)  CPU (s)
+=====================  =======  =========  =========  ======  ========  =======
+``stream_main_path``   114,573  66         66         105     3,678     1,617
+``stream_review``      87,789   5          5          26      3,164     1,199
+=====================  =======  =========  =========  ======  ========  =======
+
+``stream_main_path`` moved 55,297 to 59,905 data beats on each of the four
+channels, and its one uncorrectable completion is the read of the erased
+page at its end, which the test allows. ``stream_review`` uses channel 1
+only. Both ran at 10 to 25 clocks a second while the load average was near
+25, and at about 60 when it fell to 12.
+
+The bound checkers of the eight units (``pnf_stream_if_chk``,
+``pnf_fe_chk``, ``pnf_rrm_chk``, ``pnf_cmpl_chk``, ``pnf_cfg_chk``,
+``pnf_dmover_chk`` and ``pnf_bch_enc_chk``) are left out of this build, and
+those bound into modules inside them (``pnf_cfg_epoch_chk`` in
+``pnf_cfg_chan``, and ``pnf_seq_chk``, ``pnf_phy_if_chk`` and
+``pnf_pbuf_chk`` in ``pnf_chan``) bind nothing. The build keeps the checkers of
+the scheduler and the decoder pool, ``pnf_stream_owed_chk`` on the top and
+the testbench's own checks against the reference model and the PHY model.
+
+The stream build's scheduler (``stream_sched``) and decoder pool
+(``stream_dec``), and ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``,
+``pnf_dmover`` and ``pnf_bch_dec_pool`` of the ring build, have not been
+netlists in a finished top-level run. Their runs of ``syn/gls/top_runs.txt``
+were not started, because one build of this size takes about 45 minutes on
+the shared machine and one big build runs at a time. The stream build's
+scheduler (292,254 cells with its parts) has been synthesized at its full
+size for the chip, and its decoder pool has not.
+
+An earlier ``stream_host`` build (``pnf_stream_if``, ``pnf_fe``,
+``pnf_rrm`` and ``pnf_cmpl``, 70,296 cells) took 23 minutes. Verilator took
+7 minutes (159 s of CPU time, 1.0 GB) and wrote 113 MB of C++ in 177 files,
+whose compilation took 16 minutes. Its ``stream_main_path`` ran for 18
+minutes (10.5 minutes of CPU time) and was stopped before it ended, so that
+run has no result. A second ``main_path`` on the ``ring_enc`` build, without
+the runner's limit, was stopped in the same way after 27 minutes (13 minutes
+of CPU time).
 
 The scheduler and the decoder pool of the ring build are listed at full
 size (about 420,000 cells, and one module of 312,343 cells for the four
