@@ -122,7 +122,15 @@ Sign-off runs not finished
        (93 minutes for ``pnf_bch_dec_fix``, 11,166 cells), and the runs of
        this release stood beside test builds at a load average of 25 to 30
        on eight cores. The ring and stream tops are not laid out at any
-       size.
+       size. Two units have had two runs without a pass, and their best
+       figures stand as misses: ``pnf_sched_chan`` was routed with two
+       metal spacing violations left at its clock pin, every net routed and
+       every slack positive at both corners (setup +290 ps and hold +40.7 ps
+       at the slow corner), and ``pnf_bch_dec_syn`` was stopped
+       with four violations after three hours of detailed routing. The runs
+       of ``pnf_stream_if`` and ``pnf_sched_pick`` were stopped in the
+       detailed router, and ``pnf_axi_master`` and ``pnf_ring_if`` earlier
+       in the flow.
 
 Weaknesses
 ----------

@@ -1200,10 +1200,54 @@ unit                       input min    state
                                         three hours of detailed routing
 ``pnf_bch_dec_syn``        130 ps       stopped in the detailed router to free memory
                                         for the timing of the ring build
-``pnf_sched_chan``         130 ps       in the flow at the stop
+``pnf_sched_chan``         130 ps       stopped in the flow in an earlier run, and
+                                        routed in a second with 2 violations left after
+                                        the router's 64 iterations (see below)
 ``pnf_ring_if``            130 ps       stopped in its first minutes to give a CI run
                                         the machine
+``pnf_stream_if``          130 ps       stopped in the first iteration of the detailed
+                                        router (1,820 violations at 60% of it, after 100
+                                        minutes) to free memory for a CI run
+``pnf_sched_pick``         130 ps       stopped at the start of the detailed router, for
+                                        the same reason
 =========================  ===========  ==================================================
+
+The second run of ``pnf_sched_chan`` reached the check, which failed only on
+the router violations. Every net was routed, and its final figures, as in the
+layout results above, were:
+
+==================  ======  ========  ======  ========  ========  ========  ========  =============  ==========  =========
+unit                cells   area      util.   setup WC  hold WC   setup BC  hold BC   removal WC/BC  router      run time
+                            (um^2)    (%)     (ps)      (ps)      (ps)      (ps)      (ps)           violations  (min)
+==================  ======  ========  ======  ========  ========  ========  ========  =============  ==========  =========
+``pnf_sched_chan``  15,366  1,593     19.6    290       40.7      820       42.5      50.3 / 74.5    2           172
+==================  ======  ========  ======  ========  ========  ========  ========  =============  ==========  =========
+
+The run time counts its stages from global routing on, started again from the
+earlier run's global routing result with the same sources and constraints.
+The stopped runs of ``pnf_stream_if`` and ``pnf_sched_pick`` gave these
+figures after global routing, with estimated parasitics at the slow corner.
+Instances include tap cells and the buffers that the flow added.
+
+=====================  ==========  ==========  ==========
+unit                   instances   setup (ps)  hold (ps)
+=====================  ==========  ==========  ==========
+``pnf_stream_if``      21,774      994         17.6
+``pnf_sched_pick``     40,977      177         24.1
+=====================  ==========  ==========  ==========
+
+The two violations left in ``pnf_sched_chan`` are metal spacing on M5 at the
+lower die edge, each between the ``clk`` pin and a neighbouring input pin
+(``cfg_entries[47]`` and ``cfg_entries[49]``). The router went from 3,738
+violations to 493, 227, 16, 6 and 2 in the seventh iteration, and no later
+iteration removed them. Pins are placed one track apart
+(``syn/pnr/config.mk``), which points to the pin placement rather than to
+congestion, since the unit is placed at 15%. A third run needs more room
+around the clock pin, for example two tracks between pins for this unit
+alone, which ``syn/pnr/units.txt`` cannot yet set per unit.
+
+The clock tree step of ``pnf_stream_if`` found 2,037 endpoints short of hold
+and added 1,822 hold buffers.
 
 The clock tree step of ``pnf_bch_dec_syn`` found 1,280 endpoints short of
 hold and added 3,092 hold buffers with a minimum input delay of 50 ps. With
@@ -1224,12 +1268,11 @@ The following was not run:
 
 * layout (``make pnr``) of every unit but those in the layout results, so
   the synthesis figures above carry no wire, clock tree or placement effect;
-* the layouts of ``pnf_sched_pick``, ``pnf_sched_table_tags32``,
-  ``pnf_ring_if``, ``pnf_cmpl``, ``pnf_fe``, ``pnf_stream_if``,
-  ``pnf_dmover_ch1``, ``pnf_cfg_ch1``, ``pnf_chan_ce2``,
-  ``pnf_bch_dec_chien_t8``, ``pnf_bch_dec_bm_t16`` and
+* the layouts of ``pnf_sched_table_tags32``, ``pnf_ring_if``,
+  ``pnf_cmpl``, ``pnf_fe``, ``pnf_dmover_ch1``, ``pnf_cfg_ch1``,
+  ``pnf_chan_ce2``, ``pnf_bch_dec_chien_t8``, ``pnf_bch_dec_bm_t16`` and
   ``pnf_bch_enc_pool_t32``, and a finished run of ``pnf_axi_master``,
-  ``pnf_bch_dec_syn`` and ``pnf_sched_chan`` with the
+  ``pnf_bch_dec_syn``, ``pnf_stream_if`` and ``pnf_sched_pick`` with the
   present constraints, for lack of time, and the ring and stream tops at any
   size;
 * the fast corner, and hold after clock tree synthesis, outside the layout
@@ -1243,10 +1286,8 @@ The following was not run:
 * the default ABC script on ``pnf_sched_table``;
 * a gate-level simulation with timing (SDF) or of a routed netlist;
 * the reset check of the ring build's scheduler at full size and of a
-  decoder pool with more than one decoder, and the reset check of the decoder
-  pool after ``T_LIMIT`` was added to its stages;
-* the top-level tests other than ``smoke``, ``main_path``, ``reset``,
-  ``random``, ``status`` and ``abort`` on netlists, any of them with
-  ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``, ``pnf_dmover`` or the decoder
-  pool as netlists, the encoder pool as a netlist in any test but
-  ``smoke``, and any test of the stream build with netlists.
+  decoder pool with more than one decoder;
+* top-level tests of the ring build with ``pnf_cfg``, ``pnf_sched``,
+  ``pnf_chan``, ``pnf_dmover`` or the decoder pool as netlists, the ring
+  build's encoder pool as a netlist in any test but ``smoke``, and tests of
+  the stream build with its scheduler or decoder pool as netlists.

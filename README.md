@@ -236,6 +236,6 @@ document (`doc/units`).
 Every feature of the requirements is built and tested at the top level, and no
 known issue is a data corruption or a hang. Release 1.0 is not taken, because
 its sign-off runs are not finished: `make pnr` has passed four of the units
-and parts, and five units of the ring build and the encoder pool have run
-top-level tests as netlists. The list is in the known issues document
+and parts, and five units of the ring build, its encoder pool and eight of the
+ten units of the stream build have run top-level tests as netlists. The list is in the known issues document
 (`doc/known_issues.rst`).
