@@ -9,9 +9,7 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the merged tree. ``ecc_miscorrect``, ``suspend_sweep`` and
-``timeout_poll`` are listed at present. Each passed on the branch that added
-it and has not yet run on the merged tree.
+has passed on the merged tree. No test is listed at present.
 
 Gate-level checks
 -----------------

@@ -1582,9 +1582,9 @@ the listed figure as the first percentage of its reason. A listed figure is a
 floor, and a total that falls below it fails.
 
 The last full figures come from the coverage report of the last ``.ci/run``
-on the merged tree, which merged every suite: 99.7% of the lines (4,318 of
-4,332) and 98.9% of the branches (1,888 of 1,909), with every cover point hit
-(``coverage: 141 passed, 0 failed``). The figures per unit below are older. They come from ``make
+on the merged tree, which merged every suite: 99.6% of the lines (4,317 of
+4,335) and 99.1% of the branches (1,891 of 1,909), with every cover point hit
+(``coverage: 143 passed, 0 failed``). The figures per unit below are older. They come from ``make
 coverage-report`` with ``SUITES`` set to the suites of a partial run, made on
 a machine shared with other long jobs, in which not every suite finished. It merged the unit suites ``pbuf``,
 ``phy_if``, ``chan``, ``seq``, ``cfg``, ``fe``, ``bch_enc``, ``axi_master``,
@@ -2190,18 +2190,18 @@ with one compile job. The unit suites start in the order of
 ``dv/suites.txt``, which begins with ``sched``, the longest.
 
 The last run of ``.ci/run`` on a clean clone of the merged tree ran on an
-eight-core machine that also carried two layout flows and a long simulation,
-so its times are upper bounds: 5,872 s of wall-clock time and 27,727 s of CPU
-time. The unit suites (2,821 s, of which the ``sched`` suite took 2,174 s)
-and then the mutants (3,011 s) were the longest path. The chip builds and
-their suites ended after 2,680 s, the formal proofs after 1,774 s and the
-coverage report took 11 s. It gave the coverage totals under Coverage,
-passed the eight formal tasks and
-killed 34 of the 34 mutants. Of the top-level tests only ``suspend`` failed,
-on the 900 s wall-clock limit of that run, with no result in its log. Run
-alone on the same binary without the limit it passed (196 and 191 clocks,
-613 s of CPU time with coverage), and the limit is now a second for every
-300 clocks of a test's watchdog, from 900 s to 2,400 s. The CI time on an
-idle machine has not been measured since the new tests and the scheduler's
-mutants were added, and ``.ci/run`` as a whole has not been run since the
-mutants were made to start with their own suites.
+eight-core machine that carried one layout flow with two threads for its
+first 27 minutes, so its times are upper bounds: 2,830 s of wall-clock time and
+18,351 s of CPU time in its steps. The longest path was the ring chip's build
+(1,521 s, of which Verilator's conversion took 392 s and the C++ compile 1,068
+s, with 1,486 s of CPU time while the other steps held the cores) and then the
+chip suites (1,274 s). The unit suites ended after 1,887 s, the mutants after
+2,043 s, ``make elab`` after 1,721 s, ``make formal`` after 2,530 s and
+``make lint`` after 373 s, and the coverage report took 12 s. Every step
+passed: the 12 formal tasks, 34 of 34 mutants killed, every unit suite, 30 top
+tests, 13 stream tests and the 6 tests of the ``stream_top`` bench, and the
+coverage totals under Coverage. The steps' CPU time divided by the eight cores
+is 2,294 s, so the run is bound by CPU rather than by one step, and the
+last test to start, ``suspend_sweep``, ran alone for its final four minutes.
+It now starts in the first round. The CI time on an idle machine has not been
+measured.
