@@ -101,16 +101,14 @@ Sign-off runs not finished
        which passed in 3,063 s of wall-clock time on a loaded machine, close
        to the hour that ``dv/formal/run.sh`` gives a task. The harness's
        recovery manager never sends a retry request ahead of the data-out
-       event it answers, and the liveness property is not checked there. A
-       whole ``make formal`` run in ``.ci/run`` on the merged tree, before the widened harness took in retry steps, passed
-       every task in 2,163 s of wall-clock time with two jobs, beside the
-       other CI steps and a synthesis run. The widened bounded check with
-       retry steps took 535 s of wall-clock time and 69 s of CPU time alone,
-       and the whole ``make formal`` has not been run again. Another whole
-       run, beside two layouts at a load average near 30, stopped
-       ``sched_whole dispatch`` at its 30-minute limit in frame 19 of abc pdr
-       after 639 s of CPU time, so each task now has an hour and the dispatch
-       proof starts first.
+       event it answers, and the liveness property is not checked there. The
+       whole ``make formal``, with the liveness proof and the widened check
+       with retry steps, passed all 12 tasks in the last ``.ci/run`` on the
+       merged tree in 2,530 s of wall-clock time and 1,675 s of CPU time with
+       two jobs beside the other CI steps. An earlier run beside two layouts
+       at a load average near 30 had stopped ``sched_whole dispatch`` at a
+       30-minute limit, so each task has an hour and the dispatch proof
+       starts first.
    * - layout (``make pnr``)
      - Partly run. ``make pnr`` lists 19 units and parts
        (``syn/pnr/units.txt``), of which only those in the layout results of
