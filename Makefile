@@ -86,9 +86,11 @@ gls:
 	  $(if $(GLS_TOP_UNITS),--top-build $(GLS_TOP_BUILD) --top $(GLS_TOP_UNITS) $(if $(GLS_TESTS),--tests $(GLS_TESTS)),--runs $(GLS_TOP_RUNS)) \
 	  && exit $$status
 
-# OpenROAD flow on every unit of syn/pnr/units.txt, or on UNIT alone, outside CI
+# OpenROAD flow on every unit of syn/pnr/units.txt, or on UNIT alone, PNR_JOBS units side by side,
+# outside CI
+PNR_JOBS ?= 1
 pnr:
-	bash syn/pnr/run.sh $(BUILD)/pnr $(UNIT)
+	PNR_JOBS=$(PNR_JOBS) bash syn/pnr/run.sh $(BUILD)/pnr $(UNIT)
 
 print-%:
 	@echo $($*)

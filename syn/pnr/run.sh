@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: syn/pnr/run.sh BUILD [UNIT...]
-# every unit of syn/pnr/units.txt when none is named; NUM_CORES sets the flow's threads (default 2)
+# every unit of syn/pnr/units.txt when none is named; NUM_CORES sets the flow's threads of one unit
+# (default 2) and PNR_JOBS the units run side by side (default 1), taken in the order given
 set -euo pipefail
 
 if [ "$#" -lt 1 ]; then
@@ -19,6 +20,14 @@ export NUM_CORES=${NUM_CORES:-2}
 units=("$@")
 if [ "${#units[@]}" -eq 0 ]; then
   mapfile -t units < <(awk '!/^#/ && NF {print $1}' "$here/units.txt")
+fi
+
+# side by side: one child per unit, each with its own folder and summary
+jobs=${PNR_JOBS:-1}
+if [ "$jobs" -gt 1 ] && [ "${#units[@]}" -gt 1 ]; then
+  status=0
+  printf '%s\n' "${units[@]}" | PNR_JOBS=1 xargs -P "$jobs" -n 1 bash "$0" "$build" || status=1
+  exit "$status"
 fi
 
 status=0
