@@ -30,9 +30,7 @@ section "Gate-level checks" of "Synthesis and timing".
        limit, judging by 3.3 GB at 299,050 cells. The scheduler therefore
        runs at the stream build's size (four channels of four CEs) and the
        decoder pool with one decoder. Logic that exists only at the full
-       sizes is not checked. The ring build's ``pnf_cfg``, ``pnf_chan``,
-       ``pnf_dmover`` and ``pnf_bch_enc_pool`` have not been checked again on
-       the present RTL.
+       sizes is not checked.
    * - top-level tests with netlists
      - In the ring build ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``,
        ``pnf_fe``, ``pnf_axi_master`` and ``pnf_bch_enc_pool`` have been

@@ -612,11 +612,11 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - ring
      - ``pnf_cfg``
      -
-     - 272,584
+     - 106,798
      - 21 + 5
      - pass
-     - 560
-     - 2.9
+     - 24
+     - 1.4
    * - ring
      - ``pnf_fe``
      -
@@ -644,10 +644,10 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - ring
      - ``pnf_chan``
      -
-     - 81,855
+     - 83,477
      - 24 + 11
      - pass
-     - 131
+     - 15
      - 1.1
    * - ring
      - ``pnf_dmover``
@@ -655,7 +655,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 194,258
      - 18 + 11
      - pass
-     - 186
+     - 28
      - 2.1
    * - ring
      - ``pnf_axi_master``
@@ -671,7 +671,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 125,573
      - 3 + 2
      - pass
-     - 83
+     - 18
      - 1.4
    * - ring
      - ``pnf_bch_dec_pool``
@@ -797,8 +797,12 @@ and ``pnf_ring_if``, ``pnf_fe``, ``pnf_axi_master``, ``pnf_rrm`` and
 of the ``stream_main`` run below, and the table gives those figures. Both
 interfaces have gained a tag return to the front end since their first
 check, so ``ring_fe_free_tag`` and ``host_fe_free_tag`` are payloads under
-``ring_fe_free_valid`` and ``host_fe_free_valid`` in their lists. The rows of ``pnf_cfg``, ``pnf_chan``, ``pnf_dmover`` and
-``pnf_bch_enc_pool`` of the ring build are from earlier RTL.
+``ring_fe_free_valid`` and ``host_fe_free_valid`` in their lists. The
+ring build's ``pnf_cfg``, ``pnf_chan``, ``pnf_dmover`` and
+``pnf_bch_enc_pool`` were then checked on the present RTL as well, and
+passed. ``pnf_cfg`` has
+fewer cells than at its first check because its sequence tables have since
+moved into RAM macros.
 
 Top-level tests with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
