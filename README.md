@@ -64,7 +64,7 @@ ports.
 | `make coverage-report` | the same report on the coverage files of the last run (`make test COVERAGE=1`) |
 | `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the whole scheduler at one channel, the configuration epochs) and fails on any task that does not end PASS |
 | `make formal-long` | runs the widened scheduler check to 25 clocks, outside CI |
-| `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one), whole under 40,000 cells, at reduced sizes (`pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_sched`, and `pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
+| `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one, `PNR_JOBS=N` to run N units side by side), whole under 40,000 cells, at reduced sizes (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
 | `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then makes the top-level runs of `syn/gls/top_runs.txt` with units as netlists (or one run of the `GLS_TOP_UNITS` of the `GLS_TOP_BUILD` chip with `GLS_TESTS`), outside CI |
 | `make planted` | applies each deliberate test bug and RTL fault of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
