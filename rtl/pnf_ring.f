@@ -16,6 +16,8 @@ rtl/sched/pnf_sched_event.sv
 rtl/sched/pnf_sched_pick.sv
 rtl/sched/pnf_sched_lun.sv
 rtl/sched/pnf_sched_chan.sv
+rtl/sched/pnf_sched_commit.sv
+rtl/sched/pnf_sched_retire.sv
 rtl/sched/pnf_sched.sv
 rtl/chan/pnf_scram.sv
 rtl/chan/pnf_seq_rr.sv

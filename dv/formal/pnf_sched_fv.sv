@@ -406,7 +406,7 @@ module pnf_sched_fv
   assign final_in = u_sched.u_event.final_q;
   assign notice_in = u_sched.u_event.staged_q;
   assign staged = u_sched.staged_q[0];
-  assign grant = u_sched.commit_q.grant;
+  assign grant = u_sched.commit_grant_q;
 
   logic [FV_TAGS-1:0] at_commit;
   logic [FV_TAGS-1:0] at_op;
@@ -553,18 +553,19 @@ module pnf_sched_fv
       end
 
       // the copy agrees with the state it was taken from unless a change was marked since
-      if (u_sched.p3_valid_q && !u_sched.copy_stale_q) begin
-        `FV_INVARIANT(u_sched.copy_q.free == u_sched.lun_free[u_sched.p3_lun_q]);
-        `FV_INVARIANT(u_sched.copy_q.read_ok == u_sched.lun_read_ok[u_sched.p3_lun_q]);
-        `FV_INVARIANT(u_sched.copy_q.stageable == u_sched.lun_stageable[u_sched.p3_lun_q]);
-        `FV_INVARIANT(u_sched.copy_q.scope_free == u_sched.lun_scope_free[u_sched.p3_lun_q]);
-        `FV_INVARIANT(u_sched.copy_q.buf_available == u_sched.buf_available[0]);
-        `FV_INVARIANT(u_sched.copy_q.buf_idle == u_sched.buf_idle[0]);
-        `FV_INVARIANT(u_sched.copy_q.first_free_buf == u_sched.first_free_buf[0]);
-        `FV_INVARIANT(u_sched.copy_q.new_read_buffer == u_sched.new_read_buffer[0]);
-        `FV_INVARIANT(u_sched.copy_q.staged_valid == staged.valid);
-        `FV_INVARIANT(u_sched.copy_q.ch_busy || !u_sched.ch_busy[0]);
-        `FV_INVARIANT(!u_sched.copy_q.suspend_ok && !u_sched.copy_q.parked_read && !u_sched.copy_q.failed);
+      if (u_sched.p3_valid_q && !u_sched.u_commit.copy_stale_q) begin
+        `FV_INVARIANT(u_sched.u_commit.copy_q.free == u_sched.lun_free[u_sched.p3_lun_q]);
+        `FV_INVARIANT(u_sched.u_commit.copy_q.read_ok == u_sched.lun_read_ok[u_sched.p3_lun_q]);
+        `FV_INVARIANT(u_sched.u_commit.copy_q.stageable == u_sched.lun_stageable[u_sched.p3_lun_q]);
+        `FV_INVARIANT(u_sched.u_commit.copy_q.scope_free == u_sched.lun_scope_free[u_sched.p3_lun_q]);
+        `FV_INVARIANT(u_sched.u_commit.copy_q.buf_available == u_sched.buf_available[0]);
+        `FV_INVARIANT(u_sched.u_commit.copy_q.buf_idle == u_sched.buf_idle[0]);
+        `FV_INVARIANT(u_sched.u_commit.copy_q.first_free_buf == u_sched.first_free_buf[0]);
+        `FV_INVARIANT(u_sched.u_commit.copy_q.new_read_buffer == u_sched.new_read_buffer[0]);
+        `FV_INVARIANT(u_sched.u_commit.copy_q.staged_valid == staged.valid);
+        `FV_INVARIANT(u_sched.u_commit.copy_q.ch_busy || !u_sched.ch_busy[0]);
+        `FV_INVARIANT(!u_sched.u_commit.copy_q.suspend_ok && !u_sched.u_commit.copy_q.parked_read
+                      && !u_sched.u_commit.copy_q.failed);
       end
 
       // commit register
@@ -576,10 +577,10 @@ module pnf_sched_fv
         `FV_INVARIANT(grant.action inside {ACT_READ, ACT_STAGE, ACT_OTHER});
         `FV_INVARIANT((grant.action == ACT_READ) == (grant.opclass == CLS_READ));
         `FV_INVARIANT((grant.action == ACT_STAGE) == (grant.opclass == CLS_PROGRAM));
-        `FV_INVARIANT(u_sched.commit_q.op.tag == grant.tag);
-        `FV_INVARIANT(u_sched.commit_q.op.entry == entry_of(grant.opclass));
-        `FV_INVARIANT(u_sched.commit_q.op.lun == 4'(env_lun_q[FV_TAG_W'(grant.tag)]));
-        `FV_INVARIANT(u_sched.commit_q.op.buf_id == grant.buf_id);
+        `FV_INVARIANT(u_sched.commit_op_q.tag == grant.tag);
+        `FV_INVARIANT(u_sched.commit_op_q.entry == entry_of(grant.opclass));
+        `FV_INVARIANT(u_sched.commit_op_q.lun == 4'(env_lun_q[FV_TAG_W'(grant.tag)]));
+        `FV_INVARIANT(u_sched.commit_op_q.buf_id == grant.buf_id);
         `FV_INVARIANT(u_sched.entry_phase[grant.tag] == PH_QUEUED);
         `FV_INVARIANT(!u_sched.entry_marked[grant.tag] && !u_sched.sweep_candidates[grant.tag]);
         if (grant.action != ACT_STAGE) begin

@@ -24,11 +24,11 @@ live: smtbmc yices
 cover: smtbmc yices
 
 [script]
-dispatch: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_RETIRE=0 -G CHECK_PICK=0 -G CHECK_LIVE=0 -G CHECK_STATE=0
-retire: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0 -G CHECK_PICK=0 -G CHECK_LIVE=0
-pick: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0 -G CHECK_RETIRE=0 -G CHECK_LIVE=0
-live: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0 -G CHECK_RETIRE=0 -G LIVE_CLOCKS=16 -G ASSUME_STATE=1
-cover: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_STATE=0
+dispatch: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched_commit.sv pnf_sched_retire.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_RETIRE=0 -G CHECK_PICK=0 -G CHECK_LIVE=0 -G CHECK_STATE=0
+retire: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched_commit.sv pnf_sched_retire.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0 -G CHECK_PICK=0 -G CHECK_LIVE=0
+pick: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched_commit.sv pnf_sched_retire.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0 -G CHECK_RETIRE=0 -G CHECK_LIVE=0
+live: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched_commit.sv pnf_sched_retire.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_DISPATCH=0 -G CHECK_RETIRE=0 -G LIVE_CLOCKS=16 -G ASSUME_STATE=1
+cover: read_slang pnf_pkg.sv pnf_sched_pkg.sv pnf_ram_1r1w_free.sv pnf_sched_rr.sv pnf_sched_table.sv pnf_sched_event.sv pnf_sched_pick.sv pnf_sched_lun.sv pnf_sched_chan.sv pnf_sched_commit.sv pnf_sched_retire.sv pnf_sched.sv pnf_sched_fv.sv --top pnf_sched_fv -G CHECK_STATE=0
 prep -top pnf_sched_fv
 async2sync
 sim -clock clk -n 1 -w
@@ -45,5 +45,7 @@ rtl/sched/pnf_sched_event.sv
 rtl/sched/pnf_sched_pick.sv
 rtl/sched/pnf_sched_lun.sv
 rtl/sched/pnf_sched_chan.sv
+rtl/sched/pnf_sched_commit.sv
+rtl/sched/pnf_sched_retire.sv
 rtl/sched/pnf_sched.sv
 dv/formal/pnf_sched_fv.sv

@@ -289,10 +289,10 @@ module pnf_sched
   logic              [NUM_LUNS-1:0] pick_request;
   pnf_sched_action_e [NUM_LUNS-1:0] pick_action;
   logic              [NUM_CH-1:0]   ch_ready;
-  logic                             commit_ok;
   logic                             commit_valid_q;
   logic              [LUN_IDX_W-1:0] commit_lun_q;
-  pnf_sched_commit_t                commit_q;
+  pnf_sched_grant_t                 commit_grant_q;
+  pnf_seq_op_t                      commit_op_q;
   logic                             p2_valid_q;
   logic              [LUN_IDX_W-1:0] p2_lun_q;
   logic                             p3_valid_q;
@@ -315,8 +315,8 @@ module pnf_sched
     .ch_ready     (ch_ready),
     .commit_valid_q(commit_valid_q),
     .commit_lun_q (commit_lun_q),
-    .commit_action_q(commit_q.grant.action),
-    .commit_tag_q (commit_q.grant.tag),
+    .commit_action_q(commit_grant_q.action),
+    .commit_tag_q (commit_grant_q.tag),
     .query_valid  (query_valid),
     .query_lun    (query_lun),
     .query_groups (query_groups),
@@ -360,7 +360,9 @@ module pnf_sched
   logic [NUM_CH-1:0][EPOCH_W-1:0] direct_epoch;
   logic              [NUM_CH-1:0][1:0] suspend_ok;
   logic                           assign_valid_q;
+  logic                           assign_pair_valid_q;
   logic                           assign_busy;
+  logic                           assign_taken;
   pnf_buf_assign_t                assign_q;
 
   always_comb begin
@@ -478,7 +480,7 @@ module pnf_sched
       .final_hit       (ev_final_q && (ev_lun_q == LUN_IDX_W'(l))),
       .final_tag       (ev_final_tag_q),
       .commit_hit      (commit_valid_q && (commit_lun_q == LUN_IDX_W'(l))),
-      .commit_grant    (commit_q.grant),
+      .commit_grant    (commit_grant_q),
       .staged_hit      (staged_set && (staged_set_ch == CH_IDX_W'(C)) && (staged_q[C].lun == CLUN_W'(K))),
       .staged_grant    (staged_grant[C]),
       .direct_hit      (direct_valid[C] && (direct_clun[C] == CLUN_W'(K))),
@@ -650,323 +652,122 @@ module pnf_sched
     end
   end
 
-  // pick stage 2: copy what the commit reads
-  logic [CH_IDX_W-1:0] copy_ch;
-  logic [EPOCH_W-1:0]  copy_epoch;
-  pnf_sched_copy_t     copy_d;
-  pnf_sched_copy_t     copy_q;
-  logic                copy_stale_q;
+  // pick stages 2 and 3, commit and assign registers
+  logic commit_fail;
+  logic secondary_free;
 
-  assign copy_ch = channel_of(p2_lun_q);
-  assign copy_epoch = epoch_q[copy_ch];
+  pnf_sched_commit #(
+    .NUM_CH  (NUM_CH),
+    .NUM_TAGS(NUM_TAGS)
+  ) u_commit (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .p2_valid_q         (p2_valid_q),
+    .p2_lun_q           (p2_lun_q),
+    .p3_valid_q         (p3_valid_q),
+    .p3_lun_q           (p3_lun_q),
+    .p3_action_q        (p3_action_q),
+    .p3_tag_q           (p3_tag_q),
+    .p3_class_q         (p3_class_q),
+    .p3_block_q         (p3_block_q),
+    .p3_pair_found_q    (p3_pair_found_q),
+    .p3_pair_tag_q      (p3_pair_tag_q),
+    .pick_payload       (pick_payload),
+    .partner_payload    (partner_payload),
+    .lun_free           (lun_free),
+    .lun_read_ok        (lun_read_ok),
+    .lun_parked_read    (lun_parked_read),
+    .lun_suspend_ok     (lun_suspend_ok),
+    .lun_stageable      (lun_stageable),
+    .lun_reset_idle     (lun_reset_idle),
+    .lun_reset_hold     (lun_reset_hold),
+    .lun_scope_free     (lun_scope_free),
+    .lun_failed         (sched_cfg_lun_failed),
+    .buf_available      (buf_available),
+    .buf_idle           (buf_idle),
+    .new_read_buffer    (new_read_buffer),
+    .first_free_buf     (first_free_buf),
+    .suspend_wait_q     (suspend_wait_q),
+    .ch_busy            (ch_busy),
+    .mark_ch            (mark_ch),
+    .staged_q           (staged_q),
+    .epoch_q            (epoch_q),
+    .cfg_ch_entries     (cfg_ch_entries),
+    .ce_changed         (ce_changed),
+    .ch_changed         (ch_changed),
+    .entry_valid        (entry_valid),
+    .entry_head         (entry_head),
+    .entry_marked       (entry_marked),
+    .entry_multi_plane  (entry_multi_plane),
+    .entry_phase        (entry_phase),
+    .entry_class        (entry_class),
+    .entry_lun          (entry_lun),
+    .entry_block        (entry_block),
+    .retire_valid       (retire_valid),
+    .retire_tag         (retire_tag),
+    .secondary_free     (secondary_free),
+    .commit_fail        (commit_fail),
+    .commit_valid_q     (commit_valid_q),
+    .commit_lun_q       (commit_lun_q),
+    .commit_grant_q     (commit_grant_q),
+    .commit_op_q        (commit_op_q),
+    .assign_taken       (assign_taken),
+    .assign_busy        (assign_busy),
+    .assign_valid_q     (assign_valid_q),
+    .assign_pair_valid_q(assign_pair_valid_q),
+    .assign_q           (assign_q)
+  );
 
-  always_comb begin
-    copy_d = '{
-      free: lun_free[p2_lun_q],
-      read_ok: lun_read_ok[p2_lun_q],
-      parked_read: lun_parked_read[p2_lun_q],
-      suspend_ok: lun_suspend_ok[p2_lun_q],
-      stageable: lun_stageable[p2_lun_q],
-      reset_idle: lun_reset_idle[p2_lun_q],
-      mate_reset_idle: lun_reset_idle[p2_lun_q ^ LUN_IDX_W'(1)],
-      reset_hold: lun_reset_hold[p2_lun_q],
-      scope_free: lun_scope_free[p2_lun_q],
-      failed: lun_q[p2_lun_q].failed,
-      buf_available: buf_available[copy_ch],
-      buf_idle: buf_idle[copy_ch],
-      new_read_buffer: new_read_buffer[copy_ch],
-      first_free_buf: first_free_buf[copy_ch],
-      staged_valid: staged_q[copy_ch].valid,
-      ch_busy: ch_busy[copy_ch],
-      suspend_wait: suspend_wait_q[copy_ch],
-      epoch: copy_epoch,
-      entry_valid: '0,
-      entry_scope: '0
-    };
-    for (int k = 0; k < NUM_ENTRIES; k++) begin
-      copy_d.entry_valid[k] = cfg_ch_entries[copy_ch][copy_epoch[0]][k].valid;
-      copy_d.entry_scope[k] = cfg_ch_entries[copy_ch][copy_epoch[0]][k].target_scope;
-    end
-  end
+  assign sched_dmover_assign_valid = assign_valid_q;
+  assign sched_dmover_assign = assign_q;
 
-  always_ff @(posedge clk) begin
-    if (p2_valid_q) begin
-      copy_q <= copy_d;
-      copy_stale_q <= ce_changed[p2_lun_q[LUN_IDX_W-1:1]] || ch_changed[copy_ch];
-    end
-  end
+  // event decode, secondary retires, retire and completion registers
+  logic      ev_staged_retire;
+  pnf_done_t cmpl_q;
 
-  // pick stage 3: check the copy and the marks since, then commit
-  logic [CH_IDX_W-1:0]  commit_ch;
-  logic [CLUN_W-1:0]    commit_clun;
-  logic [EPOCH_W-1:0]   commit_epoch;
-  pnf_entry_e           commit_entry;
-  logic                 commit_scope;
-  logic                 commit_scope_ok;
-  logic                 commit_stale;
-  logic                 commit_entry_ok;
-  logic                 commit_fail;
-  logic                 commit_buf;
-  logic                 secondary_free;
-  pnf_sched_commit_t    commit_d;
-  logic                 pair_plane;
-  logic [TAG_W-1:0]     pair_tag;
-  logic                 pair_ok;
+  pnf_sched_retire #(
+    .NUM_CH  (NUM_CH),
+    .NUM_TAGS(NUM_TAGS)
+  ) u_retire (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ev_seq_q         (ev_seq_q),
+    .ev_final_q       (ev_final_q),
+    .ev_staged_q      (ev_staged_q),
+    .ev_ch_q          (ev_ch_q[CH_IDX_W-1:0]),
+    .ev_kind          (ev_q.kind),
+    .ev_entry         (ev_q.entry),
+    .ev_tag           (ev_q.tag),
+    .ev_final_tag_q   (ev_final_tag_q),
+    .ev_staged_error_q(ev_staged_error_q),
+    .ev_staged_buf_q  (ev_staged_buf_q),
+    .staged_entering  (staged_entering),
+    .lun_finalize     (lun_finalize),
+    .lun_pair_finalize(lun_pair_finalize),
+    .staged_q         (staged_q),
+    .staged_drop      (staged_drop),
+    .ev_staged_retire (ev_staged_retire),
+    .staged_drop_load (staged_drop_load),
+    .staged_drop_ch   (staged_drop_ch),
+    .sweep_candidates (sweep_candidates),
+    .entry_valid      (entry_valid),
+    .entry_head       (entry_head),
+    .entry_marked     (entry_marked),
+    .entry_phase      (entry_phase),
+    .entry_lun        (entry_lun),
+    .commit_fail      (commit_fail),
+    .p3_tag_q         (p3_tag_q),
+    .secondary_free   (secondary_free),
+    .retire_valid     (retire_valid),
+    .retire_tag       (retire_tag),
+    .retire_cmpl_q    (retire_cmpl_q),
+    .cmpl_sched_ready (cmpl_sched_ready),
+    .cmpl_valid_q     (cmpl_valid_q),
+    .cmpl_q           (cmpl_q)
+  );
 
-  assign commit_ch = channel_of(p3_lun_q);
-  assign commit_clun = p3_lun_q[CLUN_W-1:0];
-  assign commit_epoch = copy_q.epoch;
-  assign commit_entry = entry_of(p3_class_q);
-  assign commit_scope = copy_q.entry_scope[commit_entry];
-  assign commit_scope_ok = !commit_scope || copy_q.scope_free;
-  assign commit_buf = copy_q.first_free_buf;
-
-  // an event, final, retry request, release, commit, reset or epoch change since the copy cancels
-  assign commit_stale = copy_stale_q || ce_changed[p3_lun_q[LUN_IDX_W-1:1]] || ch_changed[commit_ch]
-                      || (epoch_q[commit_ch] != copy_q.epoch);
-  assign assign_busy = assign_valid_q
-                     || (commit_valid_q && (commit_q.grant.action inside {ACT_READ, ACT_SUSPEND, ACT_STAGE}));
-  assign commit_entry_ok = p3_valid_q && !commit_stale && entry_valid[p3_tag_q] && entry_head[p3_tag_q]
-                         && !entry_marked[p3_tag_q] && (entry_phase[p3_tag_q] == PH_QUEUED)
-                         && (entry_lun[p3_tag_q] == GLUN_W'(p3_lun_q)) && !mark_ch[commit_ch]
-                         && !(retire_valid && (retire_tag == p3_tag_q));
-
-  // pairs: the partner of the other plane must still be an unmarked queued head of the LUN, and a read
-  // or program partner must have the same page and scramble flag and find both buffers free
-  logic               pair_kind_ok;
-  logic               pair_entry_ok;
-  pnf_sched_partner_t pair_payload;
-
-  assign pair_plane = !p3_block_q[0];
-  assign pair_tag = p3_pair_tag_q[pair_plane];
-  assign pair_payload = partner_payload[pair_plane];
-
-  always_comb begin
-    unique case (p3_class_q)
-      CLS_ERASE: pair_kind_ok = p3_action_q == ACT_OTHER;
-      CLS_READ: pair_kind_ok = (p3_action_q == ACT_READ) && copy_q.free && copy_q.buf_idle
-                             && !copy_q.suspend_wait
-                             && (pair_payload.page == pick_payload.page)
-                             && (pair_payload.scramble == pick_payload.scramble);
-      CLS_PROGRAM: pair_kind_ok = (p3_action_q == ACT_STAGE) && copy_q.buf_idle && !copy_q.suspend_wait
-                                && (pair_payload.page == pick_payload.page)
-                                && (pair_payload.scramble == pick_payload.scramble);
-      default: pair_kind_ok = 1'b0;
-    endcase
-  end
-
-  assign pair_entry_ok = entry_valid[pair_tag] && entry_head[pair_tag] && !entry_marked[pair_tag]
-                       && (entry_phase[pair_tag] == PH_QUEUED) && (entry_class[pair_tag] == p3_class_q)
-                       && (entry_lun[pair_tag] == GLUN_W'(p3_lun_q)) && (entry_block[pair_tag][0] == pair_plane)
-                       && !(retire_valid && (retire_tag == pair_tag));
-  assign pair_ok = pair_kind_ok && pair_entry_ok && entry_multi_plane[p3_tag_q] && p3_pair_found_q[pair_plane]
-                 && copy_q.entry_valid[EP_MP_FIRST];
-
-  always_comb begin
-    commit_ok = 1'b0;
-    commit_fail = 1'b0;
-    if (commit_entry_ok) begin
-      unique case (p3_action_q)
-        ACT_READ: commit_ok = copy_q.read_ok && commit_scope_ok
-                            && (copy_q.parked_read ? copy_q.buf_available : copy_q.new_read_buffer)
-                            && !assign_busy && !copy_q.ch_busy;
-        ACT_SUSPEND: commit_ok = copy_q.suspend_ok && commit_scope_ok && copy_q.buf_available
-                               && !assign_busy && !copy_q.ch_busy;
-        ACT_OTHER: commit_ok = copy_q.free && commit_scope_ok && !copy_q.ch_busy;
-        ACT_STAGE: commit_ok = copy_q.stageable && !copy_q.staged_valid && copy_q.new_read_buffer && !assign_busy;
-        ACT_RESET: commit_ok = copy_q.reset_idle && copy_q.mate_reset_idle && !copy_q.reset_hold
-                             && !copy_q.ch_busy;
-        default: commit_fail = copy_q.failed && secondary_free;
-      endcase
-    end
-  end
-
-  always_comb begin
-    commit_d.t_level = pick_payload.t_level;
-    commit_d.pair_t_level = pair_payload.t_level;
-    commit_d.grant = '{
-      action: p3_action_q,
-      tag: p3_tag_q,
-      opclass: p3_class_q,
-      scope: commit_scope,
-      epoch: commit_epoch,
-      buf_id: commit_buf,
-      block: p3_block_q,
-      page: pick_payload.page,
-      scramble: pick_payload.scramble,
-      pair_valid: pair_ok,
-      pair_tag: pair_tag,
-      pair_buf: !commit_buf,
-      pair_block: entry_block[pair_tag]
-    };
-    commit_d.op = '0;
-    commit_d.op.tag = p3_tag_q;
-    commit_d.op.entry = commit_entry;
-    commit_d.op.lun = commit_clun;
-    commit_d.op.block = p3_block_q;
-    commit_d.op.page = pick_payload.page;
-    commit_d.op.epoch = commit_epoch;
-    commit_d.op.buf_id = commit_buf;
-    commit_d.op.scramble = pick_payload.scramble;
-    commit_d.op.feat_addr = pick_payload.feat_addr;
-    commit_d.op.feat_param = pick_payload.feat_param;
-    commit_d.op.pair_valid = pair_ok;
-    commit_d.op.pair_tag = pair_tag;
-    commit_d.op.pair_block = entry_block[pair_tag];
-    commit_d.op.pair_buf_id = !commit_buf;
-  end
-
-  // commit register: the table, LUN, channel and assign writes of a commit land one clock later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_valid_q <= 1'b0;
-    end else begin
-      commit_valid_q <= commit_ok;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (commit_ok) begin
-      commit_lun_q <= p3_lun_q;
-      commit_q <= commit_d;
-    end
-  end
-
-  // event decode: a read ends with rrm's final, or earlier when the sequencer stops it
-  logic             ev_retire;
-  logic [TAG_W-1:0] ev_retire_tag;
-  logic             ev_cmpl;
-  pnf_status_e      ev_cmpl_status;
-  logic [TAG_W-1:0] ev_staged_tag;
-  logic             ev_staged_retire;
-
-  // a notice from the other buffer of a staged pair belongs to its second half
-  /* verilator lint_off UNUSEDSIGNAL */
-  pnf_sched_staged_t ev_staged_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ev_staged_rec = staged_q[ev_ch_q[CH_IDX_W-1:0]];
-  assign ev_staged_tag = (ev_staged_rec.pair_valid && (ev_staged_buf_q != ev_staged_rec.buf_id))
-                       ? ev_staged_rec.pair_tag : ev_staged_rec.tag;
-  assign ev_staged_retire = ev_staged_q && (ev_staged_error_q || entry_marked[ev_staged_tag]);
-
-  always_comb begin
-    ev_retire = 1'b0;
-    ev_retire_tag = ev_final_q ? ev_final_tag_q : ev_q.tag;
-    ev_cmpl = 1'b0;
-    ev_cmpl_status = ST_ABORTED;
-    if (ev_seq_q && (ev_q.entry inside {EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_READ_STATUS, EP_FEATURE, EP_RESET})
-        && (ev_q.kind inside {EVT_DONE, EVT_TIMEOUT, EVT_RESET_ABORT})) begin
-      ev_retire = 1'b1;
-    end
-    if ((|lun_finalize) || (|lun_pair_finalize)) begin
-      ev_retire = 1'b1;
-    end
-    if (ev_staged_q) begin
-      ev_retire_tag = ev_staged_tag;
-      if (ev_staged_retire) begin
-        ev_retire = 1'b1;
-        ev_cmpl = 1'b1;
-        ev_cmpl_status = ev_staged_error_q ? ST_HOST_ERROR : ST_ABORTED;
-      end
-    end
-  end
-
-  // secondary retires: staged drops, sweep, failed LUNs
-  logic             sweep_found;
-  logic [TAG_W-1:0] sweep_index;
-  logic             sweep_go;
-  logic             staged_drop_go;
-
-  always_comb begin
-    sweep_found = |sweep_candidates;
-    sweep_index = first_set(pnf_pkg::NUM_TAGS'(sweep_candidates));
-    staged_drop_go = 1'b0;
-    staged_drop_ch = '0;
-    for (int c = NUM_CH - 1; c >= 0; c--) begin
-      if (staged_drop[c]) begin
-        staged_drop_go = 1'b1;
-        staged_drop_ch = CH_IDX_W'(c);
-      end
-    end
-  end
-
-  // Secondary retires wait for a clock with the event stage empty, so that they need nothing from the
-  // LUNs' event decode, and keep the completion register free for a staged notice entering the stage.
-  // They also skip a clock with a retire in the retire register, whose entry still looks swept.
-  assign secondary_free = !ev_seq_q && !ev_final_q && !ev_staged_q && !cmpl_valid_q && !staged_entering
-                        && !retire_valid;
-  assign sweep_go = secondary_free && !staged_drop_go && sweep_found && entry_valid[sweep_index]
-                  && entry_head[sweep_index] && entry_marked[sweep_index]
-                  && (entry_phase[sweep_index] == PH_QUEUED);
-
-  logic              retire_next_valid;
-  logic [TAG_W-1:0]  retire_next_tag;
-  logic              retire_next_cmpl;
-  pnf_status_e       retire_next_status;
-  pnf_status_e       retire_status_q;
-  logic              drop_load;
-
-  assign drop_load = secondary_free && staged_drop_go;
-  assign staged_drop_load = drop_load && !ev_retire;
-
-  always_comb begin
-    retire_next_valid = 1'b0;
-    retire_next_tag = '0;
-    retire_next_cmpl = 1'b0;
-    retire_next_status = ST_ABORTED;
-    if (ev_retire) begin
-      retire_next_valid = 1'b1;
-      retire_next_tag = ev_retire_tag;
-      retire_next_cmpl = ev_cmpl;
-      retire_next_status = ev_cmpl_status;
-    end else if (drop_load) begin
-      retire_next_valid = 1'b1;
-      retire_next_tag = staged_q[staged_drop_ch].tag;
-      retire_next_cmpl = 1'b1;
-      retire_next_status = entry_marked[staged_q[staged_drop_ch].tag] ? ST_ABORTED : ST_LUN_FAILED;
-    end else if (sweep_go) begin
-      retire_next_valid = 1'b1;
-      retire_next_tag = sweep_index;
-      retire_next_cmpl = 1'b1;
-    end else if (commit_fail && !staged_drop_go) begin
-      retire_next_valid = 1'b1;
-      retire_next_tag = p3_tag_q;
-      retire_next_cmpl = 1'b1;
-      retire_next_status = ST_LUN_FAILED;
-    end
-  end
-
-  // retire register: the table, bank count and completion updates follow the decision by a clock
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retire_valid <= 1'b0;
-      retire_cmpl_q <= 1'b0;
-    end else begin
-      retire_valid <= retire_next_valid;
-      retire_cmpl_q <= retire_next_valid && retire_next_cmpl;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (retire_next_valid) begin
-      retire_tag <= retire_next_tag;
-      retire_status_q <= retire_next_status;
-    end
-  end
-
-  logic      cmpl_load;
-  pnf_done_t cmpl_next;
-
-  assign cmpl_load = retire_cmpl_q;
-
-  always_comb begin
-    cmpl_next = '0;
-    cmpl_next.tag = retire_tag;
-    cmpl_next.status = retire_status_q;
-    cmpl_next.lun_valid = 1'b1;
-    cmpl_next.glun = entry_lun[retire_tag];
-  end
+  assign sched_cmpl_valid = cmpl_valid_q;
+  assign sched_cmpl_done = cmpl_q;
 
   // one staged program dispatch a clock, on the table's run port
   always_comb begin
@@ -982,9 +783,9 @@ module pnf_sched
 
   // table ports: eligible counts and staged runs
   assign take_valid = commit_valid_q;
-  assign take_pair = commit_valid_q && commit_q.grant.pair_valid;
+  assign take_pair = commit_valid_q && commit_grant_q.pair_valid;
   assign take_lun = GLUN_W'(commit_lun_q);
-  assign take_group = group_of(commit_q.grant.opclass);
+  assign take_group = group_of(commit_grant_q.opclass);
   assign run_valid = staged_set;
   assign run_tag = staged_q[staged_set_ch].tag;
   assign run_pair_valid = staged_set && staged_q[staged_set_ch].pair_valid;
@@ -992,11 +793,11 @@ module pnf_sched
 
   // table phase port of the pick commit
   assign set_valid = commit_valid_q;
-  assign set_tag = commit_q.grant.tag;
-  assign set_phase = (commit_q.grant.action == ACT_STAGE) ? PH_STAGED : PH_RUNNING;
-  assign set_bank = commit_q.grant.epoch[0];
-  assign pair_set_valid = commit_valid_q && commit_q.grant.pair_valid;
-  assign pair_set_tag = commit_q.grant.pair_tag;
+  assign set_tag = commit_grant_q.tag;
+  assign set_phase = (commit_grant_q.action == ACT_STAGE) ? PH_STAGED : PH_RUNNING;
+  assign set_bank = commit_grant_q.epoch[0];
+  assign pair_set_valid = commit_valid_q && commit_grant_q.pair_valid;
+  assign pair_set_tag = commit_grant_q.pair_tag;
   assign pair_set_phase = set_phase;
 
   // channels
@@ -1006,10 +807,7 @@ module pnf_sched
   logic [NUM_CH-1:0][1:0][BANK_COUNT_W-1:0] bank_count_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   retire_counted;
-  logic                                   assign_taken;
   logic                                   assign_last_taken;
-  logic                                   assign_pair_valid_q;
-  pnf_buf_assign_t                        assign_pair_q;
 
   assign retire_counted = retire_valid && entry_counted[retire_tag];
   assign assign_taken = sched_dmover_assign_valid && dmover_sched_assign_ready;
@@ -1052,9 +850,9 @@ module pnf_sched
       .restore_running     (restore_running[BASE +: LUNS_PER_CH]),
       .commit_here         (commit_valid_q && (channel_of(commit_lun_q) == CH_IDX_W'(c))),
       .pick_here           (pick_here[c]),
-      .commit_grant        (commit_q.grant),
-      .commit_clun         (commit_q.op.lun),
-      .commit_op           (commit_q.op),
+      .commit_grant        (commit_grant_q),
+      .commit_clun         (commit_op_q.lun),
+      .commit_op           (commit_op_q),
       .entry_marked        (entry_marked),
       .staged_notice       (ev_staged_q && (ev_ch_q == CH_W'(c)) && !ev_staged_retire),
       .staged_notice_retire(ev_staged_retire && (ev_ch_q == CH_W'(c))),
@@ -1084,80 +882,5 @@ module pnf_sched
       .direct_epoch        (direct_epoch[c])
     );
   end
-
-  // assign register, with the second half of a pair behind it
-  logic assign_load;
-  logic assign_pair_load;
-
-  assign assign_load = commit_valid_q && (commit_q.grant.action inside {ACT_READ, ACT_SUSPEND, ACT_STAGE});
-  assign assign_pair_load = assign_load && commit_q.grant.pair_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assign_valid_q <= 1'b0;
-      assign_pair_valid_q <= 1'b0;
-    end else if (assign_load) begin
-      assign_valid_q <= 1'b1;
-      assign_pair_valid_q <= assign_pair_load;
-    end else if (assign_taken) begin
-      assign_valid_q <= assign_pair_valid_q;
-      assign_pair_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (assign_load) begin
-      assign_q <= '{
-        ch: CH_W'(channel_of(commit_lun_q)),
-        buf_id: commit_q.grant.buf_id,
-        tag: commit_q.grant.tag,
-        is_program: commit_q.grant.action == ACT_STAGE,
-        t_level: commit_q.t_level,
-        lun: commit_q.op.lun,
-        epoch: commit_q.grant.epoch
-      };
-    end else if (assign_taken && assign_pair_valid_q) begin
-      assign_q <= assign_pair_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (assign_pair_load) begin
-      assign_pair_q <= '{
-        ch: CH_W'(channel_of(commit_lun_q)),
-        buf_id: commit_q.grant.pair_buf,
-        tag: commit_q.grant.pair_tag,
-        is_program: commit_q.grant.action == ACT_STAGE,
-        t_level: commit_q.pair_t_level,
-        lun: commit_q.op.lun,
-        epoch: commit_q.grant.epoch
-      };
-    end
-  end
-
-  assign sched_dmover_assign_valid = assign_valid_q;
-  assign sched_dmover_assign = assign_q;
-
-  // completion register
-  pnf_done_t cmpl_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmpl_valid_q <= 1'b0;
-    end else if (cmpl_load) begin
-      cmpl_valid_q <= 1'b1;
-    end else if (cmpl_sched_ready) begin
-      cmpl_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cmpl_load) begin
-      cmpl_q <= cmpl_next;
-    end
-  end
-
-  assign sched_cmpl_valid = cmpl_valid_q;
-  assign sched_cmpl_done = cmpl_q;
 
 endmodule

@@ -23,6 +23,8 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno
   "$root/rtl/sched/pnf_sched_pick.sv" \
   "$root/rtl/sched/pnf_sched_lun.sv" \
   "$root/rtl/sched/pnf_sched_chan.sv" \
+  "$root/rtl/sched/pnf_sched_commit.sv" \
+  "$root/rtl/sched/pnf_sched_retire.sv" \
   "$root/rtl/sched/pnf_sched.sv" \
   "$root/rtl/sched/pnf_sched_chk.sv" \
   "$root/rtl/sched/pnf_sched_order_chk.sv" \

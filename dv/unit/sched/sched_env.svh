@@ -206,7 +206,7 @@
       if (rrm_sched_final_valid && sched_rrm_final_ready) $display("%0d final tag %0d", cycle, rrm_sched_final.tag);
       if (dmover_sched_release_valid && sched_dmover_release_ready) $display("%0d release buf %0d", cycle, dmover_sched_release.buf_id);
       if (dmover_sched_staged_valid && sched_dmover_staged_ready) $display("%0d staged buf %0d", cycle, dmover_sched_staged.buf_id);
-      if (dut.p3_valid_q) $display("%0d p3 lun %0d act %s tag %0d ok %0b", cycle, dut.p3_lun_q, dut.p3_action_q.name(), dut.p3_tag_q, dut.commit_ok);
+      if (dut.p3_valid_q) $display("%0d p3 lun %0d act %s tag %0d ok %0b", cycle, dut.p3_lun_q, dut.p3_action_q.name(), dut.p3_tag_q, dut.u_commit.commit_ok);
     end
   end
 

@@ -1313,7 +1313,7 @@
       if (dut.p3_valid_q && dut.p3_action_q == pnf_sched_pkg::ACT_SUSPEND && dut.p3_lun_q == 0) begin
         if (half_event_cycle == int'(cycle)) pair_meets_half++;
         if (dut.lun_q[0].half_ended) pair_after_half++;
-        if (dut.commit_ok) suspend_commit_cycle = cycle;
+        if (dut.u_commit.commit_ok) suspend_commit_cycle = cycle;
       end
     end
   end
@@ -1367,8 +1367,8 @@
     if (rst_n && dut.ev_final_q && dut.ev_lun_q == 0 && stage_commit_q) begin
       final_after_stage++;
     end
-    suspend_commit_q <= dut.commit_ok && dut.p3_lun_q == 0 && dut.p3_action_q == pnf_sched_pkg::ACT_SUSPEND;
-    stage_commit_q <= dut.commit_ok && dut.p3_lun_q == 0 && dut.p3_action_q == pnf_sched_pkg::ACT_STAGE;
+    suspend_commit_q <= dut.u_commit.commit_ok && dut.p3_lun_q == 0 && dut.p3_action_q == pnf_sched_pkg::ACT_SUSPEND;
+    stage_commit_q <= dut.u_commit.commit_ok && dut.p3_lun_q == 0 && dut.p3_action_q == pnf_sched_pkg::ACT_STAGE;
   end
 
   task automatic test_cr2_event_after_commit();
@@ -1756,7 +1756,7 @@
   int suspend_write_meets_end;
 
   always @(posedge clk) begin
-    if (rst_n && dut.commit_valid_q && dut.commit_q.grant.action == pnf_sched_pkg::ACT_SUSPEND && dut.ev_seq_q
+    if (rst_n && dut.commit_valid_q && dut.commit_grant_q.action == pnf_sched_pkg::ACT_SUSPEND && dut.ev_seq_q
         && dut.ev_lun_q == dut.commit_lun_q && dut.ev_q.kind == EVT_DONE) begin
       suspend_write_meets_end++;
     end
@@ -1784,7 +1784,7 @@
   int final_meets_stage;
 
   always @(posedge clk) begin
-    if (rst_n && dut.commit_valid_q && dut.commit_q.grant.action == pnf_sched_pkg::ACT_STAGE && dut.ev_final_q
+    if (rst_n && dut.commit_valid_q && dut.commit_grant_q.action == pnf_sched_pkg::ACT_STAGE && dut.ev_final_q
         && dut.ev_lun_q == dut.commit_lun_q) begin
       final_meets_stage++;
     end
@@ -1910,11 +1910,11 @@
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (cancelled_tag >= 0 && dut.commit_valid_q && int'(dut.commit_q.grant.tag) == cancelled_tag) begin
+      if (cancelled_tag >= 0 && dut.commit_valid_q && int'(dut.commit_grant_q.tag) == cancelled_tag) begin
         fail($sformatf("cancelled pick of tag %0d was written", cancelled_tag));
       end
       cancelled_tag = -1;
-      if (dut.p3_valid_q && dut.commit_stale) begin
+      if (dut.p3_valid_q && dut.u_commit.commit_stale) begin
         cancelled_picks++;
         cancelled_tag = int'(dut.p3_tag_q);
       end
