@@ -10,12 +10,15 @@ aborted channels. Its types are in ``pnf_sched_pkg``.
 =====================  ==============================================================
 module                 contents
 =====================  ==============================================================
-``pnf_sched``          payload memory, pick copy and commit, commit register, event
-                       decode, retire and completion registers, buffer assign
-                       register, CE recovery grants, epoch registers
+``pnf_sched``          payload memory, staged run choice, change marks, CE recovery
+                       grants, epoch registers
 ``pnf_sched_table``    command table, enqueue CAM, eligible counters, pick CAM, sweep
 ``pnf_sched_event``    input registers, event arbitration and the event stage register
+``pnf_sched_retire``   event decode, staged drops and sweep, retire and completion
+                       registers
 ``pnf_sched_pick``     request round robin and pick stages P1 to P3
+``pnf_sched_commit``   copy in P2, commit decision in P3, commit register, buffer
+                       assign register
 ``pnf_sched_lun``      state of one LUN, its next-state logic and its pick request
 ``pnf_sched_chan``     op and follow registers, staged program, buffers and bank
                        counts of one channel, owed restores of its CEs, direct

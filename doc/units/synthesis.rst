@@ -60,8 +60,9 @@ four CEs, two decoders, ``HOST_STREAM`` set in the data mover), read from the
 its entry table (``pnf_sched_table``), LUN state (``pnf_sched_lun``), channel
 issue (``pnf_sched_chan``), pick pipeline (``pnf_sched_pick``) and event stage
 (``pnf_sched_event``) are synthesized on their own and the scheduler with
-them as black boxes. A module that is instantiated several times, such as
-``pnf_chan``, ``pnf_bch_dec`` and ``pnf_sched_lun``, is synthesized once and
+them as black boxes. Its commit and retire stages (``pnf_sched_commit`` and
+``pnf_sched_retire``) are synthesized inside ``pnf_sched``. A module that is
+instantiated several times, such as ``pnf_chan``, ``pnf_bch_dec`` and ``pnf_sched_lun``, is synthesized once and
 its netlist serves every instance. In the stream build half of the
 scheduler's LUN slots are disabled, so ``pnf_sched_lun`` is synthesized
 inside ``pnf_sched`` there, where the disabled slots are removed. Cell counts and areas are summed over the
