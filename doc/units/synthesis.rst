@@ -353,6 +353,19 @@ were run again with ``SYN_REUSE=1`` after the retry loop's hold was made to
 follow the scope of its entries. Before that change the worst setup slack was
 419 ps on the same path.
 
+The scheduler's commit and retire stages were later moved into
+``pnf_sched_commit`` and ``pnf_sched_retire`` without any change of logic.
+``pnf_sched`` was then synthesized again from the same part netlists
+(``syn/syn_top.sh`` with ``SYN_REUSE=1``). Its worst setup slack is 330.8 ps
+on the same 29-stage path as before (330.7 ps), from inputs 595.5 ps
+(612.8 ps before) and its hold slack 15.1 ps, with 33,254 cells of its own
+instead of 33,451 and the same 57,482 flip-flops. The difference in cells
+and input slack comes from the mapping of the flattened logic. A Yosys
+equivalence check of the flattened scheduler before and after the move,
+at one channel and 16 tags, matched all 40,204 signals. The tables above and
+the ring build's totals are from before the move, and the whole ring build
+has not been timed again since.
+
 Stream build
 ~~~~~~~~~~~~
 
