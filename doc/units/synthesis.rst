@@ -362,7 +362,8 @@ on the same 29-stage path as before (330.7 ps), from inputs 595.5 ps
 instead of 33,451 and the same 57,482 flip-flops. The difference in cells
 and input slack comes from the mapping of the flattened logic. A Yosys
 equivalence check of the flattened scheduler before and after the move,
-at one channel and 16 tags, matched all 40,204 signals. The tables above and
+at one channel and 16 tags, matched all 40,204 signals. It was run once by
+hand and is not kept as a script. The tables above and
 the ring build's totals are from before the move, and the whole ring build
 has not been timed again since.
 
