@@ -651,11 +651,11 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - ring
      - ``pnf_sched``
      - four channels of four CEs
-     - 292,254
+     - 297,428
      - 12 + 3
      - pass
-     - 139
-     - 3.3
+     - 74
+     - 3.4
    * - ring
      - ``pnf_chan``
      -
@@ -817,7 +817,9 @@ ring build's ``pnf_cfg``, ``pnf_chan``, ``pnf_dmover`` and
 ``pnf_bch_enc_pool`` were then checked on the present RTL as well, and
 passed. ``pnf_cfg`` has
 fewer cells than at its first check because its sequence tables have since
-moved into RAM macros.
+moved into RAM macros. The scheduler was checked again after its commit and
+retire stages moved into modules of their own, and the table gives that
+run.
 
 Top-level tests with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
