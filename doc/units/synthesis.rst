@@ -1026,9 +1026,10 @@ RTL to a routed and filled layout. Every unit is run from one flow
 configuration (``syn/pnr/config.mk``) and one constraint file
 (``syn/pnr/pnf_pnr.sdc``). ``syn/pnr/units.txt`` lists each unit with its top
 module, the build whose file list it is read from (``ring`` or ``stream``),
-its core utilization and any top parameters. ``make pnr`` runs the
-units one after another in ``build/pnr/UNIT``, and ``make pnr UNIT=name``
-runs one. ``NUM_CORES`` sets the flow's threads (default 2).
+its core utilization and any top parameters. ``make pnr`` runs the units of
+the list one after another in ``build/pnr/UNIT``, ``make pnr UNIT=name`` runs
+one, and ``PNR_JOBS=N`` runs N units side by side in the order of the list.
+``NUM_CORES`` sets the flow's threads of one unit (default 2).
 
 The flow reads the RTL with its ``slang`` front end, defines
 ``PNF_RAM_MACROS`` so that the arrays above 4,096 bits become the macros of
@@ -1040,44 +1041,66 @@ setup and hold after the clock tree and after global routing, detailed
 routing and RC extraction are the flow's own steps with their defaults.
 
 Pins are placed on M4 and M5 one track apart, instead of the default two,
-because the scheduler's parts carry thousands of port bits for a few
-thousand cells (2,533 bits in ``pnf_sched_event``, 5,890 in
-``pnf_sched_chan``, 6,564 in ``pnf_sched_pick``). ``pnf_sched_chan`` is
-placed at 15% utilization for the same reason, so its die is set by its pins
-and not by its cells. Every other unit is placed at 40%.
+because some units carry thousands of port bits for a few thousand cells
+(2,533 bits in ``pnf_sched_event``). ``pnf_bch_dec_syn`` is placed at 25%
+utilization, because at 40% its detailed router still left four violations
+in its XOR trees after three hours. Every other unit is placed at 40%.
 
-The constraints are those of ``syn/pnf.sdc`` with two changes. ``rst_n`` is
-timed as an input port like the others, so every port but the clock has its
-own minimum and maximum delay, and the minimum input delay includes the
-clock insertion delay of the sending flip-flop:
+The detailed router needs far more memory than the steps before it, which
+stay under 1.5 GB. It peaked at 10.5 GB for the scheduler at its reduced
+size and at 7.0 GB for ``pnf_cfg_ch1``, and ``pnf_fe`` had reached 11.9 GB
+when it was stopped. Three detailed routers side by side ran the 24 GB
+machine out of memory, so ``PNR_JOBS`` must be chosen for the memory at
+hand. For the runs below, each unit was first run to global routing, and its
+detailed routing was started only while the routers already running and the
+new one fitted in 21 GB by these figures.
+
+Constraints
+~~~~~~~~~~~
+
+The constraints are those of ``syn/pnf.sdc`` with three changes. Every port
+delay is counted from the clock's arrival at one flip-flop of the unit, the
+first by instance name (``set_input_delay -reference_pin``), instead of from
+the ideal edge at the clock port. ``rst_n`` is timed as an input port like
+the others, so every port but the clock has its own minimum and maximum
+delay. The minimum input delay is 50 ps.
 
 ======================  =====================================================
 constraint              value
 ======================  =====================================================
 clock ``clk``           3,125 ps
+reference of the port   clock pin of the unit's first flip-flop by name
+delays
 input delay, max        938 ps
-input delay, min        130 ps (80 ps insertion delay and 50 ps)
+input delay, min        50 ps
 output delay, max       938 ps
 output delay, min       0 ps
 input drive             ``BUFx2_ASAP7_75t_R``, ``rst_n`` included
 output load             4 fF
 ======================  =====================================================
 
+A flip-flop of the neighbouring unit sits on the same balanced clock tree as
+the unit's own, so it sees the clock edge when the reference does. Before
+clock tree synthesis the reference sees the ideal edge, as in synthesis, and
+afterwards it sees the edge through the unit's own tree, so the port budgets
+move with the insertion delay and the input-to-flop hold checks compare like
+with like. The minimum input delay stands for the sending flip-flop's
+clock-to-output time. The skew between the reference and the real sending
+flip-flop is not modelled.
+
+The earlier layouts counted the port delays from the ideal edge and added
+80 ps of insertion delay to the minimum input delay. With those constraints
+the clock tree step of ``pnf_chan_ce2`` found 5,223 endpoints short of hold,
+by up to 442 ps, and that of ``pnf_fe`` 7,171, by up to 344 ps, behind clock
+trees over 400 ps deep that reach their RAM macros as well. Both stopped when
+the hold repair reached its limit on added buffers (``RSZ-0060``, after
+11,131 and 9,244 buffers). With the present constraints the same steps found
+156 and 230 endpoints and added 388 and 736 hold buffers.
+
 The reset is released synchronously to ``clk`` outside the unit, so its
 release is timed from the port with the data budget. OpenSTA checks recovery
 (with the setup checks) and removal (with the hold checks) at every flip-flop
 that ``rst_n`` clears or sets.
-
-An input delay is counted from the ideal clock edge at the port, while the
-unit's flip-flops see the edge after its own clock tree, 80 to 170 ps later in
-the layout of ``pnf_rrm``. The sending flip-flop outside sits on the same
-tree, so the smallest of these delays (80 ps, at the fast corner) is added to
-the minimum input delay. With 50 ps alone, the clock tree step of
-``pnf_bch_dec_fix`` found 1,115 endpoints short of hold and that of
-``pnf_axi_master`` 3,503, most of them flip-flops loaded from wide input
-buses, and both stopped when the repair reached its limit on added buffers
-(``RSZ-0060``, after 2,366 and 4,363 hold buffers). The maximum input delay,
-and so every setup check, is unchanged.
 
 After the flow, ``syn/pnr/check.tcl`` loads the final layout with its
 extracted parasitics and fails the unit unless every signal net with two or
@@ -1103,11 +1126,9 @@ unit                    cells       layout
 ``pnf_sched_lun``       1,245       whole
 ``pnf_sched_event``     5,657       whole
 ``pnf_rrm``             5,213       whole
-``pnf_sched_chan``      7,827       whole
 ``pnf_ring_if``         13,136      whole
 ``pnf_axi_master``      17,531      whole
 ``pnf_cmpl``            24,840      whole, with four ``fakeregfile_128x64``
-``pnf_sched_pick``      28,819      whole
 ``pnf_fe``              35,039      whole, with 16 ``fakeregfile_128x64``
 ======================  ==========  ==========================================
 
@@ -1118,16 +1139,34 @@ these is under 40,000 cells. The counts below were taken with
 ======================  ======================================  ==========  ===========================
 unit                    laid out as                             cells       macros
 ======================  ======================================  ==========  ===========================
+``pnf_sched``           ``NUM_CH=1``, ``NUM_CE=2``,             29,250
+                        ``NUM_TAGS=16``
 ``pnf_dmover``          ``NUM_CH=1``                            30,562      one ``fakeram7_256x256``
-``pnf_cfg``             ``NUM_CH=1``                            34,065      four ``fakeregfile_128x64``
+``pnf_cfg``             ``NUM_CH=1``                            13,546      one ``fakeram7_256x32``,
+                                                                            four ``fakeregfile_128x64``
 ``pnf_chan``            ``NUM_CE=2``                            37,606      six ``fakeram7_256x256``
-``pnf_sched``           its parts, above
 ``pnf_bch_dec``         ``pnf_bch_dec_syn``                     24,745
 \                       ``pnf_bch_dec_fix``                     8,289
 \                       ``pnf_bch_dec_bm``, ``T_LIMIT=16``      27,302
 \                       ``pnf_bch_dec_chien``, ``T_LIMIT=8``    19,124
 ``pnf_bch_enc_pool``    ``NUM_ENCODERS=1``, ``T_LIMIT=32``      33,843
 ======================  ======================================  ==========  ===========================
+
+The scheduler is laid out whole at one channel of two CEs (four LUNs) and
+16 tags. Its parts were laid out on their own before, but their dies were
+set by their thousands of port bits, and the logic of ``pnf_sched`` itself,
+which holds the full-size critical path, was in no layout. The reduced size
+keeps every stage of the scheduler but shortens the selection of a LUN
+(four LUN states instead of 128, and no channel selection) and of a tag
+(16 entries instead of 256) in the copy, commit, retire and pick stages, so
+its paths are shorter than at full size. At full size ``make synth`` gives
+``pnf_sched`` a worst setup slack of +331 ps between flip-flops, from the
+event register to a channel's bank count (29 stages). The reduced size gives
++1,690 ps on the same kind of path in synthesis (27 stages), and the layout
++1,474 ps between flip-flops, from a LUN state (``g_lun[1].u_lun.lun_q``) to
+the channel's op register (``g_ch[0].u_chan.sched_seq_op``, 22 cells), and
++651 ps overall, from ``cfg_lun_limits[0]`` to the same op register (21
+cells).
 
 ``T_LIMIT`` is the largest t that an encoder or a decoder stage is built for,
 72 by default. An encoder keeps one division stage and one product stage per
@@ -1144,136 +1183,86 @@ size the Berlekamp-Massey stage has 119,620 cells. The Chien stage was not
 synthesized alone at full size, and the decoder's other three stages leave
 about 160,000 of its 312,343 cells to it.
 
-The scheduler's command table (133,124 cells with 256 entries) is listed with
-``NUM_TAGS=32``, a parameter that the table does not have yet. The stream
-interface (``pnf_stream_if``, 14,025 cells in ``make synth-stream``) is listed
-whole, read from the stream build's file list.
+The stream interface (``pnf_stream_if``, 14,025 cells in
+``make synth-stream``) is listed whole, read from the stream build's file
+list.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives every unit that ``make pnr`` took to the end of the flow.
-Cells and area count the standard cells and macros of the final layout,
-including the buffers and hold cells that the flow added, and leave out
-fill, decap and tap cells. Slack is the worst over all endpoints of the
-extracted layout, at the slow (WC) and the fast (BC) corner, and the run time
-is the flow's wall-clock time on the shared machine. Every unit below was
-laid out whole.
+The table gives every unit that ``make pnr`` took to the end of the flow
+with the present constraints. Cells and area count the standard cells and
+macros of the final layout, including the buffers and hold cells that the
+flow added, and leave out fill, decap and tap cells. Slack is the worst over
+all endpoints of the extracted layout, at the slow (WC) and the fast (BC)
+corner. The run time is the sum of the flow's steps, and the detailed router's
+share is given beside it. Each unit ran with ``NUM_CORES=2`` up to global
+routing and ``NUM_CORES=3`` from detailed routing on, with at most two other
+layouts beside it.
 
-=====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
-unit                   cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time
-                               (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       (min)
-=====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
-``pnf_sched_lun``      2,431   272         50.0    769       26.6      1,030     42.8      0           6,844      15
-``pnf_sched_event``    8,571   926         49.5    754       15.3      1,026     48.0      0           38,951     81
-``pnf_rrm``            7,472   968         43.2    768       9.2       1,031     17.1      0           25,915     132
-``pnf_bch_dec_fix``    11,166  1,574       41.7    926       30.6      1,107     37.7      0           47,350     126
-=====================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ========
+=======================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
+unit                     cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time (min),
+                                 (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       detailed router
+=======================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
+``pnf_sched_ch1_ce2``    32,310  4,341       41.9    651       46.6      1,470     28.2      0           157,542    85, 69
+``pnf_cfg_ch1``          19,752  3,817       43.7    1,231     43.9      1,735     17.6      0           139,934    50, 41
+=======================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 
-``pnf_sched_lun``, ``pnf_sched_event`` and ``pnf_bch_dec_fix`` were laid
-out with the present constraints and ``NUM_CORES`` of 2, 3 and 3 beside test
-builds at a load average of 25 to 30. ``pnf_rrm`` was laid out with ``rst_n`` timed as a port
-and a minimum input delay of 50 ps, which is stricter on hold than the
-present 130 ps, with ``NUM_CORES=3`` at a load average near 30. Their
-recovery and removal slack, which the setup and hold figures above include,
-were:
+Their recovery and removal slack, which the setup and hold figures above
+include, were:
 
-======================  =============  =============  =============  =============
-unit                    recovery WC    removal WC     recovery BC    removal BC
-                        (ps)           (ps)           (ps)           (ps)
-======================  =============  =============  =============  =============
-``pnf_sched_lun``       1,986          30.5           2,090          74.8
-``pnf_sched_event``     2,178          15.3           2,196          62.8
-``pnf_rrm``             1,622          18.0           1,928          26.2
-``pnf_bch_dec_fix``     2,192          43.4           2,208          70.5
-======================  =============  =============  =============  =============
+=======================  =============  =============  =============  =============
+unit                     recovery WC    removal WC     recovery BC    removal BC
+                         (ps)           (ps)           (ps)           (ps)
+=======================  =============  =============  =============  =============
+``pnf_sched_ch1_ce2``    1,448          47.9           1,806          48.1
+``pnf_cfg_ch1``          1,381          43.9           1,792          42.5
+=======================  =============  =============  =============  =============
 
-``pnf_sched_lun`` was laid out from the present RTL. Its clock tree step found
-no endpoint short of hold, and its detailed router went from 411 violations
-to 62, 21 and none in the fourth iteration. A run from the RTL before the
-retry loop's hold followed the scope of its entries also passed (setup +736
-ps, hold +19.3 ps at WC). The run of ``pnf_sched_event`` was held for 63
-minutes while a CI run took the machine, so its run time counts only the
-time it ran. Its detailed router went from 2,250 violations to 353, 183, 3 and
-none in the fifth iteration. The run of ``pnf_bch_dec_fix`` was
-stopped in the detailed router and started again from its global routing
-result with the same sources and constraints. Its stages up to global
-routing took 28 minutes and the rest 98 minutes, of which the detailed router
-took 93. Its clock tree step found 69 endpoints short of hold and added 36
-hold buffers, and the router went from 2,275 violations to 164, 67 and none
-in the fourth iteration. ``pnf_rrm``'s clock tree step found 171 endpoints
-short of hold and added 33 hold buffers, and its router went from 1,761
-violations to 176, 57 and none in the fourth iteration.
+The clock tree step of the scheduler found no endpoint short of hold, and
+its detailed router went from 9,251 violations to 1,222, 774, 18, 7, 7 and
+none in the seventh iteration. That of ``pnf_cfg_ch1`` found 39 endpoints
+short of hold and added 102 hold buffers, and its router went from 5,401
+violations to 738, 472, 4 and none in the fifth iteration.
 
 Runs not finished
 ~~~~~~~~~~~~~~~~~
 
-The runs below did not reach the check. All were started from a copy of the
-sources with ``rst_n`` timed as a port, beside other work at a load average of
-25 to 33 on eight cores.
+The other units of ``syn/pnr/units.txt`` have not yet been taken to the end
+of the flow with the present constraints.
 
-=========================  ===========  ==================================================
-unit                       input min    state
-=========================  ===========  ==================================================
-``pnf_axi_master``         50 ps        stopped in the clock tree step (``RSZ-0060``)
-``pnf_bch_dec_syn``        50 ps        stopped in the seventh stubborn-tiles iteration
-                                        of the detailed router with 4 violations, after
-                                        three hours of detailed routing
-``pnf_bch_dec_syn``        130 ps       stopped in the detailed router to free memory
-                                        for the timing of the ring build
-``pnf_sched_chan``         130 ps       stopped in the flow in an earlier run, and
-                                        routed in a second with 2 violations left after
-                                        the router's 64 iterations (see below)
-``pnf_ring_if``            130 ps       stopped in its first minutes to give a CI run
-                                        the machine
-``pnf_stream_if``          130 ps       stopped in the first iteration of the detailed
-                                        router (1,820 violations at 60% of it, after 100
-                                        minutes) to free memory for a CI run
-``pnf_sched_pick``         130 ps       stopped at the start of the detailed router, for
-                                        the same reason
-=========================  ===========  ==================================================
+Earlier runs
+~~~~~~~~~~~~
 
-The second run of ``pnf_sched_chan`` reached the check, which failed only on
-the router violations. Every net was routed, and its final figures, as in the
-layout results above, were:
+Before the port delays were counted from a flip-flop of the unit, the units
+below were laid out with port delays counted from the ideal edge, a minimum
+input delay of 130 ps (50 ps for ``pnf_rrm``) and ``NUM_CORES`` of 2 or 3
+beside test builds at a load average of 25 to 30. They are not counted as
+passed with the present constraints.
 
-==================  ======  ========  ======  ========  ========  ========  ========  =============  ==========  =========
-unit                cells   area      util.   setup WC  hold WC   setup BC  hold BC   removal WC/BC  router      run time
-                            (um^2)    (%)     (ps)      (ps)      (ps)      (ps)      (ps)           violations  (min)
-==================  ======  ========  ======  ========  ========  ========  ========  =============  ==========  =========
-``pnf_sched_chan``  15,366  1,593     19.6    290       40.7      820       42.5      50.3 / 74.5    2           172
-==================  ======  ========  ======  ========  ========  ========  ========  =============  ==========  =========
-
-The run time counts its stages from global routing on, started again from the
-earlier run's global routing result with the same sources and constraints.
-The stopped runs of ``pnf_stream_if`` and ``pnf_sched_pick`` gave these
-figures after global routing, with estimated parasitics at the slow corner.
-Instances include tap cells and the buffers that the flow added.
-
-=====================  ==========  ==========  ==========
-unit                   instances   setup (ps)  hold (ps)
-=====================  ==========  ==========  ==========
-``pnf_stream_if``      21,774      994         17.6
-``pnf_sched_pick``     40,977      177         24.1
-=====================  ==========  ==========  ==========
-
-The two violations left in ``pnf_sched_chan`` are metal spacing on M5 at the
-lower die edge, each between the ``clk`` pin and a neighbouring input pin
-(``cfg_entries[47]`` and ``cfg_entries[49]``). The router went from 3,738
-violations to 493, 227, 16, 6 and 2 in the seventh iteration, and no later
-iteration removed them. Pins are placed one track apart
-(``syn/pnr/config.mk``), which points to the pin placement rather than to
-congestion, since the unit is placed at 15%. A third run needs more room
-around the clock pin, for example two tracks between pins for this unit
-alone, which ``syn/pnr/units.txt`` cannot yet set per unit.
-
-The clock tree step of ``pnf_stream_if`` found 2,037 endpoints short of hold
-and added 1,822 hold buffers.
-
-The clock tree step of ``pnf_bch_dec_syn`` found 1,280 endpoints short of
-hold and added 3,092 hold buffers with a minimum input delay of 50 ps. With
-50 ps the clock tree step of ``pnf_bch_dec_fix`` had found 1,115 endpoints
-short of hold and stopped (``RSZ-0060``), against 69 with the present 130 ps.
+=====================  ==========================================================
+unit                   result
+=====================  ==========================================================
+``pnf_sched_lun``      passed: 2,431 cells, setup +769 ps and hold +26.6 ps (WC)
+``pnf_sched_event``    passed: 8,571 cells, setup +754 ps and hold +15.3 ps (WC)
+``pnf_rrm``            passed: 7,472 cells, setup +768 ps and hold +9.2 ps (WC)
+``pnf_bch_dec_fix``    passed: 11,166 cells, setup +926 ps and hold +30.6 ps (WC)
+``pnf_sched_chan``     every net routed and every slack positive, but two M5
+                       spacing violations at the ``clk`` pin after 64 router
+                       iterations in its second run (15% utilization); now
+                       laid out inside the whole scheduler
+``pnf_bch_dec_syn``    four violations left after three hours of detailed
+                       routing at 40% (50 ps minimum input delay), and a
+                       second run stopped in the detailed router
+``pnf_sched_pick``     stopped at the start of the detailed router (setup
+                       +177 ps, hold +24.1 ps after global routing); now laid
+                       out inside the whole scheduler
+``pnf_stream_if``      stopped in the first iteration of the detailed router
+                       (setup +994 ps, hold +17.6 ps after global routing)
+``pnf_axi_master``     stopped in the clock tree step (``RSZ-0060``) with a
+                       50 ps minimum input delay
+``pnf_ring_if``        stopped in its first minutes
+=====================  ==========================================================
 
 The flow warns (STA-1111) that the fast library's XOR, XNOR and half-adder
 cells carry timing arcs that the slow library's cells lack. These warnings
@@ -1287,15 +1276,9 @@ Not run
 
 The following was not run:
 
-* layout (``make pnr``) of every unit but those in the layout results, so
-  the synthesis figures above carry no wire, clock tree or placement effect;
-* the layouts of ``pnf_sched_table_tags32``, ``pnf_ring_if``,
-  ``pnf_cmpl``, ``pnf_fe``, ``pnf_dmover_ch1``, ``pnf_cfg_ch1``,
-  ``pnf_chan_ce2``, ``pnf_bch_dec_chien_t8``, ``pnf_bch_dec_bm_t16`` and
-  ``pnf_bch_enc_pool_t32``, and a finished run of ``pnf_axi_master``,
-  ``pnf_bch_dec_syn``, ``pnf_stream_if`` and ``pnf_sched_pick`` with the
-  present constraints, for lack of time, and the ring and stream tops at any
-  size;
+* layout (``make pnr``) with the present constraints of every unit but those
+  in the layout results, so the synthesis figures above carry no wire, clock
+  tree or placement effect, and the ring and stream tops at any size;
 * the fast corner, and hold after clock tree synthesis, outside the layout
   results;
 * recovery and removal checks of ``rst_n`` in synthesis;
