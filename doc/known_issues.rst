@@ -240,11 +240,12 @@ Weaknesses
        black boxes, because a flat elaboration of the chip ran past 30
        minutes. Loops that cross units are found by Verilator's lint of the
        whole chip.
-   * - input hold in layout
-     - The minimum input delay of a layout includes 80 ps for the clock
-       insertion delay of the sending flip-flop, the smallest insertion
-       delay of the ``pnf_rrm`` layout. Hold at a unit input is therefore
-       only as safe as that figure is for the sending unit's tree.
+   * - port timing in layout
+     - The port delays of a layout are counted from the clock at one
+       flip-flop of the unit, which assumes that the neighbouring unit's
+       flip-flop sees the clock edge at the same time. The skew between the
+       units' trees in a chip is not modelled, and the 50 ps minimum input
+       delay is the only margin for it on hold.
    * - macro timing at the fast corner
      - The platform gives ``fakeregfile_128x64``, ``fakeram7_256x256`` and
        ``fakeram7_256x32`` one liberty view each, which ``make pnr`` uses at
