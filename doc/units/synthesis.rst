@@ -1205,7 +1205,8 @@ unit                     cells   area        util.   setup WC  hold WC   setup B
                                  (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       detailed router
 =======================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 ``pnf_sched_ch1_ce2``    32,310  4,341       41.9    651       46.6      1,470     28.2      0           157,542    85, 69
-``pnf_cfg_ch1``          19,752  3,817       43.7    1,231     43.9      1,735     17.6      0           139,934    50, 41
+``pnf_cfg_ch1``          19,752  3,817       43.7    1,230     43.9      1,735     17.6      0           139,934    50, 41
+``pnf_axi_master``       20,747  2,844       43.0    1,078     52.9      1,171     43.8      0           76,319     35, 23
 =======================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 
 Their recovery and removal slack, which the setup and hold figures above
@@ -1217,13 +1218,20 @@ unit                     recovery WC    removal WC     recovery BC    removal BC
 =======================  =============  =============  =============  =============
 ``pnf_sched_ch1_ce2``    1,448          47.9           1,806          48.1
 ``pnf_cfg_ch1``          1,381          43.9           1,792          42.5
+``pnf_axi_master``       1,851          52.9           1,985          49.8
 =======================  =============  =============  =============  =============
 
-The clock tree step of the scheduler found no endpoint short of hold, and
-its detailed router went from 9,251 violations to 1,222, 774, 18, 7, 7 and
-none in the seventh iteration. That of ``pnf_cfg_ch1`` found 39 endpoints
-short of hold and added 102 hold buffers, and its router went from 5,401
-violations to 738, 472, 4 and none in the fifth iteration.
+The clock tree step's hold repair and the detailed router went as follows.
+
+=======================  ==============  ============  ==================================================
+unit                     hold endpoints  hold buffers  router violations after each iteration
+                         after the
+                         clock tree
+=======================  ==============  ============  ==================================================
+``pnf_sched_ch1_ce2``    0               0             9,251, 1,222, 774, 18, 7, 7, 0
+``pnf_cfg_ch1``          39              102           5,401, 738, 472, 4, 0
+``pnf_axi_master``       0               0             3,605, 248, 78, 1, 1, 0
+=======================  ==============  ============  ==================================================
 
 Runs not finished
 ~~~~~~~~~~~~~~~~~
