@@ -108,23 +108,29 @@ Sign-off runs not finished
        30-minute limit, so each task has an hour and the dispatch proof
        starts first.
    * - layout (``make pnr``)
-     - Partly run. ``make pnr`` lists 19 units and parts
-       (``syn/pnr/units.txt``), of which only those in the layout results of
-       "Synthesis and timing" have passed the flow with the present
-       constraints. The others were not reached, as listed under "Not run"
-       there. On the shared machine the detailed router takes most of a run
-       (93 minutes for ``pnf_bch_dec_fix``, 11,166 cells), and the runs of
-       this release stood beside test builds at a load average of 25 to 30
-       on eight cores. The ring and stream tops are not laid out at any
-       size. Two units have had two runs without a pass, and their best
-       figures stand as misses: ``pnf_sched_chan`` was routed with two
-       metal spacing violations left at its clock pin, every net routed and
-       every slack positive at both corners (setup +290 ps and hold +40.7 ps
-       at the slow corner), and ``pnf_bch_dec_syn`` was stopped
-       with four violations after three hours of detailed routing. The runs
-       of ``pnf_stream_if`` and ``pnf_sched_pick`` were stopped in the
-       detailed router, and ``pnf_axi_master`` and ``pnf_ring_if`` earlier
-       in the flow.
+     - Partly run. With the present constraints, which count every port
+       delay from the clock at one flip-flop of the unit, ``make pnr`` has
+       passed ``pnf_sched`` at one channel of two CEs and 16 tags,
+       ``pnf_cfg_ch1``, ``pnf_axi_master``, ``pnf_sched_event``, ``pnf_rrm``
+       and ``pnf_sched_lun``. ``pnf_stream_if`` was routed with two metal
+       spacing violations left between its clock pin and the input pins one
+       track beside it, every net routed and every slack positive (setup
+       +1,030 ps and hold +38.3 ps at the slow corner), the fault that also
+       stopped the earlier ``pnf_sched_chan``. Pins placed two tracks apart
+       would avoid it, but that change of the configuration calls for every
+       unit to be laid out again. ``pnf_fe`` was stopped in its detailed
+       router. ``pnf_chan_ce2``, ``pnf_dmover_ch1``,
+       ``pnf_bch_enc_pool_t32``, ``pnf_ring_if`` and
+       ``pnf_bch_dec_chien_t8`` were taken through global routing only, and
+       ``pnf_bch_dec_bm_t16``, ``pnf_cmpl``, ``pnf_bch_dec_syn`` and
+       ``pnf_bch_dec_fix`` were not run with these constraints. The detailed
+       router needs 2 to 17 GB per unit, so on a 24 GB machine a large unit
+       can only run beside small ones, and it took 2 to 69 minutes per unit
+       with two or three threads. ``pnf_bch_dec_syn`` ended both earlier runs
+       at 40% utilization in the detailed router (four violations after
+       three hours in the first) and is now placed at 25%. The ring and
+       stream tops are not laid out at any size. The figures are in
+       "Synthesis and timing".
 
 Weaknesses
 ----------

@@ -1197,7 +1197,7 @@ flow added, and leave out fill, decap and tap cells. Slack is the worst over
 all endpoints of the extracted layout, at the slow (WC) and the fast (BC)
 corner. The run time is the sum of the flow's steps, and the detailed router's
 share is given beside it. Each unit ran with ``NUM_CORES=2`` up to global
-routing and ``NUM_CORES=3`` from detailed routing on, with at most two other
+routing and with 2 or 3 from detailed routing on, with at most two other
 layouts beside it.
 
 =======================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
@@ -1207,6 +1207,9 @@ unit                     cells   area        util.   setup WC  hold WC   setup B
 ``pnf_sched_ch1_ce2``    32,310  4,341       41.9    651       46.6      1,470     28.2      0           157,542    85, 69
 ``pnf_cfg_ch1``          19,752  3,817       43.7    1,230     43.9      1,735     17.6      0           139,934    50, 41
 ``pnf_axi_master``       20,747  2,844       43.0    1,078     52.9      1,171     43.8      0           76,319     35, 23
+``pnf_sched_event``      8,572   926         49.4    738       40.2      1,014     41.9      0           38,965     18, 12
+``pnf_rrm``              7,439   966         43.1    764       55.7      1,029     36.2      0           25,855     14, 10
+``pnf_sched_lun``        2,431   272         50.0    769       57.1      1,030     42.8      0           6,844      5, 2
 =======================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 
 Their recovery and removal slack, which the setup and hold figures above
@@ -1219,6 +1222,9 @@ unit                     recovery WC    removal WC     recovery BC    removal BC
 ``pnf_sched_ch1_ce2``    1,448          47.9           1,806          48.1
 ``pnf_cfg_ch1``          1,381          43.9           1,792          42.5
 ``pnf_axi_master``       1,851          52.9           1,985          49.8
+``pnf_sched_event``      2,060          40.2           2,133          41.9
+``pnf_rrm``              1,439          55.7           1,812          53.1
+``pnf_sched_lun``        1,867          61.0           2,029          51.9
 =======================  =============  =============  =============  =============
 
 The clock tree step's hold repair and the detailed router went as follows.
@@ -1231,13 +1237,63 @@ unit                     hold endpoints  hold buffers  router violations after e
 ``pnf_sched_ch1_ce2``    0               0             9,251, 1,222, 774, 18, 7, 7, 0
 ``pnf_cfg_ch1``          39              102           5,401, 738, 472, 4, 0
 ``pnf_axi_master``       0               0             3,605, 248, 78, 1, 1, 0
+``pnf_sched_event``      0               0             2,132, 312, 177, 1, 1, 0
+``pnf_rrm``              0               0             1,792, 149, 84, 8, 8, 0
+``pnf_sched_lun``        0               0             411, 62, 21, 0
 =======================  ==============  ============  ==================================================
 
 Runs not finished
 ~~~~~~~~~~~~~~~~~
 
-The other units of ``syn/pnr/units.txt`` have not yet been taken to the end
-of the flow with the present constraints.
+``pnf_stream_if`` reached the check, which failed only on two router
+violations. Every net was routed and every slack was positive:
+
+=====================  ======  ========  ======  ========  ========  ========  ========  ==========  =========
+unit                   cells   area      util.   setup WC  hold WC   setup BC  hold BC   router      run time
+                               (um^2)    (%)     (ps)      (ps)      (ps)      (ps)      violations  (min)
+=====================  ======  ========  ======  ========  ========  ========  ========  ==========  =========
+``pnf_stream_if``      18,966  2,574     44.5    1,030     38.3      1,149     38.1      2           40
+=====================  ======  ========  ======  ========  ========  ========  ========  ==========  =========
+
+Both violations are metal spacing on M5 at the lower die edge, each between
+the ``clk`` pin and a neighbouring input pin (``dmover_hmem_aw[19]`` and
+``dmover_hmem_aw[45]``). The router went from 3,589 violations to 290, 122,
+6, 3, 3 and 2 in the seventh iteration, and no later iteration up to the
+48th removed them. This is the fault that left two violations in the second
+earlier run of ``pnf_sched_chan``. Pins are placed one track apart
+(``syn/pnr/config.mk``) for the scheduler's parts, which are no longer laid
+out on their own. The flow's default of two tracks leaves a free track beside
+every pin, but a change of the configuration calls for every unit to be laid
+out again.
+
+The run of ``pnf_fe`` with the present constraints did not reach the check.
+After global routing it had setup +1,003 ps and hold +0.02 ps at the slow
+corner (46,960 instances). Its detailed router peaked at 16.6 GB and was
+stopped after 13 iterations with 70 violations left. Its first run,
+with the earlier constraints, stopped in the clock tree step as described
+above.
+
+The units below were taken through global routing with the present
+constraints, but their detailed routing was not started for lack of time.
+The figures are those of the global routing step, with estimated
+parasitics at the slow corner. Instances include tap cells and the buffers
+that the flow added.
+
+========================  ==========  ==========  ==========
+unit                      instances   setup (ps)  hold (ps)
+========================  ==========  ==========  ==========
+``pnf_chan_ce2``          56,048      610         1.3
+``pnf_dmover_ch1``        38,927      584         39.1
+``pnf_bch_enc_pool_t32``  38,815      1,006       33.5
+``pnf_ring_if``           34,319      571         38.4
+``pnf_bch_dec_chien_t8``  21,032      764         40.7
+========================  ==========  ==========  ==========
+
+The detailed routing of ``pnf_chan_ce2`` had been started once with the
+present constraints and was stopped when three detailed routers ran the
+machine out of memory together. ``pnf_bch_dec_bm_t16``, ``pnf_cmpl``,
+``pnf_bch_dec_syn`` (at 25%) and ``pnf_bch_dec_fix`` were not run with the
+present constraints.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1251,9 +1307,12 @@ passed with the present constraints.
 =====================  ==========================================================
 unit                   result
 =====================  ==========================================================
-``pnf_sched_lun``      passed: 2,431 cells, setup +769 ps and hold +26.6 ps (WC)
-``pnf_sched_event``    passed: 8,571 cells, setup +754 ps and hold +15.3 ps (WC)
-``pnf_rrm``            passed: 7,472 cells, setup +768 ps and hold +9.2 ps (WC)
+``pnf_sched_lun``      passed: 2,431 cells, setup +769 ps and hold +26.6 ps (WC);
+                       passed again with the present constraints
+``pnf_sched_event``    passed: 8,571 cells, setup +754 ps and hold +15.3 ps (WC);
+                       passed again with the present constraints
+``pnf_rrm``            passed: 7,472 cells, setup +768 ps and hold +9.2 ps (WC);
+                       passed again with the present constraints
 ``pnf_bch_dec_fix``    passed: 11,166 cells, setup +926 ps and hold +30.6 ps (WC)
 ``pnf_sched_chan``     every net routed and every slack positive, but two M5
                        spacing violations at the ``clk`` pin after 64 router
@@ -1268,7 +1327,8 @@ unit                   result
 ``pnf_stream_if``      stopped in the first iteration of the detailed router
                        (setup +994 ps, hold +17.6 ps after global routing)
 ``pnf_axi_master``     stopped in the clock tree step (``RSZ-0060``) with a
-                       50 ps minimum input delay
+                       50 ps minimum input delay; passed with the present
+                       constraints
 ``pnf_ring_if``        stopped in its first minutes
 =====================  ==========================================================
 
