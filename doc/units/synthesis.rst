@@ -1047,9 +1047,9 @@ utilization, because at 40% its detailed router still left four violations
 in its XOR trees after three hours. Every other unit is placed at 40%.
 
 The detailed router needs far more memory than the steps before it, which
-stay under 1.5 GB. It peaked at 10.5 GB for the scheduler at its reduced
-size and at 7.0 GB for ``pnf_cfg_ch1``, and ``pnf_fe`` had reached 11.9 GB
-when it was stopped. Three detailed routers side by side ran the 24 GB
+stay under 1.5 GB. It peaked at 16.6 GB for ``pnf_fe``, 10.5 GB for the
+scheduler at its reduced size, 7.0 GB for ``pnf_cfg_ch1`` and 1.9 GB for
+``pnf_sched_lun``. Three detailed routers side by side ran the 24 GB
 machine out of memory, so ``PNR_JOBS`` must be chosen for the memory at
 hand. For the runs below, each unit was first run to global routing, and its
 detailed routing was started only while the routers already running and the
@@ -1205,6 +1205,7 @@ unit                     cells   area        util.   setup WC  hold WC   setup B
                                  (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       detailed router
 =======================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 ``pnf_sched_ch1_ce2``    32,310  4,341       41.9    651       46.6      1,470     28.2      0           157,542    85, 69
+``pnf_fe``               44,168  10,381      41.7    1,006     47.0      1,138     3.9       0           329,778    109, 79
 ``pnf_cfg_ch1``          19,752  3,817       43.7    1,230     43.9      1,735     17.6      0           139,934    50, 41
 ``pnf_axi_master``       20,747  2,844       43.0    1,078     52.9      1,171     43.8      0           76,319     35, 23
 ``pnf_sched_event``      8,572   926         49.4    738       40.2      1,014     41.9      0           38,965     18, 12
@@ -1220,6 +1221,7 @@ unit                     recovery WC    removal WC     recovery BC    removal BC
                          (ps)           (ps)           (ps)           (ps)
 =======================  =============  =============  =============  =============
 ``pnf_sched_ch1_ce2``    1,448          47.9           1,806          48.1
+``pnf_fe``               1,396          100            1,779          78.7
 ``pnf_cfg_ch1``          1,381          43.9           1,792          42.5
 ``pnf_axi_master``       1,851          52.9           1,985          49.8
 ``pnf_sched_event``      2,060          40.2           2,133          41.9
@@ -1235,6 +1237,7 @@ unit                     hold endpoints  hold buffers  router violations after e
                          clock tree
 =======================  ==============  ============  ==================================================
 ``pnf_sched_ch1_ce2``    0               0             9,251, 1,222, 774, 18, 7, 7, 0
+``pnf_fe``               230             736           11,282, 1,639, 998, 477, 375, 287, 197, 192, 173, 173, 110, 70, 70, 15, 3, 3, 0
 ``pnf_cfg_ch1``          39              102           5,401, 738, 472, 4, 0
 ``pnf_axi_master``       0               0             3,605, 248, 78, 1, 1, 0
 ``pnf_sched_event``      0               0             2,132, 312, 177, 1, 1, 0
@@ -1265,13 +1268,6 @@ earlier run of ``pnf_sched_chan``. Pins are placed one track apart
 out on their own. The flow's default of two tracks leaves a free track beside
 every pin, but a change of the configuration calls for every unit to be laid
 out again.
-
-The run of ``pnf_fe`` with the present constraints did not reach the check.
-After global routing it had setup +1,003 ps and hold +0.02 ps at the slow
-corner (46,960 instances). Its detailed router peaked at 16.6 GB and was
-stopped after 13 iterations with 70 violations left. Its first run,
-with the earlier constraints, stopped in the clock tree step as described
-above.
 
 The units below were taken through global routing with the present
 constraints, but their detailed routing was not started for lack of time.
