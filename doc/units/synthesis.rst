@@ -1058,12 +1058,12 @@ new one fitted in 21 GB by these figures.
 Constraints
 ~~~~~~~~~~~
 
-The constraints are those of ``syn/pnf.sdc`` with three changes. Every port
+The constraints are those of ``syn/pnf.sdc`` with two changes. Every port
 delay is counted from the clock's arrival at one flip-flop of the unit, the
 first by instance name (``set_input_delay -reference_pin``), instead of from
 the ideal edge at the clock port. ``rst_n`` is timed as an input port like
 the others, so every port but the clock has its own minimum and maximum
-delay. The minimum input delay is 50 ps.
+delay.
 
 ======================  =====================================================
 constraint              value
