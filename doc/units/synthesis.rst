@@ -1166,7 +1166,9 @@ event register to a channel's bank count (29 stages). The reduced size gives
 +1,474 ps between flip-flops, from a LUN state (``g_lun[1].u_lun.lun_q``) to
 the channel's op register (``g_ch[0].u_chan.sched_seq_op``, 22 cells), and
 +651 ps overall, from ``cfg_lun_limits[0]`` to the same op register (21
-cells).
+cells). This layout was made from the RTL before the commit and retire stages
+moved into modules of their own, which changed no logic (see "Ring build"
+above).
 
 ``T_LIMIT`` is the largest t that an encoder or a decoder stage is built for,
 72 by default. An encoder keeps one division stage and one product stage per
