@@ -173,7 +173,8 @@ says what it leaves out.
        table); ``top`` suite, ``random`` (error responses on a program's data
        and a read's data writes) and ``pairs`` (error on one half's data).
        Descriptor-fetch and completion-write errors are driven in the ``fe``
-       suite only (``tb_pnf_ring_if``, ``error`` and ``error_reset``).
+       suite only (``tb_pnf_ring_if``, the ``sq_error`` and ``cq_error``
+       checks and the ``error`` and ``error_reset`` cases).
    * - R-5
      - A die reset during a retry loop leaves the die at a retry offset, and
        the next read of a healthy page runs at that offset.
@@ -305,7 +306,9 @@ says what it leaves out.
        by at most one commit of every other tag of its LUN and group.
      - ``sched`` suite, ``fair_pick``; ``top`` suite, ``fair_pick`` (tag 255
        among lower-tag reads); Murphi model ``pipe_fair``; ``make formal``,
-       ``sched_whole progress`` (``a_pick_bound``, 20 clocks at four tags)
+       ``sched_whole pick`` (the pick bound at four tags, unbounded) and
+       ``sched_wide bounded`` (the same to 20 clocks with suspension and
+       retries); ``a_pick_bound`` bound in every build
    * - L-7
      - ``suspend`` test, slow profile. Busy polls of two erasing LUNs took
        about 40% of the bus and two pages in data-out alternated chunk by

@@ -9,7 +9,7 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the merged tree. No test is listed at present.
+has passed on the present tree. No test is listed at present.
 
 Gate-level checks
 -----------------
@@ -101,9 +101,10 @@ Sign-off runs not finished
        recovery manager never sends a retry request ahead of the data-out
        event it answers, and the liveness property is not checked there. The
        whole ``make formal``, with the liveness proof and the widened check
-       with retry steps, passed all 12 tasks in the last ``.ci/run`` on the
-       merged tree in 2,530 s of wall-clock time and 1,675 s of CPU time with
-       two jobs beside the other CI steps. An earlier run beside two layouts
+       with retry steps, passed all 12 tasks in a ``.ci/run`` in 2,530 s of
+       wall-clock time and 1,675 s of CPU time with two jobs beside the other
+       CI steps, and in 1,411 s of wall-clock time in a ``.ci/run`` on an
+       idle machine. An earlier run beside two layouts
        at a load average near 30 had stopped ``sched_whole dispatch`` at a
        30-minute limit, so each task has an hour and the dispatch proof
        starts first.
@@ -123,7 +124,7 @@ Sign-off runs not finished
        ``pnf_bch_dec_chien_t8`` were taken through global routing only, and
        ``pnf_bch_dec_bm_t16``, ``pnf_cmpl``, ``pnf_bch_dec_syn`` and
        ``pnf_bch_dec_fix`` were not run with these constraints. The detailed
-       router needs 2 to 17 GB per unit, so on a 24 GB machine a large unit
+       router needs 2 to 17 GB per unit, so on a machine with 24 GB a large unit
        can only run beside small ones, and it took 2 to 69 minutes per unit
        with two or three threads. ``pnf_bch_dec_syn`` ended both earlier runs
        at 40% utilization in the detailed router (four violations after
@@ -216,7 +217,8 @@ Weaknesses
        ``ecc_miscorrect`` runs the same comparison on 18 slots at t = 8, 40
        and 72 that galois decodes to another codeword, with patterns that
        galois builds, and the ``bch_dec`` suite compares the decoder's slot
-       with galois's for every case of t + 1 to t + 8 errors.
+       with galois's in its sampled cases of t + 1 to t + 8 errors at every
+       level.
    * - descriptor fetch rate
      - One submission burst is in flight at a time, so descriptors are fetched
        at up to four per host-memory round trip, about 12 per 1,000 clocks at
@@ -225,6 +227,14 @@ Weaknesses
        keeps every channel 93.5% busy at that latency, but commands
        shorter than a page read (status, ID, feature) would be limited by the
        fetch before the channels.
+   * - PHY gaps around R/B#
+     - The PHY model does not check ``t_wb`` and ``t_rr``, because the pins
+       do not show when the sequencer samples R/B#.
+   * - runs of ``make test-long`` and ``make planted``
+     - ``stream_commit_cost_long`` is in ``make test-long`` and has not been
+       run. Of the 19 RTL faults of ``make planted``, 15 have not been run,
+       and neither have its two stream faults, because each row builds a
+       whole chip.
    * - simulation cost
      - The chip runs at about 1,400 to 2,000 clocks per CPU second in
        Verilator with traffic on every channel, and a profile shows no single

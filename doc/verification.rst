@@ -181,8 +181,8 @@ fetch gap                         every    ``a_fetch_gap`` in ``pnf_seq_chk`` an
 ================================  =======  ==================================================
 
 The ``cfg``, ``seq``, ``chan`` and ``ram`` suites passed on the 128-word table,
-with 290, 93, 75 and 10 checks. ``dv/formal/run.sh`` passed all five tasks of
-``make formal``, and ``make lint`` and ``make elab`` were clean on both builds.
+with 290, 93, 75 and 10 checks. ``dv/formal/run.sh`` passed the five tasks that
+``make formal`` then had, and ``make lint`` and ``make elab`` were clean on both builds.
 
 At the top level ``smoke``, ``main_path``, ``commit_tables``, ``commit_cost``,
 ``recovery``, ``pairs`` and ``suspend`` were run with ``dv/run_top.sh``. On a
@@ -192,9 +192,10 @@ run again with the command line of ``run_one`` and no time limit.
 All six passed. ``suspend`` gave a worst suspend latency of 196 clocks with
 the reset profile and 191 clocks with the slow profile, and ``commit_cost`` gave a largest loss of 0.01% on channels 1 to 7 (mean 0.00%)
 and 0.02% on channel 0, with 4 commits and 22 refused shadow writes.
-``recovery`` still loads its own retry programs on every channel and, on
-channel 3, turns pairing off to place them in the words of the pair code, so
-it does not run the retry programs of the reset contents.
+``recovery`` then loaded its own retry programs on every channel and, on
+channel 3, turned pairing off to place them in the words of the pair code, so
+it did not run the retry programs of the reset contents. It now runs them on
+channels 0 to 2 (see the top-level tests).
 
 Checkers
 --------
@@ -1581,8 +1582,8 @@ totals only. A total below 90% fails the report unless it is listed in
 the listed figure as the first percentage of its reason. A listed figure is a
 floor, and a total that falls below it fails.
 
-The last full figures come from the coverage report of the last ``.ci/run``
-on the merged tree, which merged every suite: 99.6% of the lines (4,319 of
+The full figures come from the coverage report of a ``.ci/run`` of the
+present tree, which merged every suite: 99.6% of the lines (4,319 of
 4,337) and 99.1% of the branches (1,891 of 1,909), with every cover point hit
 (``coverage: 143 passed, 0 failed``). The figures per unit below are older. They come from ``make
 coverage-report`` with ``SUITES`` set to the suites of a partial run, made on
@@ -1648,7 +1649,7 @@ coverage (1,904 s) the chip builds and the top-level suite ended after
 longest path. With a quarter more on the chip and two thirds more on the unit
 suites, the longest path stays below 2,600 s, under 45 minutes, so every chip
 build and every top-level test collects coverage and no subset is taken.
-The first ``.ci/run`` with coverage took 2,292 s (see the CI section).
+The first ``.ci/run`` with coverage took 2,292 s.
 
 Murphi models
 -------------
@@ -1740,13 +1741,13 @@ of wall-clock time and 176 s of CPU time), ``sched_whole pick`` (1,592 s and
 170 s), ``sched_whole cover``, ``sched_wide bounded`` and ``sched_wide
 cover``, and the 30-minute limit of ``dv/formal/run.sh`` stopped
 ``sched_whole dispatch`` at frame 17 of abc pdr. The run was stopped before
-the ``cfg_epoch`` tasks ended. In the ``.ci/run`` of the merged tree, with
+the ``cfg_epoch`` tasks ended. In a later ``.ci/run``, with
 two jobs beside the other CI steps and a synthesis run, the whole
 ``make formal`` passed every task in 2,163 s of wall-clock time and 1,955 s
-of CPU time. In the last ``.ci/run`` of the merged tree, with the liveness
+of CPU time. In a ``.ci/run`` after that, with the liveness
 proof and the widened harness with retry steps and restores, the whole
 ``make formal`` passed all 12 tasks in 2,530 s of wall-clock time and 1,675 s
-of CPU time. In the last ``.ci/run``, on an otherwise idle eight-core
+of CPU time. In a ``.ci/run`` on an otherwise idle eight-core
 machine, it passed all 12 tasks in 1,411 s of wall-clock time and 1,008 s of
 CPU time.
 
@@ -2191,7 +2192,7 @@ idle and does not slow the top-level tests, and builds each mutant's bench
 with one compile job. The unit suites start in the order of
 ``dv/suites.txt``, which begins with ``sched``, the longest.
 
-The last run of ``.ci/run`` on a clean clone of the merged tree ran on an
+An earlier run of ``.ci/run`` on a clean clone ran on an
 eight-core machine that carried one layout flow with two threads for its
 first 27 minutes, so its times are upper bounds: 2,830 s of wall-clock time and
 18,351 s of CPU time in its steps. The longest path was the ring chip's build

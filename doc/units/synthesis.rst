@@ -1049,8 +1049,8 @@ in its XOR trees after three hours. Every other unit is placed at 40%.
 The detailed router needs far more memory than the steps before it, which
 stay under 1.5 GB. It peaked at 16.6 GB for ``pnf_fe``, 10.5 GB for the
 scheduler at its reduced size, 7.0 GB for ``pnf_cfg_ch1`` and 1.9 GB for
-``pnf_sched_lun``. Three detailed routers side by side ran the 24 GB
-machine out of memory, so ``PNR_JOBS`` must be chosen for the memory at
+``pnf_sched_lun``. Three detailed routers side by side ran a machine with
+24 GB out of memory, so ``PNR_JOBS`` must be chosen for the memory at
 hand. For the runs below, each unit was first run to global routing, and its
 detailed routing was started only while the routers already running and the
 new one fitted in 21 GB by these figures.

@@ -152,9 +152,10 @@ and shadow writes refused until it ends (`owed_restore`); intake during a
 restore (`restore_intake`); the closure review cases (`closure_picks`,
 `closure_epochs`); read, program and erase pairs, erase suspension and read
 retry at once on one channel on the reset contents (`all_features`); sustained
-reads with 300 clocks of host memory latency (`throughput_latency`); a read suspending an erase while its CE mate runs a retry loop (`suspend_retry_mate`); reads chained to one block inside a suspension (`suspend_chain`); slots that galois decodes to another codeword at t = 8, 40 and 72 (`ecc_miscorrect`); an erase or program that ends at swept clocks around a read's arrival (`suspend_sweep`); a busy timeout while status polls run (`timeout_poll`). Every test checks that each accepted tag completes once,
-the read data against the reference model, and that no command's bus cycles
-mix two epochs.
+reads with 300 clocks of host memory latency (`throughput_latency`); a read suspending an erase while its CE mate runs a retry loop (`suspend_retry_mate`); reads chained to one block inside a suspension (`suspend_chain`); slots that galois decodes to another codeword at t = 8, 40 and 72 (`ecc_miscorrect`); an erase or program that ends at swept clocks around a read's arrival (`suspend_sweep`); a busy timeout while status polls run (`timeout_poll`). Every test checks that each accepted tag completes once and compares the
+read data with the reference model. The PHY and NAND models check the epoch of
+every cycle of a command sequence, except 78h status polls and idle cycles
+(see the known issues).
 
 End to end on the stream build (`pnf_stream_top`, file list
 `rtl/pnf_stream.f`, four channels of four CEs, two decoders) with the same
@@ -165,7 +166,7 @@ port in the first clock after it, and sustained reads. The same build runs
 read, program and erase pairs, erase suspension, read retry and commits of
 the sequence table, the retry tables and a profile on one live channel while
 the host holds back the read-data and completion streams
-(`stream_all_features`), and the five corner cases of the requirements: a
+(`stream_all_features`), and the five corner cases: a
 profile commit during data-out (`stream_commit_dout`), a retry-table swap in
 step 5 (`stream_retry_swap`), the suspend limit on the third suspension
 (`stream_suspend_limit`), FFh to a LUN mid-program with reads queued
@@ -202,7 +203,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | program throughput at the top level, 16 programs on one LUN, tPROG 8,000 clocks, at 320 MHz | none set | 363.5 MB/s single-plane, 504.1 MB/s in plane pairs | `make test-long` (`pairs_throughput`) |
 | buffer release tail at 90% load on eight channels | 1,000 clocks | 803 clocks | `dmover` suite (`+throughput`) |
 | host write capacity of the data mover | 0.95 beats per clock | 0.998 | `dmover` suite (`+capacity`) |
-| decoder against galois, 0 to t+8 errors | same correction or failure | every case of t = 8, 40, 72 (all t with `long`) | `bch_dec` suite |
+| decoder against galois, 0 to t+8 errors | same correction or failure | same in all 66 cases of every level (12 at t = 72, 9 at t = 8 and t = 40, 6 at each other level), t + 1 and t + 8 errors among them; the `long` mode was not run | `bch_dec` suite |
 | encoder against galois | same parity | every t | `bch_enc` suite |
 | per-block order, table contents and eligible counts of the scheduler's command table, one channel, four tags, two LUNs, two blocks | proved at a small size | unbounded, k-induction (k = 3) | `make formal` (`sched_table prove`) |
 | whole scheduler, one channel, one CE, four tags, no suspension, pairs, recovery or resets: a command goes to the sequencer once and only after its commit | proved at a small size | unbounded, abc pdr | `make formal` (`sched_whole dispatch`) |
@@ -223,7 +224,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | RTL line and branch coverage, every suite | 90% of lines and branches | 99.6% of lines (4,319 of 4,337), 99.1% of branches (1,891 of 1,909), every SVA cover point hit (`coverage: 143 passed, 0 failed`) | `make coverage` |
 | `.ci/run` on a clean clone with an empty `HOME`, eight-core machine with nothing else running: lint, elab, formal, unit and chip suites, mutants, coverage | 45 minutes | 1,732 s wall-clock, 12,985 s of CPU time, 3,810,851 passed, 0 failed | `.ci/run` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth` |
-| setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +613 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts) |
+| setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +596 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts) |
 | hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
 | standard cells of the ring build | none set | 2.94 million cells, 287,632 flip-flops, 417,147 um² | `make synth` |
 | setup and hold slack, stream build, same conditions | 0 ps or more | +1,177 ps setup, +35 ps hold; no endpoint fails | `make synth-stream` |
