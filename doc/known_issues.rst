@@ -113,17 +113,12 @@ Sign-off runs not finished
        delay from the clock at one flip-flop of the unit, ``make pnr`` has
        passed ``pnf_sched`` at one channel of two CEs and 16 tags,
        ``pnf_fe``, ``pnf_cfg_ch1``, ``pnf_axi_master``, ``pnf_sched_event``,
-       ``pnf_rrm`` and ``pnf_sched_lun``. ``pnf_stream_if`` was routed with two metal
-       spacing violations left between its clock pin and the input pins one
-       track beside it, every net routed and every slack positive (setup
-       +1,030 ps and hold +38.3 ps at the slow corner), the fault that also
-       stopped the earlier ``pnf_sched_chan``. Pins placed two tracks apart
-       would avoid it, but that change of the configuration calls for every
-       unit to be laid out again. ``pnf_chan_ce2``, ``pnf_dmover_ch1``,
+       ``pnf_rrm``, ``pnf_sched_lun``, ``pnf_stream_if`` and
+       ``pnf_bch_dec_fix``. ``pnf_chan_ce2``, ``pnf_dmover_ch1``,
        ``pnf_bch_enc_pool_t32``, ``pnf_ring_if`` and
        ``pnf_bch_dec_chien_t8`` were taken through global routing only, and
-       ``pnf_bch_dec_bm_t16``, ``pnf_cmpl``, ``pnf_bch_dec_syn`` and
-       ``pnf_bch_dec_fix`` were not run with these constraints. The detailed
+       ``pnf_bch_dec_bm_t16``, ``pnf_cmpl`` and ``pnf_bch_dec_syn`` were
+       not run with these constraints. The detailed
        router needs 2 to 17 GB per unit, so on a machine with 24 GB a large unit
        can only run beside small ones, and it took 2 to 69 minutes per unit
        with two or three threads. ``pnf_bch_dec_syn`` ended both earlier runs

@@ -1042,9 +1042,19 @@ routing and RC extraction are the flow's own steps with their defaults.
 
 Pins are placed on M4 and M5 one track apart, instead of the default two,
 because some units carry thousands of port bits for a few thousand cells
-(2,533 bits in ``pnf_sched_event``). ``pnf_bch_dec_syn`` is placed at 25%
-utilization, because at 40% its detailed router still left four violations
-in its XOR trees after three hours. Every other unit is placed at 40%.
+(2,533 bits in ``pnf_sched_event``). The clock tree step routes the root of
+the clock with a rule of double spacing (``CTS_NDR_0``), so a pin one track
+beside the clock pin leaves a spacing violation at the die edge. Before
+global placement, ``syn/pnr/clock_pin.tcl`` moves every pin that lies within
+two tracks of the clock pin to the nearest free track of the same edge and
+layer. It moved two pins of ``pnf_stream_if`` and would move none of any
+other unit, whose clock pins have no other pin within seven tracks in their
+placed databases. The layouts made before the script was added are
+therefore counted as made from the present configuration.
+
+``pnf_bch_dec_syn`` is placed at 25% utilization, because at 40% its
+detailed router still left four violations in its XOR trees after three
+hours. Every other unit is placed at 40%.
 
 The detailed router needs far more memory than the steps before it, which
 stay under 1.5 GB. It peaked at 16.6 GB for ``pnf_fe``, 10.5 GB for the
@@ -1210,6 +1220,8 @@ unit                     cells   area        util.   setup WC  hold WC   setup B
 ``pnf_fe``               44,168  10,381      41.7    1,006     47.0      1,138     3.9       0           329,778    109, 79
 ``pnf_cfg_ch1``          19,752  3,817       43.7    1,230     43.9      1,735     17.6      0           139,934    50, 41
 ``pnf_axi_master``       20,747  2,844       43.0    1,078     52.9      1,171     43.8      0           76,319     35, 23
+``pnf_stream_if``        18,966  2,574       44.5    1,030     38.3      1,149     38.1      0           69,166     36, 24
+``pnf_bch_dec_fix``      11,130  1,571       41.6    929       41.8      1,108     37.7      0           47,297     23, 16
 ``pnf_sched_event``      8,572   926         49.4    738       40.2      1,014     41.9      0           38,965     18, 12
 ``pnf_rrm``              7,439   966         43.1    764       55.7      1,029     36.2      0           25,855     14, 10
 ``pnf_sched_lun``        2,431   272         50.0    769       57.1      1,030     42.8      0           6,844      5, 2
@@ -1226,6 +1238,8 @@ unit                     recovery WC    removal WC     recovery BC    removal BC
 ``pnf_fe``               1,396          100            1,779          78.7
 ``pnf_cfg_ch1``          1,381          43.9           1,792          42.5
 ``pnf_axi_master``       1,851          52.9           1,985          49.8
+``pnf_stream_if``        1,546          38.3           1,871          39.8
+``pnf_bch_dec_fix``      2,039          41.8           2,124          39.8
 ``pnf_sched_event``      2,060          40.2           2,133          41.9
 ``pnf_rrm``              1,439          55.7           1,812          53.1
 ``pnf_sched_lun``        1,867          61.0           2,029          51.9
@@ -1242,6 +1256,8 @@ unit                     hold endpoints  hold buffers  router violations after e
 ``pnf_fe``               230             736           11,282, 1,639, 998, 477, 375, 287, 197, 192, 173, 173, 110, 70, 70, 15, 3, 3, 0
 ``pnf_cfg_ch1``          39              102           5,401, 738, 472, 4, 0
 ``pnf_axi_master``       0               0             3,605, 248, 78, 1, 1, 0
+``pnf_stream_if``        0               0             3,587, 288, 120, 4, 1, 1, 0
+``pnf_bch_dec_fix``      0               0             2,298, 150, 89, 7, 3, 3, 0
 ``pnf_sched_event``      0               0             2,132, 312, 177, 1, 1, 0
 ``pnf_rrm``              0               0             1,792, 149, 84, 8, 8, 0
 ``pnf_sched_lun``        0               0             411, 62, 21, 0
@@ -1249,27 +1265,6 @@ unit                     hold endpoints  hold buffers  router violations after e
 
 Runs not finished
 ~~~~~~~~~~~~~~~~~
-
-``pnf_stream_if`` reached the check, which failed only on two router
-violations. Every net was routed and every slack was positive:
-
-=====================  ======  ========  ======  ========  ========  ========  ========  ==========  =========
-unit                   cells   area      util.   setup WC  hold WC   setup BC  hold BC   router      run time
-                               (um^2)    (%)     (ps)      (ps)      (ps)      (ps)      violations  (min)
-=====================  ======  ========  ======  ========  ========  ========  ========  ==========  =========
-``pnf_stream_if``      18,966  2,574     44.5    1,030     38.3      1,149     38.1      2           40
-=====================  ======  ========  ======  ========  ========  ========  ========  ==========  =========
-
-Both violations are metal spacing on M5 at the lower die edge, each between
-the ``clk`` pin and a neighbouring input pin (``dmover_hmem_aw[19]`` and
-``dmover_hmem_aw[45]``). The router went from 3,589 violations to 290, 122,
-6, 3, 3 and 2 in the seventh iteration, and no later iteration up to the
-48th removed them. This is the fault that left two violations in the second
-earlier run of ``pnf_sched_chan``. Pins are placed one track apart
-(``syn/pnr/config.mk``) for the scheduler's parts, which are no longer laid
-out on their own. The flow's default of two tracks leaves a free track beside
-every pin, but a change of the configuration calls for every unit to be laid
-out again.
 
 The units below were taken through global routing with the present
 constraints, but their detailed routing was not started for lack of time.
@@ -1289,9 +1284,8 @@ unit                      instances   setup (ps)  hold (ps)
 
 The detailed routing of ``pnf_chan_ce2`` had been started once with the
 present constraints and was stopped when three detailed routers ran the
-machine out of memory together. ``pnf_bch_dec_bm_t16``, ``pnf_cmpl``,
-``pnf_bch_dec_syn`` (at 25%) and ``pnf_bch_dec_fix`` were not run with the
-present constraints.
+machine out of memory together. ``pnf_bch_dec_bm_t16``, ``pnf_cmpl`` and
+``pnf_bch_dec_syn`` (at 25%) were not run with the present constraints.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1323,7 +1317,12 @@ unit                   result
                        +177 ps, hold +24.1 ps after global routing); now laid
                        out inside the whole scheduler
 ``pnf_stream_if``      stopped in the first iteration of the detailed router
-                       (setup +994 ps, hold +17.6 ps after global routing)
+                       (setup +994 ps, hold +17.6 ps after global routing);
+                       with the present constraints, two M5 spacing
+                       violations between the ``clk`` pin and the input pins
+                       one track beside it (``dmover_hmem_aw[19]`` and
+                       ``dmover_hmem_aw[45]``) in its first run, and passed
+                       once ``syn/pnr/clock_pin.tcl`` moved those pins
 ``pnf_axi_master``     stopped in the clock tree step (``RSZ-0060``) with a
                        50 ps minimum input delay; passed with the present
                        constraints

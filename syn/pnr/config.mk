@@ -41,3 +41,5 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY_LB_ADDON = 0.2
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# the clock root is routed with double spacing, so no pin lies within two tracks of the clock pin
+export PRE_GLOBAL_PLACE_TCL = $(PNR_ROOT)/syn/pnr/clock_pin.tcl
