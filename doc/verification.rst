@@ -1017,6 +1017,62 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        the reset's dispatch, which the specification does not bound. No poll
        of the LUN may start more than one poll interval after that deadline.
      - busy timeout during status polls
+   * - ``bypass_limit``
+     - 24
+     - On channels 0 to 4 an erase of LUN 0 of CE 1 holds the LUN for 12,000
+       clocks while another command to a different block of the LUN and
+       ``BYPASS_LIMIT`` + 1 reads queue behind it. The reads alternate
+       between two programmed blocks, so that one of them is always a head
+       that may go. The queued command is an erase on channels 0, 2 and 4
+       and a program on channels 1 and 3. ``BYPASS_LIMIT`` is the reset
+       value 4 on channels 0 and 1, where ``LUN_LIMITS`` must read 00000423h,
+       and 2, 1 and 0 on channels 2, 3 and 4. In the NAND model's event log
+       exactly ``BYPASS_LIMIT`` array reads of the LUN must lie between the
+       first erase's D0h and the queued erase's D0h. A queued program is
+       staged only once a read runs on its LUN and then holds a buffer, so
+       one to ``BYPASS_LIMIT`` array reads must come before its 10h. Every
+       read returns its data. In its first run each erase followed exactly
+       ``BYPASS_LIMIT`` reads, and each program followed one read.
+     - read bypass limit
+   * - ``timeout_retry``
+     - 25
+     - On channels 0 to 3 a read of LUN 0 of CE 0 fails slot 0 at every
+       step of a seven-step loop of LUN-scope D5h entries (feature busy time
+       1,000 clocks) while LUN 1 of the CE erases. A first round, with an
+       erase that ends on its own, gives the time from the erase's D0h to the
+       end of step 2's data-out and the wait from there to step 3's D5h. A
+       committed erase timeout then places the deadline of a second erase,
+       which never ends, at 50%, 30% and 70% of that wait on channels 0 to 2
+       and in step 3's feature busy time on channel 3. The erase must
+       complete TIMEOUT and the read ABORTED_BY_RESET, with exactly one FFh,
+       and a D5h of retry entry 0 to LUN 0 in the read's epoch must follow
+       the FFh and come before the next array read of LUN 0. That read
+       returns its data, and an erase of LUN 1 completes SUCCESS. A round
+       counts as between the steps when the deadline and the 48 clocks
+       before its count starts lie in the wait with 24 clocks to spare. The
+       reset is then held until step 3 is in the sequencer, so its FFh must
+       not come more than 24 clocks before step 3 was due, and no array
+       read of LUN 0 may come between step 2's data-out and the FFh. The
+       reset may stop step 3 before its first bus cycle. At least one round
+       must count. In its first run channels 0 to 2 counted, and each FFh
+       came 14 clocks after step 3 was due, with no D5h of step 3 on the
+       bus, while channel 3's FFh came 82 to 130 clocks after its deadline.
+     - busy timeout between two retry steps, automatic die reset
+   * - ``outstanding_bursts``
+     - 26
+     - The AXI memory model answers every read 300 clocks after its address
+       and every write 300 clocks after its last beat. Two programs per
+       channel, on CEs 0 and 1, direct and through a one-entry SG list, are
+       given under one doorbell and then read back. The memory model counts
+       each burst from its address handshake to its last read beat or its
+       write response and fails any test in which more than 32 are
+       outstanding. The data mover may hold every slot but the four that the
+       AXI master keeps for the ring interface, so the staging must reach a
+       peak of at least 28. The peaks are printed on ``OUTSTANDING`` lines,
+       and ``throughput_latency`` prints its peak too. In the first runs the
+       staging reached 29 bursts and the sustained reads of
+       ``throughput_latency`` reached 14.
+     - 32 outstanding bursts, reserve of the ring interface
 
 Cover points
 ------------
@@ -1372,14 +1428,24 @@ test                         seed  what it does
                                    past t on channel 3 completes UNCORRECTABLE with fail map 0208h
                                    and no packet for those slots. ERR_COUNT of every LUN must match
                                    the completions.
+``stream_abort_owed``        35    On channel 2 a program has asked for its page and taken 200
+                                   beats of it when ``CH_ABORT`` is written, with a read chained
+                                   behind it, a program not yet staged and a read waiting for an
+                                   erase of its LUN. The host holds the rest of the page back for
+                                   3,000 clocks. Meanwhile the program must not complete, and the
+                                   unstaged program completes ABORTED without a data request. Every
+                                   later beat must be taken within 4,096 clocks, and the program
+                                   completes ABORTED after its last beat without reaching the
+                                   array. The queued reads complete ABORTED, the erase SUCCESS, and
+                                   SWEEP_BUSY clears. Two programs and a read then run at once on
+                                   the channel, and both pages read back.
 ===========================  ====  ================================================================
 
-The stream build's top-level tests do not run a channel abort
-(``CH_ABORT``), a die reset during data-out or a retry loop, program
-suspension, CE_ENABLE, the failed mark of a LUN, SET_FEATURE descriptors or
-the interrupt. These share their logic with the
+The stream build's top-level tests do not run a die reset during data-out
+or a retry loop, program suspension, CE_ENABLE, the failed mark of a LUN,
+SET_FEATURE descriptors or the interrupt. These share their logic with the
 ring build, whose top-level tests run them. The abort of a program with its
-page owed runs in the ``stream_top`` suite below.
+page owed also runs in the ``stream_top`` suite below.
 
 The ``stream`` suite tests the stream interface alone against models of the
 front end and the data mover, with random back-pressure on every port, the

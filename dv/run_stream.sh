@@ -28,6 +28,7 @@ suite=(
   "stream_offline 31 800000"
   "stream_commit_cost 32 600000"
   "stream_status 34 600000"
+  "stream_abort_owed 35 200000"
 )
 
 # long measurements, run by make test-long and never in CI

@@ -46,6 +46,9 @@ suite=(
   "ecc_miscorrect 21 600000"
   "suspend_sweep 22 900000"
   "timeout_poll 23 300000"
+  "bypass_limit 24 200000"
+  "timeout_retry 25 300000"
+  "outstanding_bursts 26 150000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -192,7 +195,7 @@ for entry in "${selected[@]}"; do
   read -r name seed _ <<< "$entry"
   log="$build/$name.log"
   [ "$mode" = long ] && log="$build/$name.$seed.log"
-  grep -E "^(THROUGHPUT|TAIL|SUSPEND_LATENCY|COMMIT_COST)" "$log" 2>/dev/null
+  grep -E "^(THROUGHPUT|TAIL|SUSPEND_LATENCY|COMMIT_COST|OUTSTANDING)" "$log" 2>/dev/null
 done
 
 passed=$(echo "$results" | grep -c "^PASS")

@@ -3,7 +3,8 @@ module pnf_axi_mem_model
 #(
   parameter int unsigned ID_W = 6,
   parameter int unsigned ADDR_W = 64,
-  parameter int unsigned LEN_W = 8
+  parameter int unsigned LEN_W = 8,
+  parameter int unsigned MAX_OUTSTANDING = 32
 ) (
   input  logic                       clk,
   input  logic                       rst_n,
@@ -71,6 +72,14 @@ module pnf_axi_mem_model
   bit write_resp_active;
   burst_t write_resp;
 
+  // bursts from the address handshake to the last read beat or the write response
+  int unsigned outstanding_reads;
+  int unsigned outstanding_writes;
+  int unsigned peak_total;
+  int unsigned peak_reads;
+  int unsigned peak_writes;
+  bit over_limit;
+
   function automatic bit stall(int unsigned pct);
     return pct != 0 && ($urandom_range(99) < pct);
   endfunction
@@ -80,6 +89,25 @@ module pnf_axi_mem_model
   function automatic void set_latency(int unsigned read_clocks, int unsigned write_clocks);
     read_latency = read_clocks;
     write_latency = write_clocks;
+  endfunction
+
+  function automatic void clear_peaks();
+    peak_total = outstanding_reads + outstanding_writes;
+    peak_reads = outstanding_reads;
+    peak_writes = outstanding_writes;
+  endfunction
+
+  function automatic void count_outstanding();
+    int unsigned total = outstanding_reads + outstanding_writes;
+    if (total > peak_total) peak_total = total;
+    if (outstanding_reads > peak_reads) peak_reads = outstanding_reads;
+    if (outstanding_writes > peak_writes) peak_writes = outstanding_writes;
+    if (total > MAX_OUTSTANDING && !over_limit) begin
+      host_mem.protocol_errors++;
+      $display("ERROR: axi %0d bursts outstanding (%0d reads, %0d writes), above the limit of %0d", total,
+               outstanding_reads, outstanding_writes, MAX_OUTSTANDING);
+    end
+    over_limit = total > MAX_OUTSTANDING;
   endfunction
 
   function automatic longint unsigned due_time(bit is_read);
@@ -169,6 +197,10 @@ module pnf_axi_mem_model
       read_active = 1'b0;
       write_resp_active = 1'b0;
       cycle = 0;
+      outstanding_reads = 0;
+      outstanding_writes = 0;
+      over_limit = 1'b0;
+      clear_peaks();
       awready <= 1'b0;
       wready <= 1'b0;
       arready <= 1'b0;
@@ -195,6 +227,7 @@ module pnf_axi_mem_model
         burst.error = burst_error(araddr, burst.beats);
         if (burst.error) host_mem.error_bursts++;
         host_mem.read_bursts++;
+        outstanding_reads++;
         read_queue.push_back(burst);
       end
 
@@ -210,6 +243,7 @@ module pnf_axi_mem_model
         burst.error = burst_error(awaddr, burst.beats);
         if (burst.error) host_mem.error_bursts++;
         host_mem.write_bursts++;
+        outstanding_writes++;
         write_queue.push_back(burst);
       end
       if (wvalid && wready) begin
@@ -224,6 +258,7 @@ module pnf_axi_mem_model
       if (bvalid && bready) begin
         bvalid <= 1'b0;
         write_resp_active = 1'b0;
+        outstanding_writes--;
       end
       if (!write_resp_active) begin
         int index;
@@ -246,8 +281,12 @@ module pnf_axi_mem_model
         rvalid <= 1'b0;
         host_mem.read_beats++;
         read_burst.done++;
-        if (read_burst.done == read_burst.beats) read_active = 1'b0;
+        if (read_burst.done == read_burst.beats) begin
+          read_active = 1'b0;
+          outstanding_reads--;
+        end
       end
+      count_outstanding();
       if (!read_active) begin
         int index;
         index = pick(read_queue);

@@ -49,6 +49,15 @@ module pnf_stream_test;
   static bit wdata_early;
   static int unsigned early_cid;
 
+  // while wdata_hold is set the host offers no beat of the page of wdata_hold_cid from wdata_hold_beat on
+  static bit wdata_hold;
+  static int unsigned wdata_hold_cid;
+  static int unsigned wdata_hold_beat;
+  static int unsigned wdata_cid;
+  static int unsigned wdata_beat;
+  static longint unsigned wdata_offered_at;
+  static longint unsigned wdata_longest_wait;
+
   // read data as it arrives, by tag
   class pnf_read_capture;
     bit [WORD_BITS-1:0] words[SLOTS_PER_PAGE][SLOT_BEATS];
@@ -265,6 +274,9 @@ module pnf_stream_test;
         if (!have_page) begin
           fail("s_wdata took a beat before its data request");
         end else begin
+          if (tb_stream_top.cycle - wdata_offered_at > wdata_longest_wait) begin
+            wdata_longest_wait = tb_stream_top.cycle - wdata_offered_at;
+          end
           active = 1'b0;
           beat++;
           if (beat == HOST_PAGE_BEATS + 1) begin
@@ -284,7 +296,13 @@ module pnf_stream_test;
         tb_stream_top.s_wdata_tlast <= 1'b0;
         continue;
       end
-      if (!active && have_page && $urandom_range(99) >= wdata_gap_pct) active = 1'b1;
+      wdata_cid = cid;
+      wdata_beat = beat;
+      if (!active && have_page && !(wdata_hold && cid == wdata_hold_cid && beat >= wdata_hold_beat) &&
+          $urandom_range(99) >= wdata_gap_pct) begin
+        active = 1'b1;
+        wdata_offered_at = tb_stream_top.cycle;
+      end
       tb_stream_top.s_wdata_tvalid <= active;
       if (have_page) begin
         tb_stream_top.s_wdata_tdata <= page_beat(program_page[cid], beat);
@@ -668,6 +686,7 @@ module pnf_stream_test;
 `include "test_stream_offline.svh"
 `include "test_stream_commit_cost.svh"
 `include "test_stream_status.svh"
+`include "test_stream_abort_owed.svh"
 
   static task run();
     failures = 0;
@@ -679,6 +698,8 @@ module pnf_stream_test;
     hold_violations = 0;
     host_stop = 1'b0;
     wdata_early = 1'b0;
+    wdata_hold = 1'b0;
+    wdata_longest_wait = 0;
     cmd_gap_pct = 0;
     wdata_gap_pct = 0;
     rdata_stall_pct = 0;
@@ -720,6 +741,7 @@ module pnf_stream_test;
       "stream_commit_cost": test_stream_commit_cost();
       "stream_commit_cost_long": test_stream_commit_cost(16);
       "stream_status": test_stream_status();
+      "stream_abort_owed": test_stream_abort_owed();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish_test();

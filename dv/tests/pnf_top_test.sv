@@ -43,6 +43,9 @@ module pnf_top_test;
 `include "test_ecc_miscorrect.svh"
 `include "test_suspend_sweep.svh"
 `include "test_timeout_poll.svh"
+`include "test_bypass_limit.svh"
+`include "test_timeout_retry.svh"
+`include "test_outstanding_bursts.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -100,6 +103,9 @@ module pnf_top_test;
         "ecc_miscorrect": test_ecc_miscorrect();
         "suspend_sweep": test_suspend_sweep();
         "timeout_poll": test_timeout_poll();
+        "bypass_limit": test_bypass_limit();
+        "timeout_retry": test_timeout_retry();
+        "outstanding_bursts": test_outstanding_bursts();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end

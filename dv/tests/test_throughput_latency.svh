@@ -46,6 +46,7 @@
 
     host_mem.backpressure(stall_pct, 2, 2);
     tb_top.u_mem.set_latency(latency, latency);
+    tb_top.u_mem.clear_peaks();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       fork
         automatic int unsigned channel = ch;
@@ -98,6 +99,7 @@
       end
     join
     wait_quiet(400_000);
+    $display("OUTSTANDING latency %0d clocks, sustained reads: %s", latency, outstanding_text());
     tb_top.u_mem.set_latency(0, 0);
     host_mem.quiet();
 
