@@ -182,30 +182,30 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 
 | measurement | target | result | measured by |
 |---|---|---|---|
-| data bus busy, ring build, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `top` suite (`throughput`) |
-| buffer release tail at the top level, every page of the window | 1,000 clocks | 511 to 550 clocks | `top` suite (`throughput`) |
-| data bus busy, ring build, sustained reads as above with 300 clocks of host memory latency on reads and writes and 5% back-pressure on every AXI channel | 90% on every channel | 93.5% on the lowest channel | `top` suite (`throughput_latency`) |
-| completions posted per 1,000 clocks, ring interface alone, 300 clocks of write latency | none set | 97 (3 with the earlier writer of one entry at a time) | `fe` suite (`tb_pnf_ring_if`) |
-| data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `stream_tests` suite (`stream_throughput`) |
-| commit cost, data bus busy lost by channels 1 to 7 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% to 0.01% (96.03% without, 96.03% with 4 commits) | `top` suite (`commit_cost`) |
+| data bus busy, ring build, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `make test` (`top` suite, `throughput`) |
+| buffer release tail at the top level, every page of the window | 1,000 clocks | 511 to 550 clocks | `make test` (`top` suite, `throughput`) |
+| data bus busy, ring build, sustained reads as above with 300 clocks of host memory latency on reads and writes and 5% back-pressure on every AXI channel | 90% on every channel | 93.5% on the lowest channel | `make test` (`top` suite, `throughput_latency`) |
+| completions posted per 1,000 clocks, ring interface alone, 300 clocks of write latency | none set | 97 (3 with the earlier writer of one entry at a time) | `make test` (`fe` suite, `tb_pnf_ring_if`) |
+| data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `make test` (`stream_tests` suite, `stream_throughput`) |
+| commit cost, data bus busy lost by channels 1 to 7 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% to 0.01% (96.03% without, 96.03% with 4 commits) | `make test` (`top` suite, `commit_cost`) |
 | commit cost, long run, 30 commits | under 1% | 0.03% at most | `make test-long` (`commit_cost_long`) |
-| commit cost, stream build, data bus busy lost by channels 1 to 3 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% (96.03% without, 96.03% with 4 commits); the 16-read long run has not been run | `stream_tests` suite (`stream_commit_cost`) |
+| commit cost, stream build, data bus busy lost by channels 1 to 3 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% (96.03% without, 96.03% with 4 commits); the 16-read long run has not been run | `make test` (`stream_tests` suite, `stream_commit_cost`) |
 | commit cost on programs, program throughput of channels 1 to 7 (four LUNs per channel on separate CEs, tPROG 8,000 clocks, 320 MHz) with and without 23 commits on channel 0 | under 1% | 432.1 to 433.4 MB/s per channel both ways, 0.00% lost | `make test-long` (`commit_cost_programs`) |
-| intake wait during a read's restore of retry entry 0, READ_ID doorbell to its 90h on an idle channel | none set (the test fails above the wait with no restore plus 300 clocks) | 41 clocks worst with a 30,000-clock restore running, 41 clocks with none | `top` suite (`restore_intake`) |
-| suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset and slow profile | 600 clocks | 196 clocks (reset profile, channel 6) and 191 clocks (slow profile, channel 7), three rounds each | `top` suite (`suspend`) |
+| intake wait during a read's restore of retry entry 0, READ_ID doorbell to its 90h on an idle channel | none set (the test fails above the wait with no restore plus 300 clocks) | 41 clocks worst with a 30,000-clock restore running, 41 clocks with none | `make test` (`top` suite, `restore_intake`) |
+| suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset and slow profile | 600 clocks | 196 clocks (reset profile, channel 6) and 191 clocks (slow profile, channel 7), three rounds each | `make test` (`top` suite, `suspend`) |
 | same, eight rounds on every channel, reset profile on channels 0 to 3 and slow profile on channels 4 to 7 | 600 clocks | 403 clocks (reset profile) and 191 clocks (slow profile), erase suspended in all 64 rounds | `make test-long` (`suspend_latency`) |
-| suspend to read command, read to an erasing LUN while its CE mate runs a retry loop of LUN-scope entries, eight points of the loop on eight channels | 600 clocks | 204 clocks worst (channel 5), erase suspended in all 8 rounds | `top` suite (`suspend_retry_mate`) |
-| suspend to read command, stream build, one read at a time to an erasing LUN, suspend limits 3 and 2, host back-pressure on read data and completions | 600 clocks | 91 clocks in each of 7 suspensions | `stream_tests` suite (`stream_suspend_limit`) |
-| suspend to read command, the end of an erase or program placed from just before the read's arrival to 135 clocks after it in steps of 3, and at 600 and 3,000 clocks, 14 rounds on each channel | 600 clocks | 191 clocks worst, suspended in 29 of 56 erase and 28 of 56 program rounds | `top` suite (`suspend_sweep`) |
-| busy timeout with 78h polls every 200 clocks, FFh of the die reset after the timeout, four points of the poll interval | one poll interval and one poll segment late at most | FFh 139 to 169 clocks after the D0h and the timeout (60 clocks with R/B# and no polls) | `top` suite (`timeout_poll`) |
-| data bus busy, one channel alone | 90% | 96.1% | `chan` suite (`tb_pnf_chan_perf`) |
-| suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 396 clocks (reset profile), 418 (two-clock data cycle), worst of 8 rounds each | `chan` suite (`tb_pnf_chan_perf`) |
-| program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz, sequencer alone | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `chan` suite (`tb_pnf_chan_perf`) |
+| suspend to read command, read to an erasing LUN while its CE mate runs a retry loop of LUN-scope entries, eight points of the loop on eight channels | 600 clocks | 204 clocks worst (channel 5), erase suspended in all 8 rounds | `make test` (`top` suite, `suspend_retry_mate`) |
+| suspend to read command, stream build, one read at a time to an erasing LUN, suspend limits 3 and 2, host back-pressure on read data and completions | 600 clocks | 91 clocks in each of 7 suspensions | `make test` (`stream_tests` suite, `stream_suspend_limit`) |
+| suspend to read command, the end of an erase or program placed from just before the read's arrival to 135 clocks after it in steps of 3, and at 600 and 3,000 clocks, 14 rounds on each channel | 600 clocks | 191 clocks worst, suspended in 29 of 56 erase and 28 of 56 program rounds | `make test` (`top` suite, `suspend_sweep`) |
+| busy timeout with 78h polls every 200 clocks, FFh of the die reset after the timeout, four points of the poll interval | one poll interval and one poll segment late at most | FFh 139 to 169 clocks after the D0h and the timeout (60 clocks with R/B# and no polls) | `make test` (`top` suite, `timeout_poll`) |
+| data bus busy, one channel alone | 90% | 96.1% | `make test` (`chan` suite, `tb_pnf_chan_perf`) |
+| suspend to read command, CE mate busy, other CEs streaming, channel level | 600 clocks | 396 clocks (reset profile), 418 (two-clock data cycle), worst of 8 rounds each | `make test` (`chan` suite, `tb_pnf_chan_perf`) |
+| program throughput, one channel, four LUNs on separate CEs, tPROG 30,000 clocks, at 320 MHz, sequencer alone | none set | 527 MB/s single-plane, 774 MB/s in plane pairs | `make test` (`chan` suite, `tb_pnf_chan_perf`) |
 | program throughput at the top level, 16 programs on one LUN, tPROG 8,000 clocks, at 320 MHz | none set | 363.5 MB/s single-plane, 504.1 MB/s in plane pairs | `make test-long` (`pairs_throughput`) |
-| buffer release tail at 90% load on eight channels | 1,000 clocks | 803 clocks | `dmover` suite (`+throughput`) |
-| host write capacity of the data mover | 0.95 beats per clock | 0.998 | `dmover` suite (`+capacity`) |
-| decoder against galois, 0 to t+8 errors | same correction or failure | same in all 66 cases of every level (12 at t = 72, 9 at t = 8 and t = 40, 6 at each other level), t + 1 and t + 8 errors among them; the `long` mode was not run | `bch_dec` suite |
-| encoder against galois | same parity | every t | `bch_enc` suite |
+| buffer release tail at 90% load on eight channels | 1,000 clocks | 803 clocks | `make test` (`dmover` suite, `+throughput`) |
+| host write capacity of the data mover | 0.95 beats per clock | 0.998 | `make test` (`dmover` suite, `+capacity`) |
+| decoder against galois, 0 to t+8 errors | same correction or failure | same in all 66 cases of every level (12 at t = 72, 9 at t = 8 and t = 40, 6 at each other level), t + 1 and t + 8 errors among them; the `long` mode was not run | `make test` (`bch_dec` suite) |
+| encoder against galois | same parity | every t | `make test` (`bch_enc` suite) |
 | per-block order, table contents and eligible counts of the scheduler's command table, one channel, four tags, two LUNs, two blocks | proved at a small size | unbounded, k-induction (k = 3) | `make formal` (`sched_table prove`) |
 | whole scheduler, one channel, one CE, four tags, no suspension, pairs, recovery or resets: a command goes to the sequencer once and only after its commit | proved at a small size | unbounded, abc pdr | `make formal` (`sched_whole dispatch`) |
 | same size: a tag retires once and within 5 clocks of its end | proved at a small size | unbounded, k-induction (k = 8) | `make formal` (`sched_whole retire`) |
