@@ -1133,13 +1133,13 @@ of ``make synth``.
 ======================  ==========  ==========================================
 unit                    cells       layout
 ======================  ==========  ==========================================
-``pnf_sched_lun``       1,245       whole
-``pnf_sched_event``     5,657       whole
-``pnf_rrm``             5,213       whole
-``pnf_ring_if``         13,136      whole
-``pnf_axi_master``      17,531      whole
+``pnf_sched_lun``       1,540       whole
+``pnf_sched_event``     5,670       whole
+``pnf_rrm``             5,258       whole
+``pnf_ring_if``         27,025      whole
+``pnf_axi_master``      17,554      whole
 ``pnf_cmpl``            24,840      whole, with four ``fakeregfile_128x64``
-``pnf_fe``              35,039      whole, with 16 ``fakeregfile_128x64``
+``pnf_fe``              35,011      whole, with 16 ``fakeregfile_128x64``
 ======================  ==========  ==========================================
 
 Larger units are laid out at reduced sizes or as their parts, where one of
@@ -1195,7 +1195,7 @@ size the Berlekamp-Massey stage has 119,620 cells. The Chien stage was not
 synthesized alone at full size, and the decoder's other three stages leave
 about 160,000 of its 312,343 cells to it.
 
-The stream interface (``pnf_stream_if``, 14,025 cells in
+The stream interface (``pnf_stream_if``, 14,973 cells in
 ``make synth-stream``) is listed whole, read from the stream build's file
 list.
 
