@@ -112,19 +112,19 @@ Sign-off runs not finished
      - Partly run. With the present constraints, which count every port
        delay from the clock at one flip-flop of the unit, ``make pnr`` has
        passed ``pnf_sched`` at one channel of two CEs and 16 tags,
-       ``pnf_fe``, ``pnf_cfg_ch1``, ``pnf_axi_master``, ``pnf_sched_event``,
-       ``pnf_rrm``, ``pnf_sched_lun``, ``pnf_stream_if`` and
-       ``pnf_bch_dec_fix``. ``pnf_chan_ce2``, ``pnf_dmover_ch1``,
-       ``pnf_bch_enc_pool_t32``, ``pnf_ring_if`` and
-       ``pnf_bch_dec_chien_t8`` were taken through global routing only, and
-       ``pnf_bch_dec_bm_t16``, ``pnf_cmpl`` and ``pnf_bch_dec_syn`` were
-       not run with these constraints. The detailed
-       router needs 2 to 17 GB per unit, so on a machine with 24 GB a large unit
-       can only run beside small ones, and it took 2 to 69 minutes per unit
-       with two or three threads. ``pnf_bch_dec_syn`` ended both earlier runs
-       at 40% utilization in the detailed router (four violations after
-       three hours in the first) and is now placed at 25%. The ring and
-       stream tops are not laid out at any size. The figures are in
+       ``pnf_fe``, ``pnf_bch_enc_pool_t32``, ``pnf_ring_if``,
+       ``pnf_cfg_ch1``, ``pnf_axi_master``, ``pnf_stream_if``,
+       ``pnf_bch_dec_fix``, ``pnf_sched_event``, ``pnf_rrm`` and
+       ``pnf_sched_lun``. ``pnf_chan`` is not laid out: at ``NUM_CE=2`` the
+       detailed router ran out of the machine's 24 GB twice (24.4 GB at its
+       peak), and at ``NUM_CE=1`` global routing ended with congestion at
+       40% and at 25% utilization. Its best figure is that of ``NUM_CE=2``
+       after global routing, setup +610 ps and hold +1.3 ps at the slow
+       corner. ``pnf_dmover_ch1`` and ``pnf_cmpl`` (at 25%, after congestion
+       in global routing at 40%) were taken through global routing only,
+       and ``pnf_bch_dec_bm_t16``, ``pnf_bch_dec_syn`` and
+       ``pnf_bch_dec_chien_t8`` were still in the detailed router. The ring
+       and stream tops are not laid out at any size. The figures are in
        "Synthesis and timing".
 
 Weaknesses

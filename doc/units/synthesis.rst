@@ -1054,7 +1054,8 @@ therefore counted as made from the present configuration.
 
 ``pnf_bch_dec_syn`` is placed at 25% utilization, because at 40% its
 detailed router still left four violations in its XOR trees after three
-hours. Every other unit is placed at 40%.
+hours, and ``pnf_cmpl`` at 25%, because at 40% its global routing ended with
+congestion. Every other unit is placed at 40%.
 
 The detailed router needs far more memory than the steps before it, which
 stay under 1.5 GB. It peaked at 16.6 GB for ``pnf_fe``, 10.5 GB for the
@@ -1212,59 +1213,75 @@ share is given beside it. Each unit ran with ``NUM_CORES=2`` up to global
 routing and with 2 or 3 from detailed routing on, with at most two other
 layouts beside it.
 
-=======================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
-unit                     cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time (min),
-                                 (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       detailed router
-=======================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
-``pnf_sched_ch1_ce2``    32,310  4,341       41.9    651       46.6      1,470     28.2      0           157,542    85, 69
-``pnf_fe``               44,168  10,381      41.7    1,006     47.0      1,138     3.9       0           329,778    109, 79
-``pnf_cfg_ch1``          19,752  3,817       43.7    1,230     43.9      1,735     17.6      0           139,934    50, 41
-``pnf_axi_master``       20,747  2,844       43.0    1,078     52.9      1,171     43.8      0           76,319     35, 23
-``pnf_stream_if``        18,966  2,574       44.5    1,030     38.3      1,149     38.1      0           69,166     36, 24
-``pnf_bch_dec_fix``      11,130  1,571       41.6    929       41.8      1,108     37.7      0           47,297     23, 16
-``pnf_sched_event``      8,572   926         49.4    738       40.2      1,014     41.9      0           38,965     18, 12
-``pnf_rrm``              7,439   966         43.1    764       55.7      1,029     36.2      0           25,855     14, 10
-``pnf_sched_lun``        2,431   272         50.0    769       57.1      1,030     42.8      0           6,844      5, 2
-=======================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
+========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
+unit                      cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time (min),
+                                  (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       detailed router
+========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
+``pnf_sched_ch1_ce2``     32,310  4,341       41.9    651       46.6      1,470     28.2      0           157,542    85, 69
+``pnf_fe``                44,168  10,381      41.7    1,006     47.0      1,138     3.9       0           329,778    109, 79
+``pnf_bch_enc_pool_t32``  37,171  5,138       41.8    1,052     68.7      1,639     30.9      0           224,481    74, 55
+``pnf_ring_if``           32,775  4,514       41.7    632       46.3      957       35.6      0           126,802    63, 43
+``pnf_cfg_ch1``           19,752  3,817       43.7    1,230     43.9      1,735     17.6      0           139,934    50, 41
+``pnf_axi_master``        20,747  2,844       43.0    1,078     52.9      1,171     43.8      0           76,319     35, 23
+``pnf_stream_if``         18,966  2,574       44.5    1,030     38.3      1,149     38.1      0           69,166     36, 24
+``pnf_bch_dec_fix``       11,130  1,571       41.6    929       41.8      1,108     37.7      0           47,297     23, 16
+``pnf_sched_event``       8,572   926         49.4    738       40.2      1,014     41.9      0           38,965     18, 12
+``pnf_rrm``               7,439   966         43.1    764       55.7      1,029     36.2      0           25,855     14, 10
+``pnf_sched_lun``         2,431   272         50.0    769       57.1      1,030     42.8      0           6,844      5, 2
+========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 
 Their recovery and removal slack, which the setup and hold figures above
 include, were:
 
-=======================  =============  =============  =============  =============
-unit                     recovery WC    removal WC     recovery BC    removal BC
-                         (ps)           (ps)           (ps)           (ps)
-=======================  =============  =============  =============  =============
-``pnf_sched_ch1_ce2``    1,448          47.9           1,806          48.1
-``pnf_fe``               1,396          100            1,779          78.7
-``pnf_cfg_ch1``          1,381          43.9           1,792          42.5
-``pnf_axi_master``       1,851          52.9           1,985          49.8
-``pnf_stream_if``        1,546          38.3           1,871          39.8
-``pnf_bch_dec_fix``      2,039          41.8           2,124          39.8
-``pnf_sched_event``      2,060          40.2           2,133          41.9
-``pnf_rrm``              1,439          55.7           1,812          53.1
-``pnf_sched_lun``        1,867          61.0           2,029          51.9
-=======================  =============  =============  =============  =============
+========================  =============  =============  =============  =============
+unit                      recovery WC    removal WC     recovery BC    removal BC
+                          (ps)           (ps)           (ps)           (ps)
+========================  =============  =============  =============  =============
+``pnf_sched_ch1_ce2``     1,448          47.9           1,806          48.1
+``pnf_fe``                1,396          100            1,779          78.7
+``pnf_bch_enc_pool_t32``  1,923          72.4           2,039          62.8
+``pnf_ring_if``           1,627          55.6           1,892          54.6
+``pnf_cfg_ch1``           1,381          43.9           1,792          42.5
+``pnf_axi_master``        1,851          52.9           1,985          49.8
+``pnf_stream_if``         1,546          38.3           1,871          39.8
+``pnf_bch_dec_fix``       2,039          41.8           2,124          39.8
+``pnf_sched_event``       2,060          40.2           2,133          41.9
+``pnf_rrm``               1,439          55.7           1,812          53.1
+``pnf_sched_lun``         1,867          61.0           2,029          51.9
+========================  =============  =============  =============  =============
 
 The clock tree step's hold repair and the detailed router went as follows.
 
-=======================  ==============  ============  ==================================================
-unit                     hold endpoints  hold buffers  router violations after each iteration
-                         after the
-                         clock tree
-=======================  ==============  ============  ==================================================
-``pnf_sched_ch1_ce2``    0               0             9,251, 1,222, 774, 18, 7, 7, 0
-``pnf_fe``               230             736           11,282, 1,639, 998, 477, 375, 287, 197, 192, 173, 173, 110, 70, 70, 15, 3, 3, 0
-``pnf_cfg_ch1``          39              102           5,401, 738, 472, 4, 0
-``pnf_axi_master``       0               0             3,605, 248, 78, 1, 1, 0
-``pnf_stream_if``        0               0             3,587, 288, 120, 4, 1, 1, 0
-``pnf_bch_dec_fix``      0               0             2,298, 150, 89, 7, 3, 3, 0
-``pnf_sched_event``      0               0             2,132, 312, 177, 1, 1, 0
-``pnf_rrm``              0               0             1,792, 149, 84, 8, 8, 0
-``pnf_sched_lun``        0               0             411, 62, 21, 0
-=======================  ==============  ============  ==================================================
+========================  ==============  ============  ==================================================
+unit                      hold endpoints  hold buffers  router violations after each iteration
+                          after the
+                          clock tree
+========================  ==============  ============  ==================================================
+``pnf_sched_ch1_ce2``     0               0             9,251, 1,222, 774, 18, 7, 7, 0
+``pnf_fe``                230             736           11,282, 1,639, 998, 477, 375, 287, 197, 192, 173, 173, 110, 70, 70, 15, 3, 3, 0
+``pnf_bch_enc_pool_t32``  0               0             8,027, 1,047, 612, 4, 1, 1, 0
+``pnf_ring_if``           0               0             6,623, 511, 185, 0
+``pnf_cfg_ch1``           39              102           5,401, 738, 472, 4, 0
+``pnf_axi_master``        0               0             3,605, 248, 78, 1, 1, 0
+``pnf_stream_if``         0               0             3,587, 288, 120, 4, 1, 1, 0
+``pnf_bch_dec_fix``       0               0             2,298, 150, 89, 7, 3, 3, 0
+``pnf_sched_event``       0               0             2,132, 312, 177, 1, 1, 0
+``pnf_rrm``               0               0             1,792, 149, 84, 8, 8, 0
+``pnf_sched_lun``         0               0             411, 62, 21, 0
+========================  ==============  ============  ==================================================
 
 Runs not finished
 ~~~~~~~~~~~~~~~~~
+
+``pnf_chan`` has no layout. At ``NUM_CE=2`` its global routing passed, but
+the detailed router was stopped by the out-of-memory handler of a machine
+with 24 GB in both runs, the second time while it ran alone, at a peak of
+24.4 GB in its first iteration. At ``NUM_CE=1`` the die keeps the six
+``fakeram7_256x256`` of the two page buffers, and global routing ended with
+congestion at 40% and at 25% utilization (530 and 452 overflows, most of them
+on M6 and M4). The layers were used to 18.5% and 10.9% on average, so the
+congestion is local and does not ease with utilization. The list keeps
+``NUM_CE=2``, whose detailed routing needs more memory than this machine has.
 
 The units below were taken through global routing with the present
 constraints, but their detailed routing was not started for lack of time.
@@ -1272,20 +1289,19 @@ The figures are those of the global routing step, with estimated
 parasitics at the slow corner. Instances include tap cells and the buffers
 that the flow added.
 
-========================  ==========  ==========  ==========
-unit                      instances   setup (ps)  hold (ps)
-========================  ==========  ==========  ==========
-``pnf_chan_ce2``          56,048      610         1.3
-``pnf_dmover_ch1``        38,927      584         39.1
-``pnf_bch_enc_pool_t32``  38,815      1,006       33.5
-``pnf_ring_if``           34,319      571         38.4
-``pnf_bch_dec_chien_t8``  21,032      764         40.7
-========================  ==========  ==========  ==========
+========================  ======  ==========  ==========  ==========
+unit                      util.   instances   setup (ps)  hold (ps)
+                          (%)
+========================  ======  ==========  ==========  ==========
+``pnf_chan_ce2``          40      56,048      610         1.3
+``pnf_dmover_ch1``        40      38,927      584         39.1
+``pnf_cmpl``              25      36,197      898         39.9
+========================  ======  ==========  ==========  ==========
 
-The detailed routing of ``pnf_chan_ce2`` had been started once with the
-present constraints and was stopped when three detailed routers ran the
-machine out of memory together. ``pnf_bch_dec_bm_t16``, ``pnf_cmpl`` and
-``pnf_bch_dec_syn`` (at 25%) were not run with the present constraints.
+``pnf_cmpl`` ended global routing with congestion at 40% (156 overflows, most
+of them on M6 and M4, beside its four ``fakeregfile_128x64``) and passed it at
+25%. ``pnf_dmover_ch1`` needs about 15 GB in the detailed router by the
+figures above, so it can run only beside the smallest units.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1305,7 +1321,8 @@ unit                   result
                        passed again with the present constraints
 ``pnf_rrm``            passed: 7,472 cells, setup +768 ps and hold +9.2 ps (WC);
                        passed again with the present constraints
-``pnf_bch_dec_fix``    passed: 11,166 cells, setup +926 ps and hold +30.6 ps (WC)
+``pnf_bch_dec_fix``    passed: 11,166 cells, setup +926 ps and hold +30.6 ps (WC);
+                       passed again with the present constraints
 ``pnf_sched_chan``     every net routed and every slack positive, but two M5
                        spacing violations at the ``clk`` pin after 64 router
                        iterations in its second run (15% utilization); now
@@ -1326,7 +1343,8 @@ unit                   result
 ``pnf_axi_master``     stopped in the clock tree step (``RSZ-0060``) with a
                        50 ps minimum input delay; passed with the present
                        constraints
-``pnf_ring_if``        stopped in its first minutes
+``pnf_ring_if``        stopped in its first minutes; passed with the present
+                       constraints
 =====================  ==========================================================
 
 The flow warns (STA-1111) that the fast library's XOR, XNOR and half-adder
