@@ -57,8 +57,8 @@ section "Gate-level checks" of "Synthesis and timing".
 Features not built
 ------------------
 
-Every feature of the requirements is built and exercised by a top-level
-test. The sign-off runs below are not finished.
+Every feature of the feature list in the README is built and exercised by a
+top-level test. The sign-off runs below are not finished.
 
 Sign-off runs not finished
 --------------------------
