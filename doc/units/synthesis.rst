@@ -1221,6 +1221,8 @@ unit                      cells   area        util.   setup WC  hold WC   setup 
 ``pnf_fe``                44,168  10,381      41.7    1,006     47.0      1,138     3.9       0           329,778    109, 79
 ``pnf_bch_enc_pool_t32``  37,171  5,138       41.8    1,052     68.7      1,639     30.9      0           224,481    74, 55
 ``pnf_ring_if``           32,775  4,514       41.7    632       46.3      957       35.6      0           126,802    63, 43
+``pnf_bch_dec_bm_t16``    26,476  3,460       38.9    1,048     22.3      1,163     26.2      0           138,472    40, 25
+``pnf_bch_dec_syn``       26,671  3,926       26.2    1,263     59.2      1,740     44.1      0           275,932    57, 43
 ``pnf_bch_dec_chien_t8``  19,930  3,011       41.8    700       40.2      1,493     37.8      0           302,565    67, 54
 ``pnf_cfg_ch1``           19,752  3,817       43.7    1,230     43.9      1,735     17.6      0           139,934    50, 41
 ``pnf_axi_master``        20,747  2,844       43.0    1,078     52.9      1,171     43.8      0           76,319     35, 23
@@ -1242,6 +1244,8 @@ unit                      recovery WC    removal WC     recovery BC    removal B
 ``pnf_fe``                1,396          100            1,779          78.7
 ``pnf_bch_enc_pool_t32``  1,923          72.4           2,039          62.8
 ``pnf_ring_if``           1,627          55.6           1,892          54.6
+``pnf_bch_dec_bm_t16``    2,134          22.3           2,165          26.2
+``pnf_bch_dec_syn``       1,932          59.2           2,060          53.6
 ``pnf_bch_dec_chien_t8``  2,031          40.2           2,117          38.5
 ``pnf_cfg_ch1``           1,381          43.9           1,792          42.5
 ``pnf_axi_master``        1,851          52.9           1,985          49.8
@@ -1263,6 +1267,8 @@ unit                      hold endpoints  hold buffers  router violations after 
 ``pnf_fe``                230             736           11,282, 1,639, 998, 477, 375, 287, 197, 192, 173, 173, 110, 70, 70, 15, 3, 3, 0
 ``pnf_bch_enc_pool_t32``  0               0             8,027, 1,047, 612, 4, 1, 1, 0
 ``pnf_ring_if``           0               0             6,623, 511, 185, 0
+``pnf_bch_dec_bm_t16``    0               0             2,985, 260, 95, 0
+``pnf_bch_dec_syn``       0               0             5,293, 965, 790, 19, 1, 1, 0
 ``pnf_bch_dec_chien_t8``  0               0             5,769, 1,872, 1,459, 23, 1, 1, 0
 ``pnf_cfg_ch1``           39              102           5,401, 738, 472, 4, 0
 ``pnf_axi_master``        0               0             3,605, 248, 78, 1, 1, 0
@@ -1332,7 +1338,8 @@ unit                   result
                        laid out inside the whole scheduler
 ``pnf_bch_dec_syn``    four violations left after three hours of detailed
                        routing at 40% (50 ps minimum input delay), and a
-                       second run stopped in the detailed router
+                       second run stopped in the detailed router; passed at
+                       25% with the present constraints
 ``pnf_sched_pick``     stopped at the start of the detailed router (setup
                        +177 ps, hold +24.1 ps after global routing); now laid
                        out inside the whole scheduler
