@@ -109,21 +109,23 @@ Sign-off runs not finished
        30-minute limit, so each task has an hour and the dispatch proof
        starts first.
    * - layout (``make pnr``)
-     - Partly run. With the present constraints, which count every port
-       delay from the clock at one flip-flop of the unit, ``make pnr`` has
-       passed ``pnf_sched`` at one channel of two CEs and 16 tags,
-       ``pnf_fe``, ``pnf_bch_enc_pool_t32``, ``pnf_ring_if``,
-       ``pnf_cfg_ch1``, ``pnf_axi_master``, ``pnf_stream_if``,
-       ``pnf_bch_dec_fix``, ``pnf_sched_event``, ``pnf_rrm`` and
-       ``pnf_sched_lun``. ``pnf_chan`` is not laid out: at ``NUM_CE=2`` the
-       detailed router ran out of the machine's 24 GB twice (24.4 GB at its
-       peak), and at ``NUM_CE=1`` global routing ended with congestion at
-       40% and at 25% utilization. Its best figure is that of ``NUM_CE=2``
+     - Partly run. With the present constraints, which count every port delay
+       from the clock at one flip-flop of the unit, ``make pnr`` has passed
+       15 of the 17 entries of ``syn/pnr/units.txt``: ``pnf_sched`` at one
+       channel of two CEs and 16 tags, ``pnf_fe``, ``pnf_bch_enc_pool_t32``,
+       ``pnf_ring_if``, ``pnf_bch_dec_bm_t16``, ``pnf_bch_dec_syn`` (at 25%),
+       ``pnf_cmpl`` (at 25%), ``pnf_bch_dec_chien_t8``, ``pnf_cfg_ch1``,
+       ``pnf_axi_master``, ``pnf_stream_if``, ``pnf_bch_dec_fix``,
+       ``pnf_sched_event``, ``pnf_rrm`` and ``pnf_sched_lun``. ``pnf_chan``
+       is not laid out. At ``NUM_CE=2`` the detailed router ran out of the
+       machine's 24 GB twice (24.4 GB at its peak), and at ``NUM_CE=1``,
+       which keeps the six RAM macros, global routing ended with congestion
+       at 40% and at 25% utilization. Its best figure is that of ``NUM_CE=2``
        after global routing, setup +610 ps and hold +1.3 ps at the slow
-       corner. ``pnf_dmover_ch1`` and ``pnf_cmpl`` (at 25%, after congestion
-       in global routing at 40%) were taken through global routing only,
-       and ``pnf_bch_dec_bm_t16``, ``pnf_bch_dec_syn`` and
-       ``pnf_bch_dec_chien_t8`` were still in the detailed router. The ring
+       corner with estimated parasitics. ``pnf_dmover_ch1`` was taken through
+       global routing only (setup +584 ps, hold +39.1 ps), because its
+       detailed router needs about 15 GB, so it could run only alone, and the
+       machine's time went to the other units first. The ring
        and stream tops are not laid out at any size. The figures are in
        "Synthesis and timing".
 

@@ -1220,6 +1220,7 @@ unit                      cells   area        util.   setup WC  hold WC   setup 
 ``pnf_sched_ch1_ce2``     32,310  4,341       41.9    651       46.6      1,470     28.2      0           157,542    85, 69
 ``pnf_fe``                44,168  10,381      41.7    1,006     47.0      1,138     3.9       0           329,778    109, 79
 ``pnf_bch_enc_pool_t32``  37,171  5,138       41.8    1,052     68.7      1,639     30.9      0           224,481    74, 55
+``pnf_cmpl``              33,904  5,439       27.3    946       59.2      1,611     26.9      0           199,888    41, 16
 ``pnf_ring_if``           32,775  4,514       41.7    632       46.3      957       35.6      0           126,802    63, 43
 ``pnf_bch_dec_bm_t16``    26,476  3,460       38.9    1,048     22.3      1,163     26.2      0           138,472    40, 25
 ``pnf_bch_dec_syn``       26,671  3,926       26.2    1,263     59.2      1,740     44.1      0           275,932    57, 43
@@ -1243,6 +1244,7 @@ unit                      recovery WC    removal WC     recovery BC    removal B
 ``pnf_sched_ch1_ce2``     1,448          47.9           1,806          48.1
 ``pnf_fe``                1,396          100            1,779          78.7
 ``pnf_bch_enc_pool_t32``  1,923          72.4           2,039          62.8
+``pnf_cmpl``              1,289          59.2           1,732          59.9
 ``pnf_ring_if``           1,627          55.6           1,892          54.6
 ``pnf_bch_dec_bm_t16``    2,134          22.3           2,165          26.2
 ``pnf_bch_dec_syn``       1,932          59.2           2,060          53.6
@@ -1266,6 +1268,7 @@ unit                      hold endpoints  hold buffers  router violations after 
 ``pnf_sched_ch1_ce2``     0               0             9,251, 1,222, 774, 18, 7, 7, 0
 ``pnf_fe``                230             736           11,282, 1,639, 998, 477, 375, 287, 197, 192, 173, 173, 110, 70, 70, 15, 3, 3, 0
 ``pnf_bch_enc_pool_t32``  0               0             8,027, 1,047, 612, 4, 1, 1, 0
+``pnf_cmpl``              0               0             7,823, 720, 248, 3, 1, 1, 0
 ``pnf_ring_if``           0               0             6,623, 511, 185, 0
 ``pnf_bch_dec_bm_t16``    0               0             2,985, 260, 95, 0
 ``pnf_bch_dec_syn``       0               0             5,293, 965, 790, 19, 1, 1, 0
@@ -1293,7 +1296,7 @@ congestion is local and does not ease with utilization. The list keeps
 ``NUM_CE=2``, whose detailed routing needs more memory than this machine has.
 
 The units below were taken through global routing with the present
-constraints, but their detailed routing was not started for lack of time.
+constraints, but their detailed routing was not run to the end.
 The figures are those of the global routing step, with estimated
 parasitics at the slow corner. Instances include tap cells and the buffers
 that the flow added.
@@ -1304,13 +1307,17 @@ unit                      util.   instances   setup (ps)  hold (ps)
 ========================  ======  ==========  ==========  ==========
 ``pnf_chan_ce2``          40      56,048      610         1.3
 ``pnf_dmover_ch1``        40      38,927      584         39.1
-``pnf_cmpl``              25      36,197      898         39.9
 ========================  ======  ==========  ==========  ==========
+
+``pnf_dmover_ch1`` needs about 15 GB in the detailed router by the figures
+above, so it can run only beside the smallest units.
 
 ``pnf_cmpl`` ended global routing with congestion at 40% (156 overflows, most
 of them on M6 and M4, beside its four ``fakeregfile_128x64``) and passed it at
-25%. ``pnf_dmover_ch1`` needs about 15 GB in the detailed router by the
-figures above, so it can run only beside the smallest units.
+25%. Its first detailed routing at 25% was stopped by the out-of-memory
+handler at 12.3 GB, beside the router of ``pnf_bch_dec_syn``, and the second,
+run alone with ``NUM_CORES=8``, passed. The detailed router of
+``pnf_bch_dec_syn`` at 25% ended with no violation after seven iterations.
 
 Earlier runs
 ~~~~~~~~~~~~
