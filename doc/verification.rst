@@ -2276,6 +2276,17 @@ It now starts in the first round.
 
 The last run of ``.ci/run`` was made on a clean clone of the tree with an
 empty ``HOME`` and ``CI=true``, on an eight-core machine with nothing else
+running, after the ``bypass_limit``, ``timeout_retry``,
+``outstanding_bursts`` and ``stream_abort_owed`` tests were added. It took
+1,147 s of wall-clock time and 8,702 s of CPU time in its steps, and every
+step passed: ``make lint`` (149 s), the chip builds (ring 538 s,
+``stream_top`` 311 s, ``stream_tests`` 337 s), ``make elab`` (578 s), the unit
+suites (742 s), the chip suites (593 s, 53 of 53), the mutants (830 s, 34 of
+34 killed), ``make formal`` (923 s, 12 of 12) and the coverage report (5 s,
+99.6% of lines and 99.1% of branches, 143 cover points).
+
+A run before that was made on a clean clone of the tree with an
+empty ``HOME`` and ``CI=true``, on an eight-core machine with nothing else
 running, and took 1,732 s of wall-clock time and 12,985 s of CPU time in its
 steps. Every step passed: ``make lint`` (231 s), the chip builds (ring 837 s,
 ``stream_top`` 388 s, ``stream_tests`` 563 s), ``make elab`` (862 s), the unit

@@ -223,7 +223,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed, none waived | `make mutants` |
 | RTL line and branch coverage, every suite | 90% of lines and branches | 99.6% of lines (4,319 of 4,337), 99.1% of branches (1,891 of 1,909), every SVA cover point hit (`coverage: 143 passed, 0 failed`) | `make coverage` |
-| `.ci/run` on a clean clone with an empty `HOME`, eight-core machine with nothing else running: lint, elab, formal, unit and chip suites, mutants, coverage | 45 minutes | 1,732 s wall-clock, 12,985 s of CPU time, 3,810,851 passed, 0 failed | `.ci/run` |
+| `.ci/run` on a clean clone with an empty `HOME`, eight-core machine with nothing else running: lint, elab, formal, unit and chip suites, mutants, coverage | half an hour (aim), 45 minutes (limit) | 1,147 s wall-clock, 8,702 s of CPU time, 3,810,855 checks passed (unit suite checks, 53 chip tests, 12 formal tasks, 34 mutants, lint and elab), 0 failed | `.ci/run` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth` |
 | setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +596 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts) |
 | hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
