@@ -584,7 +584,10 @@ def read_runs(path):
 
 
 def top_test(build_name, units, tests, args, name=None):
-    """Build the chip with the named units as netlists at the build's own size and run the given tests."""
+    """Build the chip with the named units as netlists and run the given tests.
+
+    A unit is built at the build's own size unless its name carries parameters (UNIT:NAME=VALUE,...).
+    """
     filelist, unit_list = BUILDS[build_name]
     runner, checker_list = TOP_RUNS[build_name]
     sizes = dict(read_units(unit_list))
@@ -598,15 +601,23 @@ def top_test(build_name, units, tests, args, name=None):
     netlists = []
     covers = []
     cells = None
-    for unit in units:
+    for spec in units:
+        # UNIT:NAME=VALUE,... builds the unit with those parameters over the build's own, which must
+        # leave its ports unchanged
+        unit, _, given = spec.partition(":")
         if unit not in sizes:
             print(f"top: {unit} is not a unit of the {build_name} build")
             return 1
+        params = dict(param.split("=", 1) for param in sizes[unit])
+        params.update(param.split("=", 1) for param in given.split(",") if param)
+        params = [f"{key}={value}" for key, value in params.items()]
         # the reset check runs some units smaller, so the chip gets a netlist of its own size
         unit_folder = os.path.join(args.build, build_name, unit)
-        if (build_name, unit) in REDUCED:
+        if given:
+            unit_folder += "_" + "_".join(param.replace("=", "") for param in given.split(",") if param)
+        elif (build_name, unit) in REDUCED:
             unit_folder += "_full"
-        result, _ = unit_netlists(build_name, unit, sizes[unit], unit_folder, args)
+        result, _ = unit_netlists(build_name, unit, params, unit_folder, args)
         if result is None:
             return 1
         part_folders, unit_netlist_files = result
