@@ -32,27 +32,24 @@ section "Gate-level checks" of "Synthesis and timing".
        decoder pool with one decoder. Logic that exists only at the full
        sizes is not checked.
    * - top-level tests with netlists
-     - In the ring build ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``,
-       ``pnf_fe``, ``pnf_axi_master`` and ``pnf_bch_enc_pool`` have been
-       netlists in passing top-level runs. The encoder pool has passed
-       ``smoke`` only, which gives it no job, and ``main_path`` with it was
-       stopped by the runner's wall-clock limit without a verdict. In the
-       stream build every unit except the scheduler and the decoder pool
-       has been a netlist in passing runs of ``stream_main_path`` and
-       ``stream_review`` (``stream_main``). ``pnf_cfg``, ``pnf_sched``,
-       ``pnf_chan``, ``pnf_dmover`` and ``pnf_bch_dec_pool`` of the ring
-       build, and ``pnf_sched`` and ``pnf_bch_dec_pool`` of the stream build,
-       have not been netlists in a finished top-level run. The runs ``ring_chan``,
-       ``ring_cfg``, ``ring_sched``, ``ring_dec``, ``stream_sched`` and
-       ``stream_dec`` of ``syn/gls/top_runs.txt`` were not started, because
-       one build with 400,000 cells of netlist took 46 minutes with three
-       compile jobs on the loaded machine and one big build runs at a time.
-       The ring build's scheduler and the decoder of both builds have not
-       been synthesized at full size for the chip. The decoder pool has no
-       ``T_LIMIT`` of its own, so it has no smaller build for the chip
-       without a change of its RTL. The bound checkers of a unit that is a
-       netlist, and those bound into modules inside it, are left out of
-       every such run.
+     - Every unit of the stream build has been a netlist in passing
+       top-level runs: ``pnf_sched`` in seven stream tests
+       (``stream_sched``), and the decoder pool, with one decoder in place
+       of two at the stream build's ports, in ``stream_retry_swap`` and
+       ``stream_all_features`` (``stream_dec``). Logic that exists only
+       with two or more decoders is not covered by a netlist run. In the
+       ring build ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe``,
+       ``pnf_axi_master`` and ``pnf_bch_enc_pool`` have been netlists in
+       passing runs; the ring build's ``pnf_cfg``, ``pnf_sched``,
+       ``pnf_chan`` and ``pnf_dmover`` only at the stream build's size, as
+       the two builds share their RTL. The encoder pool has passed ``smoke``
+       only as a netlist in the ring build, which gives it no job; in the
+       stream build it encoded the pages of ``stream_main_path``. The ring
+       build's decoder pool (four decoders) has not been a netlist in a
+       top-level run, and the decoder has not been synthesized at full size
+       for the ring chip since the scheduler's split. The bound checkers of a
+       unit that is a netlist, and those bound into modules inside it, are
+       left out of every such run.
 
 Features not built
 ------------------

@@ -916,6 +916,22 @@ watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``.
      - pass
      - 114,573 and 87,789
      - 105 and 26
+   * - ``stream_sched``
+     - stream
+     - ``pnf_sched`` with its parts
+     - 297,428
+     - seven, below
+     - pass
+     - below
+     - below
+   * - ``stream_dec``
+     - stream
+     - ``pnf_bch_dec_pool`` with one decoder
+     - 321,386
+     - ``stream_retry_swap``, ``stream_all_features``
+     - pass
+     - 91,030 and 320,727
+     - 142 and 402
 
 The ``ring_host`` runs used the earlier model, with the C++ compiled at
 ``-O1``, the netlist of ``pnf_rrm`` from before
@@ -991,14 +1007,57 @@ those bound into modules inside them (``pnf_cfg_epoch_chk`` in
 the scheduler and the decoder pool, ``pnf_stream_owed_chk`` on the top and
 the testbench's own checks against the reference model and the PHY model.
 
-The stream build's scheduler (``stream_sched``) and decoder pool
-(``stream_dec``), and ``pnf_cfg``, ``pnf_sched``, ``pnf_chan``,
-``pnf_dmover`` and ``pnf_bch_dec_pool`` of the ring build, have not been
-netlists in a finished top-level run. Their runs of ``syn/gls/top_runs.txt``
-were not started, because one build of this size takes about 45 minutes on
-the shared machine and one big build runs at a time. The stream build's
-scheduler (292,254 cells with its parts) has been synthesized at its full
-size for the chip, and its decoder pool has not.
+The ``stream_sched`` build takes the stream build's scheduler (four channels
+of four CEs, 297,428 cells with its parts) as a netlist, synthesized from the
+present RTL, after the move of its commit and retire stages, for the reset
+check. It was made with ``scripts/gls.py --reuse --top-build stream --top
+pnf_sched`` with ``PNF_BUILD_JOBS=8`` on a machine with nothing else
+running. Verilator took 187 s (2.4 GB) and the whole build about 3 minutes.
+``stream_main_path`` ran through the runner. The other six tests ran by hand
+on the same binary, side by side, with the seeds and watchdogs of
+``dv/run_stream.sh``. Every test passed with no assertion error:
+
+========================  =======  =========  =========  ======  ========
+test                      clocks   submitted  completed  checks  time (s)
+========================  =======  =========  =========  ======  ========
+``stream_main_path``      114,573  66         66         105     321
+``stream_review``         87,789   5          5          26      294
+``stream_random``         340,977  240        240        367     1,123
+``stream_reset``          61,476   53         14         41      216
+``stream_all_features``   303,698  200        200        393     1,032
+``stream_retry_swap``     81,840   46         46         139     276
+``stream_die_reset``      172,333  114        114        222     603
+========================  =======  =========  =========  ======  ========
+
+``stream_reset`` resets the block under traffic, so not every submitted
+command completes.
+
+The ``stream_dec`` build takes the decoder pool as a netlist with one decoder
+(``NUM_DECODERS=1``) in place of the stream build's two, at the stream
+build's four channels, so its ports are those of the stream build: 316,156
+cells of the decoder and 5,230 of the pool's own logic. The pool was built
+smaller to keep the build near the size of the others; a build with two
+decoders was not tried. The line of ``syn/gls/top_runs.txt`` names
+the unit as ``pnf_bch_dec_pool:NUM_DECODERS=1``: a unit written
+``UNIT:NAME=VALUE,...`` is synthesized with those parameters over the
+build's own, in a folder named after them. The build was made with
+``scripts/gls.py --top-build stream --top pnf_bch_dec_pool:NUM_DECODERS=1
+--tests stream_retry_swap stream_all_features`` with ``PNF_BUILD_JOBS=6``.
+The decoder's synthesis took 359 s and Verilator 291 s (3.4 GB), and the whole
+run 2,001 s with both tests through the runner. ``stream_retry_swap`` reads
+pages with injected errors that fail the decoder at the first retry steps
+and are corrected at a later one, and checks the error counts against the
+reference model; ``stream_all_features`` runs retry loops, suspensions and
+plane pairs with traffic. Both passed with no assertion error, every
+completion with status success (48 and 206 completions, 481 s and 1,710 s).
+With one decoder the clock counts differ from the RTL build, whose pool has
+two. Logic that only exists with two decoders (the pick between them and the
+sharing of the page-buffer ports) is not covered by this run.
+
+``pnf_cfg``, ``pnf_sched``, ``pnf_chan`` and ``pnf_dmover`` are the same RTL
+in both builds, with other channel counts, so their netlists at the stream
+build's size stand for the ring build's. The ring build's decoder pool
+(four decoders) has not been a netlist in a top-level run.
 
 An earlier ``stream_host`` build (``pnf_stream_if``, ``pnf_fe``,
 ``pnf_rrm`` and ``pnf_cmpl``, 70,296 cells) took 23 minutes. Verilator took

@@ -218,7 +218,9 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
 | `smoke` with `pnf_bch_enc_pool` as a netlist | pass | pass | `make gls GLS_TOP_UNITS=pnf_bch_enc_pool` |
-| `stream_main_path` and `stream_review` with `pnf_stream_if`, `pnf_fe`, `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_chan`, `pnf_dmover` and `pnf_bch_enc_pool` of the stream build as netlists (399,132 cells) | pass | pass | `make gls` (`stream_main`) |
+| `stream_main_path` and `stream_review` with `pnf_stream_if`, `pnf_fe`, `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_chan`, `pnf_dmover` and `pnf_bch_enc_pool` of the stream build as netlists (399,132 cells); the ring build's `pnf_cfg`, `pnf_chan` and `pnf_dmover` are the same RTL and have run as netlists at this size only | pass | pass | `make gls` (`stream_main`) |
+| `stream_main_path`, `stream_review`, `stream_random`, `stream_reset`, `stream_all_features`, `stream_retry_swap` and `stream_die_reset` with `pnf_sched` of the stream build as a netlist (297,428 cells); the ring build's scheduler is the same RTL and has run as a netlist at this size only | pass | pass | `make gls` (`stream_sched`) |
+| `stream_retry_swap` and `stream_all_features` (pages with injected errors, retry loops) with `pnf_bch_dec_pool` as a netlist at one decoder instead of two, stream build ports (321,386 cells) | pass | pass | `make gls` (`stream_dec`) |
 | scheduler pick order | no tag passes a waiting entry twice | 49,393 states, no error | `make model` (`pipe_fair` run) |
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed, none waived | `make mutants` |
@@ -240,8 +242,8 @@ Every feature of the feature list is built and tested at the top level, and
 no known issue is a data corruption or a hang. Release 1.0 is not taken,
 because its sign-off runs are not finished. `make pnr` has passed 15 of the
 17 units and reduced sizes of `syn/pnr/units.txt`, and `pnf_chan` and
-`pnf_dmover` have no layout. The scheduler and the decoder pool have not run
-top-level tests as netlists, and the whole ring build has not been
+`pnf_dmover` have no layout. The decoder pool has run top-level tests as a
+netlist with one decoder only, and the whole ring build has not been
 synthesized again since the scheduler's commit and retire stages moved into
 modules of their own. The list is in the known issues document
 (`doc/known_issues.rst`).
