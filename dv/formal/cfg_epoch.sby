@@ -11,8 +11,10 @@ cover: mode cover
 cover: depth 280
 
 [engines]
+# -l given again turns off the anytime schedule that sby sets for pdr, which moves between
+# outputs on wall-clock slices and so makes the run time vary from run to run
 banks: smtbmc yices
-transfers: abc pdr
+transfers: abc pdr -l
 cover: smtbmc yices
 
 [script]

@@ -17,7 +17,9 @@ cover: mode cover
 cover: depth 34
 
 [engines]
-dispatch: abc pdr
+# sby runs pdr with -l, whose anytime schedule moves between outputs on wall-clock slices, so
+# the run time of one netlist varied from 2 minutes to past an hour; -l given again turns it off
+dispatch: abc pdr -l
 retire: smtbmc yices
 pick: smtbmc yices
 live: smtbmc yices
