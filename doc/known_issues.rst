@@ -104,7 +104,11 @@ Sign-off runs not finished
        idle machine. An earlier run beside two layouts
        at a load average near 30 had stopped ``sched_whole dispatch`` at a
        30-minute limit, so each task has an hour and the dispatch proof
-       starts first.
+       starts first. A later ``.ci/run`` reached that hour on the same task,
+       because the anytime schedule that SymbiYosys gives pdr made its run
+       time vary from 75 s to past an hour. Both pdr tasks now run
+       without it, and three runs of the dispatch proof took 397 s to 434 s
+       of pdr time.
    * - layout (``make pnr``)
      - Partly run. With the present constraints, which count every port delay
        from the clock at one flip-flop of the unit, ``make pnr`` has passed

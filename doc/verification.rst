@@ -1762,7 +1762,7 @@ task                       design and size               engine        result   
                            and 1, blocks 0 and 1
 ``sched_table cover``      same                          smtbmc yices  every cover hit     29     179
                                                                        within 12 clocks
-``sched_whole dispatch``   ``pnf_sched``, one channel,   abc pdr       unbounded           246    321
+``sched_whole dispatch``   ``pnf_sched``, one channel,   abc pdr       unbounded           397    440
                            one CE, ``NUM_TAGS`` = 4,
                            blocks 0 and 1
 ``sched_whole retire``     same                          smtbmc yices  unbounded,          164    445
@@ -1780,7 +1780,7 @@ task                       design and size               engine        result   
                                                                        within 22 clocks
 ``cfg_epoch banks``        ``pnf_cfg``, two channels of  smtbmc yices  unbounded,          146    339
                            one CE                                      k-induction, k = 3
-``cfg_epoch transfers``    same                          abc pdr       unbounded           70     146
+``cfg_epoch transfers``    same                          abc pdr       unbounded           26     32
 ``cfg_epoch cover``        same                          smtbmc yices  every cover hit     149    201
                                                                        within 280 clocks
 =========================  ============================  ============  ==================  =====  ======
@@ -1793,13 +1793,23 @@ from runs of their own on the present harnesses, two at a time, on a
 machine with a load average between 25 and 38 for its 8 cores.
 The ``sched_table`` figures are from a run of its two tasks alone, one at a
 time, after the table's pick CAM, sweep candidates and marks learned to skip
-an entry with a write in flight, on a machine loaded by other builds. The
-``sched_whole dispatch`` figures are from a run of its own, two at a time, on
-the scheduler with the two-clock commit, on the same machine under a heavier
-load.
-The ``cfg_epoch`` figures are
+an entry with a write in flight, on a machine loaded by other builds.
+The ``sched_whole dispatch`` and ``cfg_epoch transfers`` figures are from a
+run of the two tasks together beside a layout, at a load average near 8, with
+the CPU time that pdr gives for its proof. The other ``cfg_epoch`` figures are
 from an earlier whole ``make formal`` run (9 minutes 55 seconds of wall-clock
-time). Wall-clock times of the same tasks varied by more than a factor of two
+time).
+
+Both pdr tasks give ``-l`` to the engine, which turns off the anytime
+schedule that SymbiYosys sets by default. That schedule moves pdr from one
+property output to the next on wall-clock slices, so the same netlist took
+different paths from run to run. Four runs of ``sched_whole dispatch`` with
+it, on one netlist and a lightly loaded machine, proved the properties after
+75 s, 256 s, 334 s and about 12 minutes, and in one ``.ci/run`` the task
+reached the hour of ``dv/formal/run.sh`` and failed. Three runs without it
+took 397 s to 434 s of pdr time.
+
+Wall-clock times of the same tasks varied by more than a factor of two
 between runs. A whole ``make formal`` run with two jobs on the
 previous version, on the same machine at a load average near 35, passed
 ``sched_table prove``, ``sched_table cover``, ``sched_whole retire`` (1,698 s
@@ -1815,7 +1825,7 @@ proof and the widened harness with retry steps and restores, the whole
 ``make formal`` passed all 12 tasks in 2,530 s of wall-clock time and 1,675 s
 of CPU time. In a ``.ci/run`` on an otherwise idle eight-core
 machine, it passed all 12 tasks in 1,411 s of wall-clock time and 1,008 s of
-CPU time.
+CPU time. These runs were made with the anytime schedule of pdr.
 
 Scheduler table
 ~~~~~~~~~~~~~~~

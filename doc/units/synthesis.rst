@@ -1453,4 +1453,5 @@ The following was not run:
 * top-level tests of the ring build with ``pnf_cfg``, ``pnf_sched``,
   ``pnf_chan``, ``pnf_dmover`` or the decoder pool as netlists, the ring
   build's encoder pool as a netlist in any test but ``smoke``, and tests of
-  the stream build with its scheduler or decoder pool as netlists.
+  the stream build with its decoder pool as a netlist at its full size of two
+  decoders.
