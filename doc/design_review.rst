@@ -39,7 +39,8 @@ says what it leaves out.
    * - DR-2
      - Two LUNs share a CE. LUN 0's data-out is preempted by LUN 1's read
        command and resumes with 05h-column-E0h, which addresses LUN 1, so the
-       rest of the page comes from the wrong LUN.
+       rest of the page comes from the wrong LUN. A data-in resumed with 85h
+       and a column alone writes LUN 1's page register.
      - high
      - Data-out resumes with 06h, five address cycles and E0h. Data-in resumes
        with 85h and five address cycles.
@@ -54,8 +55,9 @@ says what it leaves out.
      - Ready is polled with 78h and the row address, and every data-out after
        a status read starts with the 06h reselect.
      - ``chan`` suite, ``tb_pnf_chan``: read finished while the CE mate was
-       still busy, so R/B# stayed low and ready came from 78h polls, data
-       compared; ``top`` suite, ``review``
+       still busy, so R/B# stayed low and ready had to come from status
+       polls, data compared (the number of 78h polls is printed, not
+       checked); ``top`` suite, ``review``
    * - DR-4
      - READ_ID or a retry EFh for LUN 1 goes out while LUN 0 of the CE is
        erasing. An FFh die reset to one LUN also resets its CE mate, whose
@@ -75,10 +77,13 @@ says what it leaves out.
        never ends, or the frozen erase times out and a healthy die is reset.
      - high
      - A per-LUN cap on reads per suspension, then resume. The parked
-       operation's busy timer is frozen.
+       operation's busy timer is frozen. A program is never staged while its
+       LUN runs an erase or program or has one suspended.
      - ``sched`` suite: ``dr5_suspend_cap``, ``random_suspend``; ``top`` suite,
        ``suspend`` (ten reads mid-erase, limit 3, two reads per suspension,
-       erase timeout below its parked time)
+       and an erase whose busy and parked time together exceed its timeout
+       completes SUCCESS). No test checks that a program for a LUN that
+       erases, programs or has a suspended operation stays unstaged.
    * - DR-6
      - The erase finishes with FAIL just before the suspend command lands. The
        operation is parked anyway and the resumed erase completes as a success.
@@ -96,13 +101,16 @@ says what it leaves out.
      - high
      - Buffers and tags are released only after every request that targets
        them has drained. Late data of an aborted command is dropped.
-     - ``dmover`` suite, ``+directed`` run (programs staged under 12% memory
-       ready and 400-clock read latency, each followed by another program in
-       the same buffer); ``top`` suite, ``abort`` (``CH_ABORT`` while a
-       program's staging reads are outstanding under 85% back-pressure, then
-       a program in the freed buffer read back, and offline with forty
-       queued on another channel). The staged case is aborted, not taken
-       offline. Both go through the same sweep.
+     - ``dmover`` suite, ``+directed`` run (three programs in turn in each
+       of four buffers under 12% memory ready and 400-clock read latency);
+       ``top`` suite, ``abort`` (``CH_ABORT`` while a program's staging
+       reads are outstanding under 85% back-pressure, the aborted program
+       kept off the array, then a new program on the channel written and
+       read back, and offline with forty queued on another channel). The
+       data mover's own bench aborts no staged program. The top-level
+       staged case is aborted, not taken offline, and both go through the
+       same sweep. ``abort`` does not check that the new program takes the
+       aborted program's buffer.
    * - DR-8
      - With R/B# held low by the CE mate, the read after a suspend waits for a
        poll interval, a running chunk, the poll and another chunk, well over the
@@ -112,10 +120,10 @@ says what it leaves out.
        suspension polls every 32 clocks at most. The ready poll, the confirming
        status and the read's command are one bus hold ahead of other short
        segments.
-     - ``chan`` suite, ``tb_pnf_chan_perf`` (CE mate busy, other CEs
-       streaming, reset and slow profiles); ``top`` suite, ``suspend`` (the
-       same at the top level, bus hold checked); ``make test-long``,
-       ``suspend_latency``
+     - ``chan`` suite, ``tb_pnf_chan_perf`` (CE mate busy in at least half
+       the rounds, other CEs streaming, reset and slow profiles); ``top``
+       suite, ``suspend`` (the same at the top level, bus hold checked);
+       ``make test-long``, ``suspend_latency``
    * - DR-9
      - With two buffers per channel, a buffer release tail of 1,400 clocks
        already misses the 90% data-bus target.
@@ -123,7 +131,8 @@ says what it leaves out.
      - The release tail stays under 1,000 clocks. Decoders take jobs oldest
        first, host writes of a slot start when it is corrected, and the buffer
        is released when its last beat has left.
-     - ``chan`` suite, ``tb_pnf_chan_perf`` (data bus busy); ``dmover``
+     - ``chan`` suite, ``tb_pnf_chan_perf`` (data bus busy, with a fixed
+       600-clock release tail in place of decoding and host writes); ``dmover``
        suite, ``+throughput`` and ``+capacity`` runs; ``top`` suite,
        ``throughput`` (fails below 90% busy or at a 1,000-clock tail)
    * - R-1
@@ -169,9 +178,11 @@ says what it leaves out.
      - Status HOST_ERROR. A program with a read error is never started. A read
        with a write error completes HOST_ERROR. Descriptor-fetch and
        completion-write errors stop the ring and raise an error bit.
-     - ``dmover`` suite, ``+directed`` run (every row of the host memory error
-       table); ``top`` suite, ``random`` (error responses on a program's data
-       and a read's data writes) and ``pairs`` (error on one half's data).
+     - ``dmover`` suite, ``+directed`` run (the program and read rows of the
+       table in the section "Host memory errors" of "Interface
+       specification"); ``top`` suite, ``random`` (error responses on a
+       program's data and a read's data writes) and ``pairs`` (error on one
+       half's data).
        Descriptor-fetch and completion-write errors are driven in the ``fe``
        suite only (``tb_pnf_ring_if``, the ``sq_error`` and ``cq_error``
        checks and the ``error`` and ``error_reset`` cases).
