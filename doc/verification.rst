@@ -1073,6 +1073,22 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        staging reached 29 bursts and the sustained reads of
        ``throughput_latency`` reached 14.
      - 32 outstanding bursts, reserve of the ring interface
+   * - ``tag_exhaust``
+     - 27
+     - With rings of 512 entries, an erase of 40,000 clocks holds both LUNs
+       of CE 0 on every channel, and 300 reads of two programmed pages per
+       LUN are then given under one doorbell. With only the erases running
+       ``GLOBAL_STATUS.TAGS_FREE`` must read 240. Intake must then stop with
+       ``SQ_HEAD`` 256 descriptors past the first erase and ``TAGS_FREE`` at
+       0, and both must hold for 4,000 clocks in which no entry is written
+       and every erase is still busy. Every command then completes once with
+       the status and data of the reference model. The ``sq_head`` of each
+       completion entry must lie past its own descriptor and at most 256
+       plus the number of earlier entries past the first erase, and the 256
+       commands held at the stop must carry 256 different tags. In its
+       first run intake stopped 1,036 clocks after the doorbell, and the
+       third completion entry already showed intake past the stop.
+     - intake stopped with no tag free, and resumed
 
 Cover points
 ------------
@@ -1105,6 +1121,7 @@ FFh with both LUNs of the CE programming  ``die_reset``
 die reset in data-out, in a retry loop    ``die_reset``
 and in its restore
 offline with 40 queued, staged abort      ``abort``
+intake stopped with no tag free           ``tag_exhaust``
 reset in mid-traffic, first-clock access  ``reset``
 erase and program suspension              ``suspend``, ``random``
 suspend limit reached, reads wait         ``suspend``

@@ -49,6 +49,7 @@ suite=(
   "bypass_limit 24 200000"
   "timeout_retry 25 300000"
   "outstanding_bursts 26 150000"
+  "tag_exhaust 27 800000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -174,9 +175,9 @@ export build mode
 
 # Tests start longest first, by their wall-clock times in the last CI run, so that no long test
 # starts in the last round. Tests not named here start last, in the order of the suite.
-longest_first="suspend random pair_faults suspend_sweep ecc_miscorrect throughput fair_pick commit commit_cost
-commit_tables pairs recovery die_reset throughput_latency all_features closure_picks abort review reset main_path
-ecc_levels closure_epochs owed_restore invalid_pointers status restore_intake smoke"
+longest_first="suspend random pair_faults suspend_sweep ecc_miscorrect tag_exhaust throughput fair_pick commit
+commit_cost commit_tables pairs recovery die_reset throughput_latency all_features closure_picks abort review reset
+main_path ecc_levels closure_epochs owed_restore invalid_pointers status restore_intake smoke"
 ordered=()
 for name in $longest_first; do
   for entry in "${selected[@]}"; do

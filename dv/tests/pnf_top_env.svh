@@ -40,6 +40,10 @@
   static longint unsigned last_completion_cycle;
   static bit tag_seen [NUM_TAGS];
 
+  // completion entries in ring order, kept while a test asks for them
+  static bit cqe_record;
+  static pnf_cqe_t cqe_log [$];
+
   // tag pool order, followed only by tests that start it right after a reset
   static bit tag_order_check;
   static bit [7:0] tag_free [$];
@@ -97,6 +101,8 @@
     doorbell_holds = 0;
     cid_live.delete();
     tag_order_check = 1'b0;
+    cqe_record = 1'b0;
+    cqe_log.delete();
   endtask
 
   // register access
@@ -500,6 +506,7 @@
       if (cqe.phase != cq_phase) break;
       if (int'(cqe.sq_head) >= sq_entries) fail($sformatf("completion sq_head %0d outside the ring", cqe.sq_head));
       else sq_head = cqe.sq_head;
+      if (cqe_record) cqe_log.push_back(cqe);
       process_cqe(cqe);
       cq_head++;
       if (cq_head == cq_entries) begin
