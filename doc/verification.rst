@@ -1089,6 +1089,26 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        first run intake stopped 1,036 clocks after the doorbell, and the
        third completion entry already showed intake past the stop.
      - intake stopped with no tag free, and resumed
+   * - ``ce_enable``
+     - 28
+     - ``CE_ENABLE`` bit 2 of channel 3 is cleared while the CE is idle, and
+       every opcode is sent to both of its LUNs while CEs 1 and 3 of the
+       channel and CE 2 of channel 4 program and read. Each must complete
+       INVALID, also with the channel offline, where a read to CE 1
+       completes OFFLINE. The CE's chip enable must stay high and its NAND
+       model must take no command until the bit is set again. The CE's two
+       pages must then be unchanged in the array and read back, and a new
+       program, its read-back and READ_ID must succeed. The specification
+       gives no outcome for a command that is queued or running when its CE
+       is disabled. The last case therefore clears the bit while an erase
+       runs and three reads wait on the CE, sets it again 40,000 clocks
+       later, and accepts any status for those four commands, provided each
+       completes once and a read that succeeds returns its data. A read sent
+       to the CE in that window must complete INVALID. The test prints the
+       four statuses and the clocks in which the chip enable was asserted.
+       In its first run all four completed SUCCESS while the bit was clear,
+       and the chip enable was asserted in 14,146 clocks of the window.
+     - ``CE_ENABLE`` at intake, enabling a CE again
 
 Cover points
 ------------
@@ -1122,6 +1142,7 @@ die reset in data-out, in a retry loop    ``die_reset``
 and in its restore
 offline with 40 queued, staged abort      ``abort``
 intake stopped with no tag free           ``tag_exhaust``
+CE disabled at intake, enabled again      ``ce_enable``
 reset in mid-traffic, first-clock access  ``reset``
 erase and program suspension              ``suspend``, ``random``
 suspend limit reached, reads wait         ``suspend``

@@ -50,6 +50,7 @@ suite=(
   "timeout_retry 25 300000"
   "outstanding_bursts 26 150000"
   "tag_exhaust 27 800000"
+  "ce_enable 28 400000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -47,6 +47,7 @@ module pnf_top_test;
 `include "test_timeout_retry.svh"
 `include "test_outstanding_bursts.svh"
 `include "test_tag_exhaust.svh"
+`include "test_ce_enable.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -108,6 +109,7 @@ module pnf_top_test;
         "timeout_retry": test_timeout_retry();
         "outstanding_bursts": test_outstanding_bursts();
         "tag_exhaust": test_tag_exhaust();
+        "ce_enable": test_ce_enable();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
