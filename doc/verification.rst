@@ -1073,6 +1073,42 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        staging reached 29 bursts and the sustained reads of
        ``throughput_latency`` reached 14.
      - 32 outstanding bursts, reserve of the ring interface
+   * - ``tag_exhaust``
+     - 27
+     - With rings of 512 entries, an erase of 40,000 clocks holds both LUNs
+       of CE 0 on every channel, and 300 reads of two programmed pages per
+       LUN are then given under one doorbell. With only the erases running
+       ``GLOBAL_STATUS.TAGS_FREE`` must read 240. Intake must then stop with
+       ``SQ_HEAD`` 256 descriptors past the first erase and ``TAGS_FREE`` at
+       0, and both must hold for 4,000 clocks in which no entry is written
+       and every erase is still busy. Every command then completes once with
+       the status and data of the reference model. The ``sq_head`` of each
+       completion entry must lie past its own descriptor and at most 256
+       plus the number of earlier entries past the first erase, and the 256
+       commands held at the stop must carry 256 different tags. In its
+       first run intake stopped 1,036 clocks after the doorbell, and the
+       third completion entry already showed intake past the stop.
+     - intake stopped with no tag free, and resumed
+   * - ``ce_enable``
+     - 28
+     - ``CE_ENABLE`` bit 2 of channel 3 is cleared while the CE is idle, and
+       every opcode is sent to both of its LUNs while CEs 1 and 3 of the
+       channel and CE 2 of channel 4 program and read. Each must complete
+       INVALID, also with the channel offline, where a read to CE 1
+       completes OFFLINE. The CE's chip enable must stay high and its NAND
+       model must take no command until the bit is set again. The CE's two
+       pages must then be unchanged in the array and read back, and a new
+       program, its read-back and READ_ID must succeed. The specification
+       gives no outcome for a command that is queued or running when its CE
+       is disabled. The last case therefore clears the bit while an erase
+       runs and three reads wait on the CE, sets it again 40,000 clocks
+       later, and accepts any status for those four commands, provided each
+       completes once and a read that succeeds returns its data. A read sent
+       to the CE in that window must complete INVALID. The test prints the
+       four statuses and the clocks in which the chip enable was asserted.
+       In its first run all four completed SUCCESS while the bit was clear,
+       and the chip enable was asserted in 14,146 clocks of the window.
+     - ``CE_ENABLE`` at intake, enabling a CE again
 
 Cover points
 ------------
@@ -1105,6 +1141,8 @@ FFh with both LUNs of the CE programming  ``die_reset``
 die reset in data-out, in a retry loop    ``die_reset``
 and in its restore
 offline with 40 queued, staged abort      ``abort``
+intake stopped with no tag free           ``tag_exhaust``
+CE disabled at intake, enabled again      ``ce_enable``
 reset in mid-traffic, first-clock access  ``reset``
 erase and program suspension              ``suspend``, ``random``
 suspend limit reached, reads wait         ``suspend``
