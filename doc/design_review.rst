@@ -82,8 +82,10 @@ says what it leaves out.
      - ``sched`` suite: ``dr5_suspend_cap``, ``random_suspend``; ``top`` suite,
        ``suspend`` (ten reads mid-erase, limit 3, two reads per suspension,
        and an erase whose busy and parked time together exceed its timeout
-       completes SUCCESS). No test checks that a program for a LUN that
-       erases, programs or has a suspended operation stays unstaged.
+       completes SUCCESS). ``a_stage_lun_quiet`` in ``pnf_sched_chk``
+       asserts the staging rule in the first clock of each program's assign.
+       It was run in the 68 runs of the ``sched`` suite and did not fire. The
+       top-level suites bind it but have not been run with it.
    * - DR-6
      - The erase finishes with FAIL just before the suspend command lands. The
        operation is parked anyway and the resumed erase completes as a success.

@@ -978,6 +978,29 @@ pipeline). ``pnf_sched_order_chk`` also asserts that a bank's count rises only
 for an epoch that ``epoch_q`` held one or two clocks earlier, and that the old
 bank reads busy in the clock the epoch moves.
 
+``a_stage_lun_quiet`` in ``pnf_sched_chk`` asserts the staging rule of the
+interface specification (Scheduling) in the first clock in which a program's
+assign is offered. The program's LUN must then run no erase or program and have
+no op parked. The LUN may take an erase or program of another block after that
+clock, while the program waits for its data or its dispatch, so the rule is not
+checked later. The second half of a program pair is offered right after the
+first and is checked through it. Three cover points go with the assertion:
+
+===========================  ==================================================
+cover point                  hit when
+===========================  ==================================================
+``cover_stage_beside_read``  a program is staged while its LUN runs a read
+``cover_stage_mate_busy``    a program is staged while its CE mate runs or has
+                             parked an erase or program
+``cover_staged_lun_busy``    the LUN of a staged program has taken an erase or
+                             program
+===========================  ==================================================
+
+With coverage on, ``random_1``, ``random_suspend_1``, ``random_mp_1`` and
+``random_mp_all_2`` each hit all three. They are in a design checker, so the
+cover report of ``make coverage``, which lists the testbench's cover points,
+leaves them out.
+
 Elaboration of ``pnf_sched`` alone at eight channels of eight CEs takes under
 a minute in Yosys (``scripts/elab.sh``) and reports no latch or driver
 problem.

@@ -50,6 +50,7 @@ module pnf_sched_chk
   input logic [NUM_LUNS-1:0]          restore_ce,
   input logic [NUM_LUNS/2-1:0]        recovery_scope_q,
   input logic [NUM_CH-1:0][BUFS_PER_CH-1:0] buf_busy_q,
+  input pnf_sched_staged_t [NUM_CH-1:0] staged_q,
   input logic [NUM_CH-1:0][1:0][TAG_W+1:0] bank_count_q,
   input logic [NUM_CH-1:0]            sched_cfg_sweep_busy
 );
@@ -263,6 +264,61 @@ module pnf_sched_chk
       else $error("LUN %0d holds a non-read beside its parked op", l);
   end
 
+  // Staging rule. It is checked in the first clock a program's assign is offered. The LUN may take an
+  // erase or program of another block later, while the program waits for its data or its dispatch. The
+  // second half of a pair follows its first half at once and was staged with it, so it is not checked.
+  logic              offer_q;
+  logic              offer_taken_q;
+  pnf_buf_assign_t   offer_record_q;
+  logic              pair_second;
+  logic              stage_start;
+  logic [GLUN_W-1:0] stage_lun;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= 1'b0;
+      offer_taken_q <= 1'b0;
+    end else begin
+      offer_q <= sched_dmover_assign_valid;
+      offer_taken_q <= sched_dmover_assign_valid && dmover_sched_assign_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offer_record_q <= sched_dmover_assign;
+  end
+
+  assign pair_second = offer_taken_q && offer_record_q.is_program
+                     && (offer_record_q.ch == sched_dmover_assign.ch)
+                     && (offer_record_q.lun == sched_dmover_assign.lun);
+  assign stage_start = sched_dmover_assign_valid && sched_dmover_assign.is_program
+                     && (!offer_q || offer_taken_q) && !pair_second;
+  assign stage_lun = {sched_dmover_assign.ch, sched_dmover_assign.lun};
+
+  a_stage_lun_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+    stage_start
+    |-> !lun_q[stage_lun].park_valid
+        && !(lun_q[stage_lun].own_valid && (lun_q[stage_lun].own_class inside {CLS_ERASE, CLS_PROGRAM})))
+    else $error("program %0d staged while LUN %0d erases, programs or has an op suspended",
+                sched_dmover_assign.tag, stage_lun);
+
+  cover_stage_beside_read: cover property (@(posedge clk) disable iff (!rst_n)
+    stage_start && lun_q[stage_lun].own_valid && (lun_q[stage_lun].own_class == CLS_READ));
+  cover_stage_mate_busy: cover property (@(posedge clk) disable iff (!rst_n)
+    stage_start
+    && (lun_q[stage_lun ^ GLUN_W'(1)].park_valid
+        || (lun_q[stage_lun ^ GLUN_W'(1)].own_valid
+            && (lun_q[stage_lun ^ GLUN_W'(1)].own_class inside {CLS_ERASE, CLS_PROGRAM}))));
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_staged_busy
+    logic [GLUN_W-1:0] glun;
+    assign glun = GLUN_W'(c * LUNS_PER_CH) + GLUN_W'(staged_q[c].lun);
+    cover_staged_lun_busy: cover property (@(posedge clk) disable iff (!rst_n)
+      staged_q[c].valid
+      && (lun_q[glun].park_valid
+          || (lun_q[glun].own_valid && (lun_q[glun].own_class inside {CLS_ERASE, CLS_PROGRAM}))));
+  end
+
   // buffers: reserved only when free, returned only when held
   assert property (@(posedge clk) disable iff (!rst_n)
     dmover_sched_release_valid && sched_dmover_release_ready
@@ -327,6 +383,7 @@ bind pnf_sched pnf_sched_chk #(
   .restore_ce                (restore_ce),
   .recovery_scope_q          (recovery_scope_q),
   .buf_busy_q                (buf_busy_q),
+  .staged_q                  (staged_q),
   .bank_count_q              (bank_count_q),
   .sched_cfg_sweep_busy      (sched_cfg_sweep_busy)
 );
