@@ -49,6 +49,8 @@ suite=(
   "bypass_limit 24 200000"
   "timeout_retry 25 300000"
   "outstanding_bursts 26 150000"
+  "lun_failed 27 250000"
+  "erase_block_read 28 200000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -68,6 +68,7 @@ package pnf_ref_pkg;
     int unsigned     got_status;
     int unsigned     got_tag;
     longint unsigned completed_cycle;
+    int unsigned     completion_rank;
 
     function new();
       status_mask = '0;
@@ -159,6 +160,7 @@ package pnf_ref_pkg;
     bit [MAX_CE-1:0] ce_enabled[MAX_CH];
     bit offline[MAX_CH];
     bit write_protect[MAX_CH];
+    bit lun_failed[MAX_LUNS];
 
     int unsigned next_seq;
     pnf_version page_history[longint unsigned][$];
@@ -185,6 +187,7 @@ package pnf_ref_pkg;
       foreach (ce_enabled[c]) ce_enabled[c] = '1;
       foreach (offline[c]) offline[c] = 1'b0;
       foreach (write_protect[c]) write_protect[c] = 1'b0;
+      foreach (lun_failed[g]) lun_failed[g] = 1'b0;
       next_seq = 1;
       id_bytes = '0;
       ready_status = 8'hC0;
@@ -315,6 +318,7 @@ package pnf_ref_pkg;
       foreach (ce_enabled[c]) ce_enabled[c] = '1;
       foreach (offline[c]) offline[c] = 1'b0;
       foreach (write_protect[c]) write_protect[c] = 1'b0;
+      foreach (lun_failed[g]) lun_failed[g] = 1'b0;
       by_cid.delete();
     endfunction
 
@@ -406,6 +410,10 @@ package pnf_ref_pkg;
       end
       if (offline[desc.ch]) begin
         expect_entry.allow(ST_OFFLINE);
+        return expect_entry;
+      end
+      if (lun_failed[lun_index(desc)]) begin
+        expect_entry.allow(ST_LUN_FAILED);
         return expect_entry;
       end
 

@@ -432,6 +432,7 @@
     expect_entry.completed_cycle = tb_top.cycle;
     outstanding--;
     completed++;
+    expect_entry.completion_rank = completed;
     status_count[cqe.status]++;
     tag_seen[cqe.tag] = 1'b1;
     last_completion_cycle = tb_top.cycle;

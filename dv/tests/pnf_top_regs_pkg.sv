@@ -50,6 +50,8 @@ package pnf_top_regs_pkg;
   localparam logic [19:0] LUN_STATUS = 20'h4;
   localparam logic [19:0] LUN_CLEAR = 20'h8;
 
+  localparam int unsigned LUN_STATUS_FAILED = 16;
+
   // banked configuration
   localparam logic [19:0] BANK_BASE = 20'h10000;
   localparam logic [19:0] BANK_STRIDE = 20'h02000;

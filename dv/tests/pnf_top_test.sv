@@ -46,6 +46,8 @@ module pnf_top_test;
 `include "test_bypass_limit.svh"
 `include "test_timeout_retry.svh"
 `include "test_outstanding_bursts.svh"
+`include "test_lun_failed.svh"
+`include "test_erase_block_read.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -106,6 +108,8 @@ module pnf_top_test;
         "bypass_limit": test_bypass_limit();
         "timeout_retry": test_timeout_retry();
         "outstanding_bursts": test_outstanding_bursts();
+        "lun_failed": test_lun_failed();
+        "erase_block_read": test_erase_block_read();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
