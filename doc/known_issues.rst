@@ -9,7 +9,9 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the present tree. No test is listed at present.
+has passed on the present tree. ``lun_failed`` and ``erase_block_read`` are
+listed at present. Each passed on the branch that added it and has not yet run
+on the merged tree.
 
 Gate-level checks
 -----------------

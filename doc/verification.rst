@@ -1073,6 +1073,46 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        staging reached 29 bursts and the sustained reads of
        ``throughput_latency`` reached 14.
      - 32 outstanding bursts, reserve of the ring interface
+   * - ``lun_failed``
+     - 27
+     - On channels 2 and 6 an erase on one LUN never ends and neither does
+       the die reset that follows its timeout, under erase and reset
+       timeouts of 30,000 clocks in a committed bank. A read, a program and
+       an erase of other blocks and a read of the erased block are queued
+       behind the erase. The FFh must come at least the erase timeout after
+       D0h, ``LUN_STATUS.FAILED`` must still be clear halfway through the
+       reset's timeout, and it must read as set no earlier than the reset
+       timeout after the FFh. The erase completes TIMEOUT and every queued
+       command LUN_FAILED, and so do a read, a program and an erase
+       submitted once the mark is set. None of them reaches the array, and
+       ``LUN_STATUS`` reads 00010001h. ``LUN_CLEAR`` reads as 0 and a write
+       of 0 leaves the mark, and a write of 1 clears it and leaves
+       ``ERR_COUNT``. RESET_LUN, a read of the page programmed before the
+       hang, an erase of the hung block, a program and its read then
+       complete SUCCESS. Programs with read-back run on another CE of the
+       channel and on the next channel throughout, and each must complete
+       at least two commands while the LUN hangs. In its first run the FFh
+       came about 30,100 clocks after D0h, the mark read as set about
+       30,060 clocks after the FFh, and the CE mate's ``LUN_STATUS`` read
+       0.
+     - LUN_FAILED, the failed mark and its clear
+   * - ``erase_block_read``
+     - 28
+     - With the suspend programs loaded, block 40 page 0 and block 41 page
+       0 are programmed and a 40,000-clock erase of block 40 starts on
+       channel 0 (LUN 0 of CE 0) and channel 3 (LUN 1 of CE 2). A read of
+       block 40 page 0 is submitted 2,000 clocks into the erase and must
+       send no 61h in the next 6,000 clocks, and a read of block 41 then
+       follows. Exactly one 61h reaches the bus, after the second read's
+       submission, with one D2h, and the block 41 read's 00h lies inside
+       the suspension. The block 40 read's 00h and 30h come after the
+       erase's end, behind a 78h status read of the erase. The erase
+       completes SUCCESS ahead of the block 40 read, which completes
+       SUCCESS or UNCORRECTABLE with none of the programmed slots in its
+       buffer, and the block 41 read returns its data. In its first run
+       each read of block 40 sent its 00h about 100 clocks after the erase
+       ended and completed UNCORRECTABLE.
+     - read of the block being erased
 
 Cover points
 ------------
@@ -1143,6 +1183,10 @@ command's first bus cycle
 suspend beside a LUN-scope retry loop     ``suspend_retry_mate``
 of the CE mate
 reads chained in one suspension           ``suspend_chain``
+LUN_FAILED, the failed mark and its       ``lun_failed``
+clear
+read of the block being erased waits      ``erase_block_read``
+for the erase
 ========================================  ================================================
 
 The ring build's testbench collects most of these as SVA ``cover property``
