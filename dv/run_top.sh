@@ -51,6 +51,8 @@ suite=(
   "outstanding_bursts 26 150000"
   "tag_exhaust 27 800000"
   "ce_enable 28 400000"
+  "lun_failed 29 250000"
+  "erase_block_read 30 200000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

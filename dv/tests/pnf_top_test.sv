@@ -48,6 +48,8 @@ module pnf_top_test;
 `include "test_outstanding_bursts.svh"
 `include "test_tag_exhaust.svh"
 `include "test_ce_enable.svh"
+`include "test_lun_failed.svh"
+`include "test_erase_block_read.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -110,6 +112,8 @@ module pnf_top_test;
         "outstanding_bursts": test_outstanding_bursts();
         "tag_exhaust": test_tag_exhaust();
         "ce_enable": test_ce_enable();
+        "lun_failed": test_lun_failed();
+        "erase_block_read": test_erase_block_read();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
