@@ -572,6 +572,13 @@ decoded and only its restore is left           again before the LUN takes new wo
                                                has ended, finds the read final and rewrites nothing; one
                                                submitted while the restore still waits goes first, and the
                                                restore follows it
+die reset that times out, automatic or from    only the LUN of the timed-out operation or of the RESET_LUN
+a RESET_LUN descriptor                         descriptor is marked failed, not its CE mate; that LUN's queued
+                                               and later commands complete LUN_FAILED with no bus cycle until
+                                               ``LUN_CLEAR`` is written
+``CE_ENABLE`` bit cleared while commands to    the bit is read by the intake checks only; accepted commands run
+that CE are queued or running                  and complete as usual; a command fetched after the write completes
+                                               INVALID; an abort of the channel stops the queued ones
 busy timeout of a read's retry step            the read completes TIMEOUT; one automatic die reset follows; entry
                                                0 of the read's epoch is then written before the LUN takes new
                                                work

@@ -141,12 +141,6 @@ Weaknesses
 
    * - item
      - reason
-   * - CE disabled with commands queued
-     - The specification gives no outcome for a command that is queued or
-       running when ``CE_ENABLE`` is cleared for its CE, and none for the
-       bus cycles of such a command. ``ce_enable`` accepts any status for
-       them and checks only that each completes once and that a read that
-       succeeds returns its data.
    * - stream read-ID bound
      - The limit of four open reads per buffer keeps the head page from
        waiting for a read ID. It matters only when more than six programs

@@ -1098,16 +1098,15 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        completes OFFLINE. The CE's chip enable must stay high and its NAND
        model must take no command until the bit is set again. The CE's two
        pages must then be unchanged in the array and read back, and a new
-       program, its read-back and READ_ID must succeed. The specification
-       gives no outcome for a command that is queued or running when its CE
-       is disabled. The last case therefore clears the bit while an erase
-       runs and three reads wait on the CE, sets it again 40,000 clocks
-       later, and accepts any status for those four commands, provided each
-       completes once and a read that succeeds returns its data. A read sent
-       to the CE in that window must complete INVALID. The test prints the
-       four statuses and the clocks in which the chip enable was asserted.
-       In its first run all four completed SUCCESS while the bit was clear,
-       and the chip enable was asserted in 14,146 clocks of the window.
+       program, its read-back and READ_ID must succeed. The last case
+       clears the bit while an erase runs and three reads wait on the CE.
+       The bit is read at intake only, so the four commands must complete
+       with the status and data of the reference model within the 40,000
+       clocks before the bit is set again, and a read sent to the CE in that
+       window must complete INVALID. The test prints the clocks in which the
+       chip enable was asserted. In its first run all four completed SUCCESS
+       while the bit was clear, and the chip enable was asserted in 14,146
+       clocks of the window.
      - ``CE_ENABLE`` at intake, enabling a CE again
    * - ``lun_failed``
      - 29
@@ -1127,10 +1126,10 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        hang, an erase of the hung block, a program and its read then
        complete SUCCESS. Programs with read-back run on another CE of the
        channel and on the next channel throughout, and each must complete
-       at least two commands while the LUN hangs. In its first run the FFh
-       came about 30,100 clocks after D0h, the mark read as set about
-       30,060 clocks after the FFh, and the CE mate's ``LUN_STATUS`` read
-       0.
+       at least two commands while the LUN hangs, and the CE mate must not
+       be marked failed. In its first run the FFh came about 30,100 clocks
+       after D0h and the mark read as set about 30,060 clocks after the
+       FFh.
      - LUN_FAILED, the failed mark and its clear
    * - ``erase_block_read``
      - 30

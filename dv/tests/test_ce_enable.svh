@@ -136,18 +136,14 @@
     wait_quiet(100_000);
     hit("ce_enabled_again");
 
-    // The specification gives no outcome for a command that is already queued or running when its ce is
-    // disabled, so those commands may complete with any status, once, and a read that succeeds must
-    // return its data.
+    // commands accepted before the disable run as usual
     tb_top.phy_times[CH].t_bers = 20_000;
     start_log(CH, CE);
     submit(make_desc(OPC_ERASE, CH, CE, 0, 40), running);
-    running.status_mask = '1;
     wait_lun_kind(CH, CE, 0, KIND_ERASE, 20_000);
     first_slot = sq_tail;
     for (int n = 0; n < 3; n++) begin
       submit(make_desc(OPC_READ, CH, CE, 0, 30, 0, 9), e, null, 0, 1'b0);
-      e.status_mask = '1;
       queued.push_back(e);
     end
     doorbell();
@@ -172,8 +168,8 @@
         note($sformatf("cid %0d opcode %0d completed %s %0d clocks after the disable", queued[i].desc.cid,
                        queued[i].desc.opcode, status_name(queued[i].got_status), queued[i].completed_cycle - disabled_at));
       end else begin
-        note($sformatf("cid %0d opcode %0d had not completed when the ce was enabled again", queued[i].desc.cid,
-                       queued[i].desc.opcode));
+        fail($sformatf("cid %0d opcode %0d had not completed %0d clocks after its ce was disabled",
+                       queued[i].desc.cid, queued[i].desc.opcode, tb_top.cycle - disabled_at));
       end
     end
     set_ce_enable(CH, 8'hFF);

@@ -161,8 +161,8 @@
     foreach (queued[i]) wait_done(queued[i], 100_000);
     reg_expect(lun_reg(ch, ce, lun, LUN_STATUS), lun_status_value(ch, ce, lun, 1'b1), '1,
                $sformatf("LUN_STATUS of %s after the failed reset", what));
-    reg_read(lun_reg(ch, ce, mate, LUN_STATUS), status);
-    note($sformatf("%s: the CE mate's LUN_STATUS reads %08h", what, status));
+    reg_expect(lun_reg(ch, ce, mate, LUN_STATUS), 32'h0, 32'h1 << LUN_STATUS_FAILED,
+               $sformatf("LUN_STATUS.FAILED of the CE mate of %s", what));
 
     // later commands
     submit(make_desc(OPC_READ, ch, ce, lun, 30, 0, 9), e);

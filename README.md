@@ -152,7 +152,7 @@ and shadow writes refused until it ends (`owed_restore`); intake during a
 restore (`restore_intake`); the closure review cases (`closure_picks`,
 `closure_epochs`); read, program and erase pairs, erase suspension and read
 retry at once on one channel on the reset contents (`all_features`); sustained
-reads with 300 clocks of host memory latency (`throughput_latency`); a read suspending an erase while its CE mate runs a retry loop (`suspend_retry_mate`); reads chained to one block inside a suspension (`suspend_chain`); slots that galois decodes to another codeword at t = 8, 40 and 72 (`ecc_miscorrect`); an erase or program that ends at swept clocks around a read's arrival (`suspend_sweep`); a busy timeout while status polls run (`timeout_poll`); the bypass limit at its reset value and three written values (`bypass_limit`); a busy timeout of the CE mate between two retry steps of a read (`timeout_retry`); the AXI master's 32 outstanding bursts, reached by program staging under 300 clocks of latency and checked in every test (`outstanding_bursts`); intake stopped with every tag held by long erases and 300 reads queued, then resumed (`tag_exhaust`); commands to a CE whose `CE_ENABLE` bit is clear, and the CE enabled again (`ce_enable`). Every test checks that each accepted tag completes once and compares the
+reads with 300 clocks of host memory latency (`throughput_latency`); a read suspending an erase while its CE mate runs a retry loop (`suspend_retry_mate`); reads chained to one block inside a suspension (`suspend_chain`); slots that galois decodes to another codeword at t = 8, 40 and 72 (`ecc_miscorrect`); an erase or program that ends at swept clocks around a read's arrival (`suspend_sweep`); a busy timeout while status polls run (`timeout_poll`); the bypass limit at its reset value and three written values (`bypass_limit`); a busy timeout of the CE mate between two retry steps of a read (`timeout_retry`); the AXI master's 32 outstanding bursts, reached by program staging under 300 clocks of latency and checked in every test (`outstanding_bursts`); intake stopped with every tag held by long erases and 300 reads queued, then resumed (`tag_exhaust`); commands to a CE whose `CE_ENABLE` bit is clear, commands accepted before it was cleared, and the CE enabled again (`ce_enable`); a die reset that times out, LUN_FAILED and the clear of the failed mark (`lun_failed`); a read of the block being erased, which waits for the erase's end without a suspend (`erase_block_read`). Every test checks that each accepted tag completes once and compares the
 read data with the reference model. The PHY and NAND models check the epoch of
 every cycle of a command sequence, except 78h status polls and idle cycles
 (see the known issues).
