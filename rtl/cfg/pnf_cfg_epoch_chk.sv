@@ -13,11 +13,13 @@ module pnf_cfg_epoch_chk
   input logic                   bus_chan_req_bank,
   input logic                   bus_chan_req_active,
   input logic [BANK_WORD_W-1:0] bus_chan_req_word,
+  // only the commit and copy bit of a written word is checked
   /* verilator lint_off UNUSEDSIGNAL */
   input logic [31:0]            bus_chan_req_wdata,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic                   chan_bus_resp_valid,
   input logic                   chan_bus_resp_error,
+  // only the epoch and shadow busy bits of a status read are checked
   /* verilator lint_off UNUSEDSIGNAL */
   input logic [31:0]            chan_bus_resp_rdata,
   /* verilator lint_on UNUSEDSIGNAL */

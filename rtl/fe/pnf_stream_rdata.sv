@@ -16,6 +16,7 @@ module pnf_stream_rdata
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic            dmover_hmem_w_valid,
   output logic            hmem_dmover_w_ready,
+  // the strobes follow from the packet address as well
   /* verilator lint_off UNUSEDSIGNAL */
   input  pnf_hmem_wdata_t dmover_hmem_w,
   /* verilator lint_on UNUSEDSIGNAL */

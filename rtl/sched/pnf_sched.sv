@@ -234,6 +234,7 @@ module pnf_sched
   logic                 ev_staged_q;
   logic [CH_W-1:0]      ev_ch_q;
   logic [LUN_IDX_W-1:0] ev_lun_q;
+  // only some fields of the registered event, retry and release records are read
   /* verilator lint_off UNUSEDSIGNAL */
   pnf_seq_evt_t         ev_q;
   pnf_retry_req_t       retry_q;

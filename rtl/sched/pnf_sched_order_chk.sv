@@ -13,6 +13,7 @@ module pnf_sched_order_chk
   /* verilator lint_on SYNCASYNCNET */
 
   input logic             enq_valid,
+  // only the tag, class, LUN and block of an entry are modelled
   /* verilator lint_off UNUSEDSIGNAL */
   input pnf_sched_entry_t enq_entry,
   /* verilator lint_on UNUSEDSIGNAL */

@@ -43,23 +43,27 @@ module pnf_sched_progress_chk
 
   input logic        [NUM_CH-1:0] sched_seq_valid,
   input logic        [NUM_CH-1:0] seq_sched_ready,
+  // only the tag, pair and entry of an op are followed
   /* verilator lint_off UNUSEDSIGNAL */
   input pnf_seq_op_t [NUM_CH-1:0] sched_seq_op,
   /* verilator lint_on UNUSEDSIGNAL */
 
   input logic         [NUM_CH-1:0] seq_sched_evt_valid,
   input logic         [NUM_CH-1:0] sched_seq_evt_ready,
+  // only the tag, kind and entry of an event are followed
   /* verilator lint_off UNUSEDSIGNAL */
   input pnf_seq_evt_t [NUM_CH-1:0] seq_sched_evt,
   /* verilator lint_on UNUSEDSIGNAL */
 
   input logic             rrm_sched_retry_valid,
   input logic             sched_rrm_retry_ready,
+  // only the tag of a retry is followed
   /* verilator lint_off UNUSEDSIGNAL */
   input pnf_retry_req_t   rrm_sched_retry,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic             rrm_sched_final_valid,
   input logic             sched_rrm_final_ready,
+  // only the tag of a final result is followed
   /* verilator lint_off UNUSEDSIGNAL */
   input pnf_read_final_t  rrm_sched_final,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -71,6 +75,7 @@ module pnf_sched_progress_chk
   input logic [NUM_CH-1:0]    ch_busy,
   input logic [NUM_CH-1:0]    ch_init_done,
   input logic [NUM_CH-1:0]    new_read_buffer,
+  // only the valid and ready flags of a staged program are read
   /* verilator lint_off UNUSEDSIGNAL */
   input pnf_sched_staged_t [NUM_CH-1:0] staged,
   /* verilator lint_on UNUSEDSIGNAL */
