@@ -85,19 +85,21 @@ def chien_start_masks():
 
 
 def emit(lines, name, width, table):
-    lines.append("  localparam logic [%d:0] %s [%d][%d] = '{" % (width - 1, name, len(table), GF_M))
+    lines.append("  localparam logic [%d:0] %s[%d][%d] = '{" % (width - 1, name, len(table), GF_M))
     digits = (width + 3) // 4
     for index, masks in enumerate(table):
-        cells = ", ".join("%d'h%0*x" % (width, digits, mask) for mask in masks)
+        lines.append("    '{")
+        cells = ["      %d'h%0*x" % (width, digits, mask) for mask in masks]
+        lines.append(",\n".join(cells))
         tail = "," if index < len(table) - 1 else ""
-        lines.append("    '{%s}%s" % (cells, tail))
+        lines.append("    }%s" % tail)
     lines.append("  };")
     lines.append("")
 
 
 def emit_rows(lines, name, width, table):
     rows_out = [mask for masks in table for mask in masks]
-    lines.append("  localparam logic [%d:0] %s [%d] = '{" % (width - 1, name, len(rows_out)))
+    lines.append("  localparam logic [%d:0] %s[%d] = '{" % (width - 1, name, len(rows_out)))
     digits = (width + 3) // 4
     for index, mask in enumerate(rows_out):
         tail = "," if index < len(rows_out) - 1 else ""

@@ -119,6 +119,11 @@ def hex_list(values, width, indent):
     return (",\n" + indent).join(items)
 
 
+# one item per line, as the formatter lays out an assignment pattern
+def flat(items):
+    return "'{\n    " + ",\n    ".join(items) + "\n  }"
+
+
 def nested(tables, width):
     blocks = []
     for table in tables:
@@ -132,8 +137,8 @@ def level_array(name, rows, column, width):
         values[row[0]] = row[column]
     for unused in (0, *range(LEVELS + 1, 16)):
         values[unused] = rows[-1][column]
-    body = ", ".join(f"{width}'d{value}" for value in values)
-    return f"  localparam logic [{width - 1}:0] {name} [16] = '{{{body}}};\n"
+    items = [f"{width}'d{value}" for value in values]
+    return f"  localparam logic [{width - 1}:0] {name}[16] = " + flat(items) + ";\n"
 
 
 def main():
@@ -156,16 +161,16 @@ def main():
     text += f"  localparam int unsigned ENC_STAGE_DEG_MAX = {STAGE_DEG_MAX};\n"
     text += f"  localparam int unsigned ENC_WINDOW_BITS = {WINDOW};\n\n"
     text += "  // stage polynomial degrees\n"
-    degrees = ", ".join(str(p.bit_length() - 1) for p in polys)
-    text += f"  localparam int unsigned ENC_STAGE_DEG [ENC_STAGES] = '{{{degrees}}};\n\n"
+    degrees = [str(p.bit_length() - 1) for p in polys]
+    text += "  localparam int unsigned ENC_STAGE_DEG[ENC_STAGES] = " + flat(degrees) + ";\n\n"
     text += "  // remainder update, row per state bit, column per top state bit\n"
-    text += "  localparam logic [ENC_WORD_BITS-1:0] ENC_FEEDBACK [ENC_STAGES][ENC_STAGE_DEG_MAX] = "
+    text += "  localparam logic [ENC_WORD_BITS-1:0] ENC_FEEDBACK[ENC_STAGES][ENC_STAGE_DEG_MAX] = "
     text += nested(feedback, WORD) + ";\n\n"
     text += "  // quotient word, row per quotient bit, column per top state bit\n"
-    text += "  localparam logic [ENC_WORD_BITS-1:0] ENC_QUOTIENT [ENC_STAGES][ENC_WORD_BITS] = "
+    text += "  localparam logic [ENC_WORD_BITS-1:0] ENC_QUOTIENT[ENC_STAGES][ENC_WORD_BITS] = "
     text += nested(quotient, WORD) + ";\n\n"
     text += "  // product chunk, row per output bit, column per window bit\n"
-    text += "  localparam logic [ENC_WINDOW_BITS-1:0] ENC_PRODUCT [ENC_STAGES][ENC_WORD_BITS] = "
+    text += "  localparam logic [ENC_WINDOW_BITS-1:0] ENC_PRODUCT[ENC_STAGES][ENC_WORD_BITS] = "
     text += nested(product, WINDOW) + ";\n\n"
     text += "  // per t level, levels 0 and 10 to 15 repeat level 9\n"
     text += level_array("ENC_LEVEL_LEAD", levels, 2, 6)

@@ -86,12 +86,9 @@ module pnf_bch_dec_bm
   // inversionless update, lambda = gamma * lambda + delta * x * aux
   // Coefficients above degree T_LIMIT are dropped. They are zero whenever the final length is at
   // most t, and a longer locator fails anyway.
-  function automatic gf_t [LOCATOR_LEN-1:0] lambda_update(
-    input gf_t                   gamma,
-    input gf_t                   delta,
-    input gf_t [LOCATOR_LEN-1:0] lambda,
-    input gf_t [AUX_LEN-1:0]     aux
-  );
+  function automatic gf_t [LOCATOR_LEN-1:0] lambda_update(input gf_t gamma, input gf_t delta,
+                                                          input gf_t [LOCATOR_LEN-1:0] lambda,
+                                                          input gf_t [AUX_LEN-1:0] aux);
     gf_t [LOCATOR_LEN-1:0] next;
     for (int i = 0; i < LOCATOR_LEN; i++) begin
       next[i] = gf_mul(gamma, lambda[i]);
@@ -102,10 +99,8 @@ module pnf_bch_dec_bm
     return next;
   endfunction
 
-  function automatic gf_t discrepancy(
-    input gf_t [LOCATOR_LEN-1:0] lambda,
-    input gf_t [WINDOW_LEN-1:0]  window
-  );
+  function automatic gf_t discrepancy(input gf_t [LOCATOR_LEN-1:0] lambda,
+                                      input gf_t [WINDOW_LEN-1:0] window);
     gf_t sum;
     sum = '0;
     for (int i = 0; i < LOCATOR_LEN; i++) begin

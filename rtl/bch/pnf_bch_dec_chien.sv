@@ -73,9 +73,7 @@ module pnf_bch_dec_chien
   assign chien_bm_ready = !run_q && !bank_busy_q[wr_bank_q];
   assign load = bm_chien_valid && chien_bm_ready;
 
-  function automatic gf_t [LOCATOR_LEN-1:0] chien_start(
-    input gf_t [LOCATOR_LEN-1:0] locator
-  );
+  function automatic gf_t [LOCATOR_LEN-1:0] chien_start(input gf_t [LOCATOR_LEN-1:0] locator);
     gf_t [LOCATOR_LEN-1:0] term;
     gf_t                   coefficient;
     gf_t                   product;
@@ -89,9 +87,7 @@ module pnf_bch_dec_chien
     return term;
   endfunction
 
-  function automatic gf_t [LOCATOR_LEN-1:0] chien_advance(
-    input gf_t [LOCATOR_LEN-1:0] term
-  );
+  function automatic gf_t [LOCATOR_LEN-1:0] chien_advance(input gf_t [LOCATOR_LEN-1:0] term);
     gf_t [LOCATOR_LEN-1:0] next;
     gf_t                   coefficient;
     gf_t                   product;

@@ -26,36 +26,52 @@ module pnf_bch_dec_chk
   // ports stay shut in reset
   /* verilator lint_off SYNCASYNCNET */
   // this check samples the reset on the clock on purpose
-  a_reset_quiet: assert property (@(posedge clk)
+  a_reset_quiet :
+  assert property (@(posedge clk)
     !rst_n |-> !dec_dmover_job_ready && !dec_dmover_result_valid && (dec_pbuf_valid == '0));
   /* verilator lint_on SYNCASYNCNET */
 
   // job input
-  a_job_level: assert property (@(posedge clk) disable iff (!rst_n)
+  a_job_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
     dmover_dec_job_valid |-> (dmover_dec_job.t_level >= 1) && (dmover_dec_job.t_level <= T_LEVEL_W'(T_LEVEL_MAX)));
-  a_job_channel: assert property (@(posedge clk) disable iff (!rst_n)
+  a_job_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
     dmover_dec_job_valid |-> (int'(dmover_dec_job.ch) < NUM_CH));
-  a_job_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    dmover_dec_job_valid && !dec_dmover_job_ready |=> dmover_dec_job_valid && $stable(dmover_dec_job));
-  a_job_one_decoder: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(dec_job_valid));
-  a_job_taken: assert property (@(posedge clk) disable iff (!rst_n)
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmover_dec_job_valid && !dec_dmover_job_ready |=> dmover_dec_job_valid && $stable(
+    dmover_dec_job
+  ));
+  a_job_one_decoder :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dec_job_valid));
+  a_job_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (dec_job_valid != '0) == (dmover_dec_job_valid && dec_dmover_job_ready));
 
   // results
-  a_result_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    dec_dmover_result_valid && !dmover_dec_result_ready |=> dec_dmover_result_valid && $stable(dec_dmover_result));
-  a_result_count: assert property (@(posedge clk) disable iff (!rst_n)
+  a_result_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_dmover_result_valid && !dmover_dec_result_ready |=> dec_dmover_result_valid && $stable(
+    dec_dmover_result
+  ));
+  a_result_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
     dec_dmover_result_valid |-> (dec_dmover_result.fail ? (dec_dmover_result.corrected == '0)
                                                         : (dec_dmover_result.corrected <= NERR_W'(T_MAX))));
 
   // page-buffer ports
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_port
-    a_port_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      dec_pbuf_valid[ch] && !pbuf_dec_ready[ch] |=> dec_pbuf_valid[ch] && $stable(dec_pbuf_req[ch]));
-    a_port_range: assert property (@(posedge clk) disable iff (!rst_n)
+    a_port_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dec_pbuf_valid[ch] && !pbuf_dec_ready[ch] |=> dec_pbuf_valid[ch] && $stable(
+      dec_pbuf_req[ch]
+    ));
+    a_port_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
       dec_pbuf_valid[ch] |-> (dec_pbuf_req[ch].addr < BUF_ADDR_W'(BUF_WORDS)));
-    a_port_latency: assert property (@(posedge clk) disable iff (!rst_n)
+    a_port_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
       pbuf_dec_rvalid[ch] == track_valid_q[ch][PBUF_RD_LATENCY-1]);
   end
 

@@ -67,10 +67,8 @@ module pnf_bch_dec_pool
   pnf_dec_result_t                    result_q;
 
   // rotating pick: the first request at or above start, else the lowest
-  function automatic logic [NUM_CLIENTS-1:0] pick_client(
-    input logic [NUM_CLIENTS-1:0] request,
-    input logic [CLIENT_W-1:0]    start
-  );
+  function automatic logic [NUM_CLIENTS-1:0] pick_client(input logic [NUM_CLIENTS-1:0] request,
+                                                         input logic [CLIENT_W-1:0] start);
     logic [NUM_CLIENTS-1:0] upper;
     logic [NUM_CLIENTS-1:0] pick;
     pick = '0;
@@ -92,10 +90,8 @@ module pnf_bch_dec_pool
     return pick;
   endfunction
 
-  function automatic logic [NUM_DECODERS-1:0] pick_decoder(
-    input logic [NUM_DECODERS-1:0] request,
-    input logic [DEC_W-1:0]        start
-  );
+  function automatic logic [NUM_DECODERS-1:0] pick_decoder(input logic [NUM_DECODERS-1:0] request,
+                                                           input logic [DEC_W-1:0] start);
     logic [NUM_DECODERS-1:0] upper;
     logic [NUM_DECODERS-1:0] pick;
     pick = '0;

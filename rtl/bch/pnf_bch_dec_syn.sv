@@ -196,10 +196,8 @@ module pnf_bch_dec_syn
   assign chunk_bits = byte_swap64(data_q[data_rd_ptr_q][acc_part_q*BCH_CHUNK_BITS +: BCH_CHUNK_BITS])
                       & chunk_valid_mask(acc_chunk, bch_code_bits(acc_job.t_level));
 
-  function automatic gf_t [T_MAX-1:0] syndrome_step(
-    input gf_t [T_MAX-1:0]           syndrome,
-    input logic [BCH_CHUNK_BITS-1:0] chunk
-  );
+  function automatic gf_t [T_MAX-1:0] syndrome_step(input gf_t [T_MAX-1:0] syndrome,
+                                                    input logic [BCH_CHUNK_BITS-1:0] chunk);
     gf_t [T_MAX-1:0]                next;
     logic [GF_M+BCH_CHUNK_BITS-1:0] operand;
     gf_t                            value;

@@ -31,17 +31,15 @@ module pnf_bch_enc_chk
   int unsigned                               in_flight_q;
   logic [NUM_CH-1:0][PBUF_RD_LATENCY-1:0]    rd_pipe_q;
 
-  function automatic int unsigned job_key(input logic [CH_W-1:0] ch, input logic buf_id, input logic [SLOT_W-1:0] slot);
+  function automatic int unsigned job_key(input logic [CH_W-1:0] ch, input logic buf_id,
+                                          input logic [SLOT_W-1:0] slot);
     return (int'(ch) * BUFS_PER_CH + int'(buf_id)) * SLOTS_PER_PAGE + int'(slot);
   endfunction
 
   // word of the slot that an active job on this buffer owns, or -1
-  function automatic int slot_word(
-    input int unsigned           ch,
-    input logic                  buf_id,
-    input logic [BUF_ADDR_W-1:0] addr,
-    input logic [JOB_KEYS-1:0]   active
-  );
+  function automatic int slot_word(input int unsigned ch, input logic buf_id,
+                                   input logic [BUF_ADDR_W-1:0] addr,
+                                   input logic [JOB_KEYS-1:0] active);
     int word;
     word = -1;
     for (int unsigned slot = 0; slot < SLOTS_PER_PAGE; slot++) begin
@@ -72,45 +70,69 @@ module pnf_bch_enc_chk
       end
       in_flight_q <= in_flight_q + (job_accept ? 1 : 0) - (done_accept ? 1 : 0);
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        rd_pipe_q[ch] <= {rd_pipe_q[ch][PBUF_RD_LATENCY-2:0],
-                          enc_pbuf_valid[ch] && pbuf_enc_ready[ch] && !enc_pbuf_req[ch].we};
+        rd_pipe_q[ch] <= {
+          rd_pipe_q[ch][PBUF_RD_LATENCY-2:0],
+          enc_pbuf_valid[ch] && pbuf_enc_ready[ch] && !enc_pbuf_req[ch].we
+        };
       end
     end
   end
 
   // quiet in reset
-  a_reset_quiet: assert property (@(posedge clk)
+  a_reset_quiet :
+  assert property (@(posedge clk)
     !rst_n |-> !enc_dmover_job_ready && !enc_dmover_done_valid && enc_pbuf_valid == '0);
 
   // job and done handshakes
-  a_job_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    dmover_enc_job_valid && !enc_dmover_job_ready |=> dmover_enc_job_valid && $stable(dmover_enc_job));
-  a_job_level: assert property (@(posedge clk) disable iff (!rst_n)
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmover_enc_job_valid && !enc_dmover_job_ready |=> dmover_enc_job_valid && $stable(
+    dmover_enc_job
+  ));
+  a_job_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
     job_accept |-> dmover_enc_job.t_level >= T_LEVEL_W'(1) && dmover_enc_job.t_level <= T_LEVEL_W'(T_LEVEL_MAX));
-  a_job_unique: assert property (@(posedge clk) disable iff (!rst_n)
-    job_accept |-> !active_q[job_key(dmover_enc_job.ch, dmover_enc_job.buf_id, dmover_enc_job.slot)]);
-  a_job_limit: assert property (@(posedge clk) disable iff (!rst_n)
-    in_flight_q <= NUM_ENCODERS);
-  a_done_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    enc_dmover_done_valid && !dmover_enc_done_ready |=> enc_dmover_done_valid && $stable(enc_dmover_done));
-  a_done_known: assert property (@(posedge clk) disable iff (!rst_n)
-    enc_dmover_done_valid |-> active_q[job_key(enc_dmover_done.ch, enc_dmover_done.buf_id, enc_dmover_done.slot)]);
+  a_job_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) job_accept |-> !active_q[job_key(
+    dmover_enc_job.ch, dmover_enc_job.buf_id, dmover_enc_job.slot
+  )]);
+  a_job_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight_q <= NUM_ENCODERS);
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enc_dmover_done_valid && !dmover_enc_done_ready |=> enc_dmover_done_valid && $stable(
+    enc_dmover_done
+  ));
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_dmover_done_valid |-> active_q[job_key(
+    enc_dmover_done.ch, enc_dmover_done.buf_id, enc_dmover_done.slot
+  )]);
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
     // page buffer request held until accepted
-    a_req_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      enc_pbuf_valid[ch] && !pbuf_enc_ready[ch] |=> enc_pbuf_valid[ch] && $stable(enc_pbuf_req[ch]));
+    a_req_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      enc_pbuf_valid[ch] && !pbuf_enc_ready[ch] |=> enc_pbuf_valid[ch] && $stable(
+      enc_pbuf_req[ch]
+    ));
 
     // reads cover words 0 to 32 and writes words 32 to 35 of an active slot
-    a_read_words: assert property (@(posedge clk) disable iff (!rst_n)
+    a_read_words :
+    assert property (@(posedge clk) disable iff (!rst_n)
       enc_pbuf_valid[ch] && !enc_pbuf_req[ch].we |->
-      slot_word(ch, enc_pbuf_req[ch].buf_id, enc_pbuf_req[ch].addr, active_q) inside {[0 : DATA_WORDS_PER_SLOT]});
-    a_write_words: assert property (@(posedge clk) disable iff (!rst_n)
+      slot_word(
+      ch, enc_pbuf_req[ch].buf_id, enc_pbuf_req[ch].addr, active_q
+    ) inside {[0 : DATA_WORDS_PER_SLOT]});
+    a_write_words :
+    assert property (@(posedge clk) disable iff (!rst_n)
       enc_pbuf_valid[ch] && enc_pbuf_req[ch].we |->
-      slot_word(ch, enc_pbuf_req[ch].buf_id, enc_pbuf_req[ch].addr, active_q) inside {[DATA_WORDS_PER_SLOT : WORDS_PER_SLOT - 1]});
+      slot_word(
+      ch, enc_pbuf_req[ch].buf_id, enc_pbuf_req[ch].addr, active_q
+    ) inside {[DATA_WORDS_PER_SLOT : WORDS_PER_SLOT - 1]});
 
     // read data returns a fixed latency after the accepted read
-    a_read_return: assert property (@(posedge clk) disable iff (!rst_n)
+    a_read_return :
+    assert property (@(posedge clk) disable iff (!rst_n)
       pbuf_enc_rvalid[ch] == rd_pipe_q[ch][PBUF_RD_LATENCY-1]);
   end
 

@@ -49,10 +49,8 @@ module pnf_bch_enc_pool
   logic [ENC_W-1:0]                         done_next_q;
 
   // round robin starting at first, one-hot result
-  function automatic logic [NUM_ENCODERS-1:0] pick_round_robin(
-    input logic [NUM_ENCODERS-1:0] want,
-    input logic [ENC_W-1:0]        first
-  );
+  function automatic logic [NUM_ENCODERS-1:0] pick_round_robin(input logic [NUM_ENCODERS-1:0] want,
+                                                               input logic [ENC_W-1:0] first);
     logic [NUM_ENCODERS-1:0] grant;
     logic                    found;
     int unsigned             candidate;

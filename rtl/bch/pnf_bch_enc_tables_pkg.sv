@@ -7,10 +7,20 @@ package pnf_bch_enc_tables_pkg;
   localparam int unsigned ENC_WINDOW_BITS = 192;
 
   // stage polynomial degrees
-  localparam int unsigned ENC_STAGE_DEG [ENC_STAGES] = '{112, 112, 112, 112, 112, 112, 112, 112, 105};
+  localparam int unsigned ENC_STAGE_DEG[ENC_STAGES] = '{
+    112,
+    112,
+    112,
+    112,
+    112,
+    112,
+    112,
+    112,
+    105
+  };
 
   // remainder update, row per state bit, column per top state bit
-  localparam logic [ENC_WORD_BITS-1:0] ENC_FEEDBACK [ENC_STAGES][ENC_STAGE_DEG_MAX] = '{
+  localparam logic [ENC_WORD_BITS-1:0] ENC_FEEDBACK[ENC_STAGES][ENC_STAGE_DEG_MAX] = '{
     '{
       64'hedd6e1b1568fb68f,
       64'h367b22d3fb90db91,
@@ -1040,7 +1050,7 @@ package pnf_bch_enc_tables_pkg;
   };
 
   // quotient word, row per quotient bit, column per top state bit
-  localparam logic [ENC_WORD_BITS-1:0] ENC_QUOTIENT [ENC_STAGES][ENC_WORD_BITS] = '{
+  localparam logic [ENC_WORD_BITS-1:0] ENC_QUOTIENT[ENC_STAGES][ENC_WORD_BITS] = '{
     '{
       64'hedd6e1b1568fb68f,
       64'hdbadc362ad1f6d1e,
@@ -1638,7 +1648,7 @@ package pnf_bch_enc_tables_pkg;
   };
 
   // product chunk, row per output bit, column per window bit
-  localparam logic [ENC_WINDOW_BITS-1:0] ENC_PRODUCT [ENC_STAGES][ENC_WORD_BITS] = '{
+  localparam logic [ENC_WINDOW_BITS-1:0] ENC_PRODUCT[ENC_STAGES][ENC_WORD_BITS] = '{
     '{
       192'h0000000000000001a504bb0ad501141af07578fd1fb30000,
       192'h00000000000000034a097615aa022835e0eaf1fa3f660000,
@@ -2236,11 +2246,113 @@ package pnf_bch_enc_tables_pkg;
   };
 
   // per t level, levels 0 and 10 to 15 repeat level 9
-  localparam logic [5:0] ENC_LEVEL_LEAD [16] = '{6'd7, 6'd0, 6'd16, 6'd32, 6'd48, 6'd0, 6'd16, 6'd32, 6'd48, 6'd7, 6'd7, 6'd7, 6'd7, 6'd7, 6'd7, 6'd7};
-  localparam logic [7:0] ENC_LEVEL_WORDS [16] = '{8'd144, 8'd130, 8'd132, 8'd134, 8'd136, 8'd137, 8'd139, 8'd141, 8'd143, 8'd144, 8'd144, 8'd144, 8'd144, 8'd144, 8'd144, 8'd144};
-  localparam logic [4:0] ENC_LEVEL_CHUNKS [16] = '{5'd16, 5'd2, 5'd4, 5'd6, 5'd7, 5'd9, 5'd11, 5'd13, 5'd14, 5'd16, 5'd16, 5'd16, 5'd16, 5'd16, 5'd16, 5'd16};
-  localparam logic [5:0] ENC_LEVEL_ALIGN [16] = '{6'd23, 6'd16, 6'd32, 6'd48, 6'd0, 6'd16, 6'd32, 6'd48, 6'd0, 6'd23, 6'd23, 6'd23, 6'd23, 6'd23, 6'd23, 6'd23};
-  localparam logic [7:0] ENC_LEVEL_PARITY_BYTES [16] = '{8'd126, 8'd14, 8'd28, 8'd42, 8'd56, 8'd70, 8'd84, 8'd98, 8'd112, 8'd126, 8'd126, 8'd126, 8'd126, 8'd126, 8'd126, 8'd126};
-  localparam logic [9:0] ENC_LEVEL_PARITY_BITS [16] = '{10'd1001, 10'd112, 10'd224, 10'd336, 10'd448, 10'd560, 10'd672, 10'd784, 10'd896, 10'd1001, 10'd1001, 10'd1001, 10'd1001, 10'd1001, 10'd1001, 10'd1001};
+  localparam logic [5:0] ENC_LEVEL_LEAD[16] = '{
+    6'd7,
+    6'd0,
+    6'd16,
+    6'd32,
+    6'd48,
+    6'd0,
+    6'd16,
+    6'd32,
+    6'd48,
+    6'd7,
+    6'd7,
+    6'd7,
+    6'd7,
+    6'd7,
+    6'd7,
+    6'd7
+  };
+  localparam logic [7:0] ENC_LEVEL_WORDS[16] = '{
+    8'd144,
+    8'd130,
+    8'd132,
+    8'd134,
+    8'd136,
+    8'd137,
+    8'd139,
+    8'd141,
+    8'd143,
+    8'd144,
+    8'd144,
+    8'd144,
+    8'd144,
+    8'd144,
+    8'd144,
+    8'd144
+  };
+  localparam logic [4:0] ENC_LEVEL_CHUNKS[16] = '{
+    5'd16,
+    5'd2,
+    5'd4,
+    5'd6,
+    5'd7,
+    5'd9,
+    5'd11,
+    5'd13,
+    5'd14,
+    5'd16,
+    5'd16,
+    5'd16,
+    5'd16,
+    5'd16,
+    5'd16,
+    5'd16
+  };
+  localparam logic [5:0] ENC_LEVEL_ALIGN[16] = '{
+    6'd23,
+    6'd16,
+    6'd32,
+    6'd48,
+    6'd0,
+    6'd16,
+    6'd32,
+    6'd48,
+    6'd0,
+    6'd23,
+    6'd23,
+    6'd23,
+    6'd23,
+    6'd23,
+    6'd23,
+    6'd23
+  };
+  localparam logic [7:0] ENC_LEVEL_PARITY_BYTES[16] = '{
+    8'd126,
+    8'd14,
+    8'd28,
+    8'd42,
+    8'd56,
+    8'd70,
+    8'd84,
+    8'd98,
+    8'd112,
+    8'd126,
+    8'd126,
+    8'd126,
+    8'd126,
+    8'd126,
+    8'd126,
+    8'd126
+  };
+  localparam logic [9:0] ENC_LEVEL_PARITY_BITS[16] = '{
+    10'd1001,
+    10'd112,
+    10'd224,
+    10'd336,
+    10'd448,
+    10'd560,
+    10'd672,
+    10'd784,
+    10'd896,
+    10'd1001,
+    10'd1001,
+    10'd1001,
+    10'd1001,
+    10'd1001,
+    10'd1001,
+    10'd1001
+  };
 
 endpackage

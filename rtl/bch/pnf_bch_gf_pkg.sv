@@ -55,9 +55,7 @@ package pnf_bch_gf_pkg;
 
   // chunk bits that belong to the codeword
   function automatic logic [BCH_CHUNK_BITS-1:0] chunk_valid_mask(
-    input logic [BCH_CHUNK_W-1:0] chunk,
-    input logic [CODE_BITS_W-1:0] code_bits
-  );
+    input logic [BCH_CHUNK_W-1:0] chunk, input logic [CODE_BITS_W-1:0] code_bits);
     logic [CODE_BITS_W-1:0] start;
     logic [CODE_BITS_W-1:0] remain;
     start = {chunk, 6'b0};

@@ -339,12 +339,12 @@ module pnf_cfg_chan
           if (req_word_q == BANK_RETRY_LEN) begin
             retry_len_q[b] <= req_wdata_q[RETRY_STEP_W-1:0];
           end else begin
-            profile_q[b] <= profile_write(profile_q[b], req_word_q[5:0],
-                                          req_wdata_q[TIMEOUT_W-1:0]);
+            profile_q[b] <=
+              profile_write(profile_q[b], req_word_q[5:0], req_wdata_q[TIMEOUT_W-1:0]);
           end
         end else if (area == BANK_AREA_ENTRY) begin
-          entries_q[b][req_word_q[3:0]] <= entry_write(req_wdata_q[31], req_wdata_q[8],
-                                                       req_wdata_q[SEQ_PC_W-1:0]);
+          entries_q[b][req_word_q[3:0]] <=
+            entry_write(req_wdata_q[31], req_wdata_q[8], req_wdata_q[SEQ_PC_W-1:0]);
         end
       end
     end

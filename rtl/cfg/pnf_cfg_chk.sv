@@ -31,47 +31,72 @@ module pnf_cfg_chk
 );
 
   // nothing accepted before the reset contents are loaded
-  a_ready_after_init: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !cfg_init_done |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
-  a_init_done_stays: assert property (@(posedge clk) disable iff (!rst_n)
-    cfg_init_done |=> cfg_init_done);
+  a_init_done_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_init_done |=> cfg_init_done);
 
   // responses held until taken
-  a_b_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
-  a_r_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) &&
-    $stable(s_axil_rresp));
-  a_one_response: assert property (@(posedge clk) disable iff (!rst_n)
-    !(s_axil_bvalid && s_axil_rvalid));
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+    s_axil_bresp
+  ));
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+    s_axil_rdata
+  ) && $stable(
+    s_axil_rresp
+  ));
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_bvalid && s_axil_rvalid));
 
   // single-clock pulses
-  a_sq_doorbell_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+  a_sq_doorbell_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
     cfg_sq_doorbell_valid |=> !cfg_sq_doorbell_valid);
-  a_cq_doorbell_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+  a_cq_doorbell_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
     cfg_cq_doorbell_valid |=> !cfg_cq_doorbell_valid);
-  a_irq_clear_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-    cfg_irq_clear |=> !cfg_irq_clear);
+  a_irq_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_irq_clear |=> !cfg_irq_clear);
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
-    a_abort_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_ch_abort[ch] |=> !cfg_ch_abort[ch]);
+    a_abort_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) cfg_ch_abort[ch] |=> !cfg_ch_abort[ch]);
 
     // the epoch only steps by one
-    a_epoch_step: assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable(cfg_ch_epoch[ch]) |-> cfg_ch_epoch[ch] == $past(cfg_ch_epoch[ch]) + EPOCH_W'(1));
+    a_epoch_step :
+    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      cfg_ch_epoch[ch]
+    ) |-> cfg_ch_epoch[ch] == $past(
+      cfg_ch_epoch[ch]
+    ) + EPOCH_W'(1));
 
     for (genvar b = 0; b < 2; b++) begin : g_bank
       // a busy bank never changes
-      a_busy_bank_frozen: assert property (@(posedge clk) disable iff (!rst_n)
-        sched_cfg_bank_busy[ch][b] |=> $stable(cfg_ch_profile[ch][b]) &&
-        $stable(cfg_ch_entries[ch][b]) && $stable(cfg_ch_retry_len[ch][b]));
+      a_busy_bank_frozen :
+      assert property (@(posedge clk) disable iff (!rst_n) sched_cfg_bank_busy[ch][b] |=> $stable(
+        cfg_ch_profile[ch][b]
+      ) && $stable(
+        cfg_ch_entries[ch][b]
+      ) && $stable(
+        cfg_ch_retry_len[ch][b]
+      ));
 
       // the active bank never changes
-      a_active_bank_frozen: assert property (@(posedge clk) disable iff (!rst_n)
-        cfg_init_done && (cfg_ch_epoch[ch][0] == 1'(b)) |=> $stable(cfg_ch_profile[ch][b]) &&
-        $stable(cfg_ch_entries[ch][b]) && $stable(cfg_ch_retry_len[ch][b]));
+      a_active_bank_frozen :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        cfg_init_done && (cfg_ch_epoch[ch][0] == 1'(b)) |=> $stable(
+        cfg_ch_profile[ch][b]
+      ) && $stable(
+        cfg_ch_entries[ch][b]
+      ) && $stable(
+        cfg_ch_retry_len[ch][b]
+      ));
     end
   end
 

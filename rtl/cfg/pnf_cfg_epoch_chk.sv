@@ -94,53 +94,58 @@ module pnf_cfg_epoch_chk
   end
 
   // the epoch moves by one, once, under a commit of this channel
-  a_epoch_commit: assert property (@(posedge clk) disable iff (!rst_n)
+  a_epoch_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
     moved |-> open_q && commit_q && !moved_q && (cfg_epoch == epoch_past_q + EPOCH_W'(1)))
-    else $error("epoch moved outside a commit");
+  else $error("epoch moved outside a commit");
 
-  a_commit_response: assert property (@(posedge clk) disable iff (!rst_n)
+  a_commit_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
     chan_bus_resp_valid && open_q && commit_q |-> chan_bus_resp_error == !(moved_q || moved))
-    else $error("commit response disagrees with the epoch");
+  else $error("commit response disagrees with the epoch");
 
   // commit, copy and shadow writes against a busy shadow bank are refused
-  a_busy_refused: assert property (@(posedge clk) disable iff (!rst_n)
+  a_busy_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
     chan_bus_resp_valid && open_q && guarded_q && busy_always_q |-> chan_bus_resp_error)
-    else $error("write accepted while the shadow bank was busy");
+  else $error("write accepted while the shadow bank was busy");
 
-  a_busy_epoch: assert property (@(posedge clk) disable iff (!rst_n)
-    shadow_busy |=> $stable(cfg_epoch))
-    else $error("epoch moved while the shadow bank was busy");
+  a_busy_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_busy |=> $stable(cfg_epoch))
+  else $error("epoch moved while the shadow bank was busy");
 
   // a status read shows the epoch, and a free shadow bank as free
-  a_status_epoch: assert property (@(posedge clk) disable iff (!rst_n)
+  a_status_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
     chan_bus_resp_valid && open_q && status_q
       |-> (chan_bus_resp_rdata[EPOCH_W-1:0] == cfg_epoch) && (!quiet_always_q || !chan_bus_resp_rdata[9]))
-    else $error("status read disagrees with the epoch or the shadow busy flag");
+  else $error("status read disagrees with the epoch or the shadow busy flag");
 
   // no table write reaches a bank in use or the active bank
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    a_busy_tables: assert property (@(posedge clk) disable iff (!rst_n)
+    a_busy_tables :
+    assert property (@(posedge clk) disable iff (!rst_n)
       chan_bus_init_done && (sched_cfg_bank_busy[b] || (cfg_epoch[0] == 1'(b)))
         |-> !seq_ram_we[b] && !retry_ram_we[b])
-      else $error("table write to bank %0d while busy or active", b);
+    else $error("table write to bank %0d while busy or active", b);
   end
 
   // table port sharing
-  a_fetch_gap: assert property (@(posedge clk) disable iff (!rst_n)
-    seq_cfg_mi_req |=> !seq_cfg_mi_req)
-    else $error("sequencer fetched in two clocks in a row");
+  a_fetch_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cfg_mi_req |=> !seq_cfg_mi_req)
+  else $error("sequencer fetched in two clocks in a row");
 
-  a_retry_gap: assert property (@(posedge clk) disable iff (!rst_n)
-    seq_cfg_retry_req |=> !seq_cfg_retry_req)
-    else $error("sequencer read the retry table in two clocks in a row");
+  a_retry_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cfg_retry_req |=> !seq_cfg_retry_req)
+  else $error("sequencer read the retry table in two clocks in a row");
 
-  a_table_wait: assert property (@(posedge clk) disable iff (!rst_n)
-    table_wait |=> !table_wait)
-    else $error("table access waited more than one clock");
+  a_table_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) table_wait |=> !table_wait)
+  else $error("table access waited more than one clock");
 
-  a_init_no_fetch: assert property (@(posedge clk) disable iff (!rst_n)
-    !chan_bus_init_done |-> !seq_cfg_mi_req)
-    else $error("sequencer fetched during the reset load");
+  a_init_no_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) !chan_bus_init_done |-> !seq_cfg_mi_req)
+  else $error("sequencer fetched during the reset load");
 
 endmodule
 

@@ -96,10 +96,7 @@ package pnf_cfg_pkg;
 
   // profile words, retry length included
   function automatic logic [31:0] profile_read(
-    input pnf_profile_t            profile,
-    input logic [RETRY_STEP_W-1:0] retry_len,
-    input logic [5:0]              word
-  );
+    input pnf_profile_t profile, input logic [RETRY_STEP_W-1:0] retry_len, input logic [5:0] word);
     logic [31:0] data;
     data = '0;
     if (word <= BANK_PHASE_LAST[5:0]) begin
@@ -127,10 +124,7 @@ package pnf_cfg_pkg;
   endfunction
 
   function automatic pnf_profile_t profile_write(
-    input pnf_profile_t         profile,
-    input logic [5:0]           word,
-    input logic [TIMEOUT_W-1:0] data
-  );
+    input pnf_profile_t profile, input logic [5:0] word, input logic [TIMEOUT_W-1:0] data);
     pnf_profile_t result;
     result = profile;
     if (word <= BANK_PHASE_LAST[5:0]) begin
@@ -165,11 +159,8 @@ package pnf_cfg_pkg;
     return data;
   endfunction
 
-  function automatic pnf_entry_t entry_write(
-    input logic                valid,
-    input logic                target_scope,
-    input logic [SEQ_PC_W-1:0] pc
-  );
+  function automatic pnf_entry_t entry_write(input logic valid, input logic target_scope,
+                                             input logic [SEQ_PC_W-1:0] pc);
     pnf_entry_t entry;
     entry.valid = valid;
     entry.target_scope = target_scope;

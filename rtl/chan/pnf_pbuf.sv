@@ -99,8 +99,9 @@ module pnf_pbuf
       blocked = port_valid[PORT_SEQ] && (port_req[PORT_SEQ].buf_id == target);
       rank_p = rank_of(2'(p), last_grant_q[target]);
       for (int q = 0; q < NUM_SHARED; q++) begin
-        if (q != p && port_valid[q+1] && (port_req[q+1].buf_id == target)
-            && (rank_of(2'(q), last_grant_q[target]) < rank_p)) begin
+        if (q != p && port_valid[q+1] && (port_req[q+1].buf_id == target) && (rank_of(
+            2'(q), last_grant_q[target]
+          ) < rank_p)) begin
           blocked = 1'b1;
         end
       end

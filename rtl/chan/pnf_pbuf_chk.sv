@@ -67,29 +67,36 @@ module pnf_pbuf_chk
   end
 
   // nand side never stalled once open
-  a_seq_never_stalled: assert property (@(posedge clk) disable iff (!rst_n)
-    open_q && seq_pbuf_valid |-> pbuf_seq_ready);
-  a_closed_after_reset: assert property (@(posedge clk) disable iff (!rst_n)
-    !open_q |-> ready == '0);
+  a_seq_never_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q && seq_pbuf_valid |-> pbuf_seq_ready);
+  a_closed_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> ready == '0);
 
   // one access per buffer per clock
-  a_one_access_buf0: assert property (@(posedge clk) disable iff (!rst_n)
-    buf_fires[0] <= 2'd1);
-  a_one_access_buf1: assert property (@(posedge clk) disable iff (!rst_n)
-    buf_fires[1] <= 2'd1);
+  a_one_access_buf0 :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_fires[0] <= 2'd1);
+  a_one_access_buf1 :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_fires[1] <= 2'd1);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     // fixed read latency, and no stray read data
-    a_read_latency: assert property (@(posedge clk) disable iff (!rst_n)
+    a_read_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
       read_fire[p] |-> ##PBUF_RD_LATENCY rvalid[p]);
-    a_no_stray_rvalid: assert property (@(posedge clk) disable iff (!rst_n)
-      rvalid[p] |-> $past(read_fire[p], PBUF_RD_LATENCY));
+    a_no_stray_rvalid :
+    assert property (@(posedge clk) disable iff (!rst_n) rvalid[p] |-> $past(
+      read_fire[p], PBUF_RD_LATENCY
+    ));
 
     // request held until accepted
-    a_req_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      valid[p] && !ready[p] |=> valid[p] && $stable(req[p]));
+    a_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid[p] && !ready[p] |=> valid[p] && $stable(
+      req[p]
+    ));
 
-    a_addr_range: assert property (@(posedge clk) disable iff (!rst_n)
+    a_addr_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
       valid[p] |-> req[p].addr < BUF_ADDR_W'(BUF_WORDS));
   end
 

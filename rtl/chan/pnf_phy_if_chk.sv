@@ -57,31 +57,42 @@ module pnf_phy_if_chk
   end
 
   // intake handshake
-  a_cyc_held: assert property (@(posedge clk) disable iff (!rst_n)
-    seq_phy_valid && !phy_seq_ready |=> seq_phy_valid && $stable(seq_phy_cyc));
-  a_closed_after_reset: assert property (@(posedge clk) disable iff (!rst_n)
-    !open_q |-> !phy_seq_ready);
+  a_cyc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_phy_valid && !phy_seq_ready |=> seq_phy_valid && $stable(
+    seq_phy_cyc
+  ));
+  a_closed_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !phy_seq_ready);
 
   // pins
-  a_one_ce: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(~phy_ce_n));
-  a_idle_pins: assert property (@(posedge clk) disable iff (!rst_n)
+  a_one_ce :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(~phy_ce_n));
+  a_idle_pins :
+  assert property (@(posedge clk) disable iff (!rst_n)
     phy_cyc_type == CYC_IDLE |-> !phy_cle && !phy_ale && phy_we_n && phy_re_n && !phy_dq_oe);
-  a_unqueued_pins: assert property (@(posedge clk) disable iff (!rst_n)
+  a_unqueued_pins :
+  assert property (@(posedge clk) disable iff (!rst_n)
     phy_seq_idle |-> phy_ce_n == '1 && phy_cyc_type == CYC_IDLE && !phy_phase_start);
-  a_din_strobe: assert property (@(posedge clk) disable iff (!rst_n)
+  a_din_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
     phy_dq_out_valid |-> phy_cyc_type == CYC_DIN && phy_phase_start && phy_phase == 2'd0);
-  a_phase_moves_at_start: assert property (@(posedge clk) disable iff (!rst_n)
-    $changed(phy_phase) |-> phy_phase_start || phy_cyc_type == CYC_IDLE);
-  a_wp: assert property (@(posedge clk) disable iff (!rst_n)
-    open_q |-> phy_wp_n == !$past(cfg_wp));
+  a_phase_moves_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+    phy_phase
+  ) |-> phy_phase_start || phy_cyc_type == CYC_IDLE);
+  a_wp :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q |-> phy_wp_n == !$past(cfg_wp));
 
   // returning words and ready/busy
-  a_rdata_delay: assert property (@(posedge clk) disable iff (!rst_n)
-    open_q |-> phy_seq_rdata_valid == $past(phy_dq_in_valid));
-  a_rb_delay: assert property (@(posedge clk) disable iff (!rst_n)
-    open_q |-> phy_seq_rb_n == $past(phy_rb_n));
-  a_no_unasked_word: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rdata_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q |-> phy_seq_rdata_valid == $past(
+    phy_dq_in_valid
+  ));
+  a_rb_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q |-> phy_seq_rb_n == $past(phy_rb_n));
+  a_no_unasked_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
     phy_dq_in_valid |-> words_owed_q != '0 || read_cycle_start);
 
 endmodule

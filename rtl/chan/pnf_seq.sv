@@ -718,13 +718,13 @@ module pnf_seq
 
   always_comb begin
     evt_out = '{
-        tag: evt_tag,
-        lun: CLUN_W'(evt_pick_q >> 1),
-        entry: evt_entry,
-        kind: ctx_evt_kind[evt_pick_q],
-        status: evt_status,
-        nand_status: evt_nand_status,
-        result: ctx_dyn[evt_pick_q].result
+      tag: evt_tag,
+      lun: CLUN_W'(evt_pick_q >> 1),
+      entry: evt_entry,
+      kind: ctx_evt_kind[evt_pick_q],
+      status: evt_status,
+      nand_status: evt_nand_status,
+      result: ctx_dyn[evt_pick_q].result
     };
   end
 

@@ -85,54 +85,81 @@ module pnf_seq_chk
   assign run_target = cfg_entries[ctx_op_q[idx].epoch[0]][run_entry].target_scope;
 
   // handshakes hold their payload
-  a_op_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      sched_seq_valid && !seq_sched_ready |=> sched_seq_valid && $stable(sched_seq_op));
-  a_evt_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      seq_sched_evt_valid && !sched_seq_evt_ready |=> seq_sched_evt_valid && $stable(seq_sched_evt));
-  a_dm_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      seq_dmover_evt_valid && !dmover_seq_evt_ready |=> seq_dmover_evt_valid && $stable(seq_dmover_evt));
-  a_pbuf_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      seq_pbuf_valid && !pbuf_seq_ready |=> seq_pbuf_valid && $stable(seq_pbuf_req));
-  a_phy_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      seq_phy_valid && !phy_seq_ready |=> seq_phy_valid && $stable(seq_phy_cyc));
+  a_op_hold:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid && !seq_sched_ready |=> sched_seq_valid && $stable(
+    sched_seq_op
+  ));
+  a_evt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_sched_evt_valid && !sched_seq_evt_ready |=> seq_sched_evt_valid && $stable(
+    seq_sched_evt
+  ));
+  a_dm_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_dmover_evt_valid && !dmover_seq_evt_ready |=> seq_dmover_evt_valid && $stable(
+    seq_dmover_evt
+  ));
+  a_pbuf_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_pbuf_valid && !pbuf_seq_ready |=> seq_pbuf_valid && $stable(
+    seq_pbuf_req
+  ));
+  a_phy_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phy_valid && !phy_seq_ready |=> seq_phy_valid && $stable(
+    seq_phy_cyc
+  ));
 
   // a fetch leaves the next clock of the table port free
-  a_fetch_gap: assert property (@(posedge clk) disable iff (!rst_n)
-      seq_cfg_mi_req |=> !seq_cfg_mi_req);
+  a_fetch_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cfg_mi_req |=> !seq_cfg_mi_req);
 
   // nothing is taken before the init resets finish
-  a_ready_after_init: assert property (@(posedge clk) disable iff (!rst_n)
-      seq_sched_ready |-> seq_init_done);
+  a_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_sched_ready |-> seq_init_done);
 
   // every bus cycle of a run carries the epoch and ce of its op
-  a_cycle_epoch: assert property (@(posedge clk) disable iff (!rst_n)
+  a_cycle_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
       exec_push |-> (exec_push_epoch == ctx_op_q[idx].epoch)
                     && (exec_push_ce == exec_ctx[CTX_W-1:2]));
 
   // no command but status or reset reaches a lun that another op keeps busy
-  a_busy_lun: assert property (@(posedge clk) disable iff (!rst_n)
+  a_busy_lun :
+  assert property (@(posedge clk) disable iff (!rst_n)
       exec_push && (exec_push_type == CYC_CMD) && !cmd_exempt && !lun_exempt
       |-> !ctx_busy[idx^IDX_W'(1)]);
-  a_busy_target: assert property (@(posedge clk) disable iff (!rst_n)
+  a_busy_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
       exec_push && (exec_push_type == CYC_CMD) && !cmd_exempt && !lun_exempt
       && ((run_entry == EP_READ_ID) || (run_entry == EP_FEATURE)) && run_target
       |-> !target_busy);
 
   // a finished op leaves its context only through its event
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_done
-    a_done_held: assert property (@(posedge clk) disable iff (!rst_n)
+    a_done_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
         (ctx_state[c] == CTX_DONE) && !ctx_evt_taken[c] |=> (ctx_state[c] == CTX_DONE));
-    a_taken_once: assert property (@(posedge clk) disable iff (!rst_n)
+    a_taken_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
         ctx_evt_taken[c] |-> (ctx_state[c] == CTX_DONE));
   end
 
   // follow register
-  a_follow_behind_suspend: assert property (@(posedge clk) disable iff (!rst_n)
+  a_follow_behind_suspend :
+  assert property (@(posedge clk) disable iff (!rst_n)
       follow_park |-> lun_suspending[op_lun_q] && !follow_valid_q);
-  a_follow_held: assert property (@(posedge clk) disable iff (!rst_n)
+  a_follow_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
       follow_valid_q && !follow_install
-      |=> follow_valid_q && $stable(follow_tag) && $stable(follow_lun_q));
-  a_follow_install_lun: assert property (@(posedge clk) disable iff (!rst_n)
+      |=> follow_valid_q && $stable(
+    follow_tag
+  ) && $stable(
+    follow_lun_q
+  ));
+  a_follow_install_lun :
+  assert property (@(posedge clk) disable iff (!rst_n)
       follow_install |-> follow_valid_q && !lun_suspending[follow_lun_q]
                          && (follow_free_slot[IDX_W-1:1] == follow_lun_q)
                          && (ctx_state[follow_free_slot] == CTX_FREE)
@@ -150,40 +177,48 @@ module pnf_seq_chk
     end
   end
 
-  a_handoff_follow: assert property (@(posedge clk) disable iff (!rst_n)
+  a_handoff_follow :
+  assert property (@(posedge clk) disable iff (!rst_n)
       handoff_start |-> follow_valid_q && (follow_lun_q == exec_ctx[CTX_W-1:1])
                         && (ctx_op_q[idx].entry == EP_SUSPEND));
-  a_handoff_grant: assert property (@(posedge clk) disable iff (!rst_n)
+  a_handoff_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
       handoff_q && arb_valid |-> (arb_ctx[IDX_W-1:0] == handoff_ctx_q)
                                  && (ctx_op_q[handoff_ctx_q].tag == handoff_tag_q)
                                  && (ctx_op_q[handoff_ctx_q].entry != EP_SUSPEND));
-  a_handoff_quiet: assert property (@(posedge clk) disable iff (!rst_n)
-      handoff_q |-> !exec_push);
+  a_handoff_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_q |-> !exec_push);
 
   // a suspend reaches the bus only while its op is held or gone
-  a_suspend_held_op: assert property (@(posedge clk) disable iff (!rst_n)
+  a_suspend_held_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
       exec_push && (run_entry == EP_SUSPEND) && !exec_abort
       |-> (ctx_state[idx^IDX_W'(1)] == CTX_HOLD) || (ctx_state[idx^IDX_W'(1)] == CTX_FREE));
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_hold
-    a_hold_from_wait: assert property (@(posedge clk) disable iff (!rst_n)
+    a_hold_from_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
         (ctx_state[c] != CTX_WAIT_RDY) && (ctx_state[c] != CTX_HOLD) |=> (ctx_state[c] != CTX_HOLD));
   end
 
   // the event of an op waits for an unfinished suspend of its lun
-  a_suspend_reports_first: assert property (@(posedge clk) disable iff (!rst_n)
+  a_suspend_reports_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
       evt_pick && (ctx_op_q[evt_idx].entry != EP_SUSPEND)
       |-> (ctx_op_q[evt_idx^IDX_W'(1)].entry != EP_SUSPEND) || (ctx_state[evt_idx^IDX_W'(1)] == CTX_FREE));
 
   // data path queues
-  a_rdata_expected: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rdata_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
       phy_seq_rdata_valid |-> (exec_outstanding != '0));
-  a_word_overrun: assert property (@(posedge clk) disable iff (!rst_n)
+  a_word_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
       dp_word_done |-> (!dp_wr_valid || dp_wr_fire));
-  a_land_overrun: assert property (@(posedge clk) disable iff (!rst_n)
+  a_land_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
       dp_wr_fire && dp_wr_land |-> !dp_land_pending);
-  a_dm_overflow: assert property (@(posedge clk) disable iff (!rst_n)
-      dp_dm_push |-> !dp_dm_full);
+  a_dm_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_dm_push |-> !dp_dm_full);
 
 endmodule
 

@@ -151,10 +151,8 @@ package pnf_seq_pkg;
   } pnf_slot_pick_t;
 
   // first slot of the mask at or after the given one
-  function automatic pnf_slot_pick_t first_slot_from(
-    input logic [SLOTS_PER_PAGE-1:0] mask,
-    input logic [SLOT_W-1:0]         from
-  );
+  function automatic pnf_slot_pick_t first_slot_from(input logic [SLOTS_PER_PAGE-1:0] mask,
+                                                     input logic [SLOT_W-1:0] from);
     pnf_slot_pick_t pick;
     pick = '0;
     for (int i = SLOTS_PER_PAGE - 1; i >= 0; i--) begin
@@ -167,10 +165,8 @@ package pnf_seq_pkg;
   endfunction
 
   // first slot of the mask after the given one
-  function automatic pnf_slot_pick_t next_slot_after(
-    input logic [SLOTS_PER_PAGE-1:0] mask,
-    input logic [SLOT_W-1:0]         after
-  );
+  function automatic pnf_slot_pick_t next_slot_after(input logic [SLOTS_PER_PAGE-1:0] mask,
+                                                     input logic [SLOT_W-1:0] after);
     pnf_slot_pick_t pick;
     pick = '0;
     for (int i = SLOTS_PER_PAGE - 1; i >= 0; i--) begin
@@ -209,10 +205,8 @@ package pnf_seq_pkg;
     return (sum == 10'd0) ? 10'd1 : sum;
   endfunction
 
-  function automatic logic [31:0] scram_seed(
-    input logic [ROW_W-1:0]  row,
-    input logic [SLOT_W-1:0] slot
-  );
+  function automatic logic [31:0] scram_seed(input logic [ROW_W-1:0] row,
+                                             input logic [SLOT_W-1:0] slot);
     return {row ^ SCRAM_ROW_MIX, slot, 4'b0001};
   endfunction
 

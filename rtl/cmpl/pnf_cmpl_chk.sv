@@ -29,18 +29,22 @@ module pnf_cmpl_chk
   end
 
   // one done record per tag
-  a_one_record_per_tag: assert property (@(posedge clk) disable iff (!rst_n)
-    grant_any |-> !tag_pending_q[granted_tag]);
-  a_send_pending_tag: assert property (@(posedge clk) disable iff (!rst_n)
+  a_one_record_per_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> !tag_pending_q[granted_tag]);
+  a_send_pending_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
     cmpl_fe_rec_valid && fe_cmpl_rec_ready |-> tag_pending_q[cmpl_fe_rec.tag]);
 
-  a_order_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(order_count_q) <= NUM_TAGS);
-  a_out_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    out_count_q <= 2'd2);
+  a_order_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count_q) <= NUM_TAGS);
+  a_out_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) out_count_q <= 2'd2);
 
-  a_rec_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    cmpl_fe_rec_valid && !fe_cmpl_rec_ready |=> cmpl_fe_rec_valid && $stable(cmpl_fe_rec));
+  a_rec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmpl_fe_rec_valid && !fe_cmpl_rec_ready |=> cmpl_fe_rec_valid && $stable(
+    cmpl_fe_rec
+  ));
 
 endmodule
 

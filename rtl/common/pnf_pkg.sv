@@ -508,12 +508,8 @@ package pnf_pkg;
   endfunction
 
   function automatic logic [ROW_W-1:0] row_address(
-    input logic              lun,
-    input logic [BLOCK_W-1:0] block,
-    input logic [PAGE_W-1:0]  page,
-    input logic [3:0]         page_bits,
-    input logic [4:0]         block_bits
-  );
+    input logic lun, input logic [BLOCK_W-1:0] block, input logic [PAGE_W-1:0] page,
+    input logic [3:0] page_bits, input logic [4:0] block_bits);
     logic [ROW_W-1:0] page_part;
     logic [ROW_W-1:0] block_part;
     logic [ROW_W-1:0] lun_part;

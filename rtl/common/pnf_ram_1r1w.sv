@@ -35,7 +35,7 @@ module pnf_ram_1r1w #(
       .ram_rdata(ram_rdata)
     );
   end else begin : g_array
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
       if (ram_we) begin

@@ -39,18 +39,12 @@ package pnf_seq_default_pkg;
 
   // a pair sends pair_byte instead and goes on at pair_pc
   function automatic logic [31:0] mi_cmd_pair(
-    input logic [7:0]          cmd_byte,
-    input logic [7:0]          pair_byte,
-    input logic [SEQ_PC_W-1:0] pair_pc
-  );
+    input logic [7:0] cmd_byte, input logic [7:0] pair_byte, input logic [SEQ_PC_W-1:0] pair_pc);
     return {MI_CMD, 4'd0, 1'b1, pair_pc, pair_byte, cmd_byte};
   endfunction
 
-  function automatic logic [31:0] mi_addr(
-    input pnf_addr_mode_e mode,
-    input logic [7:0]     literal,
-    input pnf_plane_sel_e plane = PLANE_FIRST
-  );
+  function automatic logic [31:0] mi_addr(input pnf_addr_mode_e mode, input logic [7:0] literal,
+                                          input pnf_plane_sel_e plane = PLANE_FIRST);
     return {MI_ADDR, 14'd0, plane, 2'd0, mode, literal};
   endfunction
 
@@ -58,10 +52,8 @@ package pnf_seq_default_pkg;
     return {MI_DIN, 14'd0, plane, 12'd0};
   endfunction
 
-  function automatic logic [31:0] mi_dout(
-    input pnf_dout_dest_e dest,
-    input pnf_plane_sel_e plane = PLANE_FIRST
-  );
+  function automatic logic [31:0] mi_dout(input pnf_dout_dest_e dest,
+                                          input pnf_plane_sel_e plane = PLANE_FIRST);
     return {MI_DOUT, 14'd0, plane, 2'd0, dest, 8'd0};
   endfunction
 
@@ -69,21 +61,15 @@ package pnf_seq_default_pkg;
     return {MI_WAIT_READY, 25'd0, to_class};
   endfunction
 
-  function automatic logic [31:0] mi_poll(
-    input logic           lun_addr,
-    input logic           loop,
-    input logic           record,
-    input pnf_plane_sel_e plane = PLANE_FIRST
-  );
+  function automatic logic [31:0] mi_poll(input logic lun_addr, input logic loop,
+                                          input logic record,
+                                          input pnf_plane_sel_e plane = PLANE_FIRST);
     return {MI_STATUS_POLL, 14'd0, plane, 9'd0, record, loop, lun_addr};
   endfunction
 
-  function automatic logic [31:0] mi_feature(
-    input logic [7:0]      cmd_byte,
-    input logic [7:0]      feat_addr,
-    input pnf_fparam_src_e source,
-    input logic            lun_cycle
-  );
+  function automatic logic [31:0] mi_feature(input logic [7:0] cmd_byte,
+                                             input logic [7:0] feat_addr,
+                                             input pnf_fparam_src_e source, input logic lun_cycle);
     return {MI_FEATURE_WRITE, 9'd0, lun_cycle, source, feat_addr, cmd_byte};
   endfunction
 

@@ -45,57 +45,84 @@ module pnf_axi_master_chk
 
   localparam int unsigned BEATS_PER_4K = 4096 / WORD_BYTES;
 
-  function automatic logic crosses_4k(input logic [6:0] first_beat, input logic [AXI_LEN_W-1:0] len);
+  function automatic logic crosses_4k(input logic [6:0] first_beat,
+                                      input logic [AXI_LEN_W-1:0] len);
     return (32'(first_beat) + 32'(len) + 1) > BEATS_PER_4K;
   endfunction
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
     // client requests
-    a_ar_aligned: assert property (@(posedge clk) disable iff (!rst_n)
+    a_ar_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n)
       client_hmem_ar_valid[c] |-> (client_hmem_ar[c].addr[4:0] == '0));
-    a_aw_aligned: assert property (@(posedge clk) disable iff (!rst_n)
+    a_aw_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n)
       client_hmem_aw_valid[c] |-> (client_hmem_aw[c].addr[4:0] == '0));
-    a_ar_4k: assert property (@(posedge clk) disable iff (!rst_n)
-      client_hmem_ar_valid[c] |-> !crosses_4k(client_hmem_ar[c].addr[11:5], client_hmem_ar[c].len));
-    a_aw_4k: assert property (@(posedge clk) disable iff (!rst_n)
-      client_hmem_aw_valid[c] |-> !crosses_4k(client_hmem_aw[c].addr[11:5], client_hmem_aw[c].len));
-    a_ar_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    a_ar_4k :
+    assert property (@(posedge clk) disable iff (!rst_n) client_hmem_ar_valid[c] |-> !crosses_4k(
+      client_hmem_ar[c].addr[11:5], client_hmem_ar[c].len
+    ));
+    a_aw_4k :
+    assert property (@(posedge clk) disable iff (!rst_n) client_hmem_aw_valid[c] |-> !crosses_4k(
+      client_hmem_aw[c].addr[11:5], client_hmem_aw[c].len
+    ));
+    a_ar_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
       client_hmem_ar_valid[c] && !hmem_client_ar_ready[c]
-      |=> client_hmem_ar_valid[c] && $stable(client_hmem_ar[c]));
-    a_aw_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      |=> client_hmem_ar_valid[c] && $stable(
+      client_hmem_ar[c]
+    ));
+    a_aw_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
       client_hmem_aw_valid[c] && !hmem_client_aw_ready[c]
-      |=> client_hmem_aw_valid[c] && $stable(client_hmem_aw[c]));
-    a_w_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      |=> client_hmem_aw_valid[c] && $stable(
+      client_hmem_aw[c]
+    ));
+    a_w_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
       client_hmem_w_valid[c] && !hmem_client_w_ready[c]
-      |=> client_hmem_w_valid[c] && $stable(client_hmem_w[c]));
+      |=> client_hmem_w_valid[c] && $stable(
+      client_hmem_w[c]
+    ));
 
     // responses to clients
-    a_r_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    a_r_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
       hmem_client_r_valid[c] && !client_hmem_r_ready[c]
-      |=> hmem_client_r_valid[c] && $stable(hmem_client_r[c]));
-    a_b_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      |=> hmem_client_r_valid[c] && $stable(
+      hmem_client_r[c]
+    ));
+    a_b_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
       hmem_client_b_valid[c] && !client_hmem_b_ready[c]
-      |=> hmem_client_b_valid[c] && $stable(hmem_client_b[c]));
+      |=> hmem_client_b_valid[c] && $stable(
+      hmem_client_b[c]
+    ));
   end
 
   // axi side
-  a_axi_ar_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_axi_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid && !m_axi_arready
-    |=> m_axi_arvalid && $stable({m_axi_arid, m_axi_araddr, m_axi_arlen}));
-  a_axi_aw_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    |=> m_axi_arvalid && $stable(
+    {m_axi_arid, m_axi_araddr, m_axi_arlen}
+  ));
+  a_axi_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_awvalid && !m_axi_awready
-    |=> m_axi_awvalid && $stable({m_axi_awid, m_axi_awaddr, m_axi_awlen}));
-  a_axi_w_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    |=> m_axi_awvalid && $stable(
+    {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ));
+  a_axi_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_wvalid && !m_axi_wready
-    |=> m_axi_wvalid && $stable({m_axi_wdata, m_axi_wlast}));
+    |=> m_axi_wvalid && $stable(
+    {m_axi_wdata, m_axi_wlast}
+  ));
 
-  a_outstanding: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(slots_total) <= HMEM_MAX_OUTSTANDING);
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(slots_total) <= HMEM_MAX_OUTSTANDING);
 
 endmodule
 
-bind pnf_axi_master pnf_axi_master_chk #(
-  .NUM_CLIENTS(NUM_CLIENTS)
-) u_pnf_axi_master_chk (
-  .*
-);
+bind pnf_axi_master pnf_axi_master_chk #(.NUM_CLIENTS(NUM_CLIENTS)) u_pnf_axi_master_chk (.*);

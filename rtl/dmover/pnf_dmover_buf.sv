@@ -453,8 +453,7 @@ module pnf_dmover_buf
         list_words_q <= '0;
         list_bad_q <= 1'b0;
       end
-      if (desc_load && desc_sg
-          && ((desc_sg_count == '0) || (32'(desc_sg_count) > SG_MAX))) begin
+      if (desc_load && desc_sg && ((desc_sg_count == '0) || (32'(desc_sg_count) > SG_MAX))) begin
         list_bad_q <= 1'b1;
       end
       if (list_beat) begin

@@ -73,8 +73,7 @@ package pnf_dmover_pkg;
   localparam int unsigned STREAM_RD_LIMIT = 4;
 
   function automatic logic [HADDR_W-1:0] stream_addr(input logic [TAG_W-1:0] tag,
-                                                     input logic [CID_W-1:0] cid,
-                                                     input logic meta);
+                                                     input logic [CID_W-1:0] cid, input logic meta);
     logic [HADDR_W-1:0] addr;
     addr = '0;
     addr[STREAM_TAG_LSB+:TAG_W] = tag;

@@ -42,30 +42,46 @@ module pnf_fe_chk
   end
 
   // tags
-  a_alloc_free_tag: assert property (@(posedge clk) disable iff (!rst_n)
-    desc_accept |-> !tag_busy_q[alloc_tag]);
-  a_release_busy_tag: assert property (@(posedge clk) disable iff (!rst_n)
+  a_alloc_free_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_accept |-> !tag_busy_q[alloc_tag]);
+  a_release_busy_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
     tag_release |-> tag_busy_q[host_fe_free_tag]);
-  a_free_count: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(fe_cfg_tags_free) == NUM_TAGS - $countones(tag_busy_q));
-  a_no_intake_before_init: assert property (@(posedge clk) disable iff (!rst_n)
-    !cfg_init_done |-> !fe_host_desc_ready);
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(fe_cfg_tags_free) == NUM_TAGS - $countones(
+    tag_busy_q
+  ));
+  a_no_intake_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_init_done |-> !fe_host_desc_ready);
 
   // outputs held until accepted
-  a_sched_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    fe_sched_valid && !sched_fe_ready |=> fe_sched_valid && $stable(fe_sched_entry));
-  a_cmpl_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    fe_cmpl_valid && !cmpl_fe_ready |=> fe_cmpl_valid && $stable(fe_cmpl_done));
-  a_cqe_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    fe_host_cqe_valid && !host_fe_cqe_ready |=> fe_host_cqe_valid && $stable(fe_host_cqe));
-  a_one_route: assert property (@(posedge clk) disable iff (!rst_n)
-    !(fe_sched_valid && fe_cmpl_valid));
+  a_sched_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_sched_valid && !sched_fe_ready |=> fe_sched_valid && $stable(
+    fe_sched_entry
+  ));
+  a_cmpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_cmpl_valid && !cmpl_fe_ready |=> fe_cmpl_valid && $stable(
+    fe_cmpl_done
+  ));
+  a_cqe_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_host_cqe_valid && !host_fe_cqe_ready |=> fe_host_cqe_valid && $stable(
+    fe_host_cqe
+  ));
+  a_one_route :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fe_sched_valid && fe_cmpl_valid));
 
   // descriptor reads return after exactly two clocks
-  a_desc_latency: assert property (@(posedge clk) disable iff (!rst_n)
+  a_desc_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
     desc_rd_accept |-> ##2 fe_dmover_desc_rvalid);
-  a_desc_no_stray: assert property (@(posedge clk) disable iff (!rst_n)
-    fe_dmover_desc_rvalid |-> $past(desc_rd_accept, 2));
+  a_desc_no_stray :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_dmover_desc_rvalid |-> $past(
+    desc_rd_accept, 2
+  ));
 
 endmodule
 

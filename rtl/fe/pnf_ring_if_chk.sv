@@ -39,41 +39,58 @@ module pnf_ring_if_chk
   end
 
   // payloads held until accepted
-  a_desc_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    ring_fe_desc_valid && !fe_ring_desc_ready |=> ring_fe_desc_valid && $stable(ring_fe_desc));
-  a_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    ring_hmem_ar_valid && !hmem_ring_ar_ready |=> ring_hmem_ar_valid && $stable(ring_hmem_ar));
-  a_aw_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    ring_hmem_aw_valid && !hmem_ring_aw_ready |=> ring_hmem_aw_valid && $stable(ring_hmem_aw));
-  a_w_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    ring_hmem_w_valid && !hmem_ring_w_ready |=> ring_hmem_w_valid && $stable(ring_hmem_w));
+  a_desc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_fe_desc_valid && !fe_ring_desc_ready |=> ring_fe_desc_valid && $stable(
+    ring_fe_desc
+  ));
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_hmem_ar_valid && !hmem_ring_ar_ready |=> ring_hmem_ar_valid && $stable(
+    ring_hmem_ar
+  ));
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_hmem_aw_valid && !hmem_ring_aw_ready |=> ring_hmem_aw_valid && $stable(
+    ring_hmem_aw
+  ));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_hmem_w_valid && !hmem_ring_w_ready |=> ring_hmem_w_valid && $stable(
+    ring_hmem_w
+  ));
 
   // bursts aligned, whole descriptors, inside one 4 KiB page
-  a_ar_aligned: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ring_hmem_ar_valid |-> ring_hmem_ar.addr[5:0] == '0 && ring_hmem_ar.len[0]);
-  a_ar_page: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ring_hmem_ar_valid |-> 32'(ring_hmem_ar.addr[11:0]) + 32 * (32'(ring_hmem_ar.len) + 1) <= 4096);
-  a_aw_aligned: assert property (@(posedge clk) disable iff (!rst_n)
+  a_aw_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ring_hmem_aw_valid |-> ring_hmem_aw.addr[4:0] == '0 && ring_hmem_aw.len <= 8'd4);
-  a_w_strobes: assert property (@(posedge clk) disable iff (!rst_n)
+  a_w_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ring_hmem_w_valid |-> ring_hmem_w.strb == 32'h0000_FFFF || ring_hmem_w.strb == 32'hFFFF_0000 ||
     ring_hmem_w.strb == 32'hFFFF_FFFF);
 
   // completion bursts, entries and tags within their bounds
-  a_burst_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    burst_used_q <= 3'd4);
-  a_entry_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    entry_count_q <= 5'd16);
-  a_tag_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    tags_held_q <= 8'd48);
-  a_b_open_burst: assert property (@(posedge clk) disable iff (!rst_n)
+  a_burst_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_used_q <= 3'd4);
+  a_entry_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_count_q <= 5'd16);
+  a_tag_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_held_q <= 8'd48);
+  a_b_open_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
     b_accept |-> burst_used_q != '0 && !burst_done_q[b_burst]);
 
   // buffer never overfilled
-  a_buf_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    buf_count_q <= 3'd4);
-  a_ar_busy: assert property (@(posedge clk) disable iff (!rst_n)
-    ring_hmem_ar_valid |-> fetch_busy_q);
+  a_buf_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_count_q <= 3'd4);
+  a_ar_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_hmem_ar_valid |-> fetch_busy_q);
 
 endmodule
 

@@ -55,29 +55,52 @@ module pnf_stream_if_chk
   logic [12:0] owed_wait_q;
 
   // ports closed in reset
-  a_reset_closed: assert property (@(posedge clk)
+  a_reset_closed:
+  assert property (@(posedge clk)
     !rst_n |-> !s_cmd_tready && !s_wdata_tready && !m_rdata_tvalid && !m_cmpl_tvalid);
 
   // outputs held until taken
-  a_rdata_stable: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rdata_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_rdata_tvalid && !m_rdata_tready |=> m_rdata_tvalid
-    && $stable(m_rdata_tdata) && $stable(m_rdata_tuser) && $stable(m_rdata_tlast));
-  a_cmpl_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    m_cmpl_tvalid && !m_cmpl_tready |=> m_cmpl_tvalid && $stable(m_cmpl_tdata));
-  a_desc_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    host_fe_desc_valid && !fe_host_desc_ready |=> host_fe_desc_valid && $stable(host_fe_desc));
-  a_r_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    hmem_dmover_r_valid && !dmover_hmem_r_ready |=> hmem_dmover_r_valid && $stable(hmem_dmover_r));
-  a_b_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    hmem_dmover_b_valid && !dmover_hmem_b_ready |=> hmem_dmover_b_valid && $stable(hmem_dmover_b));
+    && $stable(
+    m_rdata_tdata
+  ) && $stable(
+    m_rdata_tuser
+  ) && $stable(
+    m_rdata_tlast
+  ));
+  a_cmpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_cmpl_tvalid && !m_cmpl_tready |=> m_cmpl_tvalid && $stable(
+    m_cmpl_tdata
+  ));
+  a_desc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_fe_desc_valid && !fe_host_desc_ready |=> host_fe_desc_valid && $stable(
+    host_fe_desc
+  ));
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hmem_dmover_r_valid && !dmover_hmem_r_ready |=> hmem_dmover_r_valid && $stable(
+    hmem_dmover_r
+  ));
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hmem_dmover_b_valid && !dmover_hmem_b_ready |=> hmem_dmover_b_valid && $stable(
+    hmem_dmover_b
+  ));
 
   // the skid register fills only behind a waiting head
-  a_cmd_skid: assert property (@(posedge clk) disable iff (!rst_n)
-    skid_valid |-> cmd_valid);
+  a_cmd_skid :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> cmd_valid);
 
   // the host keeps its own offers
-  a_host_cmd_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    s_cmd_tvalid && !s_cmd_tready |=> s_cmd_tvalid && $stable(s_cmd_tdata));
+  a_host_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_cmd_tvalid && !s_cmd_tready |=> s_cmd_tvalid && $stable(
+    s_cmd_tdata
+  ));
 
   // host puts tlast on the metadata beat only
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,7 +111,8 @@ module pnf_stream_if_chk
     end
   end
 
-  a_host_tlast: assert property (@(posedge clk) disable iff (!rst_n)
+  a_host_tlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
     s_wdata_tvalid && s_wdata_tready |-> s_wdata_tlast == (host_beat_q == 10'd512));
 
   // owed data keeps moving
@@ -105,25 +129,27 @@ module pnf_stream_if_chk
     end
   end
 
-  a_owed_taken: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(owed_wait_q) < OWED_WAIT_MAX);
+  a_owed_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(owed_wait_q) < OWED_WAIT_MAX);
 
   // queues never overrun
-  a_request_room: assert property (@(posedge clk) disable iff (!rst_n)
-    request_push |-> request_push_ready);
-  a_meta_never_waits: assert property (@(posedge clk) disable iff (!rst_n)
+  a_request_room :
+  assert property (@(posedge clk) disable iff (!rst_n) request_push |-> request_push_ready);
+  a_meta_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
     dmover_hmem_ar_valid && dmover_hmem_ar.addr[pnf_dmover_pkg::STREAM_META_BIT] |-> hmem_dmover_ar_ready);
-  a_page_room: assert property (@(posedge clk) disable iff (!rst_n)
-    page_push |-> page_push_ready);
-  a_b_room: assert property (@(posedge clk) disable iff (!rst_n)
-    b_push |-> b_push_ready);
+  a_page_room :
+  assert property (@(posedge clk) disable iff (!rst_n) page_push |-> page_push_ready);
+  a_b_room :
+  assert property (@(posedge clk) disable iff (!rst_n) b_push |-> b_push_ready);
 
   // one burst per id and exactly one candidate for a position
-  a_ar_id_free: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
     dmover_hmem_ar_valid && hmem_dmover_ar_ready && !dmover_hmem_ar.addr[pnf_dmover_pkg::STREAM_META_BIT]
     |-> !burst_open[dmover_hmem_ar.id]);
-  a_match_onehot: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(burst_match));
+  a_match_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(burst_match));
 
 endmodule
 

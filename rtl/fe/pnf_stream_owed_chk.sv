@@ -81,8 +81,8 @@ module pnf_stream_owed_chk
 
   // a swept program whose page has arrived is completed and its buffer freed
   for (genvar b = 0; b < NUM_BUFS; b++) begin : g_buf
-    a_swept_program_freed: assert property (@(posedge clk) disable iff (!rst_n)
-      32'(wait_q[b]) < FREE_WAIT_MAX);
+    a_swept_program_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q[b]) < FREE_WAIT_MAX);
   end
 
 endmodule

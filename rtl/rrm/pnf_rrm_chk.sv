@@ -22,35 +22,48 @@ module pnf_rrm_chk
 );
 
   // outputs hold until taken
-  a_retry_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_retry_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rrm_sched_retry_valid && !sched_rrm_retry_ready
-    |=> rrm_sched_retry_valid && $stable(rrm_sched_retry));
-  a_sched_final_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    |=> rrm_sched_retry_valid && $stable(
+    rrm_sched_retry
+  ));
+  a_sched_final_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rrm_sched_final_valid && !sched_rrm_final_ready
-    |=> rrm_sched_final_valid && $stable(rrm_sched_final));
-  a_dmover_final_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    |=> rrm_sched_final_valid && $stable(
+    rrm_sched_final
+  ));
+  a_dmover_final_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rrm_dmover_final_valid && !dmover_rrm_final_ready
-    |=> rrm_dmover_final_valid && $stable(rrm_dmover_final));
+    |=> rrm_dmover_final_valid && $stable(
+    rrm_dmover_final
+  ));
 
   // both finals carry the same record
-  a_final_same: assert property (@(posedge clk) disable iff (!rst_n)
+  a_final_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rrm_sched_final_valid && rrm_dmover_final_valid |-> (rrm_sched_final == rrm_dmover_final));
 
   // a restore names no step and no slot, a retry names at least one slot
-  a_restore_shape: assert property (@(posedge clk) disable iff (!rst_n)
+  a_restore_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rrm_sched_retry_valid && rrm_sched_retry.restore
     |-> (rrm_sched_retry.retry_step == '0) && (rrm_sched_retry.slot_mask == '0));
-  a_retry_shape: assert property (@(posedge clk) disable iff (!rst_n)
+  a_retry_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rrm_sched_retry_valid && !rrm_sched_retry.restore
     |-> (rrm_sched_retry.retry_step != '0) && (rrm_sched_retry.slot_mask != '0));
 
   // the data mover keeps a page result until it is taken
-  a_page_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_page_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     dmover_rrm_page_valid && !rrm_dmover_page_ready
-    |=> dmover_rrm_page_valid && $stable(dmover_rrm_page));
+    |=> dmover_rrm_page_valid && $stable(
+    dmover_rrm_page
+  ));
 
 endmodule
 
-bind pnf_rrm pnf_rrm_chk u_pnf_rrm_chk (
-  .*
-);
+bind pnf_rrm pnf_rrm_chk u_pnf_rrm_chk (.*);

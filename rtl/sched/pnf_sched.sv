@@ -183,12 +183,12 @@ module pnf_sched
   logic [1:0][TAG_W-1:0] partner_raddr;
 
   assign enq_payload = '{
-    page: fe_sched_entry.page,
-    t_level: fe_sched_entry.t_level,
-    scramble: fe_sched_entry.scramble,
-    feat_addr: fe_sched_entry.feat_addr,
-    feat_param: fe_sched_entry.feat_param
-  };
+      page: fe_sched_entry.page,
+      t_level: fe_sched_entry.t_level,
+      scramble: fe_sched_entry.scramble,
+      feat_addr: fe_sched_entry.feat_addr,
+      feat_param: fe_sched_entry.feat_param
+    };
 
   pnf_ram_1r1w #(
     .DEPTH(NUM_TAGS),
@@ -205,10 +205,10 @@ module pnf_sched
 
   // partner fields, one copy per plane so that both candidates are read in P2
   assign enq_partner = '{
-    page: fe_sched_entry.page,
-    t_level: fe_sched_entry.t_level,
-    scramble: fe_sched_entry.scramble
-  };
+      page: fe_sched_entry.page,
+      t_level: fe_sched_entry.t_level,
+      scramble: fe_sched_entry.scramble
+    };
 
   for (genvar p = 0; p < 2; p++) begin : g_partner
     pnf_ram_1r1w #(
@@ -647,9 +647,9 @@ module pnf_sched
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      pick_here[c] = (p2_valid_q && (channel_of(p2_lun_q) == CH_IDX_W'(c)))
-                  || (p3_valid_q && (channel_of(p3_lun_q) == CH_IDX_W'(c)))
-                  || (commit_valid_q && (channel_of(commit_lun_q) == CH_IDX_W'(c)));
+      pick_here[c] = (p2_valid_q && (channel_of(p2_lun_q) == CH_IDX_W'(c))) ||
+        (p3_valid_q && (channel_of(p3_lun_q) == CH_IDX_W'(c))) ||
+        (commit_valid_q && (channel_of(commit_lun_q) == CH_IDX_W'(c)));
     end
   end
 

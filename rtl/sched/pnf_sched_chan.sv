@@ -180,8 +180,10 @@ module pnf_sched_chan
           valid: 1'b1,
           busy: 1'b0,
           lun: owe_lun,
-          scope: cfg_entries[source.own_epoch[0]][EP_RETRY_READ].target_scope
-                 || cfg_entries[source.own_epoch[0]][EP_RETRY_RESTORE].target_scope,
+          scope:
+          cfg_entries[source.own_epoch[0]][EP_RETRY_READ].target_scope
+          ||
+          cfg_entries[source.own_epoch[0]][EP_RETRY_RESTORE].target_scope,
           tag: source.own_tag,
           epoch: source.own_epoch,
           block: source.own_block,

@@ -57,36 +57,40 @@ module pnf_sched_chk
   // handshakes hold their payload
   for (genvar c = 0; c < NUM_CH; c++) begin : g_op
     assert property (@(posedge clk) disable iff (!rst_n)
-      sched_seq_valid[c] && !seq_sched_ready[c] |=> sched_seq_valid[c] && $stable(sched_seq_op[c]))
-      else $error("op %0d dropped or changed before it was taken", c);
+      sched_seq_valid[c] && !seq_sched_ready[c] |=> sched_seq_valid[c] && $stable(
+      sched_seq_op[c]
+    ))
+    else $error("op %0d dropped or changed before it was taken", c);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_dmover_assign_valid && !dmover_sched_assign_ready
-      |=> sched_dmover_assign_valid && $stable(sched_dmover_assign))
-    else $error("assign dropped or changed before it was taken");
+      |=> sched_dmover_assign_valid && $stable(
+    sched_dmover_assign
+  ))
+  else $error("assign dropped or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    sched_cmpl_valid && !cmpl_sched_ready |=> sched_cmpl_valid && $stable(sched_cmpl_done))
-    else $error("completion dropped or changed before it was taken");
+    sched_cmpl_valid && !cmpl_sched_ready |=> sched_cmpl_valid && $stable(
+    sched_cmpl_done
+  ))
+  else $error("completion dropped or changed before it was taken");
 
   // intake never lands on a live entry
-  assert property (@(posedge clk) disable iff (!rst_n)
-    enq_valid |-> !entry_valid[enq_tag])
-    else $error("enqueue of tag %0d onto a live entry", enq_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> !entry_valid[enq_tag])
+  else $error("enqueue of tag %0d onto a live entry", enq_tag);
 
   // only heads leave the queue, and a marked entry only through the sweep
   assert property (@(posedge clk) disable iff (!rst_n)
     set_valid && entry_phase[set_tag] == PH_QUEUED |-> entry_head[set_tag] && !entry_marked[set_tag])
-    else $error("tag %0d left the queue while not an unmarked head", set_tag);
+  else $error("tag %0d left the queue while not an unmarked head", set_tag);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    retire_valid |-> entry_valid[retire_tag])
-    else $error("retire of free tag %0d", retire_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> entry_valid[retire_tag])
+  else $error("retire of free tag %0d", retire_tag);
 
   assert property (@(posedge clk) disable iff (!rst_n)
     retire_valid && entry_marked[retire_tag] |-> entry_head[retire_tag])
-    else $error("marked tag %0d retired behind its chain", retire_tag);
+  else $error("marked tag %0d retired behind its chain", retire_tag);
 
   // sweep busy follows the marked entries of the channel, whatever the offline level
   for (genvar c = 0; c < NUM_CH; c++) begin : g_sweep
@@ -97,9 +101,8 @@ module pnf_sched_chk
                             && (entry_lun[i][GLUN_W-1-:CH_W] == CH_W'(c));
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-      sched_cfg_sweep_busy[c] == (|marked_here))
-      else $error("sweep busy of channel %0d disagrees with its marked entries", c);
+    assert property (@(posedge clk) disable iff (!rst_n) sched_cfg_sweep_busy[c] == (|marked_here))
+    else $error("sweep busy of channel %0d disagrees with its marked entries", c);
   end
 
   // per-block order: a running or staged entry has no older entry of its block
@@ -126,7 +129,9 @@ module pnf_sched_chk
     logic [8:0] passed_q;
 
     assign waiting = entry_valid[i] && entry_head[i] && !entry_marked[i] && (entry_phase[i] == PH_QUEUED)
-                   && (group_of(entry_class[i]) != GRP_RESET);
+                   && (group_of(
+      entry_class[i]
+    ) != GRP_RESET);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -139,16 +144,16 @@ module pnf_sched_chk
         if (age_q != 2'd3) begin
           age_q <= age_q + 2'd1;
         end
-        if (take_valid && (take_lun == entry_lun[i]) && (take_group == group_of(entry_class[i]))
-            && (set_tag != TAG_W'(i)) && (age_q == 2'd3) && (passed_q != '1)) begin
+        if (take_valid && (take_lun == entry_lun[i]) && (take_group == group_of(
+            entry_class[i]
+          )) && (set_tag != TAG_W'(i)) && (age_q == 2'd3) && (passed_q != '1)) begin
           passed_q <= passed_q + 9'd1;
         end
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-      passed_q <= 9'(WAIT_BOUND))
-      else $error("head %0d passed over by more than %0d commits", i, WAIT_BOUND);
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q <= 9'(WAIT_BOUND))
+    else $error("head %0d passed over by more than %0d commits", i, WAIT_BOUND);
   end
 
   // no array op to a LUN that is held
@@ -160,7 +165,7 @@ module pnf_sched_chk
       && sched_seq_op[c].entry inside {EP_READ, EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_FEATURE}
       |-> lun_q[glun].own_valid && lun_q[glun].own_tag == sched_seq_op[c].tag
           && !lun_q[glun].resetting)
-      else $error("op %0d to LUN %0d that it does not hold", sched_seq_op[c].tag, glun);
+    else $error("op %0d to LUN %0d that it does not hold", sched_seq_op[c].tag, glun);
   end
 
   // a pair names the LUN's second half on the other plane, and a read or program pair both buffers
@@ -175,8 +180,13 @@ module pnf_sched_chk
           && (sched_seq_op[c].entry == EP_ERASE
               || (sched_seq_op[c].pair_buf_id != sched_seq_op[c].buf_id
                   && lun_q[glun].own_pair_buf == sched_seq_op[c].pair_buf_id)))
-      else $error("pair op of tags %0d and %0d does not match LUN %0d", sched_seq_op[c].tag,
-                  sched_seq_op[c].pair_tag, glun);
+    else
+      $error(
+        "pair op of tags %0d and %0d does not match LUN %0d",
+        sched_seq_op[c].tag,
+        sched_seq_op[c].pair_tag,
+        glun
+      );
   end
 
   // a read or program reaches the sequencer only after the data mover has taken its buffer assignment
@@ -212,10 +222,14 @@ module pnf_sched_chk
     assign pair_assigned = assigned_q[c][sched_seq_op[c].pair_buf_id]
                          && (assigned_tag_q[c][sched_seq_op[c].pair_buf_id] == sched_seq_op[c].pair_tag);
 
-    a_assign_before_op: assert property (@(posedge clk) disable iff (!rst_n)
+    a_assign_before_op:
+    assert property (@(posedge clk) disable iff (!rst_n)
       sched_seq_valid[c] && seq_sched_ready[c] && (sched_seq_op[c].entry inside {EP_READ, EP_PROGRAM})
       |-> own_assigned && (!sched_seq_op[c].pair_valid || pair_assigned))
-      else $error("op of tag %0d reached the sequencer before its buffer assignment", sched_seq_op[c].tag);
+    else
+      $error(
+        "op of tag %0d reached the sequencer before its buffer assignment", sched_seq_op[c].tag
+      );
   end
 
   // Suspend and resume act on the LUN's own parked op, unless it ended while they were queued. A suspend
@@ -229,20 +243,21 @@ module pnf_sched_chk
       && lun_q[glun].park_valid
       |-> (lun_q[glun].park_tag == sched_seq_op[c].tag || lun_q[glun].half_ended)
           && lun_q[glun].park_state == PARK_SUSPENDING)
-      else $error("suspend of tag %0d that is not the op of LUN %0d", sched_seq_op[c].tag, glun);
+    else $error("suspend of tag %0d that is not the op of LUN %0d", sched_seq_op[c].tag, glun);
     assert property (@(posedge clk) disable iff (!rst_n)
       sched_seq_valid[c] && seq_sched_ready[c] && sched_seq_op[c].entry == EP_RESUME
       && lun_q[glun].park_valid
       |-> lun_q[glun].park_tag == sched_seq_op[c].tag && lun_q[glun].park_state == PARK_RESUMING)
-      else $error("resume of tag %0d that is not parked on LUN %0d", sched_seq_op[c].tag, glun);
+    else $error("resume of tag %0d that is not parked on LUN %0d", sched_seq_op[c].tag, glun);
   end
 
   // a CE owes at most one restore, so a record is never overwritten and its bank count never leaks
   for (genvar e = 0; e < NUM_LUNS / 2; e++) begin : g_restore
-    a_restore_single: assert property (@(posedge clk) disable iff (!rst_n)
+    a_restore_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
       restore_owe[2*e] || restore_owe[2*e+1]
       |-> !restore_ce[2*e] && !(restore_owe[2*e] && restore_owe[2*e+1]))
-      else $error("second restore owed on CE %0d", e);
+    else $error("second restore owed on CE %0d", e);
   end
 
   // a retry step of a target-scope loop finds its CE mate with nothing in the sequencer or parked
@@ -253,35 +268,37 @@ module pnf_sched_chk
       sched_seq_valid[c] && seq_sched_ready[c] && (sched_seq_op[c].entry == EP_RETRY_READ)
       && recovery_scope_q[glun[GLUN_W-1:1]]
       |-> !lun_q[glun ^ GLUN_W'(1)].seq_busy && !lun_q[glun ^ GLUN_W'(1)].park_valid)
-      else $error("target-scope retry step of tag %0d beside a busy CE mate", sched_seq_op[c].tag);
+    else $error("target-scope retry step of tag %0d beside a busy CE mate", sched_seq_op[c].tag);
   end
 
   // only reads run beside a parked op
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_parked
     assert property (@(posedge clk) disable iff (!rst_n)
       lun_q[l].park_valid && lun_q[l].own_valid |-> lun_q[l].own_class == CLS_READ)
-      else $error("LUN %0d holds a non-read beside its parked op", l);
+    else $error("LUN %0d holds a non-read beside its parked op", l);
   end
 
   // buffers: reserved only when free, returned only when held
   assert property (@(posedge clk) disable iff (!rst_n)
     dmover_sched_release_valid && sched_dmover_release_ready
       |-> buf_busy_q[release_ch][release_buf])
-    else $error("release of a free buffer");
+  else $error("release of a free buffer");
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_buf
     for (genvar b = 0; b < BUFS_PER_CH; b++) begin : g_one
-      assert property (@(posedge clk) disable iff (!rst_n)
-        sched_dmover_assign_valid && !$past(sched_dmover_assign_valid) && sched_dmover_assign.ch == c
-        && sched_dmover_assign.buf_id == b |-> $past(!buf_busy_q[c][b]))
-        else $error("buffer %0d of channel %0d assigned while busy", b, c);
+      assert property (@(posedge clk) disable iff (!rst_n) sched_dmover_assign_valid && !$past(
+        sched_dmover_assign_valid
+      ) && sched_dmover_assign.ch == c && sched_dmover_assign.buf_id == b |-> $past(
+        !buf_busy_q[c][b]
+      ))
+      else $error("buffer %0d of channel %0d assigned while busy", b, c);
     end
 
     // bank counts never wrap
     for (genvar k = 0; k < 2; k++) begin : g_bank
       assert property (@(posedge clk) disable iff (!rst_n)
         bank_count_q[c][k] <= (TAG_W + 2)'(NUM_TAGS + LUNS_PER_CH))
-        else $error("bank %0d count of channel %0d out of range", k, c);
+      else $error("bank %0d count of channel %0d out of range", k, c);
     end
   end
 

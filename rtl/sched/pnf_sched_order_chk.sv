@@ -119,75 +119,91 @@ module pnf_sched_order_chk
   end
 
   // rules the table relies on
-  a_enq_free: assert property (@(posedge clk) disable iff (!rst_n)
-    enq_valid |-> !model_valid_q[enq_entry.tag])
-    else $error("tag %0d entered while still in the table", enq_entry.tag);
+  a_enq_free :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> !model_valid_q[enq_entry.tag])
+  else $error("tag %0d entered while still in the table", enq_entry.tag);
 
-  a_retire_head: assert property (@(posedge clk) disable iff (!rst_n)
+  a_retire_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
     retire_valid |-> entry_valid[retire_tag]
                      && (entry_head[retire_tag] || (entry_phase[retire_tag] != PH_QUEUED)))
-    else $error("tag %0d retired while behind an older entry", retire_tag);
+  else $error("tag %0d retired while behind an older entry", retire_tag);
 
-  a_take_commit: assert property (@(posedge clk) disable iff (!rst_n)
+  a_take_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
     take_valid |-> set_valid && (take_lun == entry_lun[set_tag])
-                   && (take_group == group_of(entry_class[set_tag])) && (take_pair == pair_set_valid))
-    else $error("eligible count taken for another entry than tag %0d", set_tag);
+                   && (take_group == group_of(
+    entry_class[set_tag]
+  )) && (take_pair == pair_set_valid))
+  else $error("eligible count taken for another entry than tag %0d", set_tag);
 
-  a_take_only_commit: assert property (@(posedge clk) disable iff (!rst_n)
-    set_valid |-> take_valid);
+  a_take_only_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> take_valid);
 
   // an entry leaves the queue once, so no tag is dispatched twice
-  a_dispatch_once: assert property (@(posedge clk) disable iff (!rst_n)
+  a_dispatch_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
     set_valid |-> entry_valid[set_tag] && (entry_phase[set_tag] == PH_QUEUED))
-    else $error("tag %0d dispatched again", set_tag);
+  else $error("tag %0d dispatched again", set_tag);
 
-  a_pair_partner: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pair_partner :
+  assert property (@(posedge clk) disable iff (!rst_n)
     pair_set_valid |-> set_valid && (pair_set_tag != set_tag) && entry_valid[pair_set_tag]
                        && entry_head[pair_set_tag] && !entry_marked[pair_set_tag]
                        && (entry_phase[pair_set_tag] == PH_QUEUED)
                        && (entry_class[pair_set_tag] == entry_class[set_tag])
                        && (entry_lun[pair_set_tag] == entry_lun[set_tag]))
-    else $error("pair partner %0d of tag %0d is not an eligible head", pair_set_tag, set_tag);
+  else $error("pair partner %0d of tag %0d is not an eligible head", pair_set_tag, set_tag);
 
-  a_run_staged: assert property (@(posedge clk) disable iff (!rst_n)
+  a_run_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
     run_valid |-> entry_valid[run_tag] && (entry_phase[run_tag] == PH_STAGED)
                   && (!run_pair_valid || (entry_valid[run_pair_tag]
                                           && (entry_phase[run_pair_tag] == PH_STAGED))))
-    else $error("tag %0d run without being staged", run_tag);
+  else $error("tag %0d run without being staged", run_tag);
 
   // the table holds exactly the accepted tags, and an entry is a head exactly when it is the oldest
   // of its block
-  a_table_exact: assert property (@(posedge clk) disable iff (!rst_n)
-    entry_valid == model_valid_q)
-    else $error("table entries differ from the accepted tags");
+  a_table_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_valid == model_valid_q)
+  else $error("table entries differ from the accepted tags");
 
-  a_head_oldest: assert property (@(posedge clk) disable iff (!rst_n)
-    (entry_head & entry_valid) == expected_head)
-    else $error("chain head differs from the oldest entry of its block");
+  a_head_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_head & entry_valid) == expected_head)
+  else $error("chain head differs from the oldest entry of its block");
 
-  a_queue_heads: assert property (@(posedge clk) disable iff (!rst_n)
+  a_queue_heads :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (entry_valid & ~entry_head & left_queue) == '0)
-    else $error("an entry behind an older one of its block has left the queue");
+  else $error("an entry behind an older one of its block has left the queue");
 
   // eligible counts name exactly the luns and groups with eligible work
-  a_work_exact: assert property (@(posedge clk) disable iff (!rst_n)
-    lun_has_work == expected_work)
-    else $error("eligible counters disagree with the table");
+  a_work_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) lun_has_work == expected_work)
+  else $error("eligible counters disagree with the table");
 
-  a_sweep_exact: assert property (@(posedge clk) disable iff (!rst_n)
-    sched_cfg_sweep_busy == expected_sweep);
+  a_sweep_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_cfg_sweep_busy == expected_sweep);
 
   // A bank's count rises only for the epoch that the channel's epoch register held one or two clocks
   // earlier, and the bank reads busy from the clock that register moves, so a commit never finds a
   // shadow bank that an op is about to use.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_bank
     for (genvar b = 0; b < 2; b++) begin : g_one
-      a_busy_rises_active: assert property (@(posedge clk) disable iff (!rst_n)
-        $rose(|bank_count_q[c][b]) |-> $past(epoch_q[c][0]) == 1'(b) || $past(epoch_q[c][0], 2) == 1'(b))
-        else $error("bank %0d of channel %0d counted while it was the shadow bank", b, c);
-      a_old_bank_busy: assert property (@(posedge clk) disable iff (!rst_n)
-        $past(epoch_q[c][0]) == 1'(b) && epoch_q[c][0] != 1'(b) |-> sched_cfg_bank_busy[c][b])
-        else $error("bank %0d of channel %0d read free in the clock its epoch moved away", b, c);
+      a_busy_rises_active :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        |bank_count_q[c][b]
+      ) |-> $past(
+        epoch_q[c][0]
+      ) == 1'(b) || $past(
+        epoch_q[c][0], 2
+      ) == 1'(b))
+      else $error("bank %0d of channel %0d counted while it was the shadow bank", b, c);
+      a_old_bank_busy :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+        epoch_q[c][0]
+      ) == 1'(b) && epoch_q[c][0] != 1'(b) |-> sched_cfg_bank_busy[c][b])
+      else $error("bank %0d of channel %0d read free in the clock its epoch moved away", b, c);
     end
   end
 

@@ -70,10 +70,10 @@ module pnf_sched_pick
   // at most one pick per channel in flight, counting a commit whose writes have not landed
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      ch_in_flight[c] = (p1_valid_q && (channel_of(p1_lun_q) == CH_IDX_W'(c)))
-                     || (p2_valid_q && (channel_of(p2_lun_q) == CH_IDX_W'(c)))
-                     || (p3_valid_q && (channel_of(p3_lun_q) == CH_IDX_W'(c)))
-                     || (commit_valid_q && (channel_of(commit_lun_q) == CH_IDX_W'(c)));
+      ch_in_flight[c] = (p1_valid_q && (channel_of(p1_lun_q) == CH_IDX_W'(c))) ||
+        (p2_valid_q && (channel_of(p2_lun_q) == CH_IDX_W'(c))) ||
+        (p3_valid_q && (channel_of(p3_lun_q) == CH_IDX_W'(c))) ||
+        (commit_valid_q && (channel_of(commit_lun_q) == CH_IDX_W'(c)));
     end
   end
 

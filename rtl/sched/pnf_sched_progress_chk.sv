@@ -139,9 +139,11 @@ module pnf_sched_progress_chk
   always_comb begin
     ended = '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      if (seq_sched_evt_valid[c] && sched_seq_evt_ready[c] && !read_entry(seq_sched_evt[c].entry)
-          && command_entry(seq_sched_evt[c].entry)
-          && (seq_sched_evt[c].kind inside {EVT_DONE, EVT_TIMEOUT, EVT_RESET_ABORT})) begin
+      if (seq_sched_evt_valid[c] && sched_seq_evt_ready[c] && !read_entry(
+          seq_sched_evt[c].entry
+        ) && command_entry(
+          seq_sched_evt[c].entry
+        ) && (seq_sched_evt[c].kind inside {EVT_DONE, EVT_TIMEOUT, EVT_RESET_ABORT})) begin
         ended[seq_sched_evt[c].tag] = 1'b1;
       end
     end
@@ -230,19 +232,21 @@ module pnf_sched_progress_chk
         // read ops of the tag in the sequencer, and its retry requests not yet sent
         outstanding = outstanding_q[t];
         for (int c = 0; c < NUM_CH; c++) begin
-          if (sched_seq_valid[c] && seq_sched_ready[c] && read_entry(sched_seq_op[c].entry)
-              && ((sched_seq_op[c].tag == TAG_W'(t))
-                  || (sched_seq_op[c].pair_valid && (sched_seq_op[c].pair_tag == TAG_W'(t))))) begin
+          if (sched_seq_valid[c] && seq_sched_ready[c] && read_entry(
+              sched_seq_op[c].entry
+            ) && ((sched_seq_op[c].tag == TAG_W'(t)) ||
+                  (sched_seq_op[c].pair_valid && (sched_seq_op[c].pair_tag == TAG_W'(t))))) begin
             outstanding = outstanding + 3'd1;
             if (sched_seq_op[c].entry != EP_READ) begin
               outstanding = outstanding - 3'd1;
             end
           end
-          if (seq_sched_evt_valid[c] && sched_seq_evt_ready[c] && read_entry(seq_sched_evt[c].entry)
-              && (seq_sched_evt[c].tag == TAG_W'(t))
-              && (((seq_sched_evt[c].entry == EP_RETRY_RESTORE) && (seq_sched_evt[c].kind == EVT_DONE))
-                  || (seq_sched_evt[c].kind inside {EVT_DOUT_DONE, EVT_TIMEOUT, EVT_RESET_ABORT}))
-              && (outstanding != '0)) begin
+          if (seq_sched_evt_valid[c] && sched_seq_evt_ready[c] && read_entry(
+              seq_sched_evt[c].entry
+            ) && (seq_sched_evt[c].tag == TAG_W'(t)) &&
+              (((seq_sched_evt[c].entry == EP_RETRY_RESTORE) && (seq_sched_evt[c].kind == EVT_DONE))
+               || (seq_sched_evt[c].kind inside {EVT_DOUT_DONE, EVT_TIMEOUT, EVT_RESET_ABORT})) &&
+              (outstanding != '0)) begin
             outstanding = outstanding - 3'd1;
           end
         end
@@ -265,37 +269,43 @@ module pnf_sched_progress_chk
         if (!eligible[t]) begin
           passed_q[t] <= '0;
         end else if (take_valid && set_valid && (set_tag != TAG_W'(t)) && (take_lun == entry_lun[t])
-                     && (take_group == group_of(entry_class[t]))) begin
+                     && (take_group == group_of(
+            entry_class[t]
+          ))) begin
           passed_q[t] <= passed_q[t] + 1'b1;
         end
       end
     end
   end
 
-  a_command_once: assert property (@(posedge clk) disable iff (!rst_n)
-    command_again == '0)
-    else $error("a command went to a sequencer without its commit, or a second time");
+  a_command_once :
+  assert property (@(posedge clk) disable iff (!rst_n) command_again == '0)
+  else $error("a command went to a sequencer without its commit, or a second time");
 
-  a_committed_sent: assert property (@(posedge clk) disable iff (!rst_n)
+  a_committed_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
     retire_valid && committed_q[retire_tag] |-> dispatched_q[retire_tag])
-    else $error("tag %0d retired after its commit without reaching a sequencer", retire_tag);
+  else $error("tag %0d retired after its commit without reaching a sequencer", retire_tag);
 
-  a_retire_once: assert property (@(posedge clk) disable iff (!rst_n)
-    retire_valid |-> accepted_q[retire_tag])
-    else $error("tag %0d retired without being in the scheduler", retire_tag);
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> accepted_q[retire_tag])
+  else $error("tag %0d retired without being in the scheduler", retire_tag);
 
   for (genvar t = 0; t < NUM_TAGS; t++) begin : g_tag
-    a_retire_soon: assert property (@(posedge clk) disable iff (!rst_n)
-      wait_q[t] < (TAG_W + 1)'(RETIRE_CLOCKS))
-      else $error("tag %0d has not retired %0d clocks after its end", t, RETIRE_CLOCKS);
+    a_retire_soon :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q[t] < (TAG_W + 1)'(RETIRE_CLOCKS))
+    else $error("tag %0d has not retired %0d clocks after its end", t, RETIRE_CLOCKS);
 
-    a_pick_bound: assert property (@(posedge clk) disable iff (!rst_n)
-      passed_q[t] < (TAG_W + 1)'(NUM_TAGS))
-      else $error("tag %0d passed over by %0d commits while eligible", t, passed_q[t]);
+    a_pick_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q[t] < (TAG_W + 1)'(NUM_TAGS))
+    else $error("tag %0d passed over by %0d commits while eligible", t, passed_q[t]);
 
-    a_pick_soon: assert property (@(posedge clk) disable iff (!rst_n)
-      pick_wait_q[t] < 10'(PICK_CLOCKS))
-      else $error("tag %0d waited %0d quiet clocks on a free LUN without a commit there", t, PICK_CLOCKS);
+    a_pick_soon :
+    assert property (@(posedge clk) disable iff (!rst_n) pick_wait_q[t] < 10'(PICK_CLOCKS))
+    else
+      $error(
+        "tag %0d waited %0d quiet clocks on a free LUN without a commit there", t, PICK_CLOCKS
+      );
   end
 
 endmodule
