@@ -13,11 +13,18 @@ BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 # suites whose units pass their own tests, so their mutants run in CI
 MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec stream
 
-.PHONY: all lint elab test test-long coverage coverage-report planted model formal formal-long mutants synth gls pnr clean
+.PHONY: all lint lint-format format elab test test-long coverage coverage-report planted model formal formal-long mutants synth gls pnr clean
 
 all: lint test elab
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+lint-format:
+	bash scripts/lint.sh --format
+
+# rewrites every rtl file in place with the flags that make lint checks
+format:
+	find rtl -name '*.sv' -exec verible-verilog-format --flagfile=scripts/verible_format.flags --inplace {} +
 
 lint-%:
 	bash scripts/lint.sh $($*_F) $($*_TOP) $(BUILD)/lint/$*

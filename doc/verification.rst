@@ -2164,6 +2164,10 @@ of steps at once:
   failure;
 * ``make formal``, two tasks at a time.
 
+Besides Verilator and slang, ``make lint`` fails when ``verible-verilog-format``
+with the flags of ``scripts/verible_format.flags`` would change a file under
+``rtl/``, and ``make format`` applies those flags.
+
 The chip builds and every suite run with coverage, and once the five groups
 have ended, ``make coverage-report`` reports on their coverage files as one
 more step. The mutants are built without coverage.

@@ -1,6 +1,29 @@
 #!/usr/bin/env bash
-# verilator -Wall and slang on one build
+# verilator -Wall and slang on one build, or with --format the layout of every rtl file
 set -euo pipefail
+
+if [ "${1:-}" = "--format" ]; then
+  command -v verible-verilog-format > /dev/null || {
+    echo "lint: verible-verilog-format is not on PATH, so the rtl layout cannot be checked"
+    exit 1
+  }
+
+  # the formatter exits 0 on a file it cannot parse, so anything it prints is a failure too
+  unformatted=0
+  for file in $(find rtl -name '*.sv' | sort); do
+    if ! report=$(verible-verilog-format --flagfile=scripts/verible_format.flags --verify "$file" 2>&1 > /dev/null) ||
+      [ -n "$report" ]; then
+      echo "${report:-$file: formatter failed}"
+      unformatted=$((unformatted + 1))
+    fi
+  done
+  if [ "$unformatted" -ne 0 ]; then
+    echo "lint: verible-verilog-format would change or cannot read $unformatted rtl files, run make format"
+    exit 1
+  fi
+  echo "lint: verible-verilog-format leaves every rtl file unchanged"
+  exit 0
+fi
 
 filelist=$1
 top=$2

@@ -46,14 +46,15 @@ ports.
 | `doc/` | specification (`interface.rst`), microarchitecture, unit documents, design review, verification plan, known issues |
 | `syn/` | elaboration, synthesis and timing scripts and constraints |
 | `model/` | Murphi models of the scheduler |
-| `scripts/` | lint, elaboration, test and mutant runners, BCH table generators |
+| `scripts/` | lint, elaboration, test and mutant runners, BCH table generators, formatter flags |
 
 ## Use
 
 | command | what it does |
 |---|---|
 | `make test` | runs every suite in `dv/suites.txt` and ends with `N passed, N failed` |
-| `make lint` | Verilator `-Wall` and slang on every shipped build (`lint-ring`, `lint-stream`) |
+| `make lint` | Verilator `-Wall` and slang on every shipped build (`lint-ring`, `lint-stream`), and a check that `verible-verilog-format` with the flags of `scripts/verible_format.flags` would change no RTL file (`lint-format`) |
+| `make format` | rewrites every RTL file with `verible-verilog-format` and the flags that `make lint` checks |
 | `make elab` | Yosys elaborates each unit and the top of every shipped build and fails on latches, logic loops, conflicting drivers and undriven nets |
 | `make mutants` | applies the mutants of `dv/mutants.csv` for the suites in `MUTANT_SUITES` and runs each against its suite, or against the tests of that suite that its row names |
 | `make test-long` | runs the long suites of `dv/suites_long.txt` (further top-level seeds, long measurements, the decoder's long mode), outside CI |
