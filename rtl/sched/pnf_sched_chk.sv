@@ -310,16 +310,23 @@ module pnf_sched_chk
                      && (!offer_q || offer_taken_q) && !pair_second;
   assign stage_lun = {sched_dmover_assign.ch, sched_dmover_assign.lun};
 
-  a_stage_lun_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+  a_stage_lun_quiet:
+  assert property (@(posedge clk) disable iff (!rst_n)
     stage_start
     |-> !lun_q[stage_lun].park_valid
         && !(lun_q[stage_lun].own_valid && (lun_q[stage_lun].own_class inside {CLS_ERASE, CLS_PROGRAM})))
-    else $error("program %0d staged while LUN %0d erases, programs or has an op suspended",
-                sched_dmover_assign.tag, stage_lun);
+  else
+    $error(
+      "program %0d staged while LUN %0d erases, programs or has an op suspended",
+      sched_dmover_assign.tag,
+      stage_lun
+    );
 
-  cover_stage_beside_read: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_stage_beside_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
     stage_start && lun_q[stage_lun].own_valid && (lun_q[stage_lun].own_class == CLS_READ));
-  cover_stage_mate_busy: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_stage_mate_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
     stage_start
     && (lun_q[stage_lun ^ GLUN_W'(1)].park_valid
         || (lun_q[stage_lun ^ GLUN_W'(1)].own_valid
@@ -328,7 +335,8 @@ module pnf_sched_chk
   for (genvar c = 0; c < NUM_CH; c++) begin : g_staged_busy
     logic [GLUN_W-1:0] glun;
     assign glun = GLUN_W'(c * LUNS_PER_CH) + GLUN_W'(staged_q[c].lun);
-    cover_staged_lun_busy: cover property (@(posedge clk) disable iff (!rst_n)
+    cover_staged_lun_busy :
+    cover property (@(posedge clk) disable iff (!rst_n)
       staged_q[c].valid
       && (lun_q[glun].park_valid
           || (lun_q[glun].own_valid && (lun_q[glun].own_class inside {CLS_ERASE, CLS_PROGRAM}))));
