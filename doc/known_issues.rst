@@ -114,8 +114,9 @@ Sign-off runs not finished
    * - layout (``make pnr``)
      - Partly run. With the present constraints, which count every port delay
        from the clock at one flip-flop of the unit, ``make pnr`` has passed
-       15 of the 17 entries of ``syn/pnr/units.txt``: ``pnf_sched`` at one
-       channel of two CEs and 16 tags, ``pnf_fe``, ``pnf_bch_enc_pool_t32``,
+       16 of the 17 entries of ``syn/pnr/units.txt``: ``pnf_sched`` at one
+       channel of two CEs and 16 tags, ``pnf_dmover`` at one channel
+       (``pnf_dmover_ch1``), ``pnf_fe``, ``pnf_bch_enc_pool_t32``,
        ``pnf_ring_if``, ``pnf_bch_dec_bm_t16``, ``pnf_bch_dec_syn`` (at 25%),
        ``pnf_cmpl`` (at 25%), ``pnf_bch_dec_chien_t8``, ``pnf_cfg_ch1``,
        ``pnf_axi_master``, ``pnf_stream_if``, ``pnf_bch_dec_fix``,
@@ -125,10 +126,7 @@ Sign-off runs not finished
        which keeps the six RAM macros, global routing ended with congestion
        at 40% and at 25% utilization. Its best figure is that of ``NUM_CE=2``
        after global routing, setup +610 ps and hold +1.3 ps at the slow
-       corner with estimated parasitics. ``pnf_dmover_ch1`` was taken through
-       global routing only (setup +584 ps, hold +39.1 ps), because its
-       detailed router needs about 15 GB, so it could run only alone, and the
-       machine's time went to the other units first. The ring
+       corner with estimated parasitics. The ring
        and stream tops are not laid out at any size. The figures are in
        "Synthesis and timing".
 

@@ -1270,7 +1270,8 @@ all endpoints of the extracted layout, at the slow (WC) and the fast (BC)
 corner. The run time is the sum of the flow's steps, and the detailed router's
 share is given beside it. Each unit ran with ``NUM_CORES=2`` up to global
 routing and with 2 or 3 from detailed routing on, with at most two other
-layouts beside it.
+layouts beside it, except ``pnf_dmover_ch1``, which ran alone with
+``NUM_CORES=6`` beside test builds. Its detailed router peaked at 14.5 GB.
 
 ========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 unit                      cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time (min),
@@ -1285,6 +1286,7 @@ unit                      cells   area        util.   setup WC  hold WC   setup 
 ``pnf_bch_dec_syn``       26,671  3,926       26.2    1,263     59.2      1,740     44.1      0           275,932    57, 43
 ``pnf_bch_dec_chien_t8``  19,930  3,011       41.8    700       40.2      1,493     37.8      0           302,565    67, 54
 ``pnf_cfg_ch1``           19,752  3,817       43.7    1,230     43.9      1,735     17.6      0           139,934    50, 41
+``pnf_dmover_ch1``        36,797  7,784       41.4    621       56.5      1,446     36.0      0           181,066    77, 48
 ``pnf_axi_master``        20,747  2,844       43.0    1,078     52.9      1,171     43.8      0           76,319     35, 23
 ``pnf_stream_if``         18,966  2,574       44.5    1,030     38.3      1,149     38.1      0           69,166     36, 24
 ``pnf_bch_dec_fix``       11,130  1,571       41.6    929       41.8      1,108     37.7      0           47,297     23, 16
@@ -1309,6 +1311,7 @@ unit                      recovery WC    removal WC     recovery BC    removal B
 ``pnf_bch_dec_syn``       1,932          59.2           2,060          53.6
 ``pnf_bch_dec_chien_t8``  2,031          40.2           2,117          38.5
 ``pnf_cfg_ch1``           1,381          43.9           1,792          42.5
+``pnf_dmover_ch1``        1,592          68.9           1,890          58.1
 ``pnf_axi_master``        1,851          52.9           1,985          49.8
 ``pnf_stream_if``         1,546          38.3           1,871          39.8
 ``pnf_bch_dec_fix``       2,039          41.8           2,124          39.8
@@ -1333,6 +1336,7 @@ unit                      hold endpoints  hold buffers  router violations after 
 ``pnf_bch_dec_syn``       0               0             5,293, 965, 790, 19, 1, 1, 0
 ``pnf_bch_dec_chien_t8``  0               0             5,769, 1,872, 1,459, 23, 1, 1, 0
 ``pnf_cfg_ch1``           39              102           5,401, 738, 472, 4, 0
+``pnf_dmover_ch1``        0               0             8,120, 769, 346, 6, 0
 ``pnf_axi_master``        0               0             3,605, 248, 78, 1, 1, 0
 ``pnf_stream_if``         0               0             3,587, 288, 120, 4, 1, 1, 0
 ``pnf_bch_dec_fix``       0               0             2,298, 150, 89, 7, 3, 3, 0
@@ -1354,8 +1358,8 @@ on M6 and M4). The layers were used to 18.5% and 10.9% on average, so the
 congestion is local and does not ease with utilization. The list keeps
 ``NUM_CE=2``, whose detailed routing needs more memory than this machine has.
 
-The units below were taken through global routing with the present
-constraints, but their detailed routing was not run to the end.
+The unit below was taken through global routing with the present
+constraints, but its detailed routing was not run to the end.
 The figures are those of the global routing step, with estimated
 parasitics at the slow corner. Instances include tap cells and the buffers
 that the flow added.
@@ -1365,11 +1369,7 @@ unit                      util.   instances   setup (ps)  hold (ps)
                           (%)
 ========================  ======  ==========  ==========  ==========
 ``pnf_chan_ce2``          40      56,048      610         1.3
-``pnf_dmover_ch1``        40      38,927      584         39.1
 ========================  ======  ==========  ==========  ==========
-
-``pnf_dmover_ch1`` needs about 15 GB in the detailed router by the figures
-above, so it can run only beside the smallest units.
 
 ``pnf_cmpl`` ended global routing with congestion at 40% (156 overflows, most
 of them on M6 and M4, beside its four ``fakeregfile_128x64``) and passed it at

@@ -215,7 +215,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | same size with suspension, pairs, busy timeouts, die resets, failed LUNs, retry steps and restores: a command goes to the sequencer once and only after its commit, a tag retires once and within 5 clocks of its end, and an eligible head is passed over by at most 3 commits | proved at a small size | bounded, 20 clocks | `make formal` (`sched_wide bounded`) |
 | same, to 25 clocks, past the end of a restore | proved at a small size | bounded, 25 clocks, 676 s of CPU time and 3,063 s of wall-clock time on a loaded machine | `make formal-long` (`sched_wide deep`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
-| layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 15 of the 17 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` at one channel, the encoder pool and decoder stages at lower t), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +632 ps and worst hold +22.3 ps (slow), worst hold +3.9 ps (fast), worst removal of `rst_n` +22.3 ps (slow); `pnf_sched` worst between flip-flops +1,474 ps against +331 ps at full size in `make synth`; `pnf_chan` and `pnf_dmover` not laid out (see the known issues) | `make pnr UNIT=...` |
+| layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 16 of the 17 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` and `pnf_dmover` at one channel, the encoder pool and decoder stages at lower t), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +621 ps and worst hold +22.3 ps (slow), worst hold +3.9 ps (fast), worst removal of `rst_n` +22.3 ps (slow); `pnf_sched` worst between flip-flops +1,474 ps against +331 ps at full size in `make synth`; `pnf_chan` not laid out (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
 | `smoke` with `pnf_bch_enc_pool` as a netlist | pass | pass | `make gls GLS_TOP_UNITS=pnf_bch_enc_pool` |
@@ -241,9 +241,9 @@ document (`doc/units`).
 
 Every feature of the feature list is built and tested at the top level, and
 no known issue is a data corruption or a hang. Release 1.0 is not taken,
-because its sign-off runs are not finished. `make pnr` has passed 15 of the
-17 units and reduced sizes of `syn/pnr/units.txt`, and `pnf_chan` and
-`pnf_dmover` have no layout. The decoder pool has run top-level tests as a
+because its sign-off runs are not finished. `make pnr` has passed 16 of the
+17 units and reduced sizes of `syn/pnr/units.txt`, and `pnf_chan` has no
+layout. The decoder pool has run top-level tests as a
 netlist with one decoder only, and the whole ring build has not been
 synthesized again since the scheduler's commit and retire stages moved into
 modules of their own. The list is in the known issues document
