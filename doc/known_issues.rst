@@ -48,8 +48,7 @@ section "Gate-level checks" of "Synthesis and timing".
        only as a netlist in the ring build, which gives it no job; in the
        stream build it encoded the pages of ``stream_main_path``. The ring
        build's decoder pool (four decoders) has not been a netlist in a
-       top-level run, and the decoder has not been synthesized at full size
-       for the ring chip since the scheduler's split. The bound checkers of a
+       top-level run. The bound checkers of a
        unit that is a netlist, and those bound into modules inside it, are
        left out of every such run.
 

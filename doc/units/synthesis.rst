@@ -126,7 +126,7 @@ unit, and the worst-slack column covers the path groups reg2reg, in2reg,
 reg2out and in2out, so the port budget enters it. The five ``pnf_sched_*``
 rows are parts of ``pnf_sched``, whose row sums them over their instances
 (one table, 128 LUNs, eight channels, one pick pipeline and one event stage)
-with its own 33,451 cells. ``pnf_chan`` contains the sequencer, the PHY
+with its own 33,254 cells. ``pnf_chan`` contains the sequencer, the PHY
 interface and the page buffers, and ``pnf_bch_dec`` the four stages of one
 decoder.
 
@@ -162,9 +162,9 @@ decoder.
      - 1,455
      - in2reg: ``seq_cfg_retry_req[7]`` to ``cfg_ch_profile[8657]``
    * - ``pnf_sched``
-     - 461,532
+     - 461,335
      - 57,482
-     - 59,675
+     - 59,658
      - 331
      - 331
      - reg2reg: ``u_event/ev_q[47]`` to ``g_ch[0].u_chan/bank_count_q[9]``
@@ -326,7 +326,7 @@ part                    instances  cells each  flip-flops   area (um^2)
 ======================  =========  ==========  ===========  ==============
 ``pnf_bch_dec``                 4     312,343       10,030          45,423
 ``pnf_bch_enc_pool``            1     125,013        9,775          18,820
-``pnf_sched``                   1     461,532       57,482          59,675
+``pnf_sched``                   1     461,335       57,482          59,658
 ``pnf_dmover``                  1     192,612       36,461          28,406
 ``pnf_chan``                    8      82,240       13,374          11,784
 ``pnf_cfg``                     1      96,186       14,812          13,180
@@ -336,7 +336,7 @@ part                    instances  cells each  flip-flops   area (um^2)
 ``pnf_axi_master``              1      17,554        3,571           2,537
 ``pnf_ring_if``                 1      27,025        5,420           3,996
 top level                       1      49,933          116           5,032
-total                               2,942,235      287,632         417,147
+total                               2,942,038      287,632         417,130
 ======================  =========  ==========  ===========  ==============
 
 The top netlist was timed together with every unit netlist, the
@@ -347,25 +347,21 @@ between flops inside the scheduler, from the event register
 slack is 1,674 ps (``m_axi_bid[5]`` to a write-response counter of
 ``pnf_axi_master``), to the outputs 1,833 ps (``m_axi_wdata[245]``) and from
 input to output 1,105 ps (``m_axi_rid[5]`` to ``m_axi_rready``). The worst
-hold slack is 35 ps. The unit netlists were synthesized in one run of
-``make synth``. ``pnf_sched_lun``, ``pnf_sched`` and the timing of the whole
-were run again with ``SYN_REUSE=1`` after the retry loop's hold was made to
-follow the scope of its entries. Before that change the worst setup slack was
-419 ps on the same path.
-
-The scheduler's commit and retire stages were later moved into
-``pnf_sched_commit`` and ``pnf_sched_retire`` without any change of logic.
-``pnf_sched`` was then synthesized again from the same part netlists
-(``syn/syn_top.sh`` with ``SYN_REUSE=1``). Its worst setup slack is 330.8 ps
-on the same 29-stage path as before (330.7 ps), from inputs 595.5 ps
-(612.8 ps before) and its hold slack 15.1 ps, with 33,254 cells of its own
-instead of 33,451 and the same 57,482 flip-flops. The difference in cells
-and input slack comes from the mapping of the flattened logic. A Yosys
-equivalence check of the flattened scheduler before and after the move,
-at one channel and 16 tags, matched all 40,204 signals. It was run once by
-hand and is not kept as a script. The tables above and
-the ring build's totals are from before the move, and the whole ring build
-has not been timed again since.
+hold slack is 35 ps. Every unit netlist and the top were synthesized again
+on the present RTL, with the scheduler's commit and retire stages in modules
+of their own. The units were synthesized by three ``syn/syn_top.sh`` runs
+side by side in one build folder (the decoder, the scheduler with its parts,
+and the other units one after another), and ``syn/syn_top.sh`` on
+``pnf_ring_top`` with ``SYN_REUSE=1`` then kept them, synthesized the top and
+timed the whole. On an eight-core machine beside test builds the decoder took
+1,166 s, the longest of the units, and the whole took 40 minutes of
+wall-clock time. Every unit gave the same cells and slack
+as in the run before the scheduler's split, except ``pnf_sched``, which has
+33,254 cells of its own instead of 33,451, and 595.5 ps from its inputs
+instead of 612.8 ps. The difference comes from the mapping of the flattened
+logic. A Yosys equivalence check of the flattened scheduler before and after
+the split, at one channel and 16 tags, matched all 40,204 signals. It was run
+once by hand and is not kept as a script.
 
 Stream build
 ~~~~~~~~~~~~
@@ -426,20 +422,20 @@ part                   instances  cells each  flip-flops  area        setup     
 ``pnf_sched_chan``     8          8,009       811         1,034       315.6       63.1
 ``pnf_sched_pick``     1          29,259      3,185       3,539       327.9       80.5
 ``pnf_sched_event``    1          5,670       661         715         885.3       81.6
-``pnf_sched``          1          461,532     57,482      59,675      330.7       15.1
+``pnf_sched``          1          461,335     57,482      59,658      330.8       15.1
 =====================  =========  ==========  ==========  ==========  ==========  ==========
 
-The ``pnf_sched`` row sums its parts over their instances with its own 33,451
+The ``pnf_sched`` row sums its parts over their instances with its own 33,254
 cells. A part's slack is its own timing with the port budget, and the
 scheduler's row is the slack of the whole. No endpoint fails.
 
 ==========  ==========  ======================================================================
 group       slack (ps)  worst path
 ==========  ==========  ======================================================================
-reg2reg     330.7       event register (``u_event/ev_q[47]``) to a channel's bank count
+reg2reg     330.8       event register (``u_event/ev_q[47]``) to a channel's bank count
                         (``g_ch[0].u_chan/bank_count_q[9]``), 29 stages
-in2reg      612.8       ``cfg_lun_limits[951]`` to a table entry's phase
-                        (``u_table/entry_phase[420]``), 40 stages
+in2reg      595.5       ``cfg_lun_limits[951]`` to a table entry's phase
+                        (``u_table/entry_phase[7]``), 40 stages
 reg2out     1,672.7     event input register (``u_event/evt_valid_q[6]``) to
                         ``sched_fe_ready``, 10 stages
 in2out      none        no path runs from an input to an output

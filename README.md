@@ -230,7 +230,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth` |
 | setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +596 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts) |
 | hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
-| standard cells of the ring build | none set | 2.94 million cells, 287,632 flip-flops, 417,147 um² | `make synth` |
+| standard cells of the ring build | none set | 2.94 million cells, 287,632 flip-flops, 417,130 um² | `make synth` |
 | setup and hold slack, stream build, same conditions | 0 ps or more | +1,177 ps setup, +35 ps hold; no endpoint fails | `make synth-stream` |
 | standard cells of the stream build | none set | 1.47 million cells, 139,815 flip-flops, 208,924 um² | `make synth-stream` |
 
