@@ -43,8 +43,10 @@
     reg_write(ch_reg(ch, CH_COPY), 1, RESP_SLVERR);
     reg_write(shadow_reg(ch, BANK_RETRY + 4), 32'h0000_0055, RESP_SLVERR);
     check(!first_read.completed, $sformatf("%s: the refusals were seen while the old read still ran", what));
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (ch != ch) reg_expect(ch_reg(ch, CH_STATUS), channel_epoch[ch], 32'hFF, $sformatf("ch %0d CH_STATUS.EPOCH", ch));
+    for (int other = 0; other < NUM_CH; other++) begin
+      if (other != ch) begin
+        reg_expect(ch_reg(other, CH_STATUS), channel_epoch[other], 32'hFF, $sformatf("ch %0d CH_STATUS.EPOCH", other));
+      end
     end
 
     // the old read ends at the old data-out timing despite the host's back-pressure
