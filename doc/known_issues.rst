@@ -221,9 +221,6 @@ Weaknesses
        keeps every channel 93.5% busy at that latency, but commands
        shorter than a page read (status, ID, feature) would be limited by the
        fetch before the channels.
-   * - PHY gaps around R/B#
-     - The PHY model does not check ``t_wb`` and ``t_rr``, because the pins
-       do not show when the sequencer samples R/B#.
    * - runs of ``make test-long`` and ``make planted``
      - ``stream_commit_cost_long`` is in ``make test-long`` and has not been
        run. Of the 19 RTL faults of ``make planted``, 15 have not been run,

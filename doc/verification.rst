@@ -217,7 +217,8 @@ These checks run in every test:
 * No LUN receives a command other than status, reset or suspend while busy.
   The NAND model counts every violation.
 * Every phase count, control vector and gap matches the profile of the cycle's
-  epoch.
+  epoch. The gaps include ``t_wb`` and ``t_rr`` around R/B#, and every test
+  prints how many of these two it checked.
 * Every AXI4 burst is INCR of 32-byte beats, aligned, and inside one 4 KiB
   page, and ``wlast`` matches the burst length.
 * A cycle watchdog (``+WATCHDOG``, 2,000,000 clocks by default) ends a hung
@@ -1073,6 +1074,17 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        staging reached 29 bursts and the sustained reads of
        ``throughput_latency`` reached 14.
      - 32 outstanding bursts, reserve of the ring interface
+   * - ``trr_twb``
+     - 27
+     - Channel 1 commits the reset profile with ``T_WB`` 150 and ``T_RR``
+       200. A program and a read of LUN 0 of CE 0 run alone, so that ready
+       comes from R/B#, and then programs and reads of both LUNs of CE 1 run
+       at once, so that polls may tell ready. The PHY model holds each gap
+       to the committed values, and the lone read must give at least one
+       checked ``t_rr`` gap and the lone program and read two checked
+       ``t_wb`` gaps, the LUN pairs four more. In its first run the closest
+       gaps were 12 clocks over ``T_RR`` and 76 clocks over ``T_WB``.
+     - ``t_wb`` and ``t_rr`` against a committed profile
 
 Cover points
 ------------
@@ -1392,8 +1404,9 @@ test                         seed  what it does
                                    a read, with ``m_rdata`` held back in 40% of clocks. The read must
                                    end in its old epoch at one clock a beat, SHADOW_BUSY must be set
                                    and COMMIT, COPY and a shadow write must respond SLVERR until it
-                                   ends, the next read must run at two clocks a beat, and a copy and
-                                   a second commit are taken after the drain.
+                                   ends, the epochs of the other channels must not change, the next
+                                   read must run at two clocks a beat, and a copy and a second commit
+                                   are taken after the drain.
 ``stream_retry_swap``        28    New retry tables committed on channel 2 while a read is in step 5
                                    of its loop. The loop must finish at step 7 with the offsets and
                                    epoch of its own bank, and a read after the commit must recover at

@@ -49,6 +49,7 @@ suite=(
   "bypass_limit 24 200000"
   "timeout_retry 25 300000"
   "outstanding_bursts 26 150000"
+  "trr_twb 27 150000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -54,6 +54,10 @@ member                         use
 ``din_beats``, ``dout_beats``  data-in and data-out cycles seen
 ``data_clocks``                clocks spent in data-in or data-out cycles
 ``clear_counters()``           zero the three counters above
+``rr_checked``                 ``t_rr`` gaps checked
+``wb_checked``                 ``t_wb`` gaps checked
+``rr_closest``                 smallest margin of a checked ``t_rr`` gap
+``wb_closest``                 smallest margin of a checked ``t_wb`` gap
 ``trace``                      print every command cycle
 =============================  ======================================================
 
@@ -74,9 +78,25 @@ The model checks the following in every cycle.
   last address of 80h, 85h, EFh or D5h to the next data-in, ``t_whr`` from 70h,
   or the last address of 78h or 90h, to the next data-out or status read, and
   ``t_ccs`` from E0h to the next data-out or status read.
+* ``t_wb`` from a cycle that starts a busy time of a LUN (30h, 32h, 10h, 11h,
+  D0h, D1h, FFh, the last address of FAh, 61h or D2h, or a feature parameter
+  beat) to the
+  first 70h on the CE, 78h addressed to that LUN, or data-out of the CE with
+  no command in between, measured to the first clock of the 70h or 78h
+  command.
+* ``t_rr`` from the clock in which the model's R/B# rises to the next
+  data-out of the CE, when the last cycle on the CE before the rise started
+  the busy time and no other cycle came on the CE in between. A data-out
+  that follows a preamble or a status read is held to ``t_ccs`` or
+  ``t_whr`` instead.
 
-``t_wb`` and ``t_rr`` are not checked, because the pins do not show when the
-sequencer samples R/B#.
+The pins do not show when the sequencer samples R/B#, so the model shows a
+new busy time of a ready LUN on R/B# only from the last clock of the
+``t_wb`` gap, the latest that a part may drop R/B#. A sample taken inside
+the gap sees ready, and the read that follows it reaches a busy LUN.
+Every test prints the number of checked gaps of each kind and their smallest
+margin over the channels when it ends, so a test that never met a gap shows
+zero.
 
 NAND target
 -----------

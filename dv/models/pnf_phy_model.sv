@@ -82,6 +82,23 @@ module pnf_phy_model
   bit              addr_phase_cmd [NUM_CE];
   bit [7:0]        last_cmd [NUM_CE];
 
+  // ready/busy gaps per chip enable
+  bit              rb_shown [NUM_CE];
+  bit              busy_waiting [NUM_CE];
+  bit              rr_armed [NUM_CE];
+  longint unsigned rr_from [NUM_CE];
+  bit              wb_armed [NUM_CE][2];
+  bit              wb_dout [NUM_CE][2];
+  longint unsigned wb_from [NUM_CE][2];
+  int unsigned     wb_minimum [NUM_CE][2];
+  longint unsigned rb_hidden_until [NUM_CE][2];
+  bit              poll_open [NUM_CE];
+  longint unsigned poll_first [NUM_CE];
+  longint unsigned rr_checked;
+  longint unsigned wb_checked;
+  longint          rr_closest;
+  longint          wb_closest;
+
   reply_t replies [$];
   bit     wp_seen;
 
@@ -96,6 +113,11 @@ module pnf_phy_model
     phy_dq_in = '0;
     phy_dq_in_valid = 1'b0;
     phy_rb_n = '1;
+    rr_closest = longint'(1) << 40;
+    wb_closest = longint'(1) << 40;
+    for (int c = 0; c < NUM_CE; c++) begin
+      rb_shown[c] = 1'b1;
+    end
     wp_seen = 1'b1;
   end
 
@@ -267,11 +289,36 @@ module pnf_phy_model
     end
   endfunction
 
+  // first status poll or data-out that a busy start of the lun waits for
+  function automatic void check_wb(input int c, input int unsigned l, input longint unsigned first,
+                                   input string what);
+    longint unsigned gap;
+    if (!wb_armed[c][l]) begin
+      return;
+    end
+    wb_armed[c][l] = 1'b0;
+    wb_dout[c][l] = 1'b0;
+    wb_checked++;
+    gap = first - wb_from[c][l] - 1;
+    if (longint'(gap) - longint'(wb_minimum[c][l]) < wb_closest) begin
+      wb_closest = longint'(gap) - longint'(wb_minimum[c][l]);
+    end
+    if (gap < wb_minimum[c][l]) begin
+      gap_errors++;
+      error($sformatf("%s of lun %0d on ce %0d starts %0d clocks after its busy start, profile t_wb gives %0d",
+          what, l, c, gap, wb_minimum[c][l]));
+    end
+  endfunction
+
   // the cycle ended in the previous clock
   function automatic void close_cycle();
     longint unsigned last;
     bit [7:0]        value;
     pnf_profile_t    profile;
+    longint unsigned busy_until [2];
+    bit              stuck [2];
+    bit              was_busy [2];
+    bit              started;
     last = now - 1;
     cur_open = 1'b0;
     if (cur_type == CYC_IDLE) begin
@@ -286,6 +333,14 @@ module pnf_phy_model
     end
     profile = profiles.exists(cur_epoch) ? profiles[cur_epoch] : pnf_seq_default_pkg::default_profile();
     value = cur_data[7:0];
+    for (int l = 0; l < 2; l++) begin
+      busy_until[l] = target[cur_ce].lun[l].busy_until;
+      stuck[l] = target[cur_ce].lun[l].stuck;
+      was_busy[l] = target[cur_ce].lun[l].busy(last);
+    end
+    if (cur_type != CYC_DOUT) begin
+      rr_armed[cur_ce] = 1'b0;
+    end
 
     // epoch of the command sequence on this chip enable
     if ((cur_type == CYC_CMD && !is_confirm(value)) || !seg_open[cur_ce]) begin
@@ -309,6 +364,14 @@ module pnf_phy_model
         end
         addr_phase_cmd[cur_ce] = value inside {8'h78, 8'h80, 8'h85, 8'h90, 8'hEF, 8'hD5};
         last_cmd[cur_ce] = value;
+        poll_open[cur_ce] = (value == 8'h78);
+        poll_first[cur_ce] = cur_first;
+        for (int l = 0; l < 2; l++) begin
+          if (value == 8'h70) begin
+            check_wb(cur_ce, l, cur_first, "70h");
+          end
+          wb_dout[cur_ce][l] = 1'b0;
+        end
         if (trace) begin
           $display("ch%0d %0d ce%0d cmd %02h epoch %0d", CHANNEL, last, cur_ce, value, cur_epoch);
         end
@@ -322,6 +385,10 @@ module pnf_phy_model
           adl_from[cur_ce] = last;
         end
         target[cur_ce].address(value, cur_epoch, last);
+        if (poll_open[cur_ce] && target[cur_ce].addr_done && target[cur_ce].cmd == 8'h78) begin
+          poll_open[cur_ce] = 1'b0;
+          check_wb(cur_ce, target[cur_ce].selected, poll_first[cur_ce], "78h");
+        end
       end
       CYC_DIN: begin
         check_gap(adl_armed[cur_ce], adl_from[cur_ce], profile.t_adl, "address to data-in gap");
@@ -338,6 +405,21 @@ module pnf_phy_model
         check_gap(ccs_armed[cur_ce], ccs_from[cur_ce], profile.t_ccs, "change column to data-out gap");
         whr_armed[cur_ce] = 1'b0;
         ccs_armed[cur_ce] = 1'b0;
+        if (cur_type == CYC_DOUT) begin
+          for (int l = 0; l < 2; l++) begin
+            if (wb_dout[cur_ce][l]) begin
+              check_wb(cur_ce, l, cur_first, "data-out");
+            end
+          end
+          if (rr_armed[cur_ce] && cur_first > rr_from[cur_ce]) begin
+            rr_checked++;
+            if (longint'(cur_first - rr_from[cur_ce] - 1) - longint'(profile.t_rr) < rr_closest) begin
+              rr_closest = longint'(cur_first - rr_from[cur_ce] - 1) - longint'(profile.t_rr);
+            end
+            check_gap(1'b1, rr_from[cur_ce], profile.t_rr, "ready to data-out gap");
+          end
+          rr_armed[cur_ce] = 1'b0;
+        end
         reply.due = last + LATENCY;
         if (cur_type == CYC_DOUT) begin
           dout_beats++;
@@ -354,6 +436,22 @@ module pnf_phy_model
       default: begin
       end
     endcase
+
+    // busy started by this cycle
+    started = 1'b0;
+    for (int l = 0; l < 2; l++) begin
+      if (target[cur_ce].lun[l].busy_until != busy_until[l] || (target[cur_ce].lun[l].stuck && !stuck[l])) begin
+        started = 1'b1;
+        wb_armed[cur_ce][l] = 1'b1;
+        wb_dout[cur_ce][l] = 1'b1;
+        wb_from[cur_ce][l] = last;
+        wb_minimum[cur_ce][l] = profile.t_wb;
+        if (!was_busy[l]) begin
+          rb_hidden_until[cur_ce][l] = last + profile.t_wb;
+        end
+      end
+    end
+    busy_waiting[cur_ce] = started;
   endfunction
 
   always @(posedge clk) begin
@@ -366,6 +464,13 @@ module pnf_phy_model
     if (!rst_n) begin
       cur_open = 1'b0;
       replies.delete();
+      for (int c = 0; c < NUM_CE; c++) begin
+        busy_waiting[c] = 1'b0;
+        rr_armed[c] = 1'b0;
+        poll_open[c] = 1'b0;
+        wb_armed[c] = '{1'b0, 1'b0};
+        wb_dout[c] = '{1'b0, 1'b0};
+      end
     end else begin
       if (cur_open && (starting || unqueued)) begin
         close_cycle();
@@ -387,9 +492,23 @@ module pnf_phy_model
         target[c].wp_n = phy_wp_n;
       end
     end
+    // A LUN that was ready shows a new busy time on R/B# only from the last clock of the t_wb gap
+    // after the cycle that started it, the latest that a part may drop R/B#. A ready/busy sample
+    // taken inside the gap therefore still sees ready.
     for (int c = 0; c < NUM_CE; c++) begin
       bit ready;
-      ready = target[c].rb_n(now);
+      void'(target[c].rb_n(now));
+      ready = 1'b1;
+      for (int l = 0; l < 2; l++) begin
+        if (target[c].lun[l].busy(now) && now + 1 >= rb_hidden_until[c][l]) begin
+          ready = 1'b0;
+        end
+      end
+      if (ready && !rb_shown[c] && busy_waiting[c] && rst_n) begin
+        rr_armed[c] = 1'b1;
+        rr_from[c] = now;
+      end
+      rb_shown[c] = ready;
       phy_rb_n[c] <= ready;
     end
 

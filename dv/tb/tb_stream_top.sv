@@ -180,6 +180,10 @@ module tb_stream_top;
   int unsigned busy_errors [NUM_CH];
   int unsigned epoch_errors [NUM_CH];
   longint unsigned data_beats [NUM_CH];
+  longint unsigned rr_checks [NUM_CH];
+  longint unsigned wb_checks [NUM_CH];
+  longint          rr_closest [NUM_CH];
+  longint          wb_closest [NUM_CH];
   bit models_ready = 1'b0;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
@@ -228,6 +232,10 @@ module tb_stream_top;
       busy_errors[ch] <= busy;
       epoch_errors[ch] <= epoch;
       data_beats[ch] <= u_phy.din_beats + u_phy.dout_beats;
+      rr_checks[ch] <= u_phy.rr_checked;
+      wb_checks[ch] <= u_phy.wb_checked;
+      rr_closest[ch] <= u_phy.rr_closest;
+      wb_closest[ch] <= u_phy.wb_closest;
     end
   end
 

@@ -651,6 +651,22 @@ module pnf_stream_test;
     check(tag_pool.size() == NUM_TAGS, $sformatf("host tag sequence holds %0d free tags", tag_pool.size()));
   endtask
 
+  static function void gap_summary();
+    longint unsigned ready_gaps = 0;
+    longint unsigned busy_gaps = 0;
+    longint ready_closest = longint'(1) << 40;
+    longint busy_closest = longint'(1) << 40;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      ready_gaps += tb_stream_top.rr_checks[ch];
+      busy_gaps += tb_stream_top.wb_checks[ch];
+      if (tb_stream_top.rr_closest[ch] < ready_closest) ready_closest = tb_stream_top.rr_closest[ch];
+      if (tb_stream_top.wb_closest[ch] < busy_closest) busy_closest = tb_stream_top.wb_closest[ch];
+    end
+    note($sformatf("PHY models checked %0d t_rr gaps and %0d t_wb gaps", ready_gaps, busy_gaps));
+    if (ready_gaps != 0) note($sformatf("closest t_rr gap: %0d clocks over the profile", ready_closest));
+    if (busy_gaps != 0) note($sformatf("closest t_wb gap: %0d clocks over the profile", busy_closest));
+  endfunction
+
   static task finish_test();
     clocks(4);
     model_checks();
@@ -658,6 +674,7 @@ module pnf_stream_test;
     if (request_queue.size() != 0) fail($sformatf("%0d requested pages never sent", request_queue.size()));
     if (capture.size() != 0) fail($sformatf("read data of %0d tags without a completion", capture.size()));
     for (int ch = 0; ch < NUM_CH; ch++) note($sformatf("channel %0d: %0d data beats", ch, tb_stream_top.data_beats[ch]));
+    gap_summary();
     note($sformatf("submitted %0d completed %0d checks %0d", submitted, completed, checks));
     for (int st = 0; st < 16; st++) if (status_count[st] != 0) $display("COVER status_%s %0d", status_name(st), status_count[st]);
     foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);

@@ -593,12 +593,29 @@
     check(tb_top.u_axil.errors == 0, $sformatf("AXI-Lite master saw %0d hung transfers", tb_top.u_axil.errors));
   endfunction
 
+  static function void gap_summary();
+    longint unsigned ready_gaps = 0;
+    longint unsigned busy_gaps = 0;
+    longint ready_closest = longint'(1) << 40;
+    longint busy_closest = longint'(1) << 40;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      ready_gaps += tb_top.rr_checks[ch];
+      busy_gaps += tb_top.wb_checks[ch];
+      if (tb_top.rr_closest[ch] < ready_closest) ready_closest = tb_top.rr_closest[ch];
+      if (tb_top.wb_closest[ch] < busy_closest) busy_closest = tb_top.wb_closest[ch];
+    end
+    note($sformatf("PHY models checked %0d t_rr gaps and %0d t_wb gaps", ready_gaps, busy_gaps));
+    if (ready_gaps != 0) note($sformatf("closest t_rr gap: %0d clocks over the profile", ready_closest));
+    if (busy_gaps != 0) note($sformatf("closest t_wb gap: %0d clocks over the profile", busy_closest));
+  endfunction
+
   static task finish_test();
     stop_poller();
     clocks(2);
     model_checks();
     if (outstanding != 0) fail($sformatf("%0d commands still outstanding at the end", outstanding));
     activity_summary();
+    gap_summary();
     note($sformatf("submitted %0d completed %0d checks %0d", submitted, completed, checks));
     for (int st = 0; st < 16; st++) if (status_count[st] != 0) cover_hits[$sformatf("status_%s", status_name(st))] = status_count[st];
     foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);

@@ -46,6 +46,7 @@ module pnf_top_test;
 `include "test_bypass_limit.svh"
 `include "test_timeout_retry.svh"
 `include "test_outstanding_bursts.svh"
+`include "test_trr_twb.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -106,6 +107,7 @@ module pnf_top_test;
         "bypass_limit": test_bypass_limit();
         "timeout_retry": test_timeout_retry();
         "outstanding_bursts": test_outstanding_bursts();
+        "trr_twb": test_trr_twb();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
