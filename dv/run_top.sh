@@ -53,6 +53,7 @@ suite=(
   "ce_enable 28 400000"
   "lun_failed 29 250000"
   "erase_block_read 30 200000"
+  "trr_twb 31 150000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

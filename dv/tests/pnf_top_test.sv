@@ -50,6 +50,7 @@ module pnf_top_test;
 `include "test_ce_enable.svh"
 `include "test_lun_failed.svh"
 `include "test_erase_block_read.svh"
+`include "test_trr_twb.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -114,6 +115,7 @@ module pnf_top_test;
         "ce_enable": test_ce_enable();
         "lun_failed": test_lun_failed();
         "erase_block_read": test_erase_block_read();
+        "trr_twb": test_trr_twb();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
