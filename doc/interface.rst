@@ -99,7 +99,9 @@ descriptors and scatter-gather lists, reads program data, writes read data and
 writes completion entries. Every burst is INCR with ``size`` 5 (32 bytes per
 beat), starts at a 32-byte aligned address, and never crosses a 4 KiB boundary.
 ``awcache`` and ``arcache`` are ``4'b0011``, ``awprot`` and ``arprot`` are 0. At
-most 32 bursts are outstanding, reads and writes together. Read data may return
+most 32 bursts are outstanding, reads and writes together. Four of them are
+kept for the ring interface's descriptor fetches and completion writes, so the
+data mover's own transfers hold at most 28 at a time. Read data may return
 out of order between IDs. Write data follows the order of the write addresses
 with no interleaving. Every beat of a completion-entry write has strobes on the
 16 bytes of each entry it carries. Every other write has all strobes set.
