@@ -138,6 +138,11 @@ Weaknesses
 
    * - item
      - reason
+   * - RTL layout check
+     - ``make lint`` runs ``verible-verilog-format`` with every alignment
+       flag set to ``preserve``, so the spacing inside groups of
+       declarations, ports and assignments stays as written and is not
+       checked. Every other part of the layout is the formatter's.
    * - stream read-ID bound
      - The limit of four open reads per buffer keeps the head page from
        waiting for a read ID. It matters only when more than six programs

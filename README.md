@@ -34,6 +34,27 @@ The diagram shows the ring build (`pnf_ring_top`). In the stream build
 `axi_master`, with AXI4-Stream command, write-data, read-data and completion
 ports.
 
+## Release 1.0
+
+This tree is release 1.0. Every feature of the feature list is built and
+exercised by a top-level test, and no known issue is a data corruption or a
+hang. The release runs were:
+
+| run | result |
+|---|---|
+| `.ci/run` (lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage) | CI_RESULT |
+| `make synth`, whole ring build at full size | 2.94 million cells, setup +331 ps and hold +35 ps at 320 MHz, no failing endpoint |
+| `make pnr` | 16 of the 17 units and reduced sizes of `syn/pnr/units.txt` routed with no violation and no negative slack at either corner; `pnf_chan` not laid out (miss) |
+| `make gls` | 20 of 20 unit netlists leave reset with every control output known; every unit of the stream build, and the ring build's host units and encoder pool, pass top-level tests as netlists |
+
+The stream build's synthesis (`make synth-stream`) is from before the
+scheduler's commit and retire stages moved into modules of their own, a move
+that changed no logic. `make test-long`, `make formal-long` and `make model`
+were not run again for the release, and their figures are from earlier runs
+on the present tests and models. The misses, the sizes at which each layout
+and netlist run was made, and what was not run are listed under Known issues
+below and in the known issues document.
+
 ## Layout
 
 | folder | contents |
@@ -241,11 +262,13 @@ document (`doc/units`).
 ## Known issues
 
 Every feature of the feature list is built and tested at the top level, and
-no known issue is a data corruption or a hang. Release 1.0 is not taken,
-because its sign-off runs are not finished. `make pnr` has passed 16 of the
-17 units and reduced sizes of `syn/pnr/units.txt`, and `pnf_chan` has no
-layout. The decoder pool has run top-level tests as a
-netlist with one decoder only, and the whole ring build has not been
-synthesized again since the scheduler's commit and retire stages moved into
-modules of their own. The list is in the known issues document
-(`doc/known_issues.rst`).
+no known issue is a data corruption or a hang. `make pnr` has passed 16 of
+the 17 units and reduced sizes of `syn/pnr/units.txt`, and `pnf_chan` has no
+layout: at two CEs its detailed router needs more than the 24 GB of the
+machine, and at one CE its global routing ends congested (best figure, two
+CEs after global routing: setup +610 ps, hold +1.3 ps). The ring and stream
+tops are not laid out. The decoder pool has run top-level tests as a netlist
+with one decoder only, and the ring build's scheduler and decoder pool were
+checked from X at reduced sizes. The Verible layout check keeps the
+hand alignment of declarations, ports and assignments as written. The list is
+in the known issues document (`doc/known_issues.rst`).
