@@ -90,11 +90,9 @@ The model checks the following in every cycle.
   that follows a preamble or a status read is held to ``t_ccs`` or
   ``t_whr`` instead.
 
-The pins do not show when the sequencer samples R/B#, so the model shows a
-new busy time of a ready LUN on R/B# only from the last clock of the
-``t_wb`` gap, the latest that a part may drop R/B#. A sample taken inside
-the gap sees ready, and the read that follows it reaches a busy LUN.
-Every test prints the number of checked gaps of each kind and their smallest
+The model drops R/B# in the clock after the cycle that starts a busy time,
+the earliest that a part may, so the pins do not show whether the sequencer
+would sample R/B# inside the ``t_wb`` gap (see the known issues). Every test prints the number of checked gaps of each kind and their smallest
 margin over the channels when it ends, so a test that never met a gap shows
 zero.
 

@@ -91,7 +91,6 @@ module pnf_phy_model
   bit              wb_dout [NUM_CE][2];
   longint unsigned wb_from [NUM_CE][2];
   int unsigned     wb_minimum [NUM_CE][2];
-  longint unsigned rb_hidden_until [NUM_CE][2];
   bit              poll_open [NUM_CE];
   longint unsigned poll_first [NUM_CE];
   longint unsigned rr_checked;
@@ -317,7 +316,6 @@ module pnf_phy_model
     pnf_profile_t    profile;
     longint unsigned busy_until [2];
     bit              stuck [2];
-    bit              was_busy [2];
     bit              started;
     last = now - 1;
     cur_open = 1'b0;
@@ -336,7 +334,6 @@ module pnf_phy_model
     for (int l = 0; l < 2; l++) begin
       busy_until[l] = target[cur_ce].lun[l].busy_until;
       stuck[l] = target[cur_ce].lun[l].stuck;
-      was_busy[l] = target[cur_ce].lun[l].busy(last);
     end
     if (cur_type != CYC_DOUT) begin
       rr_armed[cur_ce] = 1'b0;
@@ -446,9 +443,6 @@ module pnf_phy_model
         wb_dout[cur_ce][l] = 1'b1;
         wb_from[cur_ce][l] = last;
         wb_minimum[cur_ce][l] = profile.t_wb;
-        if (!was_busy[l]) begin
-          rb_hidden_until[cur_ce][l] = last + profile.t_wb;
-        end
       end
     end
     busy_waiting[cur_ce] = started;
@@ -492,18 +486,9 @@ module pnf_phy_model
         target[c].wp_n = phy_wp_n;
       end
     end
-    // A LUN that was ready shows a new busy time on R/B# only from the last clock of the t_wb gap
-    // after the cycle that started it, the latest that a part may drop R/B#. A ready/busy sample
-    // taken inside the gap therefore still sees ready.
     for (int c = 0; c < NUM_CE; c++) begin
       bit ready;
-      void'(target[c].rb_n(now));
-      ready = 1'b1;
-      for (int l = 0; l < 2; l++) begin
-        if (target[c].lun[l].busy(now) && now + 1 >= rb_hidden_until[c][l]) begin
-          ready = 1'b0;
-        end
-      end
+      ready = target[c].rb_n(now);
       if (ready && !rb_shown[c] && busy_waiting[c] && rst_n) begin
         rr_armed[c] = 1'b1;
         rr_from[c] = now;
