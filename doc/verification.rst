@@ -2382,7 +2382,22 @@ is 2,294 s, so the run is bound by CPU rather than by one step, and the
 last test to start, ``suspend_sweep``, ran alone for its final four minutes.
 It now starts in the first round.
 
-The last run of ``.ci/run`` was made on a clean clone of the tree with an
+The release run of ``.ci/run``, on a clean clone with an empty ``HOME``
+and ``CI=true`` on an eight-core machine with nothing else running, took
+2,399 s of wall-clock time and 18,015 s of CPU time in its steps, and every
+step passed: ``make lint`` with the Verible layout check (270 s), the chip
+builds (ring 1,131 s, ``stream_top`` 452 s, ``stream_tests`` 729 s),
+``make elab`` (1,324 s), the unit suites (1,467 s), the chip suites (1,231 s,
+58 of 58), the mutants (1,617 s, 34 of 34 killed), ``make formal`` (2,183 s,
+12 of 12, ``sched_whole dispatch`` 1,721 s) and the coverage report (11 s,
+99.6% of lines and 99.1% of branches, 143 cover points). Every step used
+about twice the CPU time of the run below, the chip builds and the unit
+suites included, which the five added tests do not explain. The cause was not
+found. A run of the tree before the PHY model's R/B# change was undone took
+2,417 s and failed one chip test, ``suspend_retry_mate`` (see the known
+issues).
+
+An earlier run of ``.ci/run`` was made on a clean clone of the tree with an
 empty ``HOME`` and ``CI=true``, on an eight-core machine with nothing else
 running, after the ``bypass_limit``, ``timeout_retry``,
 ``outstanding_bursts`` and ``stream_abort_owed`` tests were added. It took

@@ -42,7 +42,7 @@ hang. The release runs were:
 
 | run | result |
 |---|---|
-| `.ci/run` (lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage) | passed on the tree before its last PHY model change, but for one chip test that the change broke and that passed once it was undone (see the results table) |
+| `.ci/run` (lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage) | passed: 2,399 s, 3,810,860 checks, 58 chip tests, 12 formal tasks, 34 mutants, 99.6% of lines and 99.1% of branches |
 | `make synth`, whole ring build at full size | 2.94 million cells, setup +331 ps and hold +35 ps at 320 MHz, no failing endpoint |
 | `make pnr` | 16 of the 17 units and reduced sizes of `syn/pnr/units.txt` routed with no violation and no negative slack at either corner; `pnf_chan` not laid out (miss) |
 | `make gls` | 20 of 20 unit netlists leave reset with every control output known; every unit of the stream build, and the ring build's host units and encoder pool, pass top-level tests as netlists |
@@ -248,7 +248,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed, none waived | `make mutants` |
 | RTL line and branch coverage, every suite | 90% of lines and branches | 99.6% of lines (4,319 of 4,337), 99.1% of branches (1,891 of 1,909), every SVA cover point hit (`coverage: 143 passed, 0 failed`) | `make coverage` |
-| `.ci/run` on a clean clone with an empty `HOME`, eight-core machine with nothing else running: lint, elab, formal, unit and chip suites, mutants, coverage | half an hour (aim), 45 minutes (limit) | 2,417 s wall-clock, 18,326 s of CPU time, 3,810,859 checks passed (unit suite checks, 57 of 58 chip tests, 12 formal tasks, 34 mutants, lint and elab), 1 failed (`suspend_retry_mate`, on a PHY model that was then reverted; on the reverted model the whole `top`, `stream_tests`, `seq`, `chan` and `stream_top` suites passed); an earlier tree took 1,147 s and 8,702 s of CPU time | `.ci/run` |
+| `.ci/run` on a clean clone with an empty `HOME`, eight-core machine with nothing else running: lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage | half an hour (aim), 45 minutes (limit) | 2,399 s wall-clock, 18,015 s of CPU time, 3,810,860 checks passed (unit suite checks, 58 chip tests, 12 formal tasks, 34 mutants, lint and elab), 0 failed; an earlier tree took 1,147 s and 8,702 s of CPU time | `.ci/run` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth` |
 | setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +596 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts) |
 | hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
