@@ -58,6 +58,23 @@ package pnf_pkg;
   localparam int unsigned PARITY_BITS_MAX = GF_M * T_MAX;
   localparam int unsigned NERR_W = 7;
 
+  // ldpc code, selected by t_level ECC_LDPC
+  localparam logic [T_LEVEL_W-1:0] ECC_LDPC = 4'd10;
+  localparam int unsigned LDPC_Z = 144;
+  localparam int unsigned LDPC_ROWS = 7;
+  localparam int unsigned LDPC_COLS = 64;
+  localparam int unsigned LDPC_MSG_COLS = 57;
+  localparam int unsigned LDPC_N = LDPC_Z * LDPC_COLS;
+  localparam int unsigned LDPC_SHIFT_W = 8;
+  localparam int unsigned LDPC_MAX_ROW_DEG = 28;
+  localparam int unsigned LDPC_LLR_W = 4;
+  localparam int unsigned LDPC_MAG_W = 3;
+  localparam int unsigned LDPC_POST_W = 7;
+  localparam int unsigned LDPC_CHK_W = 5;
+  localparam int unsigned LDPC_ITER_W = 6;
+  localparam int unsigned LDPC_CORR_W = 14;
+  localparam int unsigned LDPC_LOAD_BITS = 64;
+
   // host memory
   localparam int unsigned HADDR_W = 64;
   localparam int unsigned HMEM_ID_W = 5;
@@ -404,6 +421,39 @@ package pnf_pkg;
     logic              fail;
     logic [NERR_W-1:0] corrected;
   } pnf_dec_result_t;
+
+  // ldpc decoder jobs, results and banked settings
+  typedef enum logic [1:0] {
+    LDPC_FIRST   = 2'd0,
+    LDPC_RETRY   = 2'd1,
+    LDPC_COMBINE = 2'd2,
+    LDPC_SOFT    = 2'd3
+  } pnf_ldpc_kind_e;
+
+  typedef struct packed {
+    logic [LDPC_MAG_W-1:0]  hard_mag;
+    logic [LDPC_ITER_W-1:0] hard_iter_limit;
+    logic [LDPC_ITER_W-1:0] soft_iter_limit;
+  } pnf_ldpc_cfg_t;
+
+  typedef struct packed {
+    logic [CH_W-1:0]        ch;
+    logic                   buf_id;
+    logic [SLOT_W-1:0]      slot;
+    pnf_ldpc_kind_e         kind;
+    logic [LDPC_MAG_W-1:0]  hard_mag;
+    logic [LDPC_ITER_W-1:0] iter_limit;
+  } pnf_ldpc_job_t;
+
+  typedef struct packed {
+    logic [CH_W-1:0]        ch;
+    logic                   buf_id;
+    logic [SLOT_W-1:0]      slot;
+    pnf_ldpc_kind_e         kind;
+    logic                   fail;
+    logic [LDPC_ITER_W-1:0] iterations;
+    logic [LDPC_CORR_W-1:0] corrected;
+  } pnf_ldpc_result_t;
 
   // data mover to read-recovery manager and back
   typedef struct packed {

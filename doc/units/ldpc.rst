@@ -1,0 +1,140 @@
+LDPC code and decoder
+=====================
+
+A slot can be protected by a quasi-cyclic LDPC code instead of BCH. The code
+is chosen per operation by the descriptor's ``t_level`` field: 1 to 9 select
+BCH at t = 8 x ``t_level`` and 10 (``ECC_LDPC`` in ``pnf_pkg``) selects LDPC.
+A page must be read with the code it was programmed with. A read with the
+other code fails to decode in every slot and completes UNCORRECTABLE after its
+recovery.
+
+Code
+----
+
+The parity-check matrix H is built from a base matrix of 7 block rows and 64
+block columns with circulant size Z = 144, so a codeword has n = 9,216 bits
+and the rate is 57/64. Block columns 0 to 56 carry the 8,208 message bits
+(1,024 data bytes and 2 metadata bytes) and block columns 57 to 63 the 1,008
+parity bits (126 bytes). An LDPC slot therefore has the layout of a t = 72
+BCH slot, and the parity fills it to the last bit.
+
+A base entry is either empty (an all-zero block) or a shift s from 0 to 143.
+The block of shift s is the 144 x 144 identity rotated so that row k has its
+one in column (k + s) mod 144. Check k of block row r therefore contains
+variable 144c + ((k + s(r, c)) mod 144) for every block column c with an entry
+in row r.
+
+Each message block column has three entries, in three block rows of which no
+two are adjacent, counting row 6 and row 0 as adjacent. The parity part has the
+dual-diagonal form:
+
+* block column 57 has shift 1 in rows 0 and 6 and shift 0 in row 3;
+* block column 58 + j (j = 0 to 5) has shift 0 in rows j and j + 1.
+
+Two consecutive block rows therefore share exactly one block column, 58 + r
+between rows r and r + 1 and column 57 between row 6 and row 0 of the next
+iteration, and no message column.
+
+The message rows and shifts are the constant table below. It is written,
+together with the package ``pnf_ldpc_code_pkg``, by ``scripts/ldpc_code.py``
+from a fixed seed. The generator rejects every choice that closes a 4-cycle
+and keeps the choice that closes the fewest 6-cycles.
+
+.. include:: ldpc_table.rst
+
+Bit order
+~~~~~~~~~
+
+The codeword bit stream is the slot bytes in order, each byte most significant
+bit first, as for BCH. Bit j of the stream (j = 0 to 9,215) is variable j of
+H, in block column j / 144 at position j mod 144. Bits 0 to 8,207 are the
+message (slot bytes 0 to 1,025) and bits 8,208 to 9,215 the parity (slot bytes
+1,026 to 1,151).
+
+Encoding
+~~~~~~~~
+
+With lambda_r the sum over the message columns of row r of the rotated message
+blocks, the parity blocks follow by accumulation:
+
+* p_0 (block column 57) is the sum of lambda_0 to lambda_6;
+* p_1 (column 58) is lambda_0 plus p_0 rotated by 1;
+* p_(r+1) is lambda_r plus p_r for r = 1 to 5, plus p_0 for r = 3.
+
+Here the block v rotated by s is the vector whose element k is element
+(k + s) mod 144 of v, and row 6 holds by construction.
+
+Decoder algorithm
+-----------------
+
+The decoder runs layered normalized min-sum. The results below are defined
+by the strict sequential schedule, in which each block row (layer) reads the
+posteriors after every update of the layers before it. The hardware must give
+exactly these results, whatever its pipeline does.
+
+Values
+~~~~~~
+
+======================  ======  =================================================
+value                   width   form
+======================  ======  =================================================
+channel LLR             4 bits  sign and magnitude, -7 to +7
+posterior L_v           7 bits  two's complement, saturated to -63 to +63
+check message R_cv      5 bits  saturated to -15 to +15
+======================  ======  =================================================
+
+A positive value favours bit 0 and a negative one bit 1. The hard decision of
+a value x is 1 when x < 0 and 0 otherwise, so zero decides 0.
+
+For a hard job, the channel LLR of a bit b read from the page buffer is
++m for b = 0 and -m for b = 1, with m the job's hard magnitude (0 to 7).
+
+Iteration
+~~~~~~~~~
+
+At the start of a job every L_v is the channel LLR and every R_cv is 0. An
+iteration runs layers 0 to 6 in order. In layer r, for each of the 144 checks
+c of the layer:
+
+1. For every variable v of c, Q_v = sat63(L_v - R_cv).
+2. The sign product S is the exclusive OR of the signs of all Q_v of c, the
+   sign of Q being 1 when Q < 0.
+3. m1 is the smallest |Q_v| of c and m2 the second smallest (m2 = m1 when the
+   smallest value occurs twice).
+4. For every v, the magnitude is m2 if |Q_v| = m1 and v is the first variable
+   with that value, m1 otherwise. It is scaled to min(15, floor(3 x
+   magnitude / 4)). The sign is S exclusive OR the sign of Q_v. This gives
+   the new R_cv.
+5. L_v = sat63(Q_v + R_cv) with the new R_cv.
+
+Because m2 equals m1 whenever the smallest value occurs twice, the order in
+which the variables of a check are taken does not change any result.
+
+Stop rule
+~~~~~~~~~
+
+During iteration i two flags are kept:
+
+* changed: some update of step 5 gave an L_v whose hard decision differs from
+  that of the L_v it replaced;
+* unsatisfied: in some layer, some check of that layer has odd parity over
+  the hard decisions of its variables' L_v right after that layer's update.
+
+At the end of iteration i the job succeeds if neither flag is set, and the
+iteration count is i. Otherwise, if i equals the job's iteration limit, the
+job fails with iteration count i. A slot whose input already satisfies every
+check succeeds after one iteration. When no hard decision changed during an
+iteration, every layer's parity was taken over the same vector, so success
+means that the decided vector is a codeword.
+
+Outcome
+~~~~~~~
+
+The decided codeword is the hard decision of every L_v at success. The
+corrected count is the number of message bits (0 to 8,207) whose decided value
+differs from the hard decision of its channel LLR.
+
+On success of a hard job the decoder writes each of slot words 0 to 32 whose
+decided bits differ from the loaded word, whole, with the decided bits. Word
+32 holds metadata and parity bits, and both are written as decided. Words 33
+to 35 are never written. On failure nothing is written.
