@@ -1,4 +1,5 @@
 rtl/common/pnf_pkg.sv
+rtl/ldpc/pnf_ldpc_code_pkg.sv
 rtl/common/pnf_seq_default_pkg.sv
 rtl/chan/pnf_seq_pkg.sv
 rtl/sched/pnf_sched_pkg.sv

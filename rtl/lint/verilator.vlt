@@ -3,6 +3,10 @@
 // the package serves both builds, so each build leaves some of its constants unused
 lint_off -rule UNUSEDPARAM -file "*pnf_pkg.sv"
 
+// the LDPC encoder reads the base matrix and the decoder the layer schedule, so neither uses every
+// constant of the code
+lint_off -rule UNUSEDPARAM -file "*pnf_ldpc_code_pkg.sv"
+
 // In the four-channel stream build the channel, buffer and LUN indices keep the
 // widths of the eight-channel maximum, so their top bit is always 0 there.
 lint_off -rule WIDTHTRUNC -file "*rtl/dmover/pnf_dmover*.sv" -match "*requires * bit index, not * bits*"
