@@ -86,6 +86,76 @@ as well. ``dv/tests/bch_miscorrect.py`` writes the codeword of another
 message plus at most t flips for each slot, and the NAND model flips exactly
 those bits, so that the decoder must take the slot to that other codeword.
 
+LDPC reference model
+--------------------
+
+``dv/refmodel/pnf_ldpc_ref.py`` is the reference for the LDPC code and decoder,
+in Python with numpy, galois and the ``ldpc`` package. It builds H from the
+base matrix table of the LDPC unit document (section "Code"), never from the
+RTL package, and implements the encoder by accumulation, the slot bit order and
+the decoder algorithm of that document bit for bit. The 144 checks of a layer
+share no variable, so the model updates a whole layer at once and decodes a
+batch of slots together.
+
+A testbench uses it through a job file, one job a line (lines starting with
+``#`` are skipped):
+
+=========================================  ==================================================
+line                                       meaning
+=========================================  ==================================================
+``hard <limit> <magnitude> <slot>``        hard job, slot bytes 0 to 1,151 as 2,304 hex digits
+``llr <limit> <llrs>``                     job on given LLRs, 9,216 hex digits of 4-bit sign and
+                                           magnitude (``8`` to ``f`` are -0 to -7), bit 0 first
+=========================================  ==================================================
+
+``python3 dv/refmodel/pnf_ldpc_ref.py decode <jobs> <results>`` writes one
+line per job, ``<ok|fail> <iterations> <corrected> <words> <slot>``. The
+words field is 9 hex digits with bit w set when slot word w (256 bits) is
+written. For a hard job the slot is the slot after the decoder's writes. For
+an LLR job it is the decided codeword on success and the signs of the input
+on failure. ``encode`` turns messages (slot bytes 0 to 1,025 as hex, one a
+line) into slots, and ``jobs`` writes hard jobs of random codewords with a
+given number of random bit errors.
+
+The ``ldpc_model`` suite runs the model's self-checks (each listed by name in
+its log), 100 slots of the agreement check below and a job file through the
+command line. The self-checks are:
+
+* the row degrees, column weights and layer overlaps of H;
+* no 4-cycle (two checks share at most one variable), and the same 6-cycle count
+  from the check graph of H as from the base matrix;
+* H c = 0 over GF(2) in numpy for 20 encoded words, and the parity of four of
+  them against a systematic solve by GF(2) row reduction in galois;
+* the slot packing and the LLR hex format;
+* the layer-wide decoder against a check-by-check transcription of the
+  algorithm on four jobs (hard, soft, success and failure), and batched
+  against single decodes;
+* the outcome rules: a codeword succeeds in one iteration, every success is a
+  codeword, 20 slots of 36 errors decode to the sent word, the corrected count,
+  a failure at the limit and the words written.
+
+The agreement check decodes slots of 0 to 80 random bit errors (hard
+magnitude 4, limit 63) with the model and with the ``ldpc`` package's
+floating-point min-sum decoder (scale 0.75, limit 63). The package has no
+layered schedule: its serial schedule updates one variable at a time, and that
+is the one used. Where both decode they must give the same codeword. The
+``ldpc_model_long`` suite of ``make test-long`` runs it on 1,000 slots (seed
+1) and measured:
+
+==================================  ======
+figure                              slots
+==================================  ======
+slots                               1,000
+decoded by the model                811
+decoded by the ``ldpc`` package     873
+decoded by both                     811
+same codeword                       811
+==================================  ======
+
+The agreement rate is therefore 100%, and every decode of either decoder gave
+the sent word. The package decodes more slots because it works in floating
+point without saturation.
+
 Suspension
 ----------
 

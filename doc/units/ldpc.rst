@@ -99,9 +99,9 @@ c of the layer:
 1. For every variable v of c, Q_v = sat63(L_v - R_cv).
 2. The sign product S is the exclusive OR of the signs of all Q_v of c, the
    sign of Q being 1 when Q < 0.
-3. m1 is the smallest |Q_v| of c and m2 the second smallest (m2 = m1 when the
+3. m1 is the smallest ``|Q_v|`` of c and m2 the second smallest (m2 = m1 when the
    smallest value occurs twice).
-4. For every v, the magnitude is m2 if |Q_v| = m1 and v is the first variable
+4. For every v, the magnitude is m2 if ``|Q_v|`` = m1 and v is the first variable
    with that value, m1 otherwise. It is scaled to min(15, floor(3 x
    magnitude / 4)). The sign is S exclusive OR the sign of Q_v. This gives
    the new R_cv.
@@ -122,7 +122,8 @@ During iteration i two flags are kept:
 
 At the end of iteration i the job succeeds if neither flag is set, and the
 iteration count is i. Otherwise, if i equals the job's iteration limit, the
-job fails with iteration count i. A slot whose input already satisfies every
+job fails with iteration count i. Every job runs at least one iteration, so a
+limit of 0 acts as a limit of 1. A slot whose input already satisfies every
 check succeeds after one iteration. When no hard decision changed during an
 iteration, every layer's parity was taken over the same vector, so success
 means that the decided vector is a codeword.
@@ -132,9 +133,54 @@ Outcome
 
 The decided codeword is the hard decision of every L_v at success. The
 corrected count is the number of message bits (0 to 8,207) whose decided value
-differs from the hard decision of its channel LLR.
+differs from the hard decision of its channel LLR. A job that fails reports a
+corrected count of 0.
 
 On success of a hard job the decoder writes each of slot words 0 to 32 whose
 decided bits differ from the loaded word, whole, with the decided bits. Word
 32 holds metadata and parity bits, and both are written as decided. Words 33
 to 35 are never written. On failure nothing is written.
+
+Throughput sizing
+-----------------
+
+The number of circulants that the decoder processes per clock was set from the
+bit-exact model before the decoder RTL. The design load is a hard read with 36
+random bit errors in every slot, hard magnitude 4 and an iteration limit of 63.
+The figures below come from 2,000 slots per row on seed 1, measured by the
+``ldpc_model_long`` suite of ``make test-long``, which runs
+``python3 dv/refmodel/pnf_ldpc_ref.py sizing --slots 2000 --seed 1``.
+
+==============  ===============  ===============  ========  ============
+errors a slot   mean iterations  99th percentile  largest   failed slots
+==============  ===============  ===============  ========  ============
+0               1.00             1                1         0
+18              3.68             5                6         0
+36              6.69             10               18        0
+54              16.10            63               63        112
+72              56.72            63               63        1,654
+==============  ===============  ===============  ========  ============
+
+With C circulants per clock a layer of degree d takes ceil(d / C) clocks plus
+one clock of pipeline turn-around, and an iteration is the sum over the seven
+layers (degrees 26 and 27, 186 circulants). At the design load the average
+decoder time per slot, with 20% margin, must be at most 144 clocks:
+
+==========  ====================  ===================  ===============
+C           clocks per iteration  mean clocks a slot   with 20% margin
+==========  ====================  ===================  ===============
+7           35                    234.0                280.9
+9           28                    187.2                224.7
+14          21                    140.4                168.5
+26          18                    120.4                144.4
+27          14                    93.6                 112.3
+==========  ====================  ===================  ===============
+
+The decoder therefore processes C = 27 circulants per clock, a whole layer, and
+an iteration takes 14 clocks. A slot at the 99th-percentile count of the design
+load takes 140 clocks. Note that the turn-around clock costs as much as the
+width here: a pipeline that hides it would reach the same 14 clocks per
+iteration with C = 14.
+
+The reset value of the hard iteration limit is 10, the 99th-percentile count at
+the design load. At that limit a failing slot costs 140 clocks of decoder time.
