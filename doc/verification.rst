@@ -111,9 +111,9 @@ line                                       meaning
 ``python3 dv/refmodel/pnf_ldpc_ref.py decode <jobs> <results>`` writes one
 line per job, ``<ok|fail> <iterations> <corrected> <words> <slot>``. The
 words field is 9 hex digits with bit w set when slot word w (256 bits) is
-written. For a hard job the slot is the slot after the decoder's writes. For
-an LLR job it is the decided codeword on success and the signs of the input
-on failure. ``encode`` turns messages (slot bytes 0 to 1,025 as hex, one a
+written. For a hard job the slot is the slot after the decoder's writes. An
+LLR job has no slot of its own, so its words field is 0 and its slot is the
+decided codeword on success and the signs of the input on failure. ``encode`` turns messages (slot bytes 0 to 1,025 as hex, one a
 line) into slots, and ``jobs`` writes hard jobs of random codewords with a
 given number of random bit errors.
 

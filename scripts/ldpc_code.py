@@ -8,7 +8,7 @@ import random
 
 import numpy as np
 
-SEED = 20261222
+SEED = 1
 RESTARTS = 48
 SWEEPS = 40
 
@@ -17,8 +17,6 @@ ROWS = 7
 COLS = 64
 MSG_COLS = 57
 MAX_ROW_DEG = 27
-PKG_ROW_SLOTS = 28
-SHIFT_W = 8
 FOUR_CYCLE_COST = 1 << 20
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

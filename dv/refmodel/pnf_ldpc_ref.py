@@ -7,7 +7,7 @@ Job file, one job per line, '#' starts a comment line:
                                       bit 0 first (8 = -0, f = -7)
 Result file, one line per job:
   <ok|fail> <iterations> <corrected> <words> <slot>
-  words: 9 hex digits, bit w set when slot word w (256 bits) is written
+  words: 9 hex digits, bit w set when slot word w (256 bits) is written, 0 for llr jobs
   slot: 2,304 hex digits, the slot after the decoder's writes (hard), or the decided bits on
         success and the signs of the input on failure (llr)
 Message file for encode, one message per line: 2,052 hex digits (slot bytes 0 to 1,025).
@@ -29,7 +29,6 @@ K = Z * MSG_COLS
 SLOT_BYTES = N // 8
 MSG_BYTES = K // 8
 WORD_BYTES = 32
-SLOT_WORDS = SLOT_BYTES // WORD_BYTES
 DECODED_WORDS = 33
 POST_MAX = 63
 CHK_MAX = 15
@@ -172,7 +171,9 @@ def decode_batch(code, llrs, limit):
     llrs = np.atleast_2d(np.asarray(llrs, dtype=np.int64))
     if np.abs(llrs).max(initial=0) > LLR_MAX:
         raise ValueError("channel LLR outside -7 to +7")
-    limit = max(1, min(int(limit), ITER_MAX))
+    if not 0 <= int(limit) <= ITER_MAX:
+        raise ValueError("iteration limit outside 0 to 63")
+    limit = max(1, int(limit))
     jobs = llrs.shape[0]
     post = llrs.copy()
     check = [np.zeros((jobs, Z, d), dtype=np.int64) for d in code.degrees]
@@ -262,7 +263,7 @@ def decode_scalar(code, llrs, limit):
     post = [int(x) for x in llrs]
     checks = [[[0] * len(layer[0]) for _ in range(Z)] for layer in code.layers]
     sat = lambda x, bound: max(-bound, min(bound, x))
-    limit = max(1, min(int(limit), ITER_MAX))
+    limit = max(1, int(limit))
     for iteration in range(1, limit + 1):
         changed = unsatisfied = False
         for row, layer in enumerate(code.layers):
