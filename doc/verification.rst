@@ -146,10 +146,10 @@ is the one used. Where both decode they must give the same codeword. The
 figure                              slots
 ==================================  ======
 slots                               1,000
-decoded by the model                811
-decoded by the ``ldpc`` package     873
-decoded by both                     811
-same codeword                       811
+decoded by the model                821
+decoded by the ``ldpc`` package     881
+decoded by both                     821
+same codeword                       821
 ==================================  ======
 
 The agreement rate is therefore 100%, and every decode of either decoder gave

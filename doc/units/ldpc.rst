@@ -155,10 +155,10 @@ The figures below come from 2,000 slots per row on seed 1, measured by the
 errors a slot   mean iterations  99th percentile  largest   failed slots
 ==============  ===============  ===============  ========  ============
 0               1.00             1                1         0
-18              3.68             5                6         0
-36              6.69             10               18        0
-54              16.10            63               63        112
-72              56.72            63               63        1,654
+18              3.72             5                6         0
+36              6.76             10               63        1
+54              15.97            63               63        112
+72              56.53            63               63        1,641
 ==============  ===============  ===============  ========  ============
 
 With C circulants per clock a layer of degree d takes ceil(d / C) clocks plus
@@ -169,11 +169,11 @@ decoder time per slot, with 20% margin, must be at most 144 clocks:
 ==========  ====================  ===================  ===============
 C           clocks per iteration  mean clocks a slot   with 20% margin
 ==========  ====================  ===================  ===============
-7           35                    234.0                280.9
-9           28                    187.2                224.7
-14          21                    140.4                168.5
-26          18                    120.4                144.4
-27          14                    93.6                 112.3
+7           35                    236.6                284.0
+9           28                    189.3                227.2
+14          21                    142.0                170.4
+26          18                    121.7                146.0
+27          14                    94.7                 113.6
 ==========  ====================  ===================  ===============
 
 The decoder therefore processes C = 27 circulants per clock, a whole layer, and
@@ -184,3 +184,8 @@ iteration with C = 14.
 
 The reset value of the hard iteration limit is 10, the 99th-percentile count at
 the design load. At that limit a failing slot costs 140 clocks of decoder time.
+
+At the design load one slot of the 2,000 failed (0.05%) at the limit of 63.
+Note that hard decoding fails in 6% of the slots at 54 errors and in 82% at 72
+errors, counts that BCH at t = 72 still corrects, so such slots depend on the
+retry and soft steps.
