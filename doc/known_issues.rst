@@ -138,6 +138,13 @@ Weaknesses
 
    * - item
      - reason
+   * - small LDPC hard magnitudes
+     - The decoder rounds every check message down after scaling by 3/4, so
+       with a hard magnitude of 1 all check messages are 0 and a hard job
+       decodes only a slot that is already a codeword. Magnitudes 2 and 3
+       decode far fewer slots than 4 (section "Throughput sizing" of "LDPC
+       code and decoder"). The banked hard magnitude can still be set to
+       any of them.
    * - R/B# sampled inside the ``t_wb`` gap
      - The PHY model drops R/B# at once after the cycle that starts a busy
        time, so a sequencer that sampled R/B# before ``t_wb`` had passed

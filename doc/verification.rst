@@ -91,9 +91,9 @@ LDPC reference model
 
 ``dv/refmodel/pnf_ldpc_ref.py`` is the reference for the LDPC code and decoder,
 in Python with numpy, galois and the ``ldpc`` package. It builds H from the
-base matrix table of the LDPC unit document (section "Code"), never from the
-RTL package, and implements the encoder by accumulation, the slot bit order and
-the decoder algorithm of that document bit for bit. The 144 checks of a layer
+base matrix table in section "Code" of "LDPC code and decoder", never from
+the RTL package, and implements the encoder by accumulation, the slot bit
+order and the decoder algorithm of that document bit for bit. The 144 checks of a layer
 share no variable, so the model updates a whole layer at once and decodes a
 batch of slots together.
 

@@ -62,10 +62,6 @@ def place_columns(rng):
     return shift
 
 
-def column_rows(shift):
-    return [np.flatnonzero(shift[:, c] >= 0) for c in range(COLS)]
-
-
 def pair_columns(shift):
     valid = shift >= 0
     return {(a, b): np.flatnonzero(valid[a] & valid[b]) for a in range(ROWS) for b in range(ROWS) if a != b}

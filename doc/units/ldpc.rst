@@ -189,3 +189,26 @@ At the design load one slot of the 2,000 failed (0.05%) at the limit of 63.
 Note that hard decoding fails in 6% of the slots at 54 errors and in 82% at 72
 errors, counts that BCH at t = 72 still corrects, so such slots depend on the
 retry and soft steps.
+
+The sizing holds for the hard magnitude of the design load. The magnitude
+changes the decoder's behaviour because the check messages are rounded and
+saturated. At magnitude 1 every check message is floor(3 / 4) = 0, so a hard
+job decodes only a slot that is already a codeword. The figures below come
+from 600 slots per row on seed 9 (the same slots for every magnitude) in the
+same suite, which runs ``python3 dv/refmodel/pnf_ldpc_ref.py sizing --slots
+600 --seed 9 --loads 36 54 --magnitudes 1 2 3 4 5 6 7``:
+
+=========  ===========================  ===========================  ==========
+magnitude  36 errors: mean, 99th, fail  54 errors: mean, 99th, fail  C for 36
+=========  ===========================  ===========================  ==========
+1          63.00, 63, 600               63.00, 63, 600               none
+2          10.28, 63, 8                 58.63, 63, 509               none
+3          7.79, 13, 0                  51.63, 63, 370               27
+4          6.75, 10, 0                  15.95, 63, 34                27
+5          4.60, 7, 0                   12.36, 63, 34                13
+6          4.58, 7, 0                   10.11, 63, 20                13
+7          4.58, 7, 0                   9.38, 63, 15                 13
+=========  ===========================  ===========================  ==========
+
+A hard magnitude of 5 to 7 therefore decodes in fewer iterations and fails
+less often than 4, and with it C = 13 would meet the 144-clock budget.

@@ -518,6 +518,38 @@ def make_jobs(code, rng, count, errors, magnitude, limit):
     return lines
 
 
+def report_sizing(code, args):
+    """Prints the sizing figures; fails when the design load finds no decoder width."""
+    print("magnitude  errors  slots  mean iterations  99th percentile  max  failures")
+    designs = {}
+    for magnitude in args.magnitudes:
+        for row in sizing(code, args.slots, args.seed, loads=args.loads, magnitude=magnitude):
+            print(f"{magnitude:9d}  {row['errors']:6d}  {row['slots']:5d}  {row['mean']:15.2f}  {row['p99']:15d}  "
+                  f"{row['max']:3d}  {row['failures']:8d}")
+            if row["errors"] == 36:
+                designs[magnitude] = row
+    print(f"row degrees {' '.join(map(str, code.degrees))}")
+    status = 0
+    for magnitude, design in designs.items():
+        width, clocks = circulants_per_clock(code.degrees, design["mean"])
+        print(f"magnitude {magnitude}, 36 errors:")
+        if width is None:
+            print("  no circulant count meets 144 clocks per slot with 20% margin")
+            status |= magnitude == 4
+            continue
+        print("  circulants per clock  clocks per iteration  average slot  with 20% margin")
+        candidates = sorted({-(-max(code.degrees) // p) for p in range(1, 5)} | {width - 1, width})
+        for candidate in candidates:
+            per_iteration = sum(-(-d // candidate) + 1 for d in code.degrees)
+            print(f"  {candidate:19d}  {per_iteration:20d}  {design['mean'] * per_iteration:12.1f}  "
+                  f"{design['mean'] * per_iteration * 1.2:15.1f}")
+        print(f"  circulants per clock {width}, {clocks} clocks per iteration, average slot "
+              f"{design['mean'] * clocks:.1f} clocks ({design['mean'] * clocks * 1.2:.1f} with 20% margin), "
+              f"99th percentile {design['p99'] * clocks} clocks")
+        print(f"  hard iteration limit reset value {design['p99']}")
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser(description="LDPC reference model", formatter_class=argparse.RawDescriptionHelpFormatter,
                                      epilog=__doc__)
@@ -542,6 +574,8 @@ def main():
     size = sub.add_parser("sizing", help="iteration counts at the design load and the circulants per clock")
     size.add_argument("--slots", type=int, default=2000)
     size.add_argument("--seed", type=int, default=1)
+    size.add_argument("--loads", type=int, nargs="+", default=[0, 18, 36, 54, 72])
+    size.add_argument("--magnitudes", type=int, nargs="+", default=[4])
     args = parser.parse_args()
 
     code = Code()
@@ -569,27 +603,7 @@ def main():
         print(f"both decode {stats['both']}, same codeword {stats['agree']}, agreement {100 * rate:.2f}%")
         return 0 if stats["both"] and stats["agree"] == stats["both"] else 1
     elif args.command == "sizing":
-        rows = sizing(code, args.slots, args.seed)
-        print("errors  slots  mean iterations  99th percentile  max  failures")
-        for row in rows:
-            print(f"{row['errors']:6d}  {row['slots']:5d}  {row['mean']:15.2f}  {row['p99']:15d}  {row['max']:3d}  "
-                  f"{row['failures']:8d}")
-        design = next(row for row in rows if row["errors"] == 36)
-        width, clocks = circulants_per_clock(code.degrees, design["mean"])
-        if width is None:
-            print("no circulant count meets 144 clocks per slot with 20% margin")
-            return 1
-        print(f"row degrees {' '.join(map(str, code.degrees))}")
-        print("circulants per clock  clocks per iteration  average slot  with 20% margin")
-        candidates = sorted({-(-max(code.degrees) // p) for p in range(1, 5)} | {width - 1, width})
-        for candidate in candidates:
-            per_iteration = sum(-(-d // candidate) + 1 for d in code.degrees)
-            print(f"{candidate:19d}  {per_iteration:20d}  {design['mean'] * per_iteration:12.1f}  "
-                  f"{design['mean'] * per_iteration * 1.2:15.1f}")
-        print(f"circulants per clock {width}, {clocks} clocks per iteration, average slot "
-              f"{design['mean'] * clocks:.1f} clocks ({design['mean'] * clocks * 1.2:.1f} with 20% margin), "
-              f"99th percentile {design['p99'] * clocks} clocks")
-        print(f"hard iteration limit reset value {design['p99']}")
+        return report_sizing(code, args)
     else:
         checks = self_check(code, np.random.default_rng(1))
         for name, detail, passed in checks:

@@ -30,6 +30,7 @@ step() {
 if [ "$mode" = long ]; then
   step agreement agree --slots 1000 --seed 1
   step sizing sizing --slots 2000 --seed 1
+  step magnitudes sizing --slots 600 --seed 9 --loads 36 54 --magnitudes 1 2 3 4 5 6 7
 else
   # the self-checks report one line each
   status=0
