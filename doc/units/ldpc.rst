@@ -199,7 +199,7 @@ same suite, which runs ``python3 dv/refmodel/pnf_ldpc_ref.py sizing --slots
 600 --seed 9 --loads 36 54 --magnitudes 1 2 3 4 5 6 7``:
 
 =========  ===========================  ===========================  ==========
-magnitude  36 errors: mean, 99th, fail  54 errors: mean, 99th, fail  C for 36
+magnitude  36 errors: mean, 99th, fail  54 errors: mean, 99th, fail  C at 36 
 =========  ===========================  ===========================  ==========
 1          63.00, 63, 600               63.00, 63, 600               none
 2          10.28, 63, 8                 58.63, 63, 509               none
