@@ -121,6 +121,8 @@ The ``ldpc_model`` suite runs the model's self-checks (each listed by name in
 its log), 100 slots of the agreement check below and a job file through the
 command line. The self-checks are:
 
+* the constants of ``pnf_ldpc_code_pkg`` against the table, with each layer's
+  columns in the schedule order that the package states;
 * the row degrees, column weights and layer overlaps of H;
 * no 4-cycle (two checks share at most one variable), and the same 6-cycle count
   from the check graph of H as from the base matrix;

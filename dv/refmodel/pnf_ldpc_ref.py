@@ -35,7 +35,9 @@ CHK_MAX = 15
 LLR_MAX = 7
 ITER_MAX = 63
 
-TABLE = pathlib.Path(__file__).resolve().parents[2] / "doc" / "units" / "ldpc_table.rst"
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "doc" / "units" / "ldpc_table.rst"
+PACKAGE = ROOT / "rtl" / "ldpc" / "pnf_ldpc_code_pkg.sv"
 
 
 # code
@@ -293,6 +295,40 @@ def decode_scalar(code, llrs, limit):
             return False, iteration, [int(x < 0) for x in post]
 
 
+def package_matches(code, path=PACKAGE):
+    """The generated RTL constants against the table and the layer schedule rule."""
+    text = pathlib.Path(path).read_text()
+
+    def constant(name):
+        body = re.search(name + r" = '\{(.*?)\n  \};", text, flags=re.S).group(1)
+        rows = {}
+        for row, inner in re.findall(r"^    (\d+): '\{(.*?)^    \}", body, flags=re.S | re.M):
+            rows[int(row)] = {int(k): int(v) for k, v in re.findall(r"(\d+): \d+'d(\d+)", inner)}
+        if not rows:
+            rows = {int(r): int(v, 16 if radix == "h" else 10)
+                    for r, radix, v in re.findall(r"(\d+): \d+'([dh])([0-9a-f]+)", body)}
+        return rows
+
+    valid, shift = constant("LDPC_BASE_VALID"), constant("LDPC_BASE_SHIFT")
+    degree, order, order_shift = constant("LDPC_ROW_DEG"), constant("LDPC_ROW_COL"), constant("LDPC_ROW_SHIFT")
+    for row in range(ROWS):
+        columns = np.flatnonzero(code.shift[row] >= 0)
+        if valid[row] != sum(1 << int(c) for c in columns):
+            return False
+        if any(shift[row].get(int(c), 0) != code.shift[row, c] for c in columns):
+            return False
+        if any(k not in columns for k in shift[row]) or degree[row] != len(columns):
+            return False
+        listed = [order[row].get(k, 0) for k in range(len(columns))]
+        next_col = 58 + row if row < ROWS - 1 else 57
+        prev_col = 57 if row == 0 else 57 + row
+        if sorted(listed) != list(columns) or listed[0] != next_col or listed[-1] != prev_col:
+            return False
+        if any(order_shift[row].get(k, 0) != code.shift[row, c] for k, c in enumerate(listed)):
+            return False
+    return True
+
+
 def self_check(code, rng, count=20):
     """Checks of the code, encoder and decoder as (name, detail, passed)."""
     checks = []
@@ -303,6 +339,8 @@ def self_check(code, rng, count=20):
     checks.append(("column_weights", "3 for columns 0 to 57, 2 for 58 to 63",
                    (column_weight[:58] == 3).all() and (column_weight[58:] == 2).all()))
     adjacent = [np.intersect1d(code.layers[r][0] // Z, code.layers[(r + 1) % ROWS][0] // Z) for r in range(ROWS)]
+    checks.append(("package_table", "the RTL package holds the table, each layer in schedule order",
+                   package_matches(code)))
     checks.append(("layer_overlap", "consecutive layers share one block column",
                    all(len(a) == 1 for a in adjacent)))
     overlap = h @ h.T
