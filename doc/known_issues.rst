@@ -139,12 +139,15 @@ Weaknesses
    * - item
      - reason
    * - small LDPC hard magnitudes
-     - The decoder rounds every check message down after scaling by 3/4, so
-       with a hard magnitude of 1 all check messages are 0 and a hard job
-       decodes only a slot that is already a codeword. Magnitudes 2 and 3
-       decode far fewer slots than 4 (section "Throughput sizing" of "LDPC
-       code and decoder"). The banked hard magnitude can still be set to
-       any of them.
+     - With a hard magnitude of 0 every channel LLR is 0 and decides 0, and
+       the all-zero word satisfies every check, so every hard job succeeds
+       after one iteration with a corrected count of 0 and overwrites every
+       nonzero word among slot words 0 to 32 with zeros. The decoder rounds
+       every check message down after scaling by 3/4, so with a magnitude of
+       1 all check messages are 0 and a hard job decodes only a slot that is
+       already a codeword. Magnitudes 2 and 3 decode far fewer slots than 4
+       (section "Throughput sizing" of "LDPC code and decoder"). The banked
+       hard magnitude can still be set to any of them.
    * - R/B# sampled inside the ``t_wb`` gap
      - The PHY model drops R/B# at once after the cycle that starts a busy
        time, so a sequencer that sampled R/B# before ``t_wb`` had passed
