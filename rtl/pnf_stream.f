@@ -44,6 +44,7 @@ rtl/bch/pnf_bch_enc_tables_pkg.sv
 rtl/bch/pnf_bch_enc_stage.sv
 rtl/bch/pnf_bch_enc_mul.sv
 rtl/bch/pnf_bch_enc_core.sv
+rtl/ldpc/pnf_ldpc_enc.sv
 rtl/bch/pnf_bch_enc_pool.sv
 rtl/bch/pnf_bch_gf_pkg.sv
 rtl/bch/pnf_bch_dec_tables_pkg.sv

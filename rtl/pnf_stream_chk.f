@@ -13,4 +13,5 @@ rtl/dmover/pnf_dmover_chk.sv
 rtl/rrm/pnf_rrm_chk.sv
 rtl/cmpl/pnf_cmpl_chk.sv
 rtl/bch/pnf_bch_enc_chk.sv
+rtl/ldpc/pnf_ldpc_enc_chk.sv
 rtl/bch/pnf_bch_dec_chk.sv

@@ -91,7 +91,8 @@ module pnf_bch_enc_chk
   ));
   a_job_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_accept |-> dmover_enc_job.t_level >= T_LEVEL_W'(1) && dmover_enc_job.t_level <= T_LEVEL_W'(T_LEVEL_MAX));
+    job_accept |-> dmover_enc_job.t_level >= T_LEVEL_W'(1) && dmover_enc_job.t_level <= T_LEVEL_W'(T_LEVEL_MAX)
+    || dmover_enc_job.t_level == ECC_LDPC);
   a_job_unique :
   assert property (@(posedge clk) disable iff (!rst_n) job_accept |-> !active_q[job_key(
     dmover_enc_job.ch, dmover_enc_job.buf_id, dmover_enc_job.slot

@@ -30,6 +30,21 @@ module pnf_bch_enc_pool
   logic                                     running_q;
   logic [NUM_ENCODERS-1:0]                  enc_idle;
   logic [NUM_ENCODERS-1:0]                  enc_start;
+  logic                                     job_is_ldpc;
+  logic [NUM_ENCODERS-1:0]                  bch_start;
+  logic [NUM_ENCODERS-1:0]                  ldpc_start;
+  logic [NUM_ENCODERS-1:0]                  bch_idle;
+  logic [NUM_ENCODERS-1:0]                  bch_done_valid;
+  pnf_ecc_job_t [NUM_ENCODERS-1:0]          bch_done;
+  logic [NUM_ENCODERS-1:0]                  bch_req_valid;
+  logic [NUM_ENCODERS-1:0][CH_W-1:0]        bch_req_ch;
+  pnf_pbuf_req_t [NUM_ENCODERS-1:0]         bch_req;
+  logic [NUM_ENCODERS-1:0]                  ldpc_idle;
+  logic [NUM_ENCODERS-1:0]                  ldpc_done_valid;
+  pnf_ecc_job_t [NUM_ENCODERS-1:0]          ldpc_done;
+  logic [NUM_ENCODERS-1:0]                  ldpc_req_valid;
+  logic [NUM_ENCODERS-1:0][CH_W-1:0]        ldpc_req_ch;
+  pnf_pbuf_req_t [NUM_ENCODERS-1:0]         ldpc_req;
   logic [NUM_ENCODERS-1:0]                  enc_done_valid;
   logic [NUM_ENCODERS-1:0]                  enc_done_ready;
   pnf_ecc_job_t [NUM_ENCODERS-1:0]          enc_done;
@@ -89,8 +104,11 @@ module pnf_bch_enc_pool
     end
   end
 
-  // job dispatch, lowest idle encoder
+  // job dispatch, lowest idle encoder slot
+  assign job_is_ldpc = dmover_enc_job.t_level == ECC_LDPC;
   assign enc_dmover_job_ready = running_q && |enc_idle;
+  assign bch_start = enc_start & {NUM_ENCODERS{!job_is_ldpc}};
+  assign ldpc_start = enc_start & {NUM_ENCODERS{job_is_ldpc}};
 
   always_comb begin
     logic taken;
@@ -104,24 +122,49 @@ module pnf_bch_enc_pool
     end
   end
 
+  // a slot runs one job at a time on its bch or its ldpc encoder, which share its port
   for (genvar encoder = 0; encoder < NUM_ENCODERS; encoder++) begin : g_encoder
     pnf_bch_enc_core #(
       .T_LIMIT(T_LIMIT)
     ) u_core (
       .clk                (clk),
       .rst_n              (rst_n),
-      .pool_enc_job_start (enc_start[encoder]),
+      .pool_enc_job_start (bch_start[encoder]),
       .pool_enc_job       (dmover_enc_job),
-      .enc_pool_idle      (enc_idle[encoder]),
-      .enc_pool_done_valid(enc_done_valid[encoder]),
+      .enc_pool_idle      (bch_idle[encoder]),
+      .enc_pool_done_valid(bch_done_valid[encoder]),
       .pool_enc_done_ready(enc_done_ready[encoder]),
-      .enc_pool_done      (enc_done[encoder]),
-      .enc_pool_req_valid (enc_req_valid[encoder]),
+      .enc_pool_done      (bch_done[encoder]),
+      .enc_pool_req_valid (bch_req_valid[encoder]),
       .pool_enc_req_ready (enc_req_ready[encoder]),
-      .enc_pool_req_ch    (enc_req_ch[encoder]),
-      .enc_pool_req       (enc_req[encoder]),
+      .enc_pool_req_ch    (bch_req_ch[encoder]),
+      .enc_pool_req       (bch_req[encoder]),
       .pool_enc_rdata     (enc_rdata[encoder])
     );
+
+    pnf_ldpc_enc u_ldpc (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pool_enc_job_start (ldpc_start[encoder]),
+      .pool_enc_job       (dmover_enc_job),
+      .enc_pool_idle      (ldpc_idle[encoder]),
+      .enc_pool_done_valid(ldpc_done_valid[encoder]),
+      .pool_enc_done_ready(enc_done_ready[encoder]),
+      .enc_pool_done      (ldpc_done[encoder]),
+      .enc_pool_req_valid (ldpc_req_valid[encoder]),
+      .pool_enc_req_ready (enc_req_ready[encoder]),
+      .enc_pool_req_ch    (ldpc_req_ch[encoder]),
+      .enc_pool_req       (ldpc_req[encoder]),
+      .pool_enc_rdata     (enc_rdata[encoder])
+    );
+
+    // slot outputs follow its busy encoder
+    assign enc_idle[encoder] = bch_idle[encoder] && ldpc_idle[encoder];
+    assign enc_done_valid[encoder] = bch_done_valid[encoder] || ldpc_done_valid[encoder];
+    assign enc_done[encoder] = ldpc_idle[encoder] ? bch_done[encoder] : ldpc_done[encoder];
+    assign enc_req_valid[encoder] = bch_req_valid[encoder] || ldpc_req_valid[encoder];
+    assign enc_req_ch[encoder] = ldpc_idle[encoder] ? bch_req_ch[encoder] : ldpc_req_ch[encoder];
+    assign enc_req[encoder] = ldpc_idle[encoder] ? bch_req[encoder] : ldpc_req[encoder];
 
     assign enc_req_ready[encoder] = pbuf_enc_ready[enc_req_ch[encoder]] && ch_grant[enc_req_ch[encoder]][encoder];
     assign enc_rdata[encoder] = pbuf_enc_rdata[enc_req_ch[encoder]];
