@@ -16,11 +16,14 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -j 0 \
   --top-module tb_bch_enc -Mdir "$build/obj" \
   "$root/rtl/common/pnf_pkg.sv" \
   "$root/rtl/bch/pnf_bch_enc_tables_pkg.sv" \
+  "$root/rtl/ldpc/pnf_ldpc_code_pkg.sv" \
   "$root/rtl/bch/pnf_bch_enc_stage.sv" \
   "$root/rtl/bch/pnf_bch_enc_mul.sv" \
   "$root/rtl/bch/pnf_bch_enc_core.sv" \
+  "$root/rtl/ldpc/pnf_ldpc_enc.sv" \
   "$root/rtl/bch/pnf_bch_enc_pool.sv" \
   "$root/rtl/bch/pnf_bch_enc_chk.sv" \
+  "$root/rtl/ldpc/pnf_ldpc_enc_chk.sv" \
   "$here/tb_bch_enc.sv" >"$build/build.log" 2>&1
 build_status=$?
 

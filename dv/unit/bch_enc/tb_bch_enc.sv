@@ -18,9 +18,10 @@ module tb_bch_enc;
   } job_rec_t;
 
   logic clk;
-  // the testbench also samples reset to ignore handshakes while it is asserted
+  // the testbench also samples reset to ignore handshakes while it is asserted, and it starts
+  // high so that asserting it at time 0 is an edge whatever the random initial state
   /* verilator lint_off SYNCASYNCNET */
-  logic rst_n;
+  logic rst_n = 1'b1;
   /* verilator lint_on SYNCASYNCNET */
 
   logic                                       dmover_enc_job_valid;
