@@ -78,7 +78,12 @@ The encoder pool (``pnf_bch_enc_pool``) holds two encoders
 (``pnf_bch_enc_core``). An encoder takes one job at a time, reads slot words 0
 to 32 from the page buffer of the job's channel, computes the parity of slot
 bytes 0 to 1025 at 64 bits per clock, and writes slot words 32 to 35. Every
-``t_level`` from 1 to 9 is selected per job at run time.
+``t_level`` from 1 to 9 is selected per job at run time. Beside each BCH
+encoder the pool holds an LDPC encoder (``pnf_ldpc_enc``), which takes the jobs
+with ``t_level`` equal to ``ECC_LDPC`` (10). The LDPC encoder is described in
+the LDPC code and decoder document, section Encoder. A BCH encoder and its
+LDPC encoder form an encoder slot, which runs one job at a time on one page
+buffer client.
 
 Division cascade
 ~~~~~~~~~~~~~~~~
@@ -196,8 +201,8 @@ the seven padding bits of byte 1151.
      - 23
      - 126
 
-A ``t_level`` of 0 or above 9 is encoded as level 9, and the bound checker
-flags such a job.
+A ``t_level`` of 0 or from 11 to 15 is encoded as level 9, and the bound
+checker flags such a job.
 
 Page buffer access
 ~~~~~~~~~~~~~~~~~~
@@ -210,16 +215,16 @@ parity is complete it writes words 32 to 35 in order. Word 32 carries the two
 metadata bytes in lanes 0 and 1 and the parity from lane 2. Every byte after
 the last parity byte is FFh.
 
-Both encoders can work on one channel. The pool arbitrates each channel's port
-round robin between the encoders that request it. A request that is not
+Both encoder slots can work on one channel. The pool arbitrates each channel's
+port round robin between the slots that request it. A request that is not
 accepted keeps its grant and its payload until the port accepts it.
 
 Jobs and results
 ~~~~~~~~~~~~~~~~
 
-A job is taken by the lowest-numbered idle encoder, so jobs start in arrival
-order. ``enc_dmover_job_ready`` is low in reset and in the first clock after
-it, and high while an encoder is idle. A finished encoder presents its job on
+A job is taken by the lowest-numbered slot whose two encoders are idle, so
+jobs start in arrival order. ``enc_dmover_job_ready`` is low in reset and in
+the first clock after it, and high while a slot is idle. A finished encoder presents its job on
 ``enc_dmover_done`` once the page buffer has accepted its fourth write. When
 both have finished, the pool returns them round robin, and the presented job
 is held until accepted.
@@ -290,10 +295,10 @@ Checks and tests
 
 ``pnf_bch_enc_chk`` is bound to the pool. It asserts that the pool is quiet in
 reset, that requests and results hold their payload until accepted, that a job
-names a slot with no job in flight and a valid level, that at most two jobs are
-in flight, that reads touch only words 0 to 32 and writes only words 32 to 35
-of a slot with a job in flight, and that read data returns exactly
-``PBUF_RD_LATENCY`` clocks after the accepted read.
+names a slot with no job in flight and a level from 1 to 9 or ``ECC_LDPC``,
+that at most two jobs are in flight, that reads touch only words 0 to 32 and
+writes only words 32 to 35 of a slot with a job in flight, and that read data
+returns exactly ``PBUF_RD_LATENCY`` clocks after the accepted read.
 
 ``dv/unit/bch_enc/run.sh`` builds the testbench and runs it. The expected slot
 words come from ``galois.BCH(16383, d=2*t+1, extension_field=galois.GF(2**14))``
@@ -313,8 +318,9 @@ RVT libraries and reports cells and, with OpenSTA, the worst slack before
 placement. The results for one encoder are given below. They come from
 ``syn/syn_unit.sh pnf_bch_enc_core`` with the package, the table package and
 the encoder files, at a clock of 3,125 ps with an ideal clock and no wire load.
-The pool with both encoders has not been synthesized, and no layout has been
-run.
+The figures of the pool with both BCH and both LDPC encoders are given in the
+Synthesis and timing document, section Encoder pool with LDPC encoders. No
+layout has been run.
 
 .. list-table::
    :header-rows: 1

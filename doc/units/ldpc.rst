@@ -64,6 +64,106 @@ blocks, the parity blocks follow by accumulation:
 Here the block v rotated by s is the vector whose element k is element
 (k + s) mod 144 of v, and row 6 holds by construction.
 
+Encoder
+-------
+
+Each slot of the encoder pool (``pnf_bch_enc_pool``) holds an LDPC encoder
+(``pnf_ldpc_enc``) beside its BCH encoder, so the ring and stream builds both
+have two. A slot runs one job at a time. The pool gives a job to the
+lowest-numbered slot whose two encoders are both idle, and a job with
+``t_level`` equal to ``ECC_LDPC`` starts that slot's LDPC encoder. The job,
+done and page buffer ports of the pool are those of the BCH encoder pool, and
+the two encoders of a slot share the slot's page buffer client.
+
+Datapath
+~~~~~~~~
+
+The encoder reads slot words 0 to 32 of the job's buffer in order, exactly as
+the BCH encoder does: at most two words are reserved, counting reads in
+flight and words not yet used, and read data is captured ``PBUF_RD_LATENCY``
+clocks after each accepted read. The message is taken 64 bits per clock in
+129 beats. The last beat holds only bytes 1,024 and 1,025, which are also
+kept for the write of word 32.
+
+A gearbox collects the beats in 16-bit units and passes on one 144-bit block
+column as soon as it is complete, which happens four times in nine beats.
+Column 56 is completed by the metadata beat. The column is registered together
+with the block rows and shifts of its three entries, looked up from
+``LDPC_BASE_VALID`` and ``LDPC_BASE_SHIFT`` of ``pnf_ldpc_code_pkg``. In the
+next clock three 144-bit rotators, each eight levels of two-input
+multiplexers, rotate the column by the three shifts, and each result is added
+into lambda_r of its row. Because the three rows of a column differ, every
+lambda_r takes at most one term per clock.
+
+One clock after the last column has been added, p_0 is formed as the sum of
+the seven lambda_r and written to the parity register. In the clock after
+that, p_1 to p_6 follow by accumulation as given under Encoding and are
+written beside it. The encoder then writes slot words 32 to 35 in order. Word
+32 carries the two metadata bytes in lanes 0 and 1 and the parity from lane
+2, and the 1,008 parity bits end on the last bit of byte 1,151, so no FFh
+padding is written.
+
+A job takes 140 clocks from job acceptance to done acceptance without
+back-pressure, measured in the ``ldpc_enc`` suite with ``+smooth``. It uses the page buffer port for 33 reads
+and four writes, as a BCH job does. Reset drops a job in flight with the same
+outcome as for the BCH encoder.
+
+Checks and tests
+~~~~~~~~~~~~~~~~
+
+``pnf_ldpc_enc_chk`` is bound to every ``pnf_ldpc_enc``. It asserts that the
+encoder is idle and quiet in reset and while idle, that a job starts only on
+an idle encoder and with ``t_level`` equal to ``ECC_LDPC``, that requests and
+the finished job hold their payload until accepted, that every request names
+the job's channel and buffer, that reads go to slot words 0 to 32 in order and
+then writes to words 32 to 35 in order, and that the finished job equals the
+job taken and follows the fourth write. The pool's checker
+(``pnf_bch_enc_chk``) accepts ``ECC_LDPC`` as a job level.
+
+``dv/unit/ldpc_enc/run.sh`` builds the pool with both codes and runs it. The
+expected words are made at test time by the reference model
+(``dv/refmodel/pnf_ldpc_ref.py``), which builds H from the table above and
+encodes by accumulation. Every expected codeword is checked for H c = 0 with
+numpy, and its parity against the systematic solution of H_p p = H_m m over
+GF(2) in galois, before the simulation starts. There are twelve LDPC messages (all zeros, all FFh and ten
+random) and nine BCH vectors at ``t_level`` 1, 5 and 9 from the BCH
+encoder's generator. The testbench models each channel's page buffer port
+with random ready stretches and holds back the done port at random. It runs
+every LDPC message alone, then all of them at once in both slots, then BCH and
+LDPC jobs side by side in both orders, every vector once in random slots, and
+six resets under mixed traffic with a job offered in the first clock after
+each. It checks words 32 to 35 of every finished slot, reports whether each
+slot ran LDPC jobs beside a BCH job and beside an LDPC job, and at the end
+checks that no other word of any buffer has changed.
+
+Synthesis
+~~~~~~~~~
+
+One encoder was synthesized on its own with ``syn/syn_unit.sh pnf_ldpc_enc
+rtl/pnf_ring.f`` at 3,125 ps, before placement, as described in the Synthesis
+and timing document. No endpoint fails. The worst reg-to-reg path runs from
+the registered lane of a column through its rotator into lambda_r. The
+figures of the whole pool are given in the Synthesis and timing document,
+section Encoder pool with LDPC encoders.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - flip-flops
+     - area (um^2)
+     - reg-to-reg slack (ps)
+     - worst slack (ps)
+     - worst path
+   * - ``pnf_ldpc_enc``
+     - 25,038
+     - 2,934
+     - 3,373
+     - 2,363
+     - 1,628
+     - reg2out: ``rd_word_q[2]`` to ``enc_pool_req[265]``
+
 Decoder algorithm
 -----------------
 

@@ -273,6 +273,36 @@ unit              macro                        count
 \                 ``pnf_ram_1r1w_256x21``      2
 ================  ===========================  =====
 
+Encoder pool with LDPC encoders
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The encoder pool now holds an LDPC encoder beside each BCH encoder. The
+``pnf_bch_enc_pool`` rows of the tables above and below were taken before
+that change, and ``make synth`` has not been run since. The pool with its two
+BCH and two LDPC encoders was synthesized on its own with
+``syn/syn_unit.sh pnf_bch_enc_pool rtl/pnf_ring.f`` at the ring build's
+parameters, with the result below. No endpoint fails. The two LDPC encoders
+and the merge of each slot's outputs add about 46,000 cells and 5,900
+flip-flops to the pool.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flip-flops
+     - area (um^2)
+     - reg-to-reg slack (ps)
+     - worst slack (ps)
+     - worst path
+   * - ``pnf_bch_enc_pool``
+     - 171,075
+     - 15,643
+     - 25,295
+     - 2,237
+     - 1,337
+     - reg2out: ``g_encoder[1].u_core.wr_word_q[1]`` to ``enc_pbuf_req[1742]``
+
 Configuration bank
 ~~~~~~~~~~~~~~~~~~
 
