@@ -34,10 +34,24 @@ the cycle it was tracking and any word not yet returned, and keeps every NAND
 state.
 
 A cycle opens in the clock where ``phy_phase_start`` is high and ``phy_phase``
-is 0, and closes in the clock after its last one. The NAND event is delivered
-when the cycle closes. A data-out or status word is driven ``LATENCY`` clocks
-after the cycle's last clock. R/B# of each CE is updated every clock from its
-target.
+is 0. It closes in its own last clock once every phase has run its profile
+count, and otherwise (an idle cycle, or an epoch with no profile) in the clock
+after its last one. The NAND event is delivered when the cycle closes. A
+data-out or status word is driven ``LATENCY`` clocks after the cycle's last
+clock. R/B# of each CE is updated every clock from its target.
+
+A new busy time of a LUN that was ready reaches R/B# in a clock of the
+``t_wb`` gap that the model picks for each busy start, from the first clock
+after the cycle's last one up to the last clock of the gap (``t_wb`` clocks
+after it), both included. The pick is ``$urandom_range`` under the test's seed
+unless ``rb_drop_clock`` or the plusarg ``+RB_DROP_CLOCK=n`` fixes it, and each
+one is printed with the channel, CE, LUN and the clock of the gap. A busy time
+that starts while the LUN is already busy (61h to an erasing LUN, FFh to a
+programming one) keeps R/B# low throughout. The LUN's busy time itself starts
+at the cycle, so the busy-LUN rule and the status byte do not depend on the
+pick. A sequencer that samples R/B# inside the gap of its own busy start
+therefore sees ready in a share of the operations and sends its next command
+to a busy LUN.
 
 =============================  ======================================================
 member                         use
@@ -59,6 +73,14 @@ member                         use
 ``rr_closest``                 smallest margin of a checked ``t_rr`` gap
 ``wb_closest``                 smallest margin of a checked ``t_wb`` gap
 ``trace``                      print every command cycle
+``rb_drop_clock``              clock of the ``t_wb`` gap at which R/B# drops for a
+                               new busy time, 0 (the default) for a seeded random
+                               pick per busy start, larger than ``t_wb`` for the
+                               last clock
+``rb_drop_quiet``              leave out the line printed for each pick
+``rb_drops``                   new busy times given a drop clock
+``rb_drops_first``             of those, dropped in the first clock of the gap
+``rb_drops_last``              of those, dropped in the last clock of the gap
 =============================  ======================================================
 
 The model checks the following in every cycle.
@@ -90,9 +112,7 @@ The model checks the following in every cycle.
   that follows a preamble or a status read is held to ``t_ccs`` or
   ``t_whr`` instead.
 
-The model drops R/B# in the clock after the cycle that starts a busy time,
-the earliest that a part may, so the pins do not show whether the sequencer
-would sample R/B# inside the ``t_wb`` gap (see the known issues). Every test prints the number of checked gaps of each kind and their smallest
+Every test prints the number of checked gaps of each kind and their smallest
 margin over the channels when it ends, so a test that never met a gap shows
 zero.
 
@@ -100,7 +120,8 @@ NAND target
 -----------
 
 A target is one CE with two LUNs that share R/B#. R/B# is low while either LUN
-is busy. A LUN holds a sparse array (an associative array of blocks, each an
+is busy and its busy time has reached the pin (``rb_low_from`` of the LUN, which
+the PHY model sets). A LUN holds a sparse array (an associative array of blocks, each an
 associative array of 4,608-beat pages), one page register per plane, its
 feature registers, its busy timer and its status. A page that was never
 programmed, or whose block was erased, reads as all FFh.

@@ -112,6 +112,9 @@ package pnf_nand_model_pkg;
     busy_kind_e      suspended_kind;
     longint unsigned suspend_ready_at;
 
+    // R/B# shows a busy time from this clock on, which the phy model picks inside the t_wb gap
+    longint unsigned rb_low_from;
+
     // array change applied when the busy time ends
     bit              effect_pending;
     busy_kind_e      effect_kind;
@@ -164,6 +167,10 @@ package pnf_nand_model_pkg;
 
     function bit busy(input longint unsigned now);
       return stuck || (now < busy_until);
+    endfunction
+
+    function bit rb_busy(input longint unsigned now);
+      return busy(now) && (now >= rb_low_from);
     endfunction
 
     function void update(input longint unsigned now);
@@ -360,7 +367,7 @@ package pnf_nand_model_pkg;
     function bit rb_n(input longint unsigned now);
       lun[0].update(now);
       lun[1].update(now);
-      return !any_busy(now);
+      return !(lun[0].rb_busy(now) || lun[1].rb_busy(now));
     endfunction
 
     function bit [7:0] status_byte(input int unsigned l, input longint unsigned now);

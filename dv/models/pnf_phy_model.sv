@@ -98,6 +98,13 @@ module pnf_phy_model
   longint          rr_closest;
   longint          wb_closest;
 
+  // clock of the t_wb gap at which R/B# drops, 0 for a seeded random pick per busy start
+  int unsigned     rb_drop_clock;
+  bit              rb_drop_quiet;
+  longint unsigned rb_drops;
+  longint unsigned rb_drops_first;
+  longint unsigned rb_drops_last;
+
   reply_t replies [$];
   bit     wp_seen;
 
@@ -118,6 +125,7 @@ module pnf_phy_model
       rb_shown[c] = 1'b1;
     end
     wp_seen = 1'b1;
+    void'($value$plusargs("RB_DROP_CLOCK=%d", rb_drop_clock));
   end
 
   // test interface
@@ -309,15 +317,59 @@ module pnf_phy_model
     end
   endfunction
 
-  // the cycle ended in the previous clock
-  function automatic void close_cycle();
-    longint unsigned last;
+  // the open cycle has run every phase count of its profile
+  function automatic bit cycle_complete();
+    int unsigned final_phase;
+    int unsigned want;
+    if (!cur_timing_known) begin
+      return 1'b0;
+    end
+    final_phase = 0;
+    for (int p = 1; p < NUM_PHASES; p++) begin
+      if (cur_timing[p].count == 0) begin
+        break;
+      end
+      final_phase = p;
+    end
+    want = cur_timing[final_phase].count;
+    if (want == 0) begin
+      want = 1;
+    end
+    return cur_phase == final_phase && cur_clocks[final_phase] == want;
+  endfunction
+
+  // new busy time of a lun that was ready
+  function automatic void pick_rb_drop(input int c, input int unsigned l, input longint unsigned last,
+                                       input int unsigned t_wb);
+    int unsigned span;
+    int unsigned drop;
+    span = (t_wb == 0) ? 1 : t_wb;
+    drop = (rb_drop_clock != 0) ? rb_drop_clock : $urandom_range(span, 1);
+    if (drop > span) begin
+      drop = span;
+    end
+    target[c].lun[l].rb_low_from = last + drop - 1;
+    rb_drops++;
+    if (drop == 1) begin
+      rb_drops_first++;
+    end
+    if (drop == span) begin
+      rb_drops_last++;
+    end
+    if (!rb_drop_quiet) begin
+      $display("ch%0d phy at %0d: ce %0d lun %0d busy, r/b# low from clock %0d of the %0d-clock t_wb gap",
+          CHANNEL, last, c, l, drop, span);
+    end
+  endfunction
+
+  // the cycle ended in clock last
+  function automatic void close_cycle(input longint unsigned last);
     bit [7:0]        value;
     pnf_profile_t    profile;
     longint unsigned busy_until [2];
     bit              stuck [2];
+    bit              was_busy [2];
     bit              started;
-    last = now - 1;
     cur_open = 1'b0;
     if (cur_type == CYC_IDLE) begin
       return;
@@ -334,6 +386,7 @@ module pnf_phy_model
     for (int l = 0; l < 2; l++) begin
       busy_until[l] = target[cur_ce].lun[l].busy_until;
       stuck[l] = target[cur_ce].lun[l].stuck;
+      was_busy[l] = target[cur_ce].lun[l].busy(last);
     end
     if (cur_type != CYC_DOUT) begin
       rr_armed[cur_ce] = 1'b0;
@@ -443,6 +496,9 @@ module pnf_phy_model
         wb_dout[cur_ce][l] = 1'b1;
         wb_from[cur_ce][l] = last;
         wb_minimum[cur_ce][l] = profile.t_wb;
+        if (!was_busy[l]) begin
+          pick_rb_drop(cur_ce, l, last, profile.t_wb);
+        end
       end
     end
     busy_waiting[cur_ce] = started;
@@ -467,13 +523,18 @@ module pnf_phy_model
       end
     end else begin
       if (cur_open && (starting || unqueued)) begin
-        close_cycle();
+        close_cycle(now - 1);
       end
       if (starting) begin
         open_cycle();
       end
+      // A cycle that has run its profile counts is closed in its own last clock, so that a busy
+      // time it starts can show on R/B# from the first clock of the t_wb gap.
       if (cur_open) begin
         track_clock();
+        if (cycle_complete()) begin
+          close_cycle(now);
+        end
       end else if (!unqueued) begin
         error("pins active outside a cycle");
       end
