@@ -8,6 +8,12 @@
     MATE_IN_RESTORE
   } retry_mate_when_e;
 
+  // R/B# of the CE from the end of the suspend busy time to the read's 00h
+  class retry_mate_rb;
+    bit told_ready[$];
+    bit stop;
+  endclass
+
   static longint unsigned retry_mate_worst;
   static string retry_mate_worst_where;
   static int unsigned retry_mate_rounds;
@@ -50,6 +56,28 @@
     end
   endfunction
 
+  // A busy time that the CE mate started less than t_wb before the suspend busy ended may not be on
+  // R/B# yet, so R/B# can show the end of the suspension and no poll is needed.
+  static task retry_mate_watch_rb(int unsigned ch, int unsigned ce, retry_mate_rb r);
+    pnf_nand_lun die = tb_top.targets[ch][ce].lun[0];
+    longint unsigned readies = die.ops_done[KIND_SUSPEND];
+    longint unsigned last_read = die.read_started_at;
+    bit watching = 1'b0;
+    while (!r.stop) begin
+      @(posedge tb_top.clk);
+      if (die.ops_done[KIND_SUSPEND] != readies) begin
+        readies = die.ops_done[KIND_SUSPEND];
+        r.told_ready.push_back(1'b0);
+        watching = 1'b1;
+      end
+      if (die.read_started_at != last_read) begin
+        last_read = die.read_started_at;
+        watching = 1'b0;
+      end
+      if (watching && tb_top.phy_rb_n[ch][ce]) r.told_ready[$] = 1'b1;
+    end
+  endtask
+
   // LUN 0 erases, LUN 1 of the same CE runs a six-step retry loop, and a read to LUN 0 arrives at
   // a point of the loop chosen by when and position
   static task retry_mate_round(int unsigned ch, retry_mate_when_e when, int unsigned position);
@@ -62,6 +90,7 @@
     pnf_expect mate_read;
     pnf_expect read;
     lun_watch w;
+    retry_mate_rb rb = new();
     bus_log log = new();
     longint unsigned beats;
     longint unsigned sent_at;
@@ -84,6 +113,7 @@
     log.ch = ch;
     fork
       watch_bus(log);
+      retry_mate_watch_rb(ch, ce, rb);
     join_none
 
     submit(make_desc(OPC_ERASE, ch, ce, 0, 30), erase_entry);
@@ -103,6 +133,7 @@
     wait_done(erase_entry, 400_000);
     w.stop = 1'b1;
     log.stop = 1'b1;
+    rb.stop = 1'b1;
 
     // the mate's loop
     check(mate_read.retry_steps == RETRY_MATE_STEPS,
@@ -128,9 +159,10 @@
       latency = die.read_started_at - die.suspend_ready_at;
       check(die.read_started_at > die.suspend_ready_at, $sformatf("%s: 00h before the suspend busy ended", what));
       check(latency < SUSPEND_LATENCY_LIMIT, $sformatf("%s: 00h %0d clocks after the suspend busy ended", what, latency));
-      retry_mate_hold(log, ce, die.read_started_at, w.mate_busy_at_ready[$], what);
-      note($sformatf("%s: %0d clocks from the suspend busy end to 00h, %0d from the read's doorbell, ce mate %s at the ready end",
-                     what, latency, die.read_started_at - sent_at, w.mate_busy_at_ready[$] ? "busy" : "idle"));
+      retry_mate_hold(log, ce, die.read_started_at, w.mate_busy_at_ready[$] && !rb.told_ready[$], what);
+      note($sformatf("%s: %0d clocks from the suspend busy end to 00h, %0d from the read's doorbell, ce mate %s at the ready end, r/b# %s",
+                     what, latency, die.read_started_at - sent_at, w.mate_busy_at_ready[$] ? "busy" : "idle",
+                     rb.told_ready[$] ? "rose before the 00h" : "stayed low until the 00h"));
       retry_mate_rounds++;
       if (latency >= retry_mate_worst) begin
         retry_mate_worst = latency;
