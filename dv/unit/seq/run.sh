@@ -21,12 +21,12 @@ chan="$root/rtl/chan/pnf_phy_if.sv
   $root/dv/models/pnf_phy_model.sv"
 mkdir -p "$build"
 
-# the unit alone, then the channel with the nand and phy models, or the benches named after the
-# build folder
-benches=${*:-tb_pnf_seq tb_pnf_seq_chan}
+# the unit alone, then the channel with the nand and phy models twice (the second with R/B#
+# dropped late in every t_wb gap), or the benches named after the build folder
+benches=${*:-tb_pnf_seq tb_pnf_seq_chan tb_pnf_seq_twb}
 for tb in $benches; do
   case $tb in
-    tb_pnf_seq | tb_pnf_seq_chan) ;;
+    tb_pnf_seq | tb_pnf_seq_chan | tb_pnf_seq_twb) ;;
     *)
       echo "unknown test: $tb"
       exit 2
@@ -43,7 +43,7 @@ for tb in $benches; do
   if [ "$tb" = tb_pnf_seq ]; then
     build_one tb_pnf_seq "$rtl $root/dv/unit/seq/tb_pnf_seq.sv" &
   else
-    build_one tb_pnf_seq_chan "$rtl $chan $root/dv/unit/seq/tb_pnf_seq_chan.sv" &
+    build_one "$tb" "$rtl $chan $root/dv/unit/seq/$tb.sv" &
   fi
 done
 wait
