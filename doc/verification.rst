@@ -996,7 +996,17 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        suspend is under way), and after the sixth step's or the restore's
        feature write (channels 6 and 7). Each read must suspend the erase,
        send its 00h less than 600 clocks after the suspend busy end, and
-       keep the fast path's bus hold. The loop must recover at step 6 with
+       keep the fast path's bus hold. With the CE mate busy at that end, a
+       78h ready poll must come right before the confirming status read,
+       unless R/B# was high at some clock between the end and the 00h. That
+       happens when the mate has just started a busy time (a D5h or 30h of
+       its loop) that is still inside its ``t_wb`` gap and not yet on R/B#,
+       so R/B# rightly shows LUN 0 ready and no poll is needed. The check
+       first took the mate's busy state from the NAND model alone, which
+       matched R/B# only while the PHY model dropped R/B# at once, and it
+       failed on channel 3 at clock 138,088 when R/B# dropped late in the
+       gap: the suspend busy time ended 11 clocks after the mate's 30h, and
+       the mate's busy time reached R/B# only 16 clocks after it. The loop must recover at step 6 with
        entries 1 to 6 and then entry 0, each a D5h to LUN 1 in the read's
        epoch. The test prints the worst figure on a ``SUSPEND_LATENCY``
        line.
@@ -1644,8 +1654,8 @@ suite           benches and runs of its script                          cases li
                                                                         buffers, Tests
 ``phy_if``      ``tb_pnf_phy_if``                                       the same
 ``chan``        ``tb_pnf_chan``, ``tb_pnf_chan_perf``                   the same
-``seq``         ``tb_pnf_seq``, ``tb_pnf_seq_chan``                     Channel sequencer,
-                                                                        Verification
+``seq``         ``tb_pnf_seq``, ``tb_pnf_seq_chan``,                    Channel sequencer,
+                ``tb_pnf_seq_twb``                                      Verification
 ``cfg``         ``tb_pnf_cfg``                                          Host-side units, Unit tests
 ``fe``          ``tb_pnf_fe`` in the ring and the stream geometry,      the same
                 ``tb_pnf_ring_if``, ``tb_pnf_cmpl``
@@ -1717,8 +1727,9 @@ know is reported as such and fails the target. The ``sched``, ``fe`` and
 ``seq`` suite scripts take such names after their build folder: runs of the
 scheduler bench by log name (``read_bypass``, ``random_2``), the benches of
 ``fe`` (``fe_ring``, ``fe_stream``, ``ring_if`` and ``cmpl``) and those of
-``seq`` (``tb_pnf_seq`` and ``tb_pnf_seq_chan``). The four ``fe`` rows, the
-five ``sched`` rows and the ``seq`` rows M02, M03 and M04 name tests. In the
+``seq`` (``tb_pnf_seq``, ``tb_pnf_seq_chan`` and ``tb_pnf_seq_twb``). The four
+``fe`` rows, the five ``sched`` rows and the ``seq`` rows M02, M03 and M04 name
+tests. In the
 whole-suite runs of M18 and M19 every one of the 65 runs failed, and in that
 of M25 three (``staged_failed_lun``, which the row names, ``random_3`` and
 ``random_mp_all_3``). Those of M06 and M23 were stopped once 10 and 5 runs had

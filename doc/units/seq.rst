@@ -240,7 +240,12 @@ Busy tracking and timeouts
 --------------------------
 
 A context waiting in ``CTX_WAIT_RDY`` ignores R/B# for three clocks after it
-enters the state. After that, R/B# high ends the wait. When R/B# is low and the
+enters the state. After that, R/B# high ends the wait. The first pin level that
+a context takes is at the earliest that of the seventh clock after the ``t_wb``
+gap, so no level from inside the gap of its own busy start is ever used. A
+level from inside the gap of the CE mate's new busy time can be, and it is
+right for the waiting LUN, whose own busy time has been on R/B# since its gap.
+When R/B# is low and the
 other LUN of the CE is busy, the context requests a poll segment each time its
 interval counter reaches zero. The poll sends 78h, the row address, ``t_whr``
 and a status read. RDY set continues the run at the next microinstruction, RDY
@@ -438,6 +443,43 @@ erases must then complete.
 
 Every case checks the read data, exactly one terminal event per operation, and
 that the NAND model saw no command to a busy LUN and no protocol error.
+
+The script runs ``tb_pnf_seq_twb`` last. It builds the same channel, but the
+PHY model drops R/B# for every new busy time only in the last clock of the
+``t_wb`` gap, the latest that a part may. Each cycle that starts a busy time
+runs on its own CE (LUN 0, or LUN 1 while LUN 0 is busy), three times: with
+the CE mate idle, with the CE mate erasing through the whole case, and with the
+CE mate's erase cut by the bench so that it ends halfway through the ``t_wb``
+gap of the busy start under test. R/B# is then high in that gap although the
+new busy time has begun. Target-scope programs (FFh, EFh) run only with the
+mate idle, and bank 1 holds LUN-scope forms (FAh, D5h) for the other two.
+
+====================================  ================================================
+busy start                            expected
+====================================  ================================================
+30h of a read                         ``EVT_DOUT_DONE``, the buffer holds the page
+10h of a program                      ``EVT_DONE`` with ``SUCCESS``, the array holds
+                                      the buffer
+D0h of an erase                       ``EVT_DONE`` with ``SUCCESS``, the block erased
+FFh or FAh of a reset                 ``EVT_DONE`` with ``SUCCESS``, one reset command,
+                                      the LUN ready
+61h of a suspend, erase running       ``EVT_SUSPENDED``, a read runs after the suspend
+                                      busy time, the resumed erase completes
+D2h of a resume                       the same sequence, the busy start under test
+                                      being the resume's
+feature parameter of EFh or D5h       ``EVT_DONE`` with ``SUCCESS``, the feature set
+                                      on the LUN (and on the mate for EFh)
+feature parameter and 30h of a retry  ``EVT_DOUT_DONE``, slots 0, 5, 10 and 15 landed
+step                                  and equal to the array page, feature 89h set to
+                                      the step's entry
+====================================  ================================================
+
+Each of the 24 cases checks that the NAND model saw no cycle to a busy LUN
+other than status, reset or suspend, and no other model error, and the run
+checks that every new busy time was shown on R/B# in the last clock of its gap.
+With ``t_wb`` removed from ``WAIT_READY`` (a trial edit of ``pnf_seq_dec``, not
+kept) the bench stopped at the first case with a read sent to a LUN still busy
+with its reset.
 
 ``dv/unit/chan/run.sh`` also runs ``tb_pnf_chan_perf``, which measures the two
 channel targets with ``pnf_chan`` and the NAND and PHY models. The suspend case
