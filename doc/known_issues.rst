@@ -148,18 +148,6 @@ Weaknesses
        already a codeword. Magnitudes 2 and 3 decode far fewer slots than 4
        (section "Throughput sizing" of "LDPC code and decoder"). The banked
        hard magnitude can still be set to any of them.
-   * - R/B# sampled inside the ``t_wb`` gap
-     - The PHY model drops R/B# at once after the cycle that starts a busy
-       time, so a sequencer that sampled R/B# before ``t_wb`` had passed
-       would still see busy, and no test would notice. A version of the
-       model that showed a new busy time on R/B# only from the last clock of
-       the ``t_wb`` gap, the latest that a part may drop it, passed the
-       suites of a ``.ci/run`` except ``suspend_retry_mate``, which failed
-       its own check that a ready poll comes right before the confirming
-       status read with the CE mate busy (channel 3, CE 1, clock 138,088).
-       That failure was not analysed, and the model went back to dropping
-       R/B# at once. The ``t_wb`` gap to the first 70h, 78h or data-out is
-       checked in both versions.
    * - RTL layout check
      - ``make lint`` runs ``verible-verilog-format`` with every alignment
        flag set to ``preserve``, so the spacing inside groups of

@@ -2479,8 +2479,17 @@ builds (ring 1,131 s, ``stream_top`` 452 s, ``stream_tests`` 729 s),
 about twice the CPU time of the run below, the chip builds and the unit
 suites included, which the five added tests do not explain. The cause was not
 found. A run of the tree before the PHY model's R/B# change was undone took
-2,417 s and failed one chip test, ``suspend_retry_mate`` (see the known
-issues).
+2,417 s and failed one chip test, ``suspend_retry_mate``, whose check is
+explained in its entry of the top-level test list.
+
+With the PHY model's drop of R/B# picked in each ``t_wb`` gap, the ``seq``,
+``chan`` and ``phy_if`` suites passed, and so did the whole ``top`` suite (38 of
+38) and the whole ``stream_tests`` suite (14 of 14), each chip built and run
+alone, outside ``.ci/run``, on a machine shared with other work. The two
+tests that call galois ran with it on ``PATH``. Those chip runs printed 11,779
+picks, 372 of them in the first clock of the gap and 386 in the last.
+``suspend_retry_mate`` also passed with every drop in the last clock
+(``+RB_DROP_CLOCK=9999``).
 
 An earlier run of ``.ci/run`` was made on a clean clone of the tree with an
 empty ``HOME`` and ``CI=true``, on an eight-core machine with nothing else
