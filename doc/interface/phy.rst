@@ -108,11 +108,9 @@ A part may drop R/B# in any clock from the first after the last clock of a
 cycle that starts a busy time up to ``t_wb`` clocks after it. The sequencer
 therefore takes R/B# as the state of an operation only from pin levels of
 clocks after that operation's ``t_wb`` gap, and a level seen inside the gap
-is never used for it. Its first trusted level is at least ``t_wb`` + 4
-clocks after the last clock of the cycle (the gap, three idle clocks of the
-PHY interface and the flop).
+is never used for it.
 
-A high level therefore shows that every busy time whose gap has passed has
+A high level shows that every busy time whose gap has passed has
 ended. A LUN that waits for its own busy time can take its ready from R/B#
 while the other LUN of the CE has just started a busy time that is still inside
 its ``t_wb`` gap and not yet on the pin. Whether such a ready comes from R/B#
