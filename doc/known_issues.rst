@@ -1,6 +1,5 @@
 Known issues
-============
-
+=====
 Each entry names a missing feature, a missed or unmeasured target, a failing
 test or a known weakness, with its reason.
 
@@ -148,6 +147,19 @@ Weaknesses
        already a codeword. Magnitudes 2 and 3 decode far fewer slots than 4
        (section "Throughput sizing" of "LDPC code and decoder"). The banked
        hard magnitude can still be set to any of them.
+=======
+   * - ready poll check of ``suspend`` and ``suspend_latency``
+     - The PHY model drops R/B# for a new busy time at a clock of the
+       ``t_wb`` gap picked under the test's seed. The bus hold check of
+       these two tests still takes the CE mate's busy state at the end of the
+       suspend busy time from the NAND model and then requires a 78h ready
+       poll. If the mate has started a busy time less than ``t_wb`` clocks
+       before that end, R/B# can show LUN 0 ready with no poll, which the
+       specification allows, and the check fails although the design is
+       right. ``suspend_retry_mate`` met this case and now requires the poll
+       only while R/B# stays low until the read's 00h. ``suspend`` passed
+       with seed 7, and ``suspend_latency`` (``make test-long``) has not run
+       with the new model.
    * - RTL layout check
      - ``make lint`` runs ``verible-verilog-format`` with every alignment
        flag set to ``preserve``, so the spacing inside groups of
