@@ -2484,12 +2484,12 @@ explained in its entry of the top-level test list.
 
 With the PHY model's drop of R/B# picked in each ``t_wb`` gap, the ``seq``,
 ``chan`` and ``phy_if`` suites passed, and so did the whole ``top`` suite (38 of
-38) and the whole ``stream_tests`` suite (14 of 14), each chip built and run
-alone, outside ``.ci/run``, on a machine shared with other work. The two
-tests that call galois ran with it on ``PATH``. Those chip runs printed 11,779
-picks, 372 of them in the first clock of the gap and 386 in the last.
-``suspend_retry_mate`` also passed with every drop in the last clock
-(``+RB_DROP_CLOCK=9999``).
+38), the whole ``stream_tests`` suite (14 of 14) and ``stream_top`` (6 of 6),
+each chip built and run alone, outside ``.ci/run``, on a machine shared with
+other work. The two tests that call galois ran with it on ``PATH``. The runs of
+``top`` and ``stream_tests`` printed 11,779 picks, 372 of them in the first
+clock of the gap and 386 in the last. ``suspend_retry_mate`` also passed with
+every drop in the last clock (``+RB_DROP_CLOCK=9999``).
 
 An earlier run of ``.ci/run`` was made on a clean clone of the tree with an
 empty ``HOME`` and ``CI=true``, on an eight-core machine with nothing else
