@@ -157,9 +157,10 @@ Weaknesses
        before that end, R/B# can show LUN 0 ready with no poll, which the
        specification allows, and the check fails although the design is
        right. ``suspend_retry_mate`` met this case and now requires the poll
-       only while R/B# stays low until the read's 00h. ``suspend`` passed
-       with seed 7, and ``suspend_latency`` (``make test-long``) has not run
-       with the new model.
+       only while R/B# stays low until the read's 00h. With the new model
+       ``suspend`` passed with seed 7, and ``suspend_latency`` passed once
+       with its seed and rounds of ``make test-long`` (seed 21, eight
+       rounds), run alone. Other seeds can still meet the case.
    * - RTL layout check
      - ``make lint`` runs ``verible-verilog-format`` with every alignment
        flag set to ``preserve``, so the spacing inside groups of
