@@ -1,0 +1,361 @@
+module tb_pnf_ldpc_dec;
+  import pnf_pkg::*;
+
+  localparam int unsigned MAX_JOBS = 512;
+  localparam int unsigned LOCATIONS = MAX_CH * BUFS_PER_CH * SLOTS_PER_PAGE;
+  localparam int unsigned WRITE_WORDS = 33;
+  localparam int unsigned IDLE_LIMIT = 40000;
+
+  typedef logic [WORD_BITS-1:0] word_t;
+
+  logic clk;
+  logic rst_n;
+
+  logic             job_valid;
+  logic             job_ready;
+  pnf_ldpc_job_t    job;
+  logic             pbuf_valid;
+  logic             pbuf_ready;
+  logic [CH_W-1:0]  pbuf_ch;
+  pnf_pbuf_req_t    pbuf_req;
+  logic             pbuf_rvalid;
+  word_t            pbuf_rdata;
+  logic             result_valid;
+  logic             result_ready;
+  pnf_ldpc_result_t result;
+
+  pnf_ldpc_dec u_dut (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .pool_dec_job_valid    (job_valid),
+    .dec_pool_job_ready    (job_ready),
+    .pool_dec_job          (job),
+    .dec_pbuf_valid        (pbuf_valid),
+    .pbuf_dec_ready        (pbuf_ready),
+    .dec_pbuf_ch           (pbuf_ch),
+    .dec_pbuf_req          (pbuf_req),
+    .pbuf_dec_rvalid       (pbuf_rvalid),
+    .pbuf_dec_rdata        (pbuf_rdata),
+    .dec_pool_result_valid (result_valid),
+    .pool_dec_result_ready (result_ready),
+    .dec_pool_result       (result)
+  );
+
+  // vectors
+  int    num_jobs;
+  int    job_kind [MAX_JOBS];
+  int    job_mag [MAX_JOBS];
+  int    job_limit [MAX_JOBS];
+  int    job_fail [MAX_JOBS];
+  int    job_iterations [MAX_JOBS];
+  int    job_corrected [MAX_JOBS];
+  int    job_errors [MAX_JOBS];
+  word_t job_in [MAX_JOBS][WORDS_PER_SLOT];
+  word_t job_dec [MAX_JOBS][WORDS_PER_SLOT];
+
+  // page buffers and the jobs' writes
+  word_t mem [MAX_CH][BUFS_PER_CH][BUF_WORDS];
+  int    loc_job [LOCATIONS];
+  bit    loc_written [LOCATIONS][WORDS_PER_SLOT];
+  int    loc_writes [LOCATIONS];
+
+  // page-buffer port model
+  logic  read_pipe_valid [PBUF_RD_LATENCY];
+  word_t read_pipe_data [PBUF_RD_LATENCY];
+  int    waiting[$];
+  int    gap_left;
+  int    ready_pct;
+  int    result_pct;
+  int    gap_max;
+
+  int     passed;
+  int     failed;
+  int     issued;
+  int     returned;
+  longint cycle;
+  longint idle;
+  int     seed;
+  string  vector_file;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  function automatic int location(int index);
+    return index % LOCATIONS;
+  endfunction
+
+  function automatic int loc_ch(int loc);
+    return loc % MAX_CH;
+  endfunction
+
+  function automatic int loc_buf(int loc);
+    return (loc / MAX_CH) % BUFS_PER_CH;
+  endfunction
+
+  function automatic int loc_slot(int loc);
+    return loc / (MAX_CH * BUFS_PER_CH);
+  endfunction
+
+  task automatic read_vectors();
+    int    fd;
+    int    code;
+    string tag;
+    int    kind;
+    int    mag;
+    int    limit;
+    int    fail;
+    int    iterations;
+    int    corrected;
+    int    errors;
+    word_t value;
+    fd = $fopen(vector_file, "r");
+    if (fd == 0) begin
+      $display("FAIL vectors: cannot open %s", vector_file);
+      $finish;
+    end
+    num_jobs = 0;
+    while (!$feof(fd)) begin
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1) begin
+        break;
+      end
+      if (tag != "job") begin
+        $display("FAIL vectors: unexpected line tag %s", tag);
+        $finish;
+      end
+      code = $fscanf(fd, "%d %d %d %d %d %d %d", kind, mag, limit, fail, iterations, corrected,
+                     errors);
+      if (code != 7 || num_jobs >= MAX_JOBS) begin
+        $display("FAIL vectors: bad job line %0d", num_jobs);
+        $finish;
+      end
+      job_kind[num_jobs] = kind;
+      job_mag[num_jobs] = mag;
+      job_limit[num_jobs] = limit;
+      job_fail[num_jobs] = fail;
+      job_iterations[num_jobs] = iterations;
+      job_corrected[num_jobs] = corrected;
+      job_errors[num_jobs] = errors;
+      for (int w = 0; w < int'(WORDS_PER_SLOT); w++) begin
+        code = $fscanf(fd, " in %h", value);
+        if (code != 1) begin
+          $display("FAIL vectors: bad input word %0d of job %0d", w, num_jobs);
+          $finish;
+        end
+        job_in[num_jobs][w] = value;
+      end
+      for (int w = 0; w < int'(WORDS_PER_SLOT); w++) begin
+        code = $fscanf(fd, " dec %h", value);
+        if (code != 1) begin
+          $display("FAIL vectors: bad decided word %0d of job %0d", w, num_jobs);
+          $finish;
+        end
+        job_dec[num_jobs][w] = value;
+      end
+      num_jobs++;
+    end
+    $fclose(fd);
+  endtask
+
+  // page-buffer port: back-pressure on the request, reads answered after the fixed latency
+  always @(posedge clk) begin
+    int loc;
+    int w;
+    int index;
+    cycle <= cycle + 1;
+    pbuf_ready <= ($urandom_range(99) < ready_pct);
+    for (int stage = PBUF_RD_LATENCY - 1; stage > 0; stage--) begin
+      read_pipe_valid[stage] <= read_pipe_valid[stage-1];
+      read_pipe_data[stage] <= read_pipe_data[stage-1];
+    end
+    read_pipe_valid[0] <= 1'b0;
+    if (rst_n && pbuf_valid && pbuf_ready) begin
+      if (pbuf_req.we) begin
+        mem[pbuf_ch][pbuf_req.buf_id][pbuf_req.addr] = pbuf_req.wdata;
+        loc = int'(pbuf_req.addr) / int'(WORDS_PER_SLOT) * MAX_CH * BUFS_PER_CH
+              + int'(pbuf_req.buf_id) * MAX_CH + int'(pbuf_ch);
+        w = int'(pbuf_req.addr) % int'(WORDS_PER_SLOT);
+        index = loc_job[loc];
+        if (index < 0) begin
+          failed++;
+          $display("FAIL write to ch %0d buf %0d word %0d with no job there", pbuf_ch,
+                   pbuf_req.buf_id, pbuf_req.addr);
+        end else begin
+          if (loc_written[loc][w]) begin
+            failed++;
+            $display("FAIL job %0d: word %0d written twice", index, w);
+          end
+          loc_written[loc][w] = 1'b1;
+          loc_writes[loc]++;
+        end
+      end else begin
+        read_pipe_valid[0] <= 1'b1;
+        read_pipe_data[0] <= mem[pbuf_ch][pbuf_req.buf_id][pbuf_req.addr];
+      end
+    end
+    result_ready <= ($urandom_range(99) < result_pct);
+
+    // jobs, each slot written into its page buffer as the job is offered
+    if (rst_n && job_valid && job_ready) begin
+      job_valid <= 1'b0;
+      issued <= issued + 1;
+    end
+    if (gap_left > 0) begin
+      gap_left <= gap_left - 1;
+    end else if (rst_n && (!job_valid || job_ready) && (waiting.size() != 0)) begin
+      index = waiting.pop_front();
+      loc = location(index);
+      if (loc_job[loc] >= 0) begin
+        $display("FAIL bench: location %0d still busy", loc);
+        $finish;
+      end
+      loc_job[loc] = index;
+      loc_writes[loc] = 0;
+      for (int word = 0; word < int'(WORDS_PER_SLOT); word++) begin
+        mem[loc_ch(loc)][loc_buf(loc)][loc_slot(loc)*WORDS_PER_SLOT+word] = job_in[index][word];
+        loc_written[loc][word] = 1'b0;
+      end
+      job.ch <= CH_W'(loc_ch(loc));
+      job.buf_id <= 1'(loc_buf(loc));
+      job.slot <= SLOT_W'(loc_slot(loc));
+      job.kind <= pnf_ldpc_kind_e'(job_kind[index]);
+      job.hard_mag <= LDPC_MAG_W'(job_mag[index]);
+      job.iter_limit <= LDPC_ITER_W'(job_limit[index]);
+      job_valid <= 1'b1;
+      gap_left <= (gap_max > 0) ? $urandom_range(gap_max) : 0;
+    end
+  end
+
+  assign pbuf_rvalid = read_pipe_valid[PBUF_RD_LATENCY-1];
+  assign pbuf_rdata = read_pipe_data[PBUF_RD_LATENCY-1];
+
+  // results, in job order
+  task automatic check_result(int index);
+    int    loc;
+    bit    ok;
+    bit    expect_write;
+    word_t expect_word;
+    ok = 1'b1;
+    loc = location(index);
+    if (result.ch != CH_W'(loc_ch(loc)) || result.buf_id != 1'(loc_buf(loc))
+        || result.slot != SLOT_W'(loc_slot(loc)) || int'(result.kind) != job_kind[index]) begin
+      ok = 1'b0;
+      $display("FAIL job %0d: result names ch %0d buf %0d slot %0d kind %0d", index, result.ch,
+               result.buf_id, result.slot, result.kind);
+    end
+    if (int'(result.fail) != job_fail[index] || int'(result.iterations) != job_iterations[index]
+        || int'(result.corrected) != job_corrected[index]) begin
+      ok = 1'b0;
+      $display("FAIL job %0d (%0d errors, magnitude %0d, limit %0d): fail %0d iterations %0d corrected %0d, expected %0d %0d %0d",
+               index, job_errors[index], job_mag[index], job_limit[index], result.fail,
+               result.iterations, result.corrected, job_fail[index], job_iterations[index],
+               job_corrected[index]);
+    end
+    for (int w = 0; w < int'(WORDS_PER_SLOT); w++) begin
+      expect_write = (job_fail[index] == 0) && (w < int'(WRITE_WORDS))
+                     && (job_dec[index][w] != job_in[index][w]);
+      expect_word = expect_write ? job_dec[index][w] : job_in[index][w];
+      if (loc_written[loc][w] != expect_write) begin
+        ok = 1'b0;
+        $display("FAIL job %0d: word %0d written %0d, expected %0d", index, w,
+                 loc_written[loc][w], expect_write);
+      end
+      if (mem[loc_ch(loc)][loc_buf(loc)][loc_slot(loc)*WORDS_PER_SLOT+w] != expect_word) begin
+        ok = 1'b0;
+        $display("FAIL job %0d: word %0d holds the wrong data", index, w);
+      end
+    end
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+    end
+    loc_job[loc] = -1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && result_valid && result_ready) begin
+      if (returned >= issued) begin
+        failed++;
+        $display("FAIL result with no job outstanding");
+      end else begin
+        check_result(returned);
+      end
+      returned <= returned + 1;
+    end
+  end
+
+  task automatic run_pass(string name, int first, int ready, int result_level, int gap);
+    longint start;
+    start = cycle;
+    ready_pct = ready;
+    result_pct = result_level;
+    gap_max = gap;
+    for (int index = 0; index < num_jobs; index++) begin
+      waiting.push_back(first + index);
+    end
+    idle = 0;
+    while ((waiting.size() != 0 || job_valid || returned < issued) && idle < IDLE_LIMIT) begin
+      @(posedge clk);
+      idle++;
+    end
+    if (waiting.size() != 0 || job_valid || returned < issued) begin
+      failed++;
+      $display("FAIL %s: %0d results missing", name, issued - returned + waiting.size());
+    end
+    $display("- %s: %0d jobs in %0d clocks", name, num_jobs, cycle - start);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("vectors=%s", vector_file)) begin
+      $display("FAIL bench: no +vectors file");
+      $finish;
+    end
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    read_vectors();
+    for (int loc = 0; loc < int'(LOCATIONS); loc++) begin
+      loc_job[loc] = -1;
+    end
+    for (int stage = 0; stage < int'(PBUF_RD_LATENCY); stage++) begin
+      read_pipe_valid[stage] = 1'b0;
+    end
+    passed = 0;
+    failed = 0;
+    issued = 0;
+    returned = 0;
+    cycle = 0;
+    ready_pct = 100;
+    result_pct = 100;
+    job_valid = 1'b0;
+    gap_left = 0;
+    job = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // jobs of the second pass go to other locations, so they start from the same indices
+    for (int index = 0; index < num_jobs; index++) begin
+      for (int w = 0; w < int'(WORDS_PER_SLOT); w++) begin
+        job_in[num_jobs+index][w] = job_in[index][w];
+        job_dec[num_jobs+index][w] = job_dec[index][w];
+      end
+      job_kind[num_jobs+index] = job_kind[index];
+      job_mag[num_jobs+index] = job_mag[index];
+      job_limit[num_jobs+index] = job_limit[index];
+      job_fail[num_jobs+index] = job_fail[index];
+      job_iterations[num_jobs+index] = job_iterations[index];
+      job_corrected[num_jobs+index] = job_corrected[index];
+      job_errors[num_jobs+index] = job_errors[index];
+    end
+    run_pass("back to back", 0, 100, 100, 0);
+    run_pass("back-pressure", num_jobs, 40, 30, 30);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
