@@ -1,5 +1,6 @@
 rtl/common/pnf_pkg.sv
 rtl/ldpc/pnf_ldpc_code_pkg.sv
+rtl/ldpc/pnf_ldpc_dec_pkg.sv
 rtl/common/pnf_seq_default_pkg.sv
 rtl/chan/pnf_seq_pkg.sv
 rtl/sched/pnf_sched_pkg.sv
@@ -54,6 +55,15 @@ rtl/bch/pnf_bch_dec_chien.sv
 rtl/bch/pnf_bch_dec_fix.sv
 rtl/bch/pnf_bch_dec.sv
 rtl/bch/pnf_bch_dec_pool.sv
+rtl/ldpc/pnf_ldpc_dec_rot.sv
+rtl/ldpc/pnf_ldpc_dec_cnu.sv
+rtl/ldpc/pnf_ldpc_dec_core.sv
+rtl/ldpc/pnf_ldpc_dec_store.sv
+rtl/ldpc/pnf_ldpc_dec_rd.sv
+rtl/ldpc/pnf_ldpc_dec_llr.sv
+rtl/ldpc/pnf_ldpc_dec_fill.sv
+rtl/ldpc/pnf_ldpc_dec_wb.sv
+rtl/ldpc/pnf_ldpc_dec.sv
 rtl/rrm/pnf_rrm.sv
 rtl/cmpl/pnf_cmpl.sv
 rtl/top/pnf_core.sv

@@ -15,3 +15,4 @@ rtl/cmpl/pnf_cmpl_chk.sv
 rtl/bch/pnf_bch_enc_chk.sv
 rtl/ldpc/pnf_ldpc_enc_chk.sv
 rtl/bch/pnf_bch_dec_chk.sv
+rtl/ldpc/pnf_ldpc_dec_chk.sv

@@ -312,3 +312,176 @@ magnitude  36 errors: mean, 99th, fail  54 errors: mean, 99th, fail  C at 36
 
 A hard magnitude of 5 to 7 therefore decodes in fewer iterations and fails
 less often than 4, and with it C = 13 would meet the 144-clock budget.
+
+Decoder
+-------
+
+One decoder (``pnf_ldpc_dec``) holds a load path, a channel-value store, the
+layer engine (``pnf_ldpc_dec_core``) and a write-back stage
+(``pnf_ldpc_dec_wb``). It keeps two job places, so that one slot is loaded
+while the job of the other place is decoded or written back. The parameter
+``CIRC_PER_CLK`` (C) sets the circulants processed per clock, and every
+memory and table follows from it.
+
+=========================  =========  ==================================================
+port                       direction  meaning
+=========================  =========  ==================================================
+``pool_dec_job_valid``     in         a hard job (``LDPC_FIRST`` or ``LDPC_RETRY``) is
+                                      offered
+``dec_pool_job_ready``     out        a job place is free and no load is running
+``pool_dec_job``           in         channel, buffer, slot, kind, hard magnitude and
+                                      iteration limit
+``dec_pbuf_valid``         out        a page-buffer request is offered
+``pbuf_dec_ready``         in         the page buffer takes the request
+``dec_pbuf_ch``            out        channel of the request
+``dec_pbuf_req``           out        word request: write flag, buffer, word address and
+                                      write data
+``pbuf_dec_rvalid``        in         read data, ``PBUF_RD_LATENCY`` clocks after the read
+                                      was taken, in order
+``pbuf_dec_rdata``         in         256-bit read word
+``dec_pool_result_valid``  out        a result is offered, in job order
+``pool_dec_result_ready``  in         the pool takes the result
+``dec_pool_result``        out        fail, iterations, corrected message bits, and the
+                                      job's channel, buffer, slot and kind
+=========================  =========  ==================================================
+
+``dec_pool_job_ready`` is low while ``rst_n`` is low and in the first clock
+after it.
+
+Load path
+~~~~~~~~~
+
+The reader (``pnf_ldpc_dec_rd``) reads words 36k to 36k + 35 of the job's
+buffer through the page-buffer port, at most four words ahead of their use,
+and passes 64 codeword bits a clock in bit order. ``pnf_ldpc_dec_llr`` forms
+the channel value of each bit, a 4-bit sign and magnitude with the bit as
+sign and the job's hard magnitude as magnitude. ``pnf_ldpc_dec_fill``
+gathers the values into block columns of 144 and writes each column into the
+channel-value store of the job's place. A load takes the 144 clocks of its
+values and about ten clocks of latency. The fill stage takes 4-bit values
+from any source, so a soft job can feed it from the soft store in place of
+``pnf_ldpc_dec_llr``.
+
+Memories
+~~~~~~~~
+
+The 64 block columns are spread over C banks by the constant function
+``ldpc_placement`` of ``pnf_ldpc_dec_pkg``, which reads the code table at
+elaboration. Each column goes to the bank where its block rows hold the
+fewest columns so far, and later sweeps move or swap columns until no block
+row holds more than ceil(27 / C) columns in one bank, where they can. A layer
+is processed in N issue clocks, N being its largest column count in one bank,
+and each issue clock takes one column from each bank at most. At C = 7 the
+layers take 4, 4, 4, 4, 4, 5 and 4 issue clocks (29 in all), and a bank holds
+at most 10 columns.
+
+=====================  =====================  ===========================  =================
+memory                 copies                 word                         depth
+=====================  =====================  ===========================  =================
+posterior              one per bank           144 posteriors of 7 bits     columns of a bank
+channel values         one per bank and       144 values of 4 bits         columns of a bank
+                       job place
+decisions              one per bank and       144 hard decisions           columns of a bank
+                       job place
+layer buffer           one per lane           144 x (Q_v of 7 bits and     2 layers x issues
+                                              the old hard decision)
+message signs          one per lane           144 signs of R_cv            7 layers x issues
+check minima           one                    144 x (scaled m1, scaled     7 layers
+                                              m2, index of m1)
+=====================  =====================  ===========================  =================
+
+All of them are ``pnf_ram_1r1w`` arrays. The check messages are kept in this
+compressed form (one sign per edge, two magnitudes and an index per check),
+from which R_cv is formed again when it is needed.
+
+Layer engine
+~~~~~~~~~~~~
+
+The engine works on a layer in two halves. The first half reads the layer's
+columns, rotates each into check order by its shift, takes the old message
+off and saturates (Q_v), writes Q_v and the old hard decision into the layer
+buffer, and in the next clock merges the magnitudes of the issue into the two
+smallest magnitudes, the index of the smallest and the sign product of each
+of the 144 checks (``pnf_ldpc_dec_cnu``, a tree over the lanes). At the last
+issue of the layer the two minima are scaled by 3/4. The second half reads
+the layer buffer, forms the new message and posterior of every edge, rotates
+the posteriors back to column order and writes them and their hard decisions.
+It stores the message signs and the scaled minima for the next iteration,
+and keeps the changed and unsatisfied flags of the stop rule. In the first
+iteration a column's first use reads the channel value instead of the
+posterior, and every old message is 0.
+
+=========================  =================================================
+clock                      step
+=========================  =================================================
+t                          first-half issue: posterior, signs and minima read
+t + 1                      rotate, subtract, saturate, write the layer buffer
+t + 2                      merge into the check minima, scale at the layer's
+                           last issue, and second-half issue of the layer
+t + 3                      new messages and posteriors, rotate back, write
+=========================  =================================================
+
+Every column is marked pending from its first-half issue until the second
+half of the same layer has written it back, and a first-half issue that names
+a pending column waits. This rule alone keeps the results exact: every read
+of a posterior sees every update before it in the sequential schedule.
+
+The column shared by consecutive layers is scheduled so that it does not
+wait. It is in the first issue of its first layer and in the last issue of
+the next layer, whose first half runs while the second half of the layer
+before it runs. Its update is written at the end of clock t + 3 after the
+last first-half issue t of the layer, and read in the next layer's last issue
+at t + N or later, so it never waits for N of 4 or more. For N below 4 the
+next layer waits 4 - N clocks. Within a bank, columns that the layer two
+ahead reads are issued early and columns that the layer two before writes are
+issued late, which shortens the waits for those columns. The second half of
+an iteration's first layer waits two clocks for the stop decision of the
+iteration before it.
+
+A layer therefore costs max(N, 4) clocks plus its waits for columns of the
+layer two before, and an iteration costs the sum over the seven layers plus
+two clocks. At C = 7 that is 31 clocks, and the waits add about four more.
+
+Results and write-back
+~~~~~~~~~~~~~~~~~~~~~~
+
+A failed job posts its result at once and writes nothing. A job that
+succeeds is written back while the next job is decoded. The write-back stage
+reads the decisions and channel values of block columns 0 to 58, one column
+a clock, assembles words 0 to 32 in bit order and writes each word whose
+decided bits differ from the loaded bits. Corrections go ahead of loads on the
+page-buffer port. The corrected count is taken over columns 0 to 56 as the
+decided bits that differ from the hard decision of their channel value. The
+result is posted when the last write has left the port, so a result never
+comes before its writes. An iteration limit of 0 acts as a limit of 1, as in
+the reference model.
+
+Throughput
+~~~~~~~~~~
+
+The figures below were measured at C = 7 by the back-to-back pass of the
+``ldpc_dec`` suite (``make test``), from the clocks between consecutive
+results of failing jobs, which write nothing, at limits 12 and 63.
+
+================================  ===================================
+quantity                          clocks
+================================  ===================================
+one iteration                     35
+a slot that succeeds at once      152, set by the load (144 clocks of
+                                  values and the fill latency)
+a slot of i iterations            about max(152, 35 x i)
+design load, mean of 6.69         about 234
+design load, 99th percentile 10   about 350
+================================  ===================================
+
+The plan's target of at most 144 clocks per slot on average at the design
+load is missed. Four decoders carry about 4 x 9,216 / 234 = 158 bits per
+clock against the 230 of eight channels at 90%.
+
+The default is C = 7. The section "Throughput sizing" chose C = 27 for a
+pipeline with one clock of turn-around per layer. This engine's turn-around
+is four clocks, so its layer costs max(N, 4) clocks and C above 7 shortens
+the iteration by the waits at most. C = 27 needs about four times the logic
+of C = 7 (54 rotators of 144 x 7 bits against 14), its unit build in
+Verilator ran more than eight minutes and its Yosys synthesis passed 10 GB
+before each was stopped, so it was neither tested nor synthesized.

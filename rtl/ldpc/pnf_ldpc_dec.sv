@@ -2,7 +2,7 @@ module pnf_ldpc_dec
   import pnf_pkg::*;
   import pnf_ldpc_dec_pkg::*;
 #(
-  parameter int unsigned CIRC_PER_CLK = 4
+  parameter int unsigned CIRC_PER_CLK = 7
 ) (
   input  logic clk,
   input  logic rst_n,
@@ -41,6 +41,7 @@ module pnf_ldpc_dec
   logic                job_take;
   logic                core_start;
   logic                wb_start;
+  logic                up_q;
   logic                loading_q;
   logic                done_wait_q;
   logic                done_fail_q;
@@ -92,7 +93,7 @@ module pnf_ldpc_dec
   logic                  port_load;
 
   // job places
-  assign dec_pool_job_ready = (state_q[load_ptr_q] == JOB_FREE) && !loading_q;
+  assign dec_pool_job_ready = up_q && (state_q[load_ptr_q] == JOB_FREE) && !loading_q;
   assign job_take = pool_dec_job_valid && dec_pool_job_ready;
   assign core_start = !core_ctl_busy && !core_ctl_done && !done_wait_q
                       && (state_q[dec_ptr_q] == JOB_READY);
@@ -100,6 +101,7 @@ module pnf_ldpc_dec
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      up_q <= 1'b0;
       state_q <= {JOB_FREE, JOB_FREE};
       load_ptr_q <= 1'b0;
       dec_ptr_q <= 1'b0;
@@ -111,6 +113,7 @@ module pnf_ldpc_dec
       done_fail_q <= 1'b0;
       done_iterations_q <= '0;
     end else begin
+      up_q <= 1'b1;
       if (job_take) begin
         state_q[load_ptr_q] <= JOB_LOADING;
         load_par_q <= load_ptr_q;
@@ -151,7 +154,9 @@ module pnf_ldpc_dec
     .clk            (clk),
     .rst_n          (rst_n),
     .ctl_rd_start   (job_take),
-    .ctl_rd_job     (pool_dec_job),
+    .ctl_rd_ch      (pool_dec_job.ch),
+    .ctl_rd_buf     (pool_dec_job.buf_id),
+    .ctl_rd_slot    (pool_dec_job.slot),
     .rd_port_valid  (rd_port_valid),
     .port_rd_ready  (port_rd_ready),
     .rd_port_ch     (rd_port_ch),
@@ -185,7 +190,7 @@ module pnf_ldpc_dec
   );
 
   pnf_ldpc_dec_store #(
-    .CIRC_PER_CLK (CIRC_PER_CLK)
+    .CIRC_PER_CLK(CIRC_PER_CLK)
   ) u_store (
     .clk              (clk),
     .fill_store_we    (fill_store_we),
@@ -207,7 +212,7 @@ module pnf_ldpc_dec
   );
 
   pnf_ldpc_dec_core #(
-    .CIRC_PER_CLK (CIRC_PER_CLK)
+    .CIRC_PER_CLK(CIRC_PER_CLK)
   ) u_core (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -229,7 +234,10 @@ module pnf_ldpc_dec
     .clk                   (clk),
     .rst_n                 (rst_n),
     .ctl_wb_start          (wb_start),
-    .ctl_wb_job            (job_q[core_par_q]),
+    .ctl_wb_ch             (job_q[core_par_q].ch),
+    .ctl_wb_buf            (job_q[core_par_q].buf_id),
+    .ctl_wb_slot           (job_q[core_par_q].slot),
+    .ctl_wb_kind           (job_q[core_par_q].kind),
     .ctl_wb_par            (core_par_q),
     .ctl_wb_fail           (done_fail_q),
     .ctl_wb_iterations     (done_iterations_q),

@@ -2,7 +2,7 @@ module pnf_ldpc_dec_core
   import pnf_pkg::*;
   import pnf_ldpc_dec_pkg::*;
 #(
-  parameter int unsigned CIRC_PER_CLK = 4
+  parameter int unsigned CIRC_PER_CLK = 7
 ) (
   input  logic clk,
   input  logic rst_n,
@@ -89,7 +89,7 @@ module pnf_ldpc_dec_core
   localparam logic [LDPC_ROWS-1:0][LDPC_ISSUE_W-1:0] LAST_ISSUE = last_table();
 
   // saturating arithmetic
-  localparam logic signed [LDPC_POST_W+1:0] POST_MAX = LDPC_QMAG_MAX;
+  localparam logic signed [LDPC_POST_W+1:0] POST_MAX = (LDPC_POST_W + 2)'(LDPC_QMAG_MAX);
   localparam logic signed [LDPC_POST_W+1:0] POST_MIN = -POST_MAX;
 
   function automatic logic [LDPC_POST_W-1:0] sat_post(logic signed [LDPC_POST_W+1:0] value);
@@ -109,12 +109,12 @@ module pnf_ldpc_dec_core
     logic [LDPC_QMAG_W+1:0] triple;
     logic [LDPC_QMAG_W-1:0] scaled;
     triple = (LDPC_QMAG_W + 2)'(mag) + (LDPC_QMAG_W + 2)'({mag, 1'b0});
-    scaled = triple[LDPC_QMAG_W+1:2];
+    scaled = LDPC_QMAG_W'(triple >> 2);
     return (scaled > LDPC_QMAG_W'(LDPC_RMAG_MAX)) ? LDPC_RMAG_W'(LDPC_RMAG_MAX) : scaled[LDPC_RMAG_W-1:0];
   endfunction
 
   function automatic logic signed [LDPC_POST_W+1:0] message(logic [LDPC_RMAG_W-1:0] mag,
-                                                           logic negative);
+                                                            logic negative);
     logic signed [LDPC_POST_W+1:0] wide;
     wide = {{(LDPC_POST_W + 2 - LDPC_RMAG_W) {1'b0}}, mag};
     return negative ? -wide : wide;
@@ -166,6 +166,8 @@ module pnf_ldpc_dec_core
   check_run_t   [LDPC_Z-1:0]      merged;
   check_final_t [1:0][LDPC_Z-1:0] final_q;
   logic         [1:0]             final_valid_q;
+  logic         [1:0]             final_ready;
+  logic         [1:0]             final_taken;
 
   // second half of a layer: add, write back
   logic [LDPC_SEQ_W-1:0]    b_seq_q;
@@ -328,7 +330,7 @@ module pnf_ldpc_dec_core
     end
 
     pnf_ldpc_dec_rot #(
-      .ELEM_W (LDPC_POST_W)
+      .ELEM_W(LDPC_POST_W)
     ) u_rot (
       .rot_in    (source),
       .rot_shift (a1_lanes_q[lane].shift),
@@ -425,18 +427,22 @@ module pnf_ldpc_dec_core
     end
   end
 
+  // The second half may start in the clock where the minima are written, so a layer that is
+  // finished in that same clock never sets its flag.
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      final_ready[p] = final_valid_q[p] || (a2_valid_q && a2_last_q && (a2_par_q == 1'(p)));
+      final_taken[p] = b_go && b_last && (b_seq_q[0] == 1'(p));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       final_valid_q <= '0;
     end else if (ctl_core_start) begin
       final_valid_q <= '0;
     end else begin
-      if (b_go && b_last) begin
-        final_valid_q[b_seq_q[0]] <= 1'b0;
-      end
-      if (a2_valid_q && a2_last_q) begin
-        final_valid_q[a2_par_q] <= 1'b1;
-      end
+      final_valid_q <= final_ready & ~final_taken;
     end
   end
 
@@ -444,7 +450,7 @@ module pnf_ldpc_dec_core
   // The first layer of a new iteration waits for the stop decision of the last one, which
   // costs two clocks per iteration.
   assign b_last = (b_issue_q == LAST_ISSUE[b_layer_q]);
-  assign b_go = run_q && !job_end && iter_open_q && final_valid_q[b_seq_q[0]];
+  assign b_go = run_q && !job_end && iter_open_q && final_ready[b_seq_q[0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -509,7 +515,7 @@ module pnf_ldpc_dec_core
     end
 
     pnf_ldpc_dec_rot #(
-      .ELEM_W (LDPC_POST_W)
+      .ELEM_W(LDPC_POST_W)
     ) u_unrot (
       .rot_in    (updated),
       .rot_shift (b1_lanes_q[lane].unshift),

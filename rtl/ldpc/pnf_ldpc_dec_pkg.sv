@@ -3,8 +3,8 @@ package pnf_ldpc_dec_pkg;
   import pnf_pkg::*;
   import pnf_ldpc_code_pkg::*;
 
-  localparam int unsigned LDPC_MAX_BANKS = 8;
-  localparam int unsigned LDPC_BANK_W = 3;
+  localparam int unsigned LDPC_MAX_BANKS = 32;
+  localparam int unsigned LDPC_BANK_W = 5;
   localparam int unsigned LDPC_COL_W = 6;
   localparam int unsigned LDPC_ADDR_W = 6;
   localparam int unsigned LDPC_ISSUE_W = 5;
@@ -16,7 +16,6 @@ package pnf_ldpc_dec_pkg;
   localparam int unsigned LDPC_RMAG_MAX = 15;
   localparam int unsigned LDPC_WB_COLS = 59;
   localparam int unsigned LDPC_WB_WORDS = 33;
-  localparam int unsigned LDPC_CHUNKS = LDPC_N / LDPC_LOAD_BITS;
 
   typedef logic [LDPC_Z-1:0][LDPC_LLR_W-1:0] pnf_ldpc_llr_col_t;
   typedef logic [LDPC_Z-1:0][LDPC_POST_W-1:0] pnf_ldpc_post_col_t;
@@ -50,6 +49,9 @@ package pnf_ldpc_dec_pkg;
     int worst;
     int sum;
     int at;
+    int target;
+    int ok;
+    int moved;
     pnf_ldpc_place_t [LDPC_COLS-1:0] place;
 
     for (int i = 0; i < LDPC_ROWS * LDPC_MAX_BANKS; i++) begin
@@ -62,7 +64,7 @@ package pnf_ldpc_dec_pkg;
       bank_of[c] = -1;
     end
 
-    for (int sweep = 0; sweep < 4; sweep++) begin
+    for (int sweep = 0; sweep < 8; sweep++) begin
       for (int c = 0; c < LDPC_COLS; c++) begin
         if (bank_of[c] >= 0) begin
           for (int r = 0; r < LDPC_ROWS; r++) begin
@@ -82,7 +84,7 @@ package pnf_ldpc_dec_pkg;
           for (int r = 0; r < LDPC_ROWS; r++) begin
             if (LDPC_BASE_VALID[r][c]) begin
               at = r * LDPC_MAX_BANKS + b;
-              sum = sum + count[at];
+              sum = sum + count[at] * count[at];
               if (count[at] > worst) begin
                 worst = count[at];
               end
@@ -102,6 +104,60 @@ package pnf_ldpc_dec_pkg;
           end
         end
         size[best] = size[best] + 1;
+      end
+    end
+
+    // repair: a column of an overfull row moves to a bank with room in all its rows, or swaps
+    // with a column of such a bank
+    target = (LDPC_MAX_ROW_DEG - 1 + int'(banks) - 1) / int'(banks);
+    for (int sweep = 0; sweep < 16; sweep++) begin
+      for (int c = 0; c < LDPC_COLS; c++) begin
+        worst = 0;
+        for (int r = 0; r < LDPC_ROWS; r++) begin
+          if (LDPC_BASE_VALID[r][c] && count[r*LDPC_MAX_BANKS+bank_of[c]] > worst) begin
+            worst = count[r*LDPC_MAX_BANKS+bank_of[c]];
+          end
+        end
+        if (worst > target) begin
+          for (int d = 0; d < LDPC_COLS; d++) begin
+            if (bank_of[d] != bank_of[c] && worst > target) begin
+              // trial swap of c and d (d may stand for an empty place when it fits without a swap)
+              ok = 1;
+              for (int r = 0; r < LDPC_ROWS; r++) begin
+                moved = count[r*LDPC_MAX_BANKS+bank_of[d]]
+                        + (LDPC_BASE_VALID[r][c] ? 1 : 0) - (LDPC_BASE_VALID[r][d] ? 1 : 0);
+                if ((LDPC_BASE_VALID[r][c] || LDPC_BASE_VALID[r][d]) && moved > target) begin
+                  ok = 0;
+                end
+                moved = count[r*LDPC_MAX_BANKS+bank_of[c]]
+                        - (LDPC_BASE_VALID[r][c] ? 1 : 0) + (LDPC_BASE_VALID[r][d] ? 1 : 0);
+                if (LDPC_BASE_VALID[r][d] && moved > target) begin
+                  ok = 0;
+                end
+              end
+              if (ok == 1) begin
+                for (int r = 0; r < LDPC_ROWS; r++) begin
+                  if (LDPC_BASE_VALID[r][c]) begin
+                    at = r * LDPC_MAX_BANKS + bank_of[c];
+                    count[at] = count[at] - 1;
+                    at = r * LDPC_MAX_BANKS + bank_of[d];
+                    count[at] = count[at] + 1;
+                  end
+                  if (LDPC_BASE_VALID[r][d]) begin
+                    at = r * LDPC_MAX_BANKS + bank_of[d];
+                    count[at] = count[at] - 1;
+                    at = r * LDPC_MAX_BANKS + bank_of[c];
+                    count[at] = count[at] + 1;
+                  end
+                end
+                at = bank_of[c];
+                bank_of[c] = bank_of[d];
+                bank_of[d] = at;
+                worst = 0;
+              end
+            end
+          end
+        end
       end
     end
 
@@ -133,15 +189,15 @@ package pnf_ldpc_dec_pkg;
                                                     int unsigned layer);
     int count[LDPC_MAX_BANKS];
     int unsigned issues;
-    int at;
+    logic [LDPC_BANK_W-1:0] bank;
     for (int b = 0; b < LDPC_MAX_BANKS; b++) begin
       count[b] = 0;
     end
     for (int k = 0; k < int'(LDPC_ROW_DEG[layer]); k++) begin
-      at = int'(place[LDPC_ROW_COL[layer][k]].bank);
-      count[at] = count[at] + 1;
+      bank = place[LDPC_ROW_COL[layer][k]].bank;
+      count[bank] = count[bank] + 1;
     end
-    issues = 2;
+    issues = 1;
     for (int b = 0; b < LDPC_MAX_BANKS; b++) begin
       if (count[b] > int'(issues)) begin
         issues = count[b];
@@ -174,31 +230,51 @@ package pnf_ldpc_dec_pkg;
     int unsigned next_free;
     int at;
     int col;
+    int rank;
+    int next_layer;
+    int last_layer;
 
     deg = int'(LDPC_ROW_DEG[layer]);
     result = '0;
     next_free = (int'(place[LDPC_ROW_COL[layer][0]].bank) == int'(lane)) ? 1 : 0;
-    for (int k = 0; k < int'(deg); k++) begin
-      col = int'(LDPC_ROW_COL[layer][k]);
-      if (int'(place[col].bank) == int'(lane)) begin
-        if (k == 0) begin
-          at = 0;
-        end else if (k == int'(deg) - 1) begin
-          at = int'(issues) - 1;
-        end else begin
-          at = int'(next_free);
-          next_free = next_free + 1;
-        end
-        if (at == int'(issue)) begin
-          result.valid = 1'b1;
-          result.col = LDPC_COL_W'(col);
-          result.addr = place[col].addr;
-          result.shift = LDPC_ROW_SHIFT[layer][k];
-          result.unshift = (LDPC_ROW_SHIFT[layer][k] == 0) ? '0 : LDPC_SHIFT_W'(LDPC_Z - int'(LDPC_ROW_SHIFT[layer][k]));
-          result.first = 1'b1;
-          for (int r = 0; r < int'(layer); r++) begin
-            if (LDPC_BASE_VALID[r][col]) begin
-              result.first = 1'b0;
+    next_layer = (int'(layer) + 2) % LDPC_ROWS;
+    last_layer = (int'(layer) + LDPC_ROWS - 2) % LDPC_ROWS;
+    for (int group = 0; group < 3; group++) begin
+      for (int k = 0; k < int'(deg); k++) begin
+        col = int'(LDPC_ROW_COL[layer][k]);
+        if (int'(place[col].bank) == int'(lane)) begin
+          // columns that the layer two ahead reads go early, those that the layer two
+          // before writes go late
+          if (k == 0 || k == int'(deg) - 1) begin
+            rank = -1;
+          end else if (LDPC_BASE_VALID[last_layer][col]) begin
+            rank = 2;
+          end else if (LDPC_BASE_VALID[next_layer][col]) begin
+            rank = 0;
+          end else begin
+            rank = 1;
+          end
+          at = -1;
+          if (group == 0 && k == 0) begin
+            at = 0;
+          end else if (group == 0 && k == int'(deg) - 1) begin
+            at = int'(issues) - 1;
+          end else if (rank == group) begin
+            at = int'(next_free);
+            next_free = next_free + 1;
+          end
+          if (at >= 0 && at == int'(issue)) begin
+            result.valid = 1'b1;
+            result.col = LDPC_COL_W'(col);
+            result.addr = place[col].addr;
+            result.shift = LDPC_ROW_SHIFT[layer][k];
+            result.unshift = (LDPC_ROW_SHIFT[layer][k] == 0) ? '0 :
+                             LDPC_SHIFT_W'(LDPC_Z - int'(LDPC_ROW_SHIFT[layer][k]));
+            result.first = 1'b1;
+            for (int r = 0; r < int'(layer); r++) begin
+              if (LDPC_BASE_VALID[r][col]) begin
+                result.first = 1'b0;
+              end
             end
           end
         end

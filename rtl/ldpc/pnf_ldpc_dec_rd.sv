@@ -5,8 +5,10 @@ module pnf_ldpc_dec_rd
   input  logic clk,
   input  logic rst_n,
 
-  input  logic          ctl_rd_start,
-  input  pnf_ldpc_job_t ctl_rd_job,
+  input  logic              ctl_rd_start,
+  input  logic [CH_W-1:0]   ctl_rd_ch,
+  input  logic              ctl_rd_buf,
+  input  logic [SLOT_W-1:0] ctl_rd_slot,
 
   output logic                 rd_port_valid,
   input  logic                 port_rd_ready,
@@ -57,9 +59,9 @@ module pnf_ldpc_dec_rd
       issued_q <= '0;
     end else if (ctl_rd_start) begin
       active_q <= 1'b1;
-      ch_q <= ctl_rd_job.ch;
-      buf_q <= ctl_rd_job.buf_id;
-      addr_q <= BUF_ADDR_W'(ctl_rd_job.slot) * BUF_ADDR_W'(WORDS_PER_SLOT);
+      ch_q <= ctl_rd_ch;
+      buf_q <= ctl_rd_buf;
+      addr_q <= BUF_ADDR_W'(ctl_rd_slot) * BUF_ADDR_W'(WORDS_PER_SLOT);
       issued_q <= '0;
     end else if (issue) begin
       addr_q <= addr_q + 1'b1;

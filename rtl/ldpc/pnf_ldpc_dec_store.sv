@@ -2,7 +2,7 @@ module pnf_ldpc_dec_store
   import pnf_pkg::*;
   import pnf_ldpc_dec_pkg::*;
 #(
-  parameter int unsigned CIRC_PER_CLK = 4
+  parameter int unsigned CIRC_PER_CLK = 7
 ) (
   input logic clk,
 

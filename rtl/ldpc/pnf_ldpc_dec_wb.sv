@@ -6,7 +6,10 @@ module pnf_ldpc_dec_wb
   input  logic rst_n,
 
   input  logic                   ctl_wb_start,
-  input  pnf_ldpc_job_t          ctl_wb_job,
+  input  logic [CH_W-1:0]        ctl_wb_ch,
+  input  logic                   ctl_wb_buf,
+  input  logic [SLOT_W-1:0]      ctl_wb_slot,
+  input  pnf_ldpc_kind_e         ctl_wb_kind,
   input  logic                   ctl_wb_par,
   input  logic                   ctl_wb_fail,
   input  logic [LDPC_ITER_W-1:0] ctl_wb_iterations,
@@ -40,7 +43,9 @@ module pnf_ldpc_dec_wb
   localparam int unsigned PCOUNT_W = 8;
 
   logic                  active_q;
-  pnf_ldpc_job_t         job_q;
+  logic [CH_W-1:0]       ch_q;
+  logic                  buf_q;
+  logic [SLOT_W-1:0]     slot_q;
   logic                  par_q;
   logic [LDPC_COL_W-1:0] col_q;
   logic                  arrive_q;
@@ -168,12 +173,14 @@ module pnf_ldpc_dec_wb
 
   always_ff @(posedge clk) begin
     if (ctl_wb_start) begin
-      job_q <= ctl_wb_job;
+      ch_q <= ctl_wb_ch;
+      buf_q <= ctl_wb_buf;
+      slot_q <= ctl_wb_slot;
       par_q <= ctl_wb_par;
-      result_q.ch <= ctl_wb_job.ch;
-      result_q.buf_id <= ctl_wb_job.buf_id;
-      result_q.slot <= ctl_wb_job.slot;
-      result_q.kind <= ctl_wb_job.kind;
+      result_q.ch <= ctl_wb_ch;
+      result_q.buf_id <= ctl_wb_buf;
+      result_q.slot <= ctl_wb_slot;
+      result_q.kind <= ctl_wb_kind;
       result_q.fail <= ctl_wb_fail;
       result_q.iterations <= ctl_wb_iterations;
       result_q.corrected <= '0;
@@ -193,14 +200,14 @@ module pnf_ldpc_dec_wb
     end
     if (pop) begin
       out_req_q.we <= 1'b1;
-      out_req_q.buf_id <= job_q.buf_id;
-      out_req_q.addr <= BUF_ADDR_W'(job_q.slot) * BUF_ADDR_W'(WORDS_PER_SLOT) + BUF_ADDR_W'(word_q);
+      out_req_q.buf_id <= buf_q;
+      out_req_q.addr <= BUF_ADDR_W'(slot_q) * BUF_ADDR_W'(WORDS_PER_SLOT) + BUF_ADDR_W'(word_q);
       out_req_q.wdata <= word_hard;
     end
   end
 
   assign wb_port_valid = out_valid_q;
-  assign wb_port_ch = job_q.ch;
+  assign wb_port_ch = ch_q;
   assign wb_port_req = out_req_q;
 
   assign dec_pool_result_valid = result_valid_q;

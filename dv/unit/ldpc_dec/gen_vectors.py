@@ -1,80 +1,48 @@
 #!/usr/bin/env python3
-"""Write LDPC decoder jobs and their expected outcomes, taken from the bit-exact reference model."""
+"""Write LDPC decoder jobs with the outcomes of the bit-exact reference model, run by its command line."""
 
 import argparse
 import pathlib
 import random
+import subprocess
 import sys
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
-sys.path.insert(0, str(ROOT / "dv" / "refmodel"))
-
-import pnf_ldpc_ref as ref  # noqa: E402
+MODEL = ROOT / "dv" / "refmodel" / "pnf_ldpc_ref.py"
 
 N = 9216
-MSG_BITS = 8208
-WORDS = 36
-WORD_BITS = 256
+MSG_BYTES = 1026
+SLOT_BYTES = 1152
+WORD_BYTES = 32
 KIND_FIRST = 0
 KIND_RETRY = 1
 
 
-def words_of(bits):
-    """Slot words of a codeword bit list: bytes in order, each byte most significant bit first."""
-    words = []
-    for w in range(WORDS):
-        value = 0
-        for j in range(WORD_BITS // 8):
-            byte = 0
-            for i in range(8):
-                byte = (byte << 1) | bits[w * WORD_BITS + 8 * j + i]
-            value |= byte << (8 * j)
-        words.append(value)
-    return words
+def model(*args):
+    subprocess.run([sys.executable, str(MODEL), *args], check=True)
 
 
-def make_case(rng, errors, mag, limit, message="random"):
-    if message == "zero":
-        msg = [0] * MSG_BITS
-    elif message == "one":
-        msg = [1] * MSG_BITS
-    else:
-        msg = [rng.getrandbits(1) for _ in range(MSG_BITS)]
-    codeword = ref.encode(msg)
-    received = list(codeword)
-    for pos in rng.sample(range(N), errors):
-        received[pos] ^= 1
-    llr = [-mag if bit else mag for bit in received]
-    outcome = ref.decode(llr, limit)
-    decided = outcome.decided if not outcome.fail else received
-    return {
-        "errors": errors,
-        "mag": mag,
-        "limit": limit,
-        "fail": int(outcome.fail),
-        "iterations": outcome.iterations,
-        "corrected": 0 if outcome.fail else outcome.corrected,
-        "received": words_of(received),
-        "decided": words_of(decided),
-    }
+def words(slot):
+    return [int.from_bytes(slot[w * WORD_BYTES:(w + 1) * WORD_BYTES], "little")
+            for w in range(SLOT_BYTES // WORD_BYTES)]
 
 
 def case_list(mode):
+    """(bit errors, hard magnitude, iteration limit, message)"""
     cases = []
-    counts = range(0, 37, 4) if mode == "default" else range(0, 37, 1)
-    repeat = 2 if mode == "default" else 8
+    counts = range(0, 37, 4) if mode == "default" else range(0, 37)
+    repeat = 2 if mode == "default" else 6
     for errors in counts:
         for index in range(repeat):
-            cases.append((errors, 7 - (index + errors) % 4, 20, "random"))
-    for errors in (36, 36):
-        cases.append((errors, 3, 20, "random"))
+            cases.append((errors, (4, 7, 5, 3)[(index + errors) % 4], 20, "random"))
     past = (60, 70, 80) if mode == "default" else range(56, 84, 2)
     for errors in past:
-        cases.append((errors, 7, 12, "random"))
+        cases.append((errors, 4, 12, "random"))
     cases += [
-        (0, 7, 20, "zero"), (12, 7, 20, "zero"), (0, 7, 20, "one"), (12, 5, 20, "one"),
-        (36, 7, 1, "random"), (0, 7, 1, "random"), (80, 7, 63, "random"), (30, 7, 63, "random"),
-        (8, 0, 20, "random"), (20, 1, 20, "random"),
+        (0, 4, 20, "zero"), (12, 4, 20, "zero"), (0, 4, 20, "one"), (12, 6, 20, "one"),
+        (36, 4, 1, "random"), (0, 4, 1, "random"), (80, 4, 63, "random"), (36, 4, 63, "random"),
+        (8, 0, 20, "random"), (20, 1, 20, "random"), (36, 4, 0, "random"),
     ]
     return cases
 
@@ -87,17 +55,45 @@ def main():
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
-    lines = []
     cases = case_list(args.mode)
-    for number, (errors, mag, limit, message) in enumerate(cases):
-        case = make_case(rng, errors, mag, limit, message)
+    with tempfile.TemporaryDirectory() as tmp:
+        folder = pathlib.Path(tmp)
+        messages = []
+        for _, _, _, kind in cases:
+            if kind == "zero":
+                messages.append(bytes(MSG_BYTES))
+            elif kind == "one":
+                messages.append(b"\xff" * MSG_BYTES)
+            else:
+                messages.append(rng.randbytes(MSG_BYTES))
+        (folder / "messages.txt").write_text("".join(m.hex() + "\n" for m in messages))
+        model("encode", str(folder / "messages.txt"), str(folder / "slots.txt"))
+        slots = [bytes.fromhex(line) for line in (folder / "slots.txt").read_text().split()]
+
+        received = []
+        for (errors, _, _, _), slot in zip(cases, slots):
+            bits = bytearray(slot)
+            for pos in rng.sample(range(N), errors):
+                bits[pos // 8] ^= 0x80 >> (pos % 8)
+            received.append(bytes(bits))
+        (folder / "jobs.txt").write_text("".join(
+            f"hard {limit} {mag} {slot.hex()}\n" for (_, mag, limit, _), slot in zip(cases, received)))
+        model("decode", str(folder / "jobs.txt"), str(folder / "results.txt"))
+        results = (folder / "results.txt").read_text().splitlines()
+
+    if len(results) != len(cases):
+        sys.exit(f"reference model gave {len(results)} results for {len(cases)} jobs")
+    lines = []
+    fails = 0
+    for number, ((errors, mag, limit, _), slot, result) in enumerate(zip(cases, received, results)):
+        status, iterations, corrected, written, out = result.split()
+        fails += status == "fail"
         kind = KIND_RETRY if number % 5 == 4 else KIND_FIRST
-        lines.append(f"job {kind} {mag} {limit} {case['fail']} {case['iterations']} "
-                     f"{case['corrected']} {errors}")
-        lines += [f"in {w:064x}" for w in case["received"]]
-        lines += [f"dec {w:064x}" for w in case["decided"]]
+        lines.append(f"job {kind} {mag} {limit} {int(status == 'fail')} {iterations} {corrected} "
+                     f"{errors} {int(written, 16)}")
+        lines += [f"in {w:064x}" for w in words(slot)]
+        lines += [f"out {w:064x}" for w in words(bytes.fromhex(out))]
     pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
-    fails = sum(1 for line in lines if line.startswith("job") and line.split()[4] == "1")
     print(f"ldpc_dec vectors: {len(cases)} jobs, {fails} failing, seed {args.seed}")
 
 

@@ -3,7 +3,6 @@ module tb_pnf_ldpc_dec;
 
   localparam int unsigned MAX_JOBS = 512;
   localparam int unsigned LOCATIONS = MAX_CH * BUFS_PER_CH * SLOTS_PER_PAGE;
-  localparam int unsigned WRITE_WORDS = 33;
   localparam int unsigned IDLE_LIMIT = 40000;
 
   typedef logic [WORD_BITS-1:0] word_t;
@@ -50,8 +49,9 @@ module tb_pnf_ldpc_dec;
   int    job_iterations [MAX_JOBS];
   int    job_corrected [MAX_JOBS];
   int    job_errors [MAX_JOBS];
+  longint job_written [MAX_JOBS];
   word_t job_in [MAX_JOBS][WORDS_PER_SLOT];
-  word_t job_dec [MAX_JOBS][WORDS_PER_SLOT];
+  word_t job_out [MAX_JOBS][WORDS_PER_SLOT];
 
   // page buffers and the jobs' writes
   word_t mem [MAX_CH][BUFS_PER_CH][BUF_WORDS];
@@ -73,6 +73,7 @@ module tb_pnf_ldpc_dec;
   int     issued;
   int     returned;
   longint cycle;
+  longint last_result;
   longint idle;
   int     seed;
   string  vector_file;
@@ -107,6 +108,7 @@ module tb_pnf_ldpc_dec;
     int    iterations;
     int    corrected;
     int    errors;
+    longint written;
     word_t value;
     fd = $fopen(vector_file, "r");
     if (fd == 0) begin
@@ -123,9 +125,9 @@ module tb_pnf_ldpc_dec;
         $display("FAIL vectors: unexpected line tag %s", tag);
         $finish;
       end
-      code = $fscanf(fd, "%d %d %d %d %d %d %d", kind, mag, limit, fail, iterations, corrected,
-                     errors);
-      if (code != 7 || num_jobs >= MAX_JOBS) begin
+      code = $fscanf(fd, "%d %d %d %d %d %d %d %d", kind, mag, limit, fail, iterations, corrected,
+                     errors, written);
+      if (code != 8 || num_jobs >= MAX_JOBS / 2) begin
         $display("FAIL vectors: bad job line %0d", num_jobs);
         $finish;
       end
@@ -136,6 +138,7 @@ module tb_pnf_ldpc_dec;
       job_iterations[num_jobs] = iterations;
       job_corrected[num_jobs] = corrected;
       job_errors[num_jobs] = errors;
+      job_written[num_jobs] = written;
       for (int w = 0; w < int'(WORDS_PER_SLOT); w++) begin
         code = $fscanf(fd, " in %h", value);
         if (code != 1) begin
@@ -145,12 +148,12 @@ module tb_pnf_ldpc_dec;
         job_in[num_jobs][w] = value;
       end
       for (int w = 0; w < int'(WORDS_PER_SLOT); w++) begin
-        code = $fscanf(fd, " dec %h", value);
+        code = $fscanf(fd, " out %h", value);
         if (code != 1) begin
-          $display("FAIL vectors: bad decided word %0d of job %0d", w, num_jobs);
+          $display("FAIL vectors: bad output word %0d of job %0d", w, num_jobs);
           $finish;
         end
-        job_dec[num_jobs][w] = value;
+        job_out[num_jobs][w] = value;
       end
       num_jobs++;
     end
@@ -234,7 +237,6 @@ module tb_pnf_ldpc_dec;
     int    loc;
     bit    ok;
     bit    expect_write;
-    word_t expect_word;
     ok = 1'b1;
     loc = location(index);
     if (result.ch != CH_W'(loc_ch(loc)) || result.buf_id != 1'(loc_buf(loc))
@@ -252,15 +254,13 @@ module tb_pnf_ldpc_dec;
                job_corrected[index]);
     end
     for (int w = 0; w < int'(WORDS_PER_SLOT); w++) begin
-      expect_write = (job_fail[index] == 0) && (w < int'(WRITE_WORDS))
-                     && (job_dec[index][w] != job_in[index][w]);
-      expect_word = expect_write ? job_dec[index][w] : job_in[index][w];
+      expect_write = job_written[index][w];
       if (loc_written[loc][w] != expect_write) begin
         ok = 1'b0;
         $display("FAIL job %0d: word %0d written %0d, expected %0d", index, w,
                  loc_written[loc][w], expect_write);
       end
-      if (mem[loc_ch(loc)][loc_buf(loc)][loc_slot(loc)*WORDS_PER_SLOT+w] != expect_word) begin
+      if (mem[loc_ch(loc)][loc_buf(loc)][loc_slot(loc)*WORDS_PER_SLOT+w] != job_out[index][w]) begin
         ok = 1'b0;
         $display("FAIL job %0d: word %0d holds the wrong data", index, w);
       end
@@ -270,6 +270,9 @@ module tb_pnf_ldpc_dec;
     end else begin
       failed++;
     end
+    $display("- job %0d: %0d errors, %0d iterations, %0d clocks after the last result", index,
+             job_errors[index], result.iterations, cycle - last_result);
+    last_result = cycle;
     loc_job[loc] = -1;
   endtask
 
@@ -327,6 +330,7 @@ module tb_pnf_ldpc_dec;
     issued = 0;
     returned = 0;
     cycle = 0;
+    last_result = 0;
     ready_pct = 100;
     result_pct = 100;
     job_valid = 1'b0;
@@ -341,7 +345,7 @@ module tb_pnf_ldpc_dec;
     for (int index = 0; index < num_jobs; index++) begin
       for (int w = 0; w < int'(WORDS_PER_SLOT); w++) begin
         job_in[num_jobs+index][w] = job_in[index][w];
-        job_dec[num_jobs+index][w] = job_dec[index][w];
+        job_out[num_jobs+index][w] = job_out[index][w];
       end
       job_kind[num_jobs+index] = job_kind[index];
       job_mag[num_jobs+index] = job_mag[index];
@@ -350,6 +354,7 @@ module tb_pnf_ldpc_dec;
       job_iterations[num_jobs+index] = job_iterations[index];
       job_corrected[num_jobs+index] = job_corrected[index];
       job_errors[num_jobs+index] = job_errors[index];
+      job_written[num_jobs+index] = job_written[index];
     end
     run_pass("back to back", 0, 100, 100, 0);
     run_pass("back-pressure", num_jobs, 40, 30, 30);
