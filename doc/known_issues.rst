@@ -128,6 +128,29 @@ Sign-off runs not finished
        and stream tops are not laid out at any size. The figures are in
        "Synthesis and timing".
 
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - state
+   * - LDPC decoder time per slot at the design load
+     - The plan asks for at most 144 clocks per slot on average with 36
+       errors per slot. One decoder at its default of seven circulants per
+       clock takes 35 clocks per iteration, about 234 clocks per slot at the
+       mean of 6.69 iterations, because each layer costs at least the four
+       clocks of its turn-around (section "Decoder" of "LDPC code and
+       decoder"). The 27 circulants per clock of the throughput sizing were
+       not built, since they would not shorten the iteration of this
+       pipeline.
+   * - LDPC decoder synthesis at 27 circulants per clock
+     - Not run. Yosys passed 10 GB in its first steps and was stopped on the
+       shared machine. Only the default of seven circulants per clock is
+       synthesized and tested.
+
 Weaknesses
 ----------
 

@@ -485,3 +485,31 @@ the iteration by the waits at most. C = 27 needs about four times the logic
 of C = 7 (54 rotators of 144 x 7 bits against 14), its unit build in
 Verilator ran more than eight minutes and its Yosys synthesis passed 10 GB
 before each was stopped, so it was neither tested nor synthesized.
+
+Verification
+~~~~~~~~~~~~
+
+The ``ldpc_dec`` suite of ``make test`` builds the decoder at its default
+with ``pnf_ldpc_dec_chk`` bound and a page-buffer model behind its port. The
+vector script encodes messages with the reference model's command line
+(``encode``), places bit errors at random and takes every expected outcome
+from the model's ``decode``. Each job is compared on fail, iteration count,
+corrected count, echoed fields, the set of words written and every word of
+the slot afterwards. The jobs cover 0 to 36 errors in steps of 4 at hard
+magnitudes 3 to 7, 60, 70 and 80 errors, all-zero and all-one messages,
+iteration limits 0, 1 and 63, and hard magnitudes 0 and 1. They run twice,
+once back to back with the page buffer always ready, and once with random
+back-pressure on the page-buffer port and the result and random gaps between
+jobs. ``ldpc_dec_long`` in ``make test-long`` runs every error count from 0
+to 36 six times and 56 to 82 errors in steps of 2.
+
+The checker asserts, as concurrent properties:
+
+* no job is taken, no result offered and no request made in reset;
+* a job, a result and a page-buffer request are held until taken;
+* a job is a hard job, and a result has at least one iteration and a
+  corrected count of 0 on failure and at most 8,208 on success;
+* a failed job writes nothing, and no job writes more than 33 words;
+* every write names one of words 0 to 32 of a slot, every address lies in
+  the buffer, and read data arrive exactly ``PBUF_RD_LATENCY`` clocks after
+  their read.

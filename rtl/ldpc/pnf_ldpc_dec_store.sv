@@ -39,7 +39,7 @@ module pnf_ldpc_dec_store
   logic [LDPC_BANK_W-1:0] wb_bank_q;
 
   pnf_ldpc_llr_col_t [BANKS-1:0][1:0] llr_rdata;
-  pnf_ldpc_bit_col_t [BANKS-1:0][1:0] hard_rdata;
+  pnf_ldpc_bit_col_t [BANKS-1:0]      hard_rdata;
 
   assign fill_place = PLACE[fill_store_col];
   assign wb_place = PLACE[wb_store_col];
@@ -82,24 +82,27 @@ module pnf_ldpc_dec_store
         .ram_rdata (llr_rdata[bank][par])
       );
 
-      pnf_ram_1r1w #(
-        .DEPTH (RAM_DEPTH),
-        .WIDTH ($bits(pnf_ldpc_bit_col_t))
-      ) u_hard (
-        .clk       (clk),
-        .ram_we    (core_store_we[bank] && (core_store_par == 1'(par))),
-        .ram_waddr (core_store_waddr[bank][AW-1:0]),
-        .ram_wdata (core_store_wdata[bank]),
-        .ram_re    (wb_side),
-        .ram_raddr (wb_place.addr[AW-1:0]),
-        .ram_rdata (hard_rdata[bank][par])
-      );
     end
+
+    // both job places share one decision array per bank, written by the core and read by the
+    // write-back, which always work on different places
+    pnf_ram_1r1w #(
+      .DEPTH (2 * RAM_DEPTH),
+      .WIDTH ($bits(pnf_ldpc_bit_col_t))
+    ) u_hard (
+      .clk       (clk),
+      .ram_we    (core_store_we[bank]),
+      .ram_waddr ({core_store_par, core_store_waddr[bank][AW-1:0]}),
+      .ram_wdata (core_store_wdata[bank]),
+      .ram_re    (wb_store_re && (wb_place.bank == LDPC_BANK_W'(bank))),
+      .ram_raddr ({wb_store_par, wb_place.addr[AW-1:0]}),
+      .ram_rdata (hard_rdata[bank])
+    );
 
     assign store_core_rdata[bank] = llr_rdata[bank][core_par_q];
   end
 
   assign store_wb_llr = llr_rdata[wb_bank_q][wb_par_q];
-  assign store_wb_hard = hard_rdata[wb_bank_q][wb_par_q];
+  assign store_wb_hard = hard_rdata[wb_bank_q];
 
 endmodule

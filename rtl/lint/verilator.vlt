@@ -7,6 +7,9 @@ lint_off -rule UNUSEDPARAM -file "*pnf_pkg.sv"
 // constant of the code
 lint_off -rule UNUSEDPARAM -file "*pnf_ldpc_code_pkg.sv"
 
+// the decoder's package is read by every build, and a build without LDPC decoders uses none of it
+lint_off -rule UNUSEDPARAM -file "*pnf_ldpc_dec_pkg.sv"
+
 // In the four-channel stream build the channel, buffer and LUN indices keep the
 // widths of the eight-channel maximum, so their top bit is always 0 there.
 lint_off -rule WIDTHTRUNC -file "*rtl/dmover/pnf_dmover*.sv" -match "*requires * bit index, not * bits*"

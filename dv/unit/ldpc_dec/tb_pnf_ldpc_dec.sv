@@ -290,6 +290,7 @@ module tb_pnf_ldpc_dec;
 
   task automatic run_pass(string name, int first, int ready, int result_level, int gap);
     longint start;
+    int     seen;
     start = cycle;
     ready_pct = ready;
     result_pct = result_level;
@@ -297,10 +298,13 @@ module tb_pnf_ldpc_dec;
     for (int index = 0; index < num_jobs; index++) begin
       waiting.push_back(first + index);
     end
+    // the limit counts clocks without a result
     idle = 0;
+    seen = returned;
     while ((waiting.size() != 0 || job_valid || returned < issued) && idle < IDLE_LIMIT) begin
       @(posedge clk);
-      idle++;
+      idle = (returned != seen) ? 0 : idle + 1;
+      seen = returned;
     end
     if (waiting.size() != 0 || job_valid || returned < issued) begin
       failed++;
