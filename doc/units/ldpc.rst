@@ -381,8 +381,8 @@ memory                 copies                 word                         depth
 posterior              one per bank           144 posteriors of 7 bits     columns of a bank
 channel values         one per bank and       144 values of 4 bits         columns of a bank
                        job place
-decisions              one per bank and       144 hard decisions           columns of a bank
-                       job place
+decisions              one per bank           144 hard decisions           2 job places x
+                                                                           columns of a bank
 layer buffer           one per lane           144 x (Q_v of 7 bits and     2 layers x issues
                                               the old hard decision)
 message signs          one per lane           144 signs of R_cv            7 layers x issues
@@ -455,6 +455,11 @@ decided bits that differ from the hard decision of their channel value. The
 result is posted when the last write has left the port, so a result never
 comes before its writes. An iteration limit of 0 acts as a limit of 1, as in
 the reference model.
+
+Soft jobs (``LDPC_COMBINE`` and ``LDPC_SOFT``) are not built. A soft job must
+write every message word, the decided bits on success and the signs of its
+input on failure, which the write-back stage can do by taking every word as
+changed.
 
 Throughput
 ~~~~~~~~~~
