@@ -170,7 +170,6 @@ Weaknesses
        already a codeword. Magnitudes 2 and 3 decode far fewer slots than 4
        (section "Throughput sizing" of "LDPC code and decoder"). The banked
        hard magnitude can still be set to any of them.
-=======
    * - ready poll check of ``suspend`` and ``suspend_latency``
      - The PHY model drops R/B# for a new busy time at a clock of the
        ``t_wb`` gap picked under the test's seed. The bus hold check of
