@@ -1,5 +1,6 @@
 Known issues
-=====
+============
+
 Each entry names a missing feature, a missed or unmeasured target, a failing
 test or a known weakness, with its reason.
 
