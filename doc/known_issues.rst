@@ -147,6 +147,11 @@ Missed targets
        decoder"). The 27 circulants per clock of the throughput sizing were
        not built, since they would not shorten the iteration of this
        pipeline.
+   * - LDPC decoder size
+     - The plan expects about 300,000 cells for one decoder. At seven
+       circulants per clock it synthesizes to 614,423 cells, so four
+       decoders add about 2.5 million cells to the ring build (section "LDPC
+       decoder" of "Synthesis and timing").
    * - LDPC decoder synthesis at 27 circulants per clock
      - Not run. Yosys passed 10 GB in its first steps and was stopped on the
        shared machine. Only the default of seven circulants per clock is

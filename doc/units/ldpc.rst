@@ -491,6 +491,15 @@ of C = 7 (54 rotators of 144 x 7 bits against 14), its unit build in
 Verilator ran more than eight minutes and its Yosys synthesis passed 10 GB
 before each was stopped, so it was neither tested nor synthesized.
 
+Synthesis
+~~~~~~~~~
+
+At C = 7, ``syn/syn_unit.sh pnf_ldpc_dec rtl/pnf_ring.f`` gives 614,423
+cells and 19,694 flip-flops, and the worst setup slack at 3,125 ps is
++1,280 ps, from the second half's stage register to the posterior write data.
+The figures and the macros are in "Synthesis and timing". The size is about
+twice the plan's figure for one decoder.
+
 Verification
 ~~~~~~~~~~~~
 

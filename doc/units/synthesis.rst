@@ -342,6 +342,45 @@ unit as flops because its ports carry both banks of every channel, and the
 LUN registers need 128-to-1 read multiplexers for the limits, error counts
 and failed flags.
 
+LDPC decoder
+~~~~~~~~~~~~
+
+``pnf_ldpc_dec`` is not yet instantiated in either top, so ``make synth``
+leaves it out. It was synthesized alone by ``syn/syn_unit.sh pnf_ldpc_dec
+rtl/pnf_ring.f`` at its default of seven circulants per clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flip-flops
+     - area (um^2)
+     - reg-to-reg slack (ps)
+     - worst slack (ps)
+     - worst path
+   * - ``pnf_ldpc_dec``
+     - 614,423
+     - 19,694
+     - 65,035
+     - 1,280
+     - 1,280
+     - reg2reg: ``u_core.b1_par_q`` to ``u_core.g_mem[1].u_post/ram_wdata[494]``
+
+The hold slack is 55 ps. Its macros are seven ``pnf_ram_1r1w_16x1008``
+(posteriors), fourteen ``pnf_ram_1r1w_16x576`` (channel values), seven
+``pnf_ram_1r1w_32x144`` (decisions), seven ``pnf_ram_1r1w_16x1152`` (layer
+buffers), seven ``pnf_ram_1r1w_64x144`` (message signs) and one
+``pnf_ram_1r1w_8x2304`` (check minima).
+
+The unit is about twice the 300,000 cells that the plan expects of one LDPC
+decoder. By count, its fourteen rotators (one into check order and one back
+per lane) hold 112,896 two-input multiplexers, and most of the rest is the
+arithmetic of the 1,008 edges of an issue clock and the 144 check-node trees.
+An earlier version kept the decision arrays of the two job places apart, each
+small enough to be built from flip-flops, and came to 739,357 cells and 45,199
+flip-flops with the same slack.
+
 Ring build
 ~~~~~~~~~~
 
