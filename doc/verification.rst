@@ -1677,7 +1677,7 @@ suite           benches and runs of its script                          cases li
                                                                         macros for layout
 ``stream``      ``tb_pnf_stream_if``, seeds 1 to 4                      Stream interface, Unit tests
 ``stream_top``  ``tb_pnf_stream_top``                                   the same
-``ldpc_dec``    ``tb_pnf_ldpc_dec`` on jobs decoded by the LDPC          LDPC code and decoder,
+``ldpc_dec``    ``tb_pnf_ldpc_dec`` on jobs decoded by the LDPC         LDPC code and decoder,
                 reference model, back to back and with back-pressure    Decoder, Verification
 ``ldpc_model``  ``pnf_ldpc_ref.py``: self-checks, 100 slots against     Verification, LDPC reference
                 the ``ldpc`` package, a job file                        model
