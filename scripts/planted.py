@@ -6,6 +6,7 @@ A row is caught only when its test fails and the log holds the check the row nam
 import argparse
 import csv
 import os
+import queue
 import re
 import shutil
 import subprocess
@@ -26,8 +27,7 @@ def load():
         return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
-def run_row(row, build, build_jobs, timeout):
-    work = os.path.abspath(os.path.join(build, row["id"]))
+def run_row(row, work, build, build_jobs, timeout):
     log = os.path.abspath(os.path.join(build, row["id"] + ".log"))
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
@@ -80,9 +80,32 @@ def main():
         print("0 caught, 1 missed")
         return 1
     os.makedirs(args.build, exist_ok=True)
+    if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(args.build, "ccache")))
     build_jobs = max(1, 2 // args.jobs)
+
+    # Verilator writes file names into its C++, so the compiler cache serves a row only the files of
+    # an earlier row built at the same path: each worker builds its rows one after another in one folder
+    waiting = queue.Queue()
+    for row in rows:
+        waiting.put(row)
+
+    def worker(index):
+        work = os.path.abspath(os.path.join(args.build, "slot%d" % index))
+        done = []
+        while True:
+            try:
+                row = waiting.get_nowait()
+            except queue.Empty:
+                return done
+            done.append(run_row(row, work, args.build, build_jobs, args.timeout))
+            print("ended %s: %s" % (row["id"], done[-1][1]), flush=True)
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, args.build, build_jobs, args.timeout), rows))
+        finished = [result for part in pool.map(worker, range(args.jobs)) for result in part]
+    order = {row["id"]: index for index, row in enumerate(rows)}
+    results = sorted(finished, key=lambda result: order[result[0]["id"]])
     for row, verdict, detail in results:
         print("%s %s (%s seed %s): %s" % (verdict.upper(), row["id"], row["test"], row["seed"], detail))
     missed = sum(1 for _, verdict, _ in results if verdict != "caught")
