@@ -84,6 +84,9 @@
   static task test_stream_random();
     int unsigned commands;
     pnf_expect e;
+    longint unsigned start;
+    int unsigned held = 0;
+    int unsigned most_waiting = 0;
     if (!$value$plusargs("COMMANDS=%d", commands)) commands = 240;
     hold_reset();
     set_nand_times(1500, 4000, 8000);
@@ -113,6 +116,24 @@
       clocks($urandom_range(40));
     end
     wait_quiet(3_000_000);
+    check_tags_free();
+
+    // status reads offered one per clock outrun the tag pool, so that two
+    // descriptors wait inside the block while no tag is free
+    cmd_gap_pct = 0;
+    for (int unsigned i = 0; i < NUM_TAGS + 64; i++) begin
+      submit(make_desc(OPC_READ_STATUS, i % NUM_CH, (i / NUM_CH) % NUM_CE, (i / (NUM_CH * NUM_CE)) % 2), e);
+    end
+    start = tb_stream_top.cycle;
+    while ((cmd_queue.size() != 0 || tb_stream_top.s_cmd_tvalid) && tb_stream_top.cycle - start < 100_000) begin
+      clocks(1);
+      if (tb_stream_top.s_cmd_tvalid && !tb_stream_top.s_cmd_tready) held++;
+      if (awaiting_tag.size() > most_waiting) most_waiting = awaiting_tag.size();
+    end
+    check(held != 0, "s_cmd_tready never went low in the status burst");
+    check(most_waiting == 2, $sformatf("%0d descriptors of the status burst waited for a tag at once, expected 2",
+                                       most_waiting));
+    wait_quiet(400_000);
     check_tags_free();
   endtask
 
