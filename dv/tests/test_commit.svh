@@ -141,6 +141,7 @@
     longint unsigned dout_clocks;
     longint unsigned checked_before;
     longint unsigned reads_before;
+    longint unsigned old_epoch_cycles;
 
     hold_reset();
     set_nand_times(2000, 2000, 10_000);
@@ -234,6 +235,15 @@
     wait_shadow_free(CM_CH, status);
     check(status[7:0] == 1, $sformatf("CH_STATUS.EPOCH is %0d after the drain, expected 1", status[7:0]));
     note("bank 0 drained");
+
+    // a die reset sent after the drain is a new operation of epoch 1 like any other
+    old_epoch_cycles = phy_checked(CM_CH, 0);
+    checked_before = phy_checked(CM_CH, 1);
+    submit(make_desc(OPC_RESET_LUN, CM_CH, 0, 0), e);
+    wait_done(e);
+    check(phy_checked(CM_CH, 0) == old_epoch_cycles,
+          $sformatf("RESET_LUN after the drain: %0d bus cycles under epoch 0 and %0d under epoch 1, expected none under epoch 0",
+                    phy_checked(CM_CH, 0) - old_epoch_cycles, phy_checked(CM_CH, 1) - checked_before));
     reg_write(shadow_reg(CM_CH, BANK_T_RR), 9);
     reg_expect(shadow_reg(CM_CH, BANK_T_RR), 9, 32'hFFFF, "shadow T_RR written after the drain");
     reg_write(ch_reg(CM_CH, CH_COPY), 1);
