@@ -203,13 +203,24 @@
   endtask
 
   // erase pair on a channel: both blocks erased, both halves complete SUCCESS
-  static task pairs_erase(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block);
+  // With plane 1 first, its lower tag makes it the first command of the pair, which pairs with plane 0.
+  static task pairs_erase(int unsigned ch, int unsigned ce, int unsigned lun, int unsigned block,
+                          bit plane_1_first = 1'b0);
     pnf_expect ea;
     pnf_expect eb;
-    string what = $sformatf("ch %0d erase pair of blocks %0d and %0d", ch, block, block + 1);
+    pnf_desc_t plane_0 = pairs_desc(OPC_ERASE, ch, ce, lun, block);
+    pnf_desc_t plane_1 = pairs_desc(OPC_ERASE, ch, ce, lun, block + 1);
+    string what = $sformatf("ch %0d erase pair of blocks %0d and %0d%s", ch, block, block + 1,
+                            plane_1_first ? ", plane 1 first" : "");
     program_page(ch, ce, lun, block, 0, 9);
     program_page(ch, ce, lun, block + 1, 0, 9);
-    pairs_run(pairs_desc(OPC_ERASE, ch, ce, lun, block), pairs_desc(OPC_ERASE, ch, ce, lun, block + 1), ea, eb, what);
+    if (plane_1_first) begin
+      pairs_run(plane_1, plane_0, ea, eb, what);
+      check(ea.got_tag < eb.got_tag, $sformatf("%s: plane 1 has tag %0d and plane 0 the lower tag %0d", what,
+                                               ea.got_tag, eb.got_tag));
+    end else begin
+      pairs_run(plane_0, plane_1, ea, eb, what);
+    end
     for (int k = 0; k < 2; k++) begin
       check(!tb_top.targets[ch][ce].page_written(lun, row_of(lun, block + k, 0)),
             $sformatf("%s: block %0d is not erased in the array", what, block + k));
@@ -605,6 +616,7 @@
     int unsigned lun = ch % 2;
     no_suspension(ch, ce);
     pairs_erase(ch, ce, lun, 10 + 2 * ch);
+    pairs_erase(ch, ce, lun, 60 + 2 * ch, 1'b1);
     case (ch)
       0: begin
         pairs_program_read(ch, ce, lun, 30, 0, 1'b0);
