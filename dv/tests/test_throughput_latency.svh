@@ -134,5 +134,24 @@
              worst_busy < 0.9 ? ", target missed" : ", target met");
     check(worst_busy >= 0.9, $sformatf("lowest channel data bus busy %5.1f%% with a host memory latency of %0d clocks, target 90%%",
                                        100.0 * worst_busy, latency));
+
+    // Status reads finish close together while slow write responses hold four completion bursts
+    // in flight, so entries pile up and bursts of every length start on either half of a beat.
+    tb_top.u_mem.set_latency(0, 1000);
+    for (int round = 0; round < 8; round++) begin
+      pnf_expect status_reads[$];
+      doorbell_holds++;
+      for (int n = 0; n <= round % 4; n++) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          pnf_expect e;
+          submit(make_desc(OPC_READ_STATUS, ch, n, 0), e);
+          status_reads.push_back(e);
+        end
+      end
+      doorbell_holds--;
+      doorbell();
+      foreach (status_reads[i]) wait_done(status_reads[i], 50_000);
+    end
+    tb_top.u_mem.set_latency(0, 0);
     check_ring_idle();
   endtask
