@@ -236,7 +236,7 @@
     check(status[7:0] == 1, $sformatf("CH_STATUS.EPOCH is %0d after the drain, expected 1", status[7:0]));
     note("bank 0 drained");
 
-    // a die reset sent after the drain is a new operation of epoch 1 like any other
+    // a die reset sent after the drain is a new command of epoch 1
     old_epoch_cycles = phy_checked(CM_CH, 0);
     checked_before = phy_checked(CM_CH, 1);
     submit(make_desc(OPC_RESET_LUN, CM_CH, 0, 0), e);
