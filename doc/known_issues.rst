@@ -9,9 +9,9 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the present tree. ``lun_failed`` and ``erase_block_read`` are
-listed at present. Each passed on the branch that added it and has not yet run
-on the merged tree.
+has passed on the present tree. No test is listed at present. ``lun_failed``
+and ``erase_block_read`` were taken off the list once they had passed on the
+merged tree, and both passed in the release run of ``.ci/run``.
 
 Gate-level checks
 -----------------
@@ -210,9 +210,12 @@ Weaknesses
        on the LUN. Idle cycles (the profile's gaps)
        are not checked for their epoch either.
    * - retry length in the reference model
-     - The reference model keeps one retry length per channel, not per epoch.
-       ``commit_tables`` therefore sets the expected status and retry steps of
-       the reads on either side of its retry-table commit itself.
+     - The reference model keeps the retry length of each bank only when a
+       test loads it through the recovery environment, which tracks the bank
+       that new reads use. A test that writes ``RETRY_LEN`` itself sets one
+       length for the channel, not tied to an epoch. ``commit_tables`` does
+       so, and therefore sets the expected status and retry steps of the
+       reads on either side of its retry-table commit itself.
    * - suspend latency bound
      - The 600-clock figure is measured on random channel-level and
        top-level cases, not proved.
@@ -281,10 +284,35 @@ Weaknesses
        shorter than a page read (status, ID, feature) would be limited by the
        fetch before the channels.
    * - runs of ``make test-long`` and ``make planted``
-     - ``stream_commit_cost_long`` is in ``make test-long`` and has not been
-       run. Of the 19 RTL faults of ``make planted``, 15 have not been run,
-       and neither have its two stream faults, because each row builds a
-       whole chip.
+     - ``make test-long`` ran on the tree of release 1.0 except
+       ``bch_dec_long`` (the decoder's long mode), which was not run because
+       it compiles with four jobs beside nine galois processes. Every other
+       test passed except ``random`` at seeds 8 and 11 (below), and the
+       figures are in the README. The results of ``make planted`` are in the
+       section "Planted test bugs" of the verification plan. Of its 26 rows,
+       19 ran in the last pass, 18 of them caught and ``epoch_per_channel``
+       missed (below). ``retry_entry``, ``galois_decision``, ``epoch_flip``,
+       ``commit_profile``, ``suspend_limit``, ``block_hazard`` and
+       ``tag_return`` were not run, because each row builds a whole chip and
+       the pass was cut short.
+   * - epoch of the automatic die reset
+     - The die reset that the scheduler sends after a busy timeout takes
+       its channel's epoch when it is dispatched, and no test has a busy
+       timeout on a channel whose epoch differs from that of channel 0. The
+       planted fault that gives every channel the epoch of channel 0
+       (``epoch_per_channel``) is therefore missed. ``commit`` checks the
+       epoch of a RESET_LUN after a commit, but a RESET_LUN from the host
+       takes its epoch at the pick like any command.
+   * - ``random`` at seeds 8 and 11 in ``make test-long``
+     - The test fails at seed 8 on ten READ_STATUS completions of channel 1,
+       CE 0, LUN 0 in its tag-wrap phase, and at seed 11 on nine of channel 6,
+       CE 3, LUN 0, which read C1h where the test expects C0h. C1h carries
+       the FAIL bit that a LUN reports after a failed program or erase. The
+       random phase fails
+       programs and erases on random LUNs and masks the FAIL bit of its own
+       status reads for that reason, and the tag-wrap phase does not mask
+       it. Which failed operation set the bit was not traced. Seed 3 of
+       ``make test`` passes, as do seeds 9 and 12 of ``make test-long``.
    * - simulation cost
      - The chip runs at about 1,400 to 2,000 clocks per CPU second in
        Verilator with traffic on every channel, and a profile shows no single

@@ -316,37 +316,70 @@ Planted test bugs
 
 ``make planted`` (outside CI) shows that the checks of the top-level tests
 fail when what they check breaks. ``dv/planted.csv`` lists deliberate test
-bugs, one edit of one line each, and ``scripts/planted.py`` applies each row to
-a copy of the tree, never to the product, builds the chip there and runs the
-row's test. A row is caught only when the test fails and its log holds the
-check that the row names.
+bugs and RTL faults, one edit of one line each. None of them is a switch or a
+parameter of the product. ``scripts/planted.py`` applies each row to a copy of
+the tree, builds the chip in that copy and runs the row's test there. A row is
+caught only when the test fails and its log holds the check that the row
+names. A build error or a wall-clock time-out is not a catch, and the
+testbench's cycle watchdog is. A run with an assertion error counts as a
+failing test, as in ``dv/run_top.sh``.
 
-====================  ===============  ===========================================
-row                   test             bug, and the check that must fail
-====================  ===============  ===========================================
-``retry_entry``       ``recovery``     the reference model's retry entry 1 differs
-                                       from the one loaded; the feature-write
-                                       check
-``galois_decision``   ``ecc_levels``   galois's first decision past t is turned
-                                       around; the ``fail_map`` check
-``epoch_flip``        ``commit``       channel 6's PHY model sees bit 0 of the
-                                       epoch inverted in data-out cycles after
-                                       clock 40,000; the NAND model's epoch check
-``commit_profile``    ``commit``       the PHY model is given the old profile for
-                                       epoch 1; its phase-count check
-``commit_stall``      ``commit_cost``  host writes stall for 2,000 clocks after
-                                       each commit; the 1% loss check
-====================  ===============  ===========================================
+Each worker of the script (``--jobs``) builds its rows one after another in
+one copy at a fixed path, because Verilator writes file names into its C++
+and the compiler cache can serve a file only to a build at the same path.
+With ``ccache`` installed the script sets ``OBJCACHE=ccache`` as ``.ci/run``
+does. ``--jobs 2`` gives each build one compile job, and
+``scripts/planted.py ID...`` runs chosen rows.
+
+The results below are those of the last run of each row on the tree of
+release 1.0, with the checks added to ``stream_random``, ``commit``,
+``pairs`` and ``throughput_latency`` for the missed rows (see below). The rows
+ran two at a time, each with two compile jobs, on the eight-core machine beside
+other work at load averages of 11 to 25. A row took 4 to 32 minutes of
+wall-clock time, its build included. The compiler cache served 44% of the
+compilations of the pass, most files of some rows and next to none of
+others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 40 28
+
+   * - row
+     - test
+     - test bug, and the check that must fail
+     - result
+   * - ``retry_entry``
+     - ``recovery``
+     - the reference model's retry entry 1 differs from the one loaded; the
+       feature-write check
+     - not run, see below
+   * - ``galois_decision``
+     - ``ecc_levels``
+     - galois's first decision past t is turned around; the ``fail_map``
+       check
+     - not run, see below
+   * - ``epoch_flip``
+     - ``commit``
+     - channel 6's PHY model sees bit 0 of the epoch inverted in data-out
+       cycles after clock 40,000; the NAND model's epoch check
+     - not run, see below
+   * - ``commit_profile``
+     - ``commit``
+     - the PHY model is given the old profile for epoch 1; its phase-count
+       check
+     - not run, see below
+   * - ``commit_stall``
+     - ``commit_cost``
+     - host writes stall for 2,000 clocks after each commit; the 1% loss
+       check
+     - caught, ``channel 1 loses 18.05% of its data-bus busy to commits on channel 0``
 
 Planted RTL faults
 ~~~~~~~~~~~~~~~~~~
 
 The second group of ``dv/planted.csv`` holds one deliberate fault of the RTL
-for each feature of the feature list. Each changes one line, so that the
-feature breaks where a host would see it, and is applied to a copy like a test
-bug. ``scripts/planted.py ID...`` runs chosen rows, one at a time with two
-compile jobs, or two at once with one job each (``--jobs 2``). A run with an
-assertion error counts as a failing test, as in ``dv/run_top.sh``.
+for each feature of the feature list. Each changes one line of a copy, so that
+the feature breaks where a host would see it.
 
 .. list-table::
    :header-rows: 1
@@ -359,118 +392,79 @@ assertion error counts as a failing test, as in ``dv/run_top.sh``.
    * - ``suspend_limit``
      - ``suspend``
      - a LUN takes one suspension more than its suspend limit
-     - caught, ``ch 3 suspend limit 2: read 2 (row 100a02) ran in suspension 3, expected 0``
+     - not run in this pass, caught in an earlier run (``ch 3 suspend limit 2: read 2 (row 100a02) ran in suspension 3, expected 0``)
    * - ``read_bypass``
      - ``main_path``
      - every command of a LUN is chained behind the one before it, whatever its block
-     - failed on the assertion ``a_head_oldest``, see below
+     - caught, assertion ``a_head_oldest`` of ``pnf_sched_order_chk``
    * - ``block_hazard``
      - ``review``
      - every command enters the table as a head, so commands to one block are not ordered
-     - failed on the assertion ``a_head_oldest``, see below
+     - not run, see below
    * - ``epoch_per_channel``
      - ``commit``
      - every channel's scheduler takes the epoch of channel 0
-     - not run
+     - missed twice, ``commit`` passed, see below
    * - ``retry_table_end``
      - ``recovery``
      - a read retries once past the end of its retry table
-     - not run
+     - caught, ``retry_steps 8, expected 7``
    * - ``plane_pairs``
      - ``pairs``
      - no entry is offered as the plane 0 half of a pair
-     - not run
+     - missed in the first run, then caught with the stronger test, ``ch 0 erase pair of blocks 60 and 61, plane 1 first: no multi-plane sequence for rows 003d00 and 003c00``
    * - ``program_suspend``
      - ``suspend``
      - a running program is never suspended for a read
-     - not run
+     - caught, ``ch 1 program suspension: the read ran in the suspension``
    * - ``offline_sweep``
      - ``abort``
      - ``OFFLINE`` no longer marks the channel's queued commands
-     - not run
+     - caught, ``ch 2: no queued command was left to abort at the offline write``
    * - ``die_reset_status``
      - ``die_reset``
      - an operation stopped by a die reset completes SUCCESS
-     - not run
+     - caught, ``status SUCCESS, expected ABORTED_BY_RESET``
    * - ``sequence_table_bank``
      - ``commit_tables``
      - the sequencer fetches from bank 0 in every epoch
-     - not run
+     - caught, ``info b655d7ec, expected 49464e4f`` (READ_ID of channel 3)
    * - ``scrambler_seed``
      - ``main_path``
      - the slot seed leaves out the row constant
-     - not run
+     - caught, ``array page ch 0 ce 0 lun 0 block 20 page 2 t_level 9 scramble 1: 16368 bytes differ from the programmed data``
    * - ``encoder_level``
      - ``ecc_levels``
      - the encoder runs every page at t = 72
-     - not run
+     - caught, ``array page ch 0 ce 0 lun 0 block 51 page 0 t_level 1 scramble 0: 1777 bytes differ from the programmed data``
    * - ``uncorrectable_report``
      - ``recovery``
      - a read with failed slots completes SUCCESS
-     - not run
+     - caught, ``status SUCCESS, expected UNCORRECTABLE``
    * - ``busy_timeout_status``
      - ``status``
      - an operation that timed out completes SUCCESS
-     - not run
+     - caught, ``status SUCCESS, expected TIMEOUT``
    * - ``error_count``
      - ``status``
      - program failures are left out of ``ERR_COUNT``
-     - not run
+     - caught, ``LUN_STATUS.ERR_COUNT of ch 3 ce 2 lun 0`` reads 0, expected 1
    * - ``irq_coalescing``
      - ``smoke``
      - ``THRESHOLD`` is taken as 1
-     - not run
+     - caught, ``register IRQ_STATUS.PENDING after 1 of 3 completions (00058) reads 00000001``
    * - ``cq_burst_length``
      - ``throughput_latency``
      - a completion burst that starts in the upper half of a beat is one beat short
-     - not run
+     - missed in the first run, then caught with the stronger test, ``AXI memory saw 3 protocol errors``
    * - ``sg_entries``
      - ``main_path``
      - the data mover stays on the first scatter-gather entry
-     - not run
+     - caught, ``array page ch 0 ce 0 lun 0 block 20 page 1 t_level 9 scramble 0: 8859 bytes differ from the programmed data``
    * - ``tag_return``
      - ``random``
      - a returned tag is written to the free list as the slot's own index
-     - caught, ``FAIL: [250160] cid 257 carries tag 0, expected 3 from the tag pool order``
-
-The ``read_bypass`` and ``block_hazard`` runs failed on the bound assertion
-``a_head_oldest`` of ``pnf_sched_order_chk`` (chain head differs from the
-oldest entry of its block), which reached the error limit and stopped the
-simulation before the test's own check (the bypass check of ``main_path`` and
-the data comparison of ``review``). Each row then named only the test's check,
-so ``scripts/planted.py`` reported both as missed. The rows now name the
-assertion as well, and the logs of those runs match it, but neither row has
-been run again. The bypass check of ``main_path`` and the coalescing checks of
-``smoke`` were added for the ``read_bypass`` and ``irq_coalescing`` rows, and
-both tests pass without the faults.
-
-The ``tag_return`` fault gives the same tags as the design until the pool has
-handed out all 256 tags, and after that it still gives distinct tags unless a
-command is held while 256 others are taken. ``random`` submitted 215
-commands, so its checks could not see the fault. The test now follows the tag
-pool's order as the host unit's document gives it: 0 to 255 after reset, then
-every returned tag in the order the ring returned it, which is the order of
-the completion ring. A completion whose tag differs fails the test
-(``carries tag N, expected M from the tag pool order``). The test also ends with
-a phase that holds an erase on channel 7 for 60,000 clocks while 272 status
-reads pass through the other channels, so the pool wraps with a tag held, and
-the fault hands that tag out again (``a_alloc_free_tag`` of ``pnf_fe_chk``).
-With both, ``random`` (seed 3) passes on the product in ``dv/run_top.sh
-build/top random``, with 488 commands in 310,192 clocks, and the erase was
-still held 56,730 clocks after the last of the 272 reads was submitted. The
-fault's run failed first on the tag order, in the wrap phase, and then on
-``a_alloc_free_tag``.
-
-Every row builds a whole chip. Under a load average above 20 on the
-eight-core machine, one build with two compile jobs took about 50 minutes,
-most of it in the C++ compiler, so only the rows given with a result above
-have been run. A compiler cache does not shorten the rows. ``ccache`` is not
-installed, and Verilator writes every generated file again on each run, so a
-copy rebuilt in the same folder still recompiles every file. An object store
-keyed on each file's preprocessed text found no model file to reuse between
-the product and a row, because every model file includes the model's root
-header and that header differed between the two builds (its members were
-reordered).
+     - not run in this pass, caught in an earlier run (``cid 257 carries tag 0, expected 3 from the tag pool order``)
 
 Stream rows
 ~~~~~~~~~~~
@@ -491,12 +485,97 @@ with ``dv/run_stream.sh`` and run on the stream build.
      - ``stream_random``
      - a descriptor that arrives while the head waits keeps the skid
        register's old contents, so the block runs an old descriptor again
-     - not run
+     - missed in the first run, then caught with the stronger test, ``completion for cid 0 (tag 45, status INVALID) that is not in flight``
    * - ``stream_request_drop``
      - ``stream_main_path``
      - a data request is taken from the completion select while
        ``m_cmpl_tready`` is low, so it leaves the port before the host takes it
-     - not run
+     - caught, assertion ``a_cmpl_stable`` of ``pnf_stream_if_chk``
+
+Missed rows
+~~~~~~~~~~~
+
+``stream_skid`` passed ``stream_random`` in its first run, with all 240
+commands completed. The host offered descriptors with random gaps, so no
+descriptor was taken while the head waited and the skid register was never
+loaded. ``stream_random`` now ends with 320 READ_STATUS offered one per clock,
+more than the 256 tags, so that two descriptors wait inside the block while no
+tag is free, as the stream interface section of the specification gives it.
+The test checks that ``s_cmd_tready`` went low with exactly two descriptors
+waiting for a tag, and that every command completes. With the fault the second
+descriptor is replaced by the skid register's reset contents, which completes
+INVALID for a command identifier that is not in flight. The second run of
+the row failed on that completion.
+
+``epoch_per_channel`` passed ``commit`` twice. The faulted port carries
+the channel's epoch only into the scheduler's own die reset after a busy
+timeout, because every command takes its epoch at the pick, and a retry step,
+restore or resume that of its own operation. No read of ``commit`` could
+therefore change its timing, which is what the row's pattern names. Before the
+second run ``commit`` was given a RESET_LUN to channel 3 after the old bank has
+drained, with a check that none of its bus cycles carries epoch 0
+(``RESET_LUN after the drain: N bus cycles under epoch 0``). That check passes
+on the product, but a RESET_LUN from the host is dispatched like any command
+and takes its epoch at the pick, so it did not reach the fault either. A busy
+timeout on channel 3 after its commit, whose automatic die reset must run
+under epoch 1, would reach it, and no test has it yet. The row's pattern names
+the read check, so ``scripts/planted.py`` reports the row as missed even once
+such a check fails.
+
+``plane_pairs`` passed ``pairs``. The fault clears only the plane 0
+candidates of the partner query. In every pair of the test the plane 0 command
+was submitted first, so it was the first command of the pair and found its
+partner among the plane 1 candidates, which the fault leaves alone. ``pairs``
+now also runs an erase pair on every channel with the plane 1 command
+submitted first, so that its lower tag makes it the first command of the
+pair, as the multi-plane section of the specification orders it, and checks
+that order of the tags. The second run of the row failed on the new erase
+pair of channel 0, whose two erases ran alone.
+
+``cq_burst_length`` passed ``throughput_latency`` in its first run. Under
+sustained reads every completion was posted alone, and a burst of one entry
+is one beat long with or without the fault, which shortens only a burst of an
+even number of entries that starts in the upper half of a beat.
+``throughput_latency`` now ends with eight rounds of status reads under slow
+write responses, so that entries wait behind four bursts in flight. The
+second run of the row failed on the AXI memory model's burst check
+(``AXI memory saw 3 protocol errors``).
+
+``retry_entry``, ``galois_decision``, ``epoch_flip``, ``commit_profile``,
+``suspend_limit``, ``block_hazard`` and ``tag_return`` were not run in this
+pass, which ran the rows that had never run and the second runs of the missed
+rows first and was then cut short. ``block_hazard`` was stopped in its build.
+No result of the four test bugs is recorded from an earlier run.
+
+The ``read_bypass`` and ``block_hazard`` rows failed in an earlier run on the
+bound assertion ``a_head_oldest`` of ``pnf_sched_order_chk`` (chain head
+differs from the oldest entry of its block), which reached the error limit and
+stopped the simulation before the test's own check (the bypass check of
+``main_path`` and the data comparison of ``review``). Each row then named only
+the test's check, so ``scripts/planted.py`` reported both as missed. The rows
+now name the assertion as well. ``read_bypass`` ran again in this pass and
+was caught on the assertion, which again stopped the simulation at the error
+limit. ``block_hazard`` has not been run again. The bypass check of
+``main_path`` and the coalescing checks of ``smoke`` were added for the
+``read_bypass`` and ``irq_coalescing`` rows, and both tests pass without the
+faults.
+
+The ``tag_return`` fault gives the same tags as the design until the pool has
+handed out all 256 tags, and after that it still gives distinct tags unless a
+command is held while 256 others are taken. ``random`` submitted 215
+commands, so its checks could not see the fault. The test now follows the tag
+pool's order as the host unit's document gives it: 0 to 255 after reset, then
+every returned tag in the order the ring returned it, which is the order of
+the completion ring. A completion whose tag differs fails the test
+(``carries tag N, expected M from the tag pool order``). The test also ends with
+a phase that holds an erase on channel 7 for 60,000 clocks while 272 status
+reads pass through the other channels, so the pool wraps with a tag held, and
+the fault hands that tag out again (``a_alloc_free_tag`` of ``pnf_fe_chk``).
+With both, ``random`` (seed 3) passes on the product in ``dv/run_top.sh
+build/top random``, with 488 commands in 310,192 clocks, and the erase was
+still held 56,730 clocks after the last of the 272 reads was submitted. The
+fault's run failed first on the tag order, in the wrap phase, and then on
+``a_alloc_free_tag``.
 
 Tests
 -----
@@ -655,10 +734,12 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        epoch-1 cycles against the new profile. While the old bank is busy,
        ``CH_COMMIT``, ``CH_COPY`` and writes to the shadow profile, entry,
        sequence and retry tables respond SLVERR and change nothing, and the
-       other channels' ``CH_STATUS`` is unchanged. After the drain the shadow
-       bank takes a write and a copy, and a second commit runs the copied
-       profile in bank 0. A program under the new profile is checked in the
-       array and read back.
+       other channels' ``CH_STATUS`` is unchanged. After the drain a
+       RESET_LUN to CE 0 must put no bus cycle of channel 3 under epoch 0,
+       because it is dispatched as a new command of epoch 1.
+       The shadow bank then takes a write and a copy, and a second commit runs
+       the copied profile in bank 0. A program under the new profile is
+       checked in the array and read back.
      - corner case of a profile commit during data-out, commit refused and
        accepted
    * - ``commit_tables``
@@ -793,7 +874,10 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        erases). On every channel an erase pair of two programmed
        blocks: the bus carries 60h, first row, 60h, second row, D0h and a
        78h status read per plane, both halves complete SUCCESS and both
-       blocks are erased. A program pair and a read pair of the same pages
+       blocks are erased. A second erase pair on every channel is submitted
+       with its plane 1 command first, which must get the lower tag, so that
+       the plane 1 command is the first of the pair and its partner is on
+       plane 0. A program pair and a read pair of the same pages
        on channels 0 and 7 (scrambling off and on), with the bus sequences
        of the sequence table's pair section, the array pages and the read
        data checked by the reference model. An erase pair and a program pair
@@ -883,7 +967,12 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        every channel with completion bursts and mean release tails of 813 to
        856 clocks. An earlier run with the writer of one entry at
        a time gave 93.2%, because eight channels at 90% complete only about
-       1.6 reads per 1,000 clocks.
+       1.6 reads per 1,000 clocks. The test then answers writes after 1,000
+       clocks and reads at once, and runs eight rounds of 8 to 32 status
+       reads across the channels under one doorbell each, so that entries
+       wait while four completion bursts are in flight and bursts of every
+       length start on either half of a beat. The AXI memory model's checks
+       of every burst (``WLAST`` against the burst length) must pass.
      - read throughput target under host memory latency, completion posting
    * - ``all_features``
      - 17
@@ -1544,7 +1633,10 @@ test                         seed  what it does
                                    the erase runs and A only after it. Both pages are read back.
 ``stream_random``            23    240 random reads, programs, erases, READ_ID and READ_STATUS on
                                    few blocks of every LUN, with random gaps on ``s_cmd`` and
-                                   ``s_wdata`` and random ``tready`` on ``m_rdata`` and ``m_cmpl``
+                                   ``s_wdata`` and random ``tready`` on ``m_rdata`` and ``m_cmpl``.
+                                   Then 320 READ_STATUS are offered one per clock and run out of
+                                   tags: ``s_cmd_tready`` must go low with exactly two descriptors
+                                   waiting for a tag, and every command must complete.
 ``stream_reset``             24    40 commands cut by a reset in mid-traffic. In the first clock
                                    after the reset a descriptor and the first beat of its page are
                                    offered; ``s_wdata`` must not take the beat before the data
