@@ -11,7 +11,8 @@ Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
 has passed on the present tree. No test is listed at present. ``lun_failed``
 and ``erase_block_read`` were taken off the list once they had passed on the
-merged tree, and both passed in the release run of ``.ci/run``.
+merged tree. Both passed in the release run of ``.ci/run``, and again on
+the tree of release 1.0 in ``dv/run_top.sh``.
 
 Gate-level checks
 -----------------
