@@ -53,6 +53,19 @@ module pnf_dmover
   output logic            dmover_dec_result_ready,
   input  pnf_dec_result_t dec_dmover_result,
 
+  // ldpc decoder pool and its settings, both banks of every channel
+  output logic                            dmover_ldpc_job_valid,
+  input  logic                            ldpc_dmover_job_ready,
+  output pnf_ldpc_job_t                   dmover_ldpc_job,
+  input  logic                            ldpc_dmover_result_valid,
+  output logic                            dmover_ldpc_result_ready,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a result counts against its buffer whatever its kind, and only hard jobs start here, so the
+  // soft limit is not used
+  input  pnf_ldpc_result_t                ldpc_dmover_result,
+  input  pnf_ldpc_cfg_t    [NUM_CH-1:0][1:0] cfg_ch_ldpc,
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // read recovery
   output logic             dmover_rrm_page_valid,
   input  logic             rrm_dmover_page_ready,
@@ -98,6 +111,7 @@ module pnf_dmover
   localparam int unsigned ENC_FIFO_DEPTH = NUM_BUFS * SLOTS_PER_PAGE;
   localparam int unsigned CH_INDEX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam int unsigned BUF_INDEX_W = $clog2(NUM_BUFS);
+  localparam logic [NERR_W-1:0] CORRECTED_MAX = '1;
 
   typedef enum logic [1:0] {
     DESC_IDLE,
@@ -157,6 +171,8 @@ module pnf_dmover
   pnf_buf_event_t  [NUM_BUFS-1:0]                  buf_staged;
   logic            [NUM_BUFS-1:0][TAG_W-1:0]       buf_tag;
   logic            [NUM_BUFS-1:0][T_LEVEL_W-1:0]   buf_t_level;
+  logic            [NUM_BUFS-1:0]                  buf_bank;
+  logic            [NUM_BUFS-1:0]                  buf_retry;
   logic            [NUM_BUFS-1:0]                  buf_accept_landed;
   logic            [NUM_BUFS-1:0]                  buf_accept_abort;
   logic            [NUM_BUFS-1:0]                  buf_accept_final;
@@ -184,11 +200,29 @@ module pnf_dmover
   logic                  evt_match;
   logic                  evt_to_decoder;
   logic                  evt_leave;
+  logic                  evt_ldpc;
+  /* verilator lint_off UNUSEDSIGNAL */
+  pnf_ldpc_cfg_t         evt_ldpc_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // decoder and encoder jobs
   logic      dec_push_ready;
-  logic      dec_pop_valid;
-  slot_ref_t dec_head;
+  logic      bch_push_ready;
+  logic      bch_pop_valid;
+  slot_ref_t bch_head;
+  logic      ldpc_push_ready;
+  pnf_ldpc_job_t ldpc_push;
+
+  // decoder results, one pool per clock
+  logic             res_prefer_ldpc_q;
+  logic             res_take_ldpc;
+  logic             res_valid;
+  logic [CH_W-1:0]  res_ch;
+  logic             res_buf_id;
+  logic [SLOT_W-1:0] res_slot;
+  logic             res_fail;
+  logic [NERR_W-1:0] res_corrected;
+  logic [LDPC_ITER_W-1:0] res_iterations;
   logic      enc_push_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // the encoder fifo has room for every slot of every buffer, so it never
@@ -288,9 +322,10 @@ module pnf_dmover
       .final_fail_map(rrm_dmover_final.fail_map),
       .final_retry_steps(rrm_dmover_final.retry_steps),
       .dec_done      (buf_dec_done[b]),
-      .dec_slot      (dec_dmover_result.slot),
-      .dec_fail      (dec_dmover_result.fail),
-      .dec_corrected (dec_dmover_result.corrected),
+      .dec_slot      (res_slot),
+      .dec_fail      (res_fail),
+      .dec_corrected (res_corrected),
+      .dec_iterations(res_iterations),
       .enc_done      (buf_enc_done[b]),
       .rd_word       (buf_rd_word[b]),
       .rd_word_slot  (rd_evt_slot),
@@ -328,6 +363,8 @@ module pnf_dmover
       .staged_evt    (buf_staged[b]),
       .buf_tag       (buf_tag[b]),
       .buf_t_level   (buf_t_level[b]),
+      .buf_bank      (buf_bank[b]),
+      .buf_retry     (buf_retry[b]),
       .accept_landed (buf_accept_landed[b]),
       .accept_abort  (buf_accept_abort[b]),
       .accept_final  (buf_accept_final[b])
@@ -443,34 +480,101 @@ module pnf_dmover
     end
   end
 
-  // decoder jobs, oldest first
+  // decoder jobs, oldest first within each pool
+  // A slot goes to the pool of its command's code. An LDPC job takes the hard settings of the
+  // bank of the command's epoch and is a retry job once the first page result has left.
+  assign evt_ldpc = (buf_t_level[evt_buf] == ECC_LDPC);
+  assign evt_ldpc_cfg = cfg_ch_ldpc[evt_ch_q[CH_INDEX_W-1:0]][buf_bank[evt_buf]];
+  assign dec_push_ready = evt_ldpc ? ldpc_push_ready : bch_push_ready;
+  assign ldpc_push = '{
+    ch: evt_ch_q,
+    buf_id: evt_q.buf_id,
+    slot: evt_q.slot,
+    kind: buf_retry[evt_buf] ? LDPC_RETRY : LDPC_FIRST,
+    hard_mag: evt_ldpc_cfg.hard_mag,
+    iter_limit: evt_ldpc_cfg.hard_iter_limit
+  };
+
   pnf_dmover_fifo #(
     .WIDTH($bits(slot_ref_t)),
     .DEPTH(DEC_FIFO_DEPTH)
   ) u_dec_fifo (
     .clk       (clk),
     .rst_n     (rst_n),
-    .push_valid(evt_stage_q && evt_to_decoder),
-    .push_ready(dec_push_ready),
+    .push_valid(evt_stage_q && evt_to_decoder && !evt_ldpc),
+    .push_ready(bch_push_ready),
     .push_data (slot_ref_t'{buf_index: evt_buf, slot: evt_q.slot}),
-    .pop_valid (dec_pop_valid),
+    .pop_valid (bch_pop_valid),
     .pop_ready (dec_dmover_job_ready),
-    .pop_data  (dec_head)
+    .pop_data  (bch_head)
   );
 
-  assign dmover_dec_job_valid = dec_pop_valid;
+  assign dmover_dec_job_valid = bch_pop_valid;
   assign dmover_dec_job = '{
-    ch: dec_head.buf_index[BUF_W-1:1],
-    buf_id: dec_head.buf_index[0],
-    slot: dec_head.slot,
-    t_level: buf_t_level[dec_head.buf_index]
+    ch: bch_head.buf_index[BUF_W-1:1],
+    buf_id: bch_head.buf_index[0],
+    slot: bch_head.slot,
+    t_level: buf_t_level[bch_head.buf_index]
   };
-  assign dmover_dec_result_ready = open_q;
+
+  pnf_dmover_fifo #(
+    .WIDTH($bits(pnf_ldpc_job_t)),
+    .DEPTH(DEC_FIFO_DEPTH)
+  ) u_ldpc_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(evt_stage_q && evt_to_decoder && evt_ldpc),
+    .push_ready(ldpc_push_ready),
+    .push_data (ldpc_push),
+    .pop_valid (dmover_ldpc_job_valid),
+    .pop_ready (ldpc_dmover_job_ready),
+    .pop_data  (dmover_ldpc_job)
+  );
+
+  // results, the pools take turns when both have one
+  always_comb begin
+    if (dec_dmover_result_valid && ldpc_dmover_result_valid) begin
+      res_take_ldpc = res_prefer_ldpc_q;
+    end else begin
+      res_take_ldpc = ldpc_dmover_result_valid;
+    end
+  end
+
+  assign res_valid = open_q && (dec_dmover_result_valid || ldpc_dmover_result_valid);
+  assign dmover_dec_result_ready = open_q && !res_take_ldpc;
+  assign dmover_ldpc_result_ready = open_q && res_take_ldpc;
+
+  always_comb begin
+    if (res_take_ldpc) begin
+      res_ch = ldpc_dmover_result.ch;
+      res_buf_id = ldpc_dmover_result.buf_id;
+      res_slot = ldpc_dmover_result.slot;
+      res_fail = ldpc_dmover_result.fail;
+      res_corrected = (ldpc_dmover_result.corrected > LDPC_CORR_W'(CORRECTED_MAX)) ? CORRECTED_MAX
+                      : NERR_W'(ldpc_dmover_result.corrected);
+      res_iterations = ldpc_dmover_result.iterations;
+    end else begin
+      res_ch = dec_dmover_result.ch;
+      res_buf_id = dec_dmover_result.buf_id;
+      res_slot = dec_dmover_result.slot;
+      res_fail = dec_dmover_result.fail;
+      res_corrected = dec_dmover_result.corrected;
+      res_iterations = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_prefer_ldpc_q <= 1'b0;
+    end else if (res_valid) begin
+      res_prefer_ldpc_q <= !res_take_ldpc;
+    end
+  end
 
   always_comb begin
     buf_dec_done = '0;
-    if (dec_dmover_result_valid && dmover_dec_result_ready) begin
-      buf_dec_done[{dec_dmover_result.ch, dec_dmover_result.buf_id}] = 1'b1;
+    if (res_valid) begin
+      buf_dec_done[{res_ch, res_buf_id}] = 1'b1;
     end
   end
 

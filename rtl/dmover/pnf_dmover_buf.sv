@@ -30,6 +30,7 @@ module pnf_dmover_buf
   input logic [SLOT_W-1:0]         dec_slot,
   input logic                      dec_fail,
   input logic [NERR_W-1:0]         dec_corrected,
+  input logic [LDPC_ITER_W-1:0]    dec_iterations,
   input logic            enc_done,
 
   // host reads
@@ -77,6 +78,8 @@ module pnf_dmover_buf
   // context
   output logic [TAG_W-1:0]     buf_tag,
   output logic [T_LEVEL_W-1:0] buf_t_level,
+  output logic                 buf_bank,
+  output logic                 buf_retry,
   output logic                 accept_landed,
   output logic                 accept_abort,
   output logic                 accept_final
@@ -136,6 +139,8 @@ module pnf_dmover_buf
   logic [SLOTS_PER_PAGE-1:0] expect_q;
   logic [RETRY_STEP_W-1:0]   step_q;
   logic [NERR_W-1:0]         max_corr_q;
+  logic [LDPC_ITER_W-1:0]    pass_iter_q;
+  logic [LDPC_ITER_W-1:0]    last_iter_q;
   logic                      final_q;
   logic [SLOTS_PER_PAGE-1:0] final_fail_q;
   logic [RETRY_STEP_W:0]     final_steps_q;
@@ -179,6 +184,8 @@ module pnf_dmover_buf
   assign ram_busy = ram_req_q || ram_inflight_q;
   assign buf_tag = tag_q;
   assign buf_t_level = t_level_q;
+  assign buf_bank = epoch_q[0];
+  assign buf_retry = (step_q != '0);
 
   assign accept_landed = is_read && (state_q != ST_IDLE) && (state_q < ST_DONE) && !aborted_q && !final_q;
   assign accept_abort = accept_landed;
@@ -511,6 +518,8 @@ module pnf_dmover_buf
       expect_q <= '0;
       step_q <= '0;
       max_corr_q <= '0;
+      pass_iter_q <= '0;
+      last_iter_q <= '0;
       final_q <= 1'b0;
       final_fail_q <= '0;
       final_steps_q <= '0;
@@ -524,6 +533,8 @@ module pnf_dmover_buf
         expect_q <= '1;
         step_q <= '0;
         max_corr_q <= '0;
+        pass_iter_q <= '0;
+        last_iter_q <= '0;
         final_q <= 1'b0;
         final_fail_q <= '0;
         final_steps_q <= '0;
@@ -536,11 +547,17 @@ module pnf_dmover_buf
           if (!dec_fail && (dec_corrected > max_corr_q)) begin
             max_corr_q <= dec_corrected;
           end
+          if (dec_iterations > pass_iter_q) begin
+            pass_iter_q <= dec_iterations;
+          end
         end
+        // a pass ends when its page result leaves
         if (page_valid && page_ready) begin
           step_q <= step_q + 1'b1;
           expect_q <= fail_q;
           got_q <= '0;
+          pass_iter_q <= '0;
+          last_iter_q <= pass_iter_q;
         end
         if (final_load) begin
           final_q <= 1'b1;
@@ -593,7 +610,7 @@ module pnf_dmover_buf
     retry_steps: aborted_q ? 8'(step_q) : 8'(final_steps_q),
     max_corrected: 8'(max_corr_q),
     fail_map: aborted_q ? '0 : final_fail_q,
-    info: '0
+    info: read_info(t_level_q, last_iter_q)
   };
 
   assign release_valid = (state_q == ST_RELEASE);

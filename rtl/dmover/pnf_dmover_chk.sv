@@ -28,6 +28,13 @@ module pnf_dmover_chk
   input logic             dmover_dec_job_valid,
   input logic             dec_dmover_job_ready,
   input pnf_ecc_job_t     dmover_dec_job,
+  input logic             dmover_ldpc_job_valid,
+  input logic             ldpc_dmover_job_ready,
+  input pnf_ldpc_job_t    dmover_ldpc_job,
+  input logic             dec_dmover_result_valid,
+  input logic             dmover_dec_result_ready,
+  input logic             ldpc_dmover_result_valid,
+  input logic             dmover_ldpc_result_ready,
   input logic             dmover_rrm_page_valid,
   input logic             rrm_dmover_page_ready,
   input pnf_page_result_t dmover_rrm_page,
@@ -95,6 +102,26 @@ module pnf_dmover_chk
     |=> dmover_dec_job_valid && $stable(
     dmover_dec_job
   ));
+  a_ldpc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmover_ldpc_job_valid && !ldpc_dmover_job_ready
+    |=> dmover_ldpc_job_valid && $stable(
+    dmover_ldpc_job
+  ));
+
+  // each slot goes to the pool of its code
+  a_bch_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmover_dec_job_valid |-> (dmover_dec_job.t_level != ECC_LDPC));
+  a_ldpc_hard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmover_ldpc_job_valid |-> (dmover_ldpc_job.kind == LDPC_FIRST)
+                              || (dmover_ldpc_job.kind == LDPC_RETRY));
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(dec_dmover_result_valid && dmover_dec_result_ready
+      && ldpc_dmover_result_valid && dmover_ldpc_result_ready));
+
   a_page_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     dmover_rrm_page_valid && !rrm_dmover_page_ready

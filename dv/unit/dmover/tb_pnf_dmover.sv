@@ -67,6 +67,13 @@ module tb_pnf_dmover;
   logic            dec_dmover_result_valid;
   logic            dmover_dec_result_ready;
   pnf_dec_result_t dec_dmover_result;
+  logic             dmover_ldpc_job_valid;
+  logic             ldpc_dmover_job_ready;
+  pnf_ldpc_job_t    dmover_ldpc_job;
+  logic             ldpc_dmover_result_valid;
+  logic             dmover_ldpc_result_ready;
+  pnf_ldpc_result_t ldpc_dmover_result;
+  pnf_ldpc_cfg_t    [NUM_CH-1:0][1:0] cfg_ch_ldpc;
   logic             dmover_rrm_page_valid;
   logic             rrm_dmover_page_ready;
   pnf_page_result_t dmover_rrm_page;
@@ -148,6 +155,13 @@ module tb_pnf_dmover;
     .dec_dmover_result_valid   (dec_dmover_result_valid),
     .dmover_dec_result_ready   (dmover_dec_result_ready),
     .dec_dmover_result         (dec_dmover_result),
+    .dmover_ldpc_job_valid     (dmover_ldpc_job_valid),
+    .ldpc_dmover_job_ready     (ldpc_dmover_job_ready),
+    .dmover_ldpc_job           (dmover_ldpc_job),
+    .ldpc_dmover_result_valid  (ldpc_dmover_result_valid),
+    .dmover_ldpc_result_ready  (dmover_ldpc_result_ready),
+    .ldpc_dmover_result        (ldpc_dmover_result),
+    .cfg_ch_ldpc               (cfg_ch_ldpc),
     .dmover_rrm_page_valid     (dmover_rrm_page_valid),
     .rrm_dmover_page_ready     (rrm_dmover_page_ready),
     .dmover_rrm_page           (dmover_rrm_page),
@@ -224,6 +238,7 @@ module tb_pnf_dmover;
   int unsigned assign_wait;
   int unsigned assign_wait_max;
   logic        throughput_mode;
+  logic        ldpc_mode;
   logic        capacity_mode;
   logic        release_now;
   logic        first_access_seen;
@@ -296,6 +311,9 @@ module tb_pnf_dmover;
     c.is_program = is_program;
     c.tag = tag;
     c.t_level = 4'($urandom_range(1, 9));
+    if (ldpc_mode && ($urandom_range(2) == 0)) begin
+      c.t_level = ECC_LDPC;
+    end
     c.lun = CLUN_W'($urandom());
     c.epoch = EPOCH_W'($urandom());
     c.sg = sg;
@@ -357,6 +375,9 @@ module tb_pnf_dmover;
       roll = $urandom_range(99);
       c.fail_until[s] = (roll < 80) ? 0 : (roll < 95) ? $urandom_range(1, 4) : NEVER;
       c.corrected[s] = $urandom_range(0, 72);
+      if (c.t_level == ECC_LDPC) begin
+        c.corrected[s] = $urandom_range(0, 400);
+      end
     end
     return c;
   endfunction
@@ -676,6 +697,119 @@ module tb_pnf_dmover;
             end
           end
         end
+      end
+    end
+  end
+
+  // ldpc pool: hard jobs only, with the iteration count a function of tag, slot and pass
+  function automatic int unsigned ldpc_iterations(input cmd_t c, input int unsigned slot,
+                                                  input int unsigned pass);
+    return ((int'(c.tag) * 7 + slot * 3 + pass * 5) % 40) + 1;
+  endfunction
+
+  // the slots decoded in a pass, every slot in the first and the failed ones after
+  function automatic logic [15:0] pass_slots(input cmd_t c, input int unsigned pass);
+    return (pass == 0) ? 16'hffff : fail_map_at(c, pass - 1);
+  endfunction
+
+  function automatic logic [31:0] expected_info(input cmd_t c, input int unsigned pass);
+    logic [31:0] info;
+    logic [15:0] slots;
+    int unsigned most;
+    info = '0;
+    info[3:0] = c.t_level;
+    most = 0;
+    slots = pass_slots(c, pass);
+    for (int s = 0; s < 16; s++) begin
+      if (slots[s] && ldpc_iterations(c, s, pass) > most) begin
+        most = ldpc_iterations(c, s, pass);
+      end
+    end
+    if (c.t_level == ECC_LDPC) begin
+      info[13:8] = 6'(most);
+    end
+    return info;
+  endfunction
+
+  typedef struct {
+    pnf_ldpc_job_t job;
+    int unsigned   due;
+  } ldpc_work_t;
+
+  ldpc_work_t       ldpc_busy [$];
+  pnf_ldpc_result_t ldpc_results [$];
+  int unsigned      ldpc_jobs;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ldpc_dmover_job_ready <= 1'b0;
+      ldpc_dmover_result_valid <= 1'b0;
+    end else begin
+      if (dmover_ldpc_job_valid && ldpc_dmover_job_ready) begin
+        ldpc_work_t work;
+        int b;
+        pnf_ldpc_cfg_t settings;
+        work.job = dmover_ldpc_job;
+        work.due = cycle + $urandom_range(dec_latency_min, dec_latency_max);
+        b = {dmover_ldpc_job.ch, dmover_ldpc_job.buf_id};
+        settings = cfg_ch_ldpc[dmover_ldpc_job.ch][cur[b].epoch[0]];
+        check(buf_busy[b] && !cur[b].is_program, "ldpc job for a read buffer");
+        check(cur[b].t_level == ECC_LDPC, "ldpc job for an ldpc read");
+        check(dmover_ldpc_job.kind == ((buf_pass[b] == 0) ? LDPC_FIRST : LDPC_RETRY),
+              $sformatf("ldpc job kind %0d in pass %0d", dmover_ldpc_job.kind, buf_pass[b]));
+        check(dmover_ldpc_job.hard_mag == settings.hard_mag
+              && dmover_ldpc_job.iter_limit == settings.hard_iter_limit,
+              "ldpc job settings of the epoch's bank");
+        ldpc_busy.push_back(work);
+        ldpc_jobs++;
+      end
+      ldpc_dmover_job_ready <= !dec_stall &&
+          (ldpc_busy.size() + (dmover_ldpc_job_valid && ldpc_dmover_job_ready ? 1 : 0)) < 8;
+
+      for (int i = 0; i < ldpc_busy.size(); i++) begin
+        if (ldpc_busy[i].due <= cycle) begin
+          pnf_ldpc_job_t job;
+          pnf_ldpc_result_t result;
+          int b;
+          int s;
+          cmd_t c;
+          job = ldpc_busy[i].job;
+          b = {job.ch, job.buf_id};
+          s = job.slot;
+          c = cur[b];
+          result.ch = job.ch;
+          result.buf_id = job.buf_id;
+          result.slot = job.slot;
+          result.kind = job.kind;
+          result.iterations = 6'(ldpc_iterations(c, s, buf_pass[b]));
+          if (c.fail_until[s] > buf_pass[b]) begin
+            result.fail = 1'b1;
+            result.corrected = '0;
+          end else begin
+            result.fail = 1'b0;
+            result.corrected = LDPC_CORR_W'(c.corrected[s]);
+            if (c.corrected[s] != 0) begin
+              dec_writes[job.ch].push_back('{we: 1'b1, buf_id: job.buf_id, addr: BUF_ADDR_W'(36 * s + 3),
+                                              wdata: slot_word(c.tag, s, 3)});
+            end
+            if (c.fail_until[s] != 0) begin
+              dec_writes[job.ch].push_back('{we: 1'b1, buf_id: job.buf_id, addr: BUF_ADDR_W'(36 * s + 5),
+                                              wdata: slot_word(c.tag, s, 5)});
+            end
+          end
+          ldpc_busy.delete(i);
+          ldpc_results.push_back(result);
+          break;
+        end
+      end
+
+      if (ldpc_dmover_result_valid && dmover_ldpc_result_ready) begin
+        ldpc_dmover_result_valid <= 1'b0;
+      end
+      if ((!ldpc_dmover_result_valid || dmover_ldpc_result_ready) && ldpc_results.size() != 0
+          && dec_writes[ldpc_results[0].ch].size() == 0 && !dec_pbuf_valid[ldpc_results[0].ch]) begin
+        ldpc_dmover_result_valid <= 1'b1;
+        ldpc_dmover_result <= ldpc_results.pop_front();
       end
     end
   end
@@ -1007,9 +1141,14 @@ module tb_pnf_dmover;
                   max_corr = c.corrected[s];
                 end
               end
+              if (max_corr > 127) begin
+                max_corr = 127;
+              end
               check(done.max_corrected == 8'(max_corr), $sformatf("tag %0d max corrected %0d, expected %0d",
                     c.tag, done.max_corrected, max_corr));
             end
+            check(done.info == expected_info(c, buf_pass[b]),
+                  $sformatf("tag %0d info %h, expected %h", c.tag, done.info, expected_info(c, buf_pass[b])));
             check_read_data(b);
           end
           check(done.lun_valid && done.glun == {CH_W'(b >> 1), c.lun}, "done record lun");
@@ -1598,6 +1737,8 @@ module tb_pnf_dmover;
     end
     throughput_mode = $test$plusargs("throughput") || $test$plusargs("capacity");
     capacity_mode = $test$plusargs("capacity");
+    ldpc_mode = $test$plusargs("ldpc");
+    ldpc_jobs = 0;
     dump_state = 1'b0;
     release_now = 1'b0;
     enc_hold = 1'b0;
@@ -1608,6 +1749,12 @@ module tb_pnf_dmover;
     assign_wait = 0;
     assign_wait_max = 0;
     void'($urandom(seed));
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        cfg_ch_ldpc[ch][bank] = '{hard_mag: 3'($urandom()), hard_iter_limit: 6'($urandom()),
+                                  soft_iter_limit: 6'($urandom())};
+      end
+    end
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -1704,6 +1851,10 @@ module tb_pnf_dmover;
     end else begin
       run_plan(watchdog, "plan");
     end
+    if (ldpc_mode) begin
+      check(ldpc_jobs > 0, "no ldpc job");
+      $display("ldpc jobs %0d", ldpc_jobs);
+    end
 
     if (throughput_mode) begin
       real utilization;
@@ -1720,7 +1871,7 @@ module tb_pnf_dmover;
     end
     mode = capacity_mode ? " capacity" : throughput_mode ? " throughput" : $test$plusargs("reset") ? " reset"
          : $test$plusargs("directed") ? " directed" : $test$plusargs("decoder_stall") ? " decoder_stall"
-         : $test$plusargs("assign_wait") ? " assign_wait" : "";
+         : $test$plusargs("assign_wait") ? " assign_wait" : ldpc_mode ? " ldpc" : "";
     if (failed == 0) begin
       $display("PASS tb_pnf_dmover seed %0d%s", seed, mode);
     end else begin
