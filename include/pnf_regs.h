@@ -98,6 +98,7 @@
 #define PNF_BANK_ADDR_FORMAT(ch, view) (PNF_BANK_BASE(ch, view) + 0x068u)
 #define PNF_BANK_SUSP_BIT(ch, view) (PNF_BANK_BASE(ch, view) + 0x06Cu)
 #define PNF_BANK_RETRY_LEN(ch, view) (PNF_BANK_BASE(ch, view) + 0x070u)
+#define PNF_BANK_LDPC_CFG(ch, view) (PNF_BANK_BASE(ch, view) + 0x074u)
 #define PNF_BANK_TIMEOUT(ch, view, cls) (PNF_BANK_BASE(ch, view) + 0x080u + (uint32_t)(cls) * 4u)
 #define PNF_BANK_ENTRY(ch, view, ep) (PNF_BANK_BASE(ch, view) + 0x100u + (uint32_t)(ep) * 4u)
 #define PNF_BANK_SEQ(ch, view, pc) (PNF_BANK_BASE(ch, view) + 0x200u + (uint32_t)(pc) * 4u)
@@ -110,6 +111,13 @@
 #define PNF_ENTRY(valid, target_scope, pc) \
   (((uint32_t)(valid) << 31) | ((uint32_t)(target_scope) << 8) | ((uint32_t)(pc) & 0x7Fu))
 #define PNF_TIMEOUT_MASK 0x00FFFFFFu
+#define PNF_LDPC_CFG(hard_mag, hard_iter_limit, soft_iter_limit) \
+  (((uint32_t)(hard_mag) & 0x7u) | (((uint32_t)(hard_iter_limit) & 0x3Fu) << 8) | \
+   (((uint32_t)(soft_iter_limit) & 0x3Fu) << 16))
+#define PNF_LDPC_CFG_HARD_MAG(v) ((v) & 0x7u)
+#define PNF_LDPC_CFG_HARD_ITER_LIMIT(v) (((v) >> 8) & 0x3Fu)
+#define PNF_LDPC_CFG_SOFT_ITER_LIMIT(v) (((v) >> 16) & 0x3Fu)
+#define PNF_LDPC_CFG_RESET PNF_LDPC_CFG(4u, 16u, 40u)
 
 /* sequence table: words per bank, the free range of the reset contents, and the pair fields of CMD */
 #define PNF_SEQ_DEPTH 128u
@@ -173,7 +181,9 @@ enum pnf_opcode {
 #define PNF_FLAG_SCRAMBLE (1u << 1)
 #define PNF_FLAG_MULTI_PLANE (1u << 2)
 #define PNF_T_LEVEL_MIN 1u
-#define PNF_T_LEVEL_MAX 9u
+#define PNF_T_LEVEL_BCH_MAX 9u
+#define PNF_T_LEVEL_LDPC 10u
+#define PNF_T_LEVEL_MAX 10u
 #define PNF_SG_COUNT_MAX 32u
 #define PNF_DATA_ALIGN 32u
 
@@ -220,6 +230,8 @@ struct pnf_cqe {
 #define PNF_CQE_MAX_CORRECTED(e) (((e)->dw1 >> 8) & 0xFFu)
 #define PNF_CQE_FAIL_MAP(e) (((e)->dw1 >> 16) & 0xFFFFu)
 #define PNF_CQE_SQ_HEAD(e) ((e)->dw3 & 0xFFFFu)
+#define PNF_CQE_READ_T_LEVEL(e) ((e)->info & 0xFu)
+#define PNF_CQE_READ_LDPC_ITERATIONS(e) (((e)->info >> 8) & 0x3Fu)
 
 enum pnf_status {
   PNF_ST_SUCCESS = 0,

@@ -53,6 +53,7 @@ module pnf_cfg
   output pnf_profile_t     [NUM_CH-1:0][1:0]              cfg_ch_profile,
   output pnf_entry_table_t [NUM_CH-1:0][1:0]              cfg_ch_entries,
   output logic             [NUM_CH-1:0][1:0][RETRY_STEP_W-1:0] cfg_ch_retry_len,
+  output pnf_ldpc_cfg_t    [NUM_CH-1:0][1:0]                   cfg_ch_ldpc,
   input  logic             [NUM_CH-1:0]                   seq_cfg_init_done,
 
   // sequence table read ports, data one clock after the request
@@ -541,6 +542,7 @@ module pnf_cfg
       .cfg_profile         (cfg_ch_profile[ch]),
       .cfg_entries         (cfg_ch_entries[ch]),
       .cfg_retry_len       (cfg_ch_retry_len[ch]),
+      .cfg_ldpc            (cfg_ch_ldpc[ch]),
       .seq_cfg_init_done   (seq_cfg_init_done[ch]),
       .sched_cfg_bank_busy (sched_cfg_bank_busy[ch]),
       .sched_cfg_sweep_busy(sched_cfg_sweep_busy[ch]),

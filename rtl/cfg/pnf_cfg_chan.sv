@@ -28,6 +28,7 @@ module pnf_cfg_chan
   output pnf_profile_t     [1:0]            cfg_profile,
   output pnf_entry_table_t [1:0]            cfg_entries,
   output logic             [1:0][RETRY_STEP_W-1:0] cfg_retry_len,
+  output pnf_ldpc_cfg_t    [1:0]            cfg_ldpc,
   input  logic                              seq_cfg_init_done,
   input  logic             [1:0]            sched_cfg_bank_busy,
   input  logic                              sched_cfg_sweep_busy,
@@ -78,6 +79,7 @@ module pnf_cfg_chan
   pnf_profile_t            profile_q [2];
   pnf_entry_table_t        entries_q [2];
   logic [RETRY_STEP_W-1:0] retry_len_q [2];
+  pnf_ldpc_cfg_t           ldpc_q [2];
 
   logic active_bank;
   logic shadow_bank;
@@ -220,9 +222,14 @@ module pnf_cfg_chan
       access_ram_wait = seq_area && !access_error && !seq_port_free;
     end else begin
       unique case (area)
-        BANK_AREA_PROFILE: access_rdata = profile_read(profile_q[target_bank],
-                                                       retry_len_q[target_bank],
-                                                       req_word_q[5:0]);
+        BANK_AREA_PROFILE: begin
+          if (req_word_q == BANK_LDPC_CFG) begin
+            access_rdata = ldpc_read(ldpc_q[target_bank]);
+          end else begin
+            access_rdata = profile_read(profile_q[target_bank], retry_len_q[target_bank],
+                                        req_word_q[5:0]);
+          end
+        end
         BANK_AREA_ENTRY: access_rdata = entry_read(entries_q[target_bank][req_word_q[3:0]]);
         default: begin
           access_ram_read = ram_port_free;
@@ -330,14 +337,18 @@ module pnf_cfg_chan
         profile_q[b] <= pnf_seq_default_pkg::default_profile();
         entries_q[b] <= pnf_seq_default_pkg::default_entries();
         retry_len_q[b] <= '0;
+        ldpc_q[b] <= LDPC_CFG_RESET;
       end else if (copy_here) begin
         profile_q[b] <= profile_q[1-b];
         entries_q[b] <= entries_q[1-b];
         retry_len_q[b] <= retry_len_q[1-b];
+        ldpc_q[b] <= ldpc_q[1-b];
       end else if (write_here) begin
         if (area == BANK_AREA_PROFILE) begin
           if (req_word_q == BANK_RETRY_LEN) begin
             retry_len_q[b] <= req_wdata_q[RETRY_STEP_W-1:0];
+          end else if (req_word_q == BANK_LDPC_CFG) begin
+            ldpc_q[b] <= ldpc_write(req_wdata_q);
           end else begin
             profile_q[b] <=
               profile_write(profile_q[b], req_word_q[5:0], req_wdata_q[TIMEOUT_W-1:0]);
@@ -527,6 +538,7 @@ module pnf_cfg_chan
     assign cfg_profile[b] = profile_q[b];
     assign cfg_entries[b] = entries_q[b];
     assign cfg_retry_len[b] = retry_len_q[b];
+    assign cfg_ldpc[b] = ldpc_q[b];
   end
 
   assign cfg_offline = offline_q;

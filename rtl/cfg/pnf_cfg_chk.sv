@@ -27,6 +27,7 @@ module pnf_cfg_chk
   input pnf_profile_t     [NUM_CH-1:0][1:0]         cfg_ch_profile,
   input pnf_entry_table_t [NUM_CH-1:0][1:0]         cfg_ch_entries,
   input logic [NUM_CH-1:0][1:0][RETRY_STEP_W-1:0]   cfg_ch_retry_len,
+  input pnf_ldpc_cfg_t    [NUM_CH-1:0][1:0]         cfg_ch_ldpc,
   input logic             [NUM_CH-1:0][1:0]         sched_cfg_bank_busy
 );
 
@@ -85,6 +86,8 @@ module pnf_cfg_chk
         cfg_ch_entries[ch][b]
       ) && $stable(
         cfg_ch_retry_len[ch][b]
+      ) && $stable(
+        cfg_ch_ldpc[ch][b]
       ));
 
       // the active bank never changes
@@ -96,6 +99,8 @@ module pnf_cfg_chk
         cfg_ch_entries[ch][b]
       ) && $stable(
         cfg_ch_retry_len[ch][b]
+      ) && $stable(
+        cfg_ch_ldpc[ch][b]
       ));
     end
   end
@@ -126,5 +131,6 @@ bind pnf_cfg pnf_cfg_chk #(
   .cfg_ch_profile       (cfg_ch_profile),
   .cfg_ch_entries       (cfg_ch_entries),
   .cfg_ch_retry_len     (cfg_ch_retry_len),
+  .cfg_ch_ldpc          (cfg_ch_ldpc),
   .sched_cfg_bank_busy  (sched_cfg_bank_busy)
 );

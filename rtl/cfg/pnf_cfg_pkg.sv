@@ -63,6 +63,7 @@ package pnf_cfg_pkg;
   localparam logic [9:0] BANK_ADDR_FORMAT = 10'h01A;
   localparam logic [9:0] BANK_SUSP_BIT = 10'h01B;
   localparam logic [9:0] BANK_RETRY_LEN = 10'h01C;
+  localparam logic [9:0] BANK_LDPC_CFG = 10'h01D;
   localparam logic [9:0] BANK_TIMEOUT_FIRST = 10'h020;
   localparam logic [9:0] BANK_ENTRY_FIRST = 10'h040;
   localparam logic [9:0] BANK_SEQ_FIRST = 10'h080;
@@ -78,7 +79,7 @@ package pnf_cfg_pkg;
 
   function automatic pnf_bank_area_e bank_area(input logic [BANK_WORD_W-1:0] word);
     pnf_bank_area_e area;
-    if (word <= BANK_RETRY_LEN) begin
+    if (word <= BANK_LDPC_CFG) begin
       area = BANK_AREA_PROFILE;
     end else if (word[9:3] == BANK_TIMEOUT_FIRST[9:3]) begin
       area = BANK_AREA_PROFILE;
@@ -148,6 +149,30 @@ package pnf_cfg_pkg;
       endcase
     end
     return result;
+  endfunction
+
+  // ldpc settings, hard limit at the 99th-percentile count of the design load
+  localparam pnf_ldpc_cfg_t LDPC_CFG_RESET = '{
+    hard_mag: 3'd4,
+    hard_iter_limit: 6'd16,
+    soft_iter_limit: 6'd40
+  };
+
+  function automatic logic [31:0] ldpc_read(input pnf_ldpc_cfg_t settings);
+    logic [31:0] data;
+    data = '0;
+    data[2:0] = settings.hard_mag;
+    data[13:8] = settings.hard_iter_limit;
+    data[21:16] = settings.soft_iter_limit;
+    return data;
+  endfunction
+
+  function automatic pnf_ldpc_cfg_t ldpc_write(input logic [31:0] data);
+    pnf_ldpc_cfg_t settings;
+    settings.hard_mag = data[2:0];
+    settings.hard_iter_limit = data[13:8];
+    settings.soft_iter_limit = data[21:16];
+    return settings;
   endfunction
 
   function automatic logic [31:0] entry_read(input pnf_entry_t entry);

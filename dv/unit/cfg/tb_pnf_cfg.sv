@@ -31,7 +31,7 @@ module tb_pnf_cfg;
   localparam logic [19:0] UNMAPPED [21] = '{
     20'h0000C, 20'h00024, 20'h0005C, 20'h000FC, 20'h00100, 20'h00800, 20'h01014,
     20'h010FC, 20'h01100, 20'h02000, 20'h0400C, 20'h04800, 20'h08000, 20'h0FFFC,
-    20'h20000, 20'hFFFFC, 20'h10074, 20'h100A0, 20'h10140, 20'h10400, 20'h10C00
+    20'h20000, 20'hFFFFC, 20'h10078, 20'h100A0, 20'h10140, 20'h10400, 20'h10C00
   };
   // sequence table words of the reset contents that depend on the 128-word format, typed from the
   // specification
@@ -63,6 +63,7 @@ module tb_pnf_cfg;
     if (word == 'h1A) return 32'h0000_1F0F;
     if (word == 'h1B) return 32'h0000_0007;
     if (word == 'h1C) return 32'h0000_000F;
+    if (word == 'h1D) return 32'h003F_3F07;
     if (word >= 'h20 && word < 'h28) return 32'h00FF_FFFF;
     if (word >= 'h40 && word < 'h50) return 32'h8000_017F;
     if (word >= 'h80 && word < 'h100) return 32'hFFFF_FFFF;
@@ -89,6 +90,15 @@ module tb_pnf_cfg;
     end else if (word == 'h1B) v[2:0] = p.susp_bit;
     else if (word == 'h1C) v[3:0] = retry_len;
     else if (word >= 'h20 && word < 'h28) v[23:0] = p.timeout[word - 'h20];
+    return v;
+  endfunction
+
+  function automatic logic [31:0] ldpc_word(pnf_ldpc_cfg_t settings);
+    logic [31:0] v;
+    v = '0;
+    v[2:0] = settings.hard_mag;
+    v[13:8] = settings.hard_iter_limit;
+    v[21:16] = settings.soft_iter_limit;
     return v;
   endfunction
 
@@ -143,6 +153,7 @@ module tb_pnf_cfg;
   pnf_profile_t     [NUM_CH-1:0][1:0]              cfg_ch_profile;
   pnf_entry_table_t [NUM_CH-1:0][1:0]              cfg_ch_entries;
   logic             [NUM_CH-1:0][1:0][RETRY_STEP_W-1:0] cfg_ch_retry_len;
+  pnf_ldpc_cfg_t    [NUM_CH-1:0][1:0]                   cfg_ch_ldpc;
   logic             [NUM_CH-1:0]                   seq_cfg_init_done;
   logic [NUM_CH-1:0]                   seq_cfg_mi_req;
   logic [NUM_CH-1:0]                   seq_cfg_mi_bank;
@@ -205,6 +216,7 @@ module tb_pnf_cfg;
     .cfg_ch_profile       (cfg_ch_profile),
     .cfg_ch_entries       (cfg_ch_entries),
     .cfg_ch_retry_len     (cfg_ch_retry_len),
+    .cfg_ch_ldpc          (cfg_ch_ldpc),
     .seq_cfg_init_done    (seq_cfg_init_done),
     .seq_cfg_mi_req       (seq_cfg_mi_req),
     .seq_cfg_mi_bank      (seq_cfg_mi_bank),
@@ -248,6 +260,8 @@ module tb_pnf_cfg;
         for (int w = 0; w < 'h28; w++) begin
           bank_model[ch][b][w] = profile_word(profile, 4'd0, w);
         end
+        // hard magnitude 4, hard limit 16, soft limit 40
+        bank_model[ch][b]['h1D] = 32'h0028_1004;
         for (int e = 0; e < NUM_ENTRIES; e++) begin
           bank_model[ch][b]['h40 + e] = entry_word(entries[e]);
         end
@@ -358,11 +372,12 @@ module tb_pnf_cfg;
     ok = 1'b1;
     for (int b = 0; b < 2; b++) begin
       for (int w = 0; w < 'h28; w++) begin
-        if (bank_mask(w) != 0 &&
+        if (bank_mask(w) != 0 && w != 'h1D &&
             profile_word(cfg_ch_profile[ch][b], cfg_ch_retry_len[ch][b], w) != bank_model[ch][b][w]) begin
           ok = 1'b0;
         end
       end
+      if (ldpc_word(cfg_ch_ldpc[ch][b]) != bank_model[ch][b]['h1D]) ok = 1'b0;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (entry_word(cfg_ch_entries[ch][b][e]) != bank_model[ch][b]['h40 + e]) ok = 1'b0;
       end
@@ -765,8 +780,18 @@ module tb_pnf_cfg;
     bank_model[3][model_bank(3, 0)]['h200 + 5 * 16 + 3] = 32'hCAFE_F00D;
     expect_write("after_copy_retry_len", a_bank(3, 0, 'h1C), 9, OKAY);
     bank_model[3][model_bank(3, 0)]['h1C] = 9;
+    expect_write("after_copy_ldpc", a_bank(3, 0, 'h1D), 32'hFFEA_C2F3, OKAY);
+    bank_model[3][model_bank(3, 0)]['h1D] = 32'h002A_0203;
+    expect_read("after_copy_ldpc_read", a_bank(3, 0, 'h1D), 32'h002A_0203);
+    check("ldpc_active_kept", ldpc_word(cfg_ch_ldpc[3][epoch_model[3][0]])
+                              == bank_model[3][epoch_model[3][0]]['h1D]);
     expect_write("commit_back", a_ch(3, 12), 1, OKAY);
     epoch_model[3] = epoch_model[3] + 1;
+    check("ldpc_out", ldpc_word(cfg_ch_ldpc[3][epoch_model[3][0]]) == 32'h002A_0203
+          && cfg_ch_ldpc[3][epoch_model[3][0]].hard_mag == 3'd3
+          && cfg_ch_ldpc[3][epoch_model[3][0]].hard_iter_limit == 6'd2
+          && cfg_ch_ldpc[3][epoch_model[3][0]].soft_iter_limit == 6'd42);
+    expect_read("ldpc_active", a_bank(3, 1, 'h1D), 32'h002A_0203);
     expect_read("retry_entry_active", a_bank(3, 1, 'h200 + 5 * 16 + 3), 32'hCAFE_F00D);
     check("retry_len_out", cfg_ch_retry_len[3][0] == 9 && cfg_ch_retry_len[3][1] == bank_model[3][1]['h1C]);
 
