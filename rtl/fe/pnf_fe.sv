@@ -71,6 +71,9 @@ module pnf_fe
   logic               tag_alloc;
   logic               tag_release;
   logic [CID_W-1:0]   cid_table_q [NUM_TAGS];
+  logic               read_table_q [NUM_TAGS];
+  logic [T_LEVEL_W-1:0] level_table_q [NUM_TAGS];
+  logic [31:0]        cqe_info;
 
   // intake
   logic             desc_accept;
@@ -145,6 +148,8 @@ module pnf_fe
   always_ff @(posedge clk) begin
     if (desc_accept) begin
       cid_table_q[alloc_tag] <= host_fe_desc.cid;
+      read_table_q[alloc_tag] <= (host_fe_desc.opcode == OPC_READ);
+      level_table_q[alloc_tag] <= host_fe_desc.t_level;
     end
   end
 
@@ -172,7 +177,8 @@ module pnf_fe
 
     check_invalid = !opcode_known || !ch_ok || !ce_ok;
     if (is_data_op) begin
-      if ((host_fe_desc.t_level == '0) || (32'(host_fe_desc.t_level) > T_LEVEL_MAX)) begin
+      if ((host_fe_desc.t_level == '0) ||
+          ((32'(host_fe_desc.t_level) > T_LEVEL_MAX) && (host_fe_desc.t_level != ECC_LDPC))) begin
         check_invalid = 1'b1;
       end
       if ((host_fe_desc.data_ptr[4:0] != '0) || (host_fe_desc.meta_ptr[4:0] != '0)) begin
@@ -271,6 +277,17 @@ module pnf_fe
   assign fe_dmover_desc = desc_rdata_q;
 
   // completion entries
+  // A read's info always carries its level, whichever unit completed it, and the decoder's
+  // iteration count from the data mover.
+  always_comb begin
+    cqe_info = cmpl_fe_rec.info;
+    if (read_table_q[cmpl_fe_rec.tag]) begin
+      cqe_info = '0;
+      cqe_info[T_LEVEL_W-1:0] = level_table_q[cmpl_fe_rec.tag];
+      cqe_info[8+:LDPC_ITER_W] = cmpl_fe_rec.info[8+:LDPC_ITER_W];
+    end
+  end
+
   assign fe_cmpl_rec_ready = cfg_init_done && (!cqe_valid_q || host_fe_cqe_ready);
   assign rec_accept = cmpl_fe_rec_valid && fe_cmpl_rec_ready;
   assign cqe_accept = cqe_valid_q && host_fe_cqe_ready;
@@ -284,7 +301,7 @@ module pnf_fe
       cqe_q <= '{
         rsvd3: '0,
         sq_head: '0,
-        info: cmpl_fe_rec.info,
+        info: cqe_info,
         fail_map: cmpl_fe_rec.fail_map,
         max_corrected: cmpl_fe_rec.max_corrected,
         retry_steps: cmpl_fe_rec.retry_steps,

@@ -100,7 +100,7 @@ module tb_pnf_fe #(
     if (!cfg_ch_ce_enable[d.ch][d.ce]) return V_INVALID;
     data_op = (d.opcode == 8'h01) || (d.opcode == 8'h02);
     if (data_op) begin
-      if (d.t_level < 1 || d.t_level > 9) return V_INVALID;
+      if (d.t_level < 1 || d.t_level > 10) return V_INVALID;
       if (d.data_ptr % 32 != 0 || d.meta_ptr % 32 != 0) return V_INVALID;
       if (d.flags[0] && (d.sg_count == 0 || d.sg_count > 32)) return V_INVALID;
     end
@@ -126,7 +126,7 @@ module tb_pnf_fe #(
     d = {16{$urandom}};
     d.opcode = 8'($urandom_range(1, 7));
     d.flags = 8'($urandom_range(0, 7));
-    d.t_level = 4'($urandom_range(1, 9));
+    d.t_level = 4'($urandom_range(1, 10));
     d.ch = 3'($urandom_range(0, NUM_CH - 1));
     d.ce = 3'($urandom_range(0, NUM_CE - 1));
     d.data_ptr[4:0] = '0;
@@ -135,7 +135,7 @@ module tb_pnf_fe #(
     case ($urandom_range(0, 15))
       0: d.opcode = 8'($urandom_range(8, 255));
       1: d.opcode = 8'h00;
-      2: d.t_level = ($urandom_range(0, 1) == 1) ? 4'd0 : 4'($urandom_range(10, 15));
+      2: d.t_level = ($urandom_range(0, 1) == 1) ? 4'd0 : 4'($urandom_range(11, 15));
       3: d.data_ptr[4:0] = 5'($urandom_range(1, 31));
       4: d.meta_ptr[4:0] = 5'($urandom_range(1, 31));
       5: begin
@@ -290,6 +290,16 @@ module tb_pnf_fe #(
     end
   end
 
+  // a read's info is its level and the iteration field of the record, other commands' the record's
+  function automatic logic [31:0] expected_info(int t, pnf_cmpl_rec_t r);
+    logic [31:0] info;
+    if (tag_desc[t].opcode != 8'h01) return r.info;
+    info = '0;
+    info[3:0] = tag_desc[t].t_level;
+    info[13:8] = r.info[13:8];
+    return info;
+  endfunction
+
   // completion entries to the host
   always @(posedge clk) begin
     if (fe_host_cqe_valid && host_fe_cqe_ready) begin
@@ -300,7 +310,7 @@ module tb_pnf_fe #(
       cqe_count++;
       if (!tag_busy[t] || fe_host_cqe.cid != tag_desc[t].cid || fe_host_cqe.status != r.status ||
           fe_host_cqe.retry_steps != r.retry_steps || fe_host_cqe.max_corrected != r.max_corrected ||
-          fe_host_cqe.fail_map != r.fail_map || fe_host_cqe.info != r.info ||
+          fe_host_cqe.fail_map != r.fail_map || fe_host_cqe.info != expected_info(t, r) ||
           fe_host_cqe.phase != 1'b0 || fe_host_cqe.sq_head != '0) begin
         cqe_errors++;
         $display("  completion entry for tag %0d differs", t);
