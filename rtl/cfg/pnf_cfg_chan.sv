@@ -226,8 +226,8 @@ module pnf_cfg_chan
           if (req_word_q == BANK_LDPC_CFG) begin
             access_rdata = ldpc_read(ldpc_q[target_bank]);
           end else begin
-            access_rdata = profile_read(profile_q[target_bank], retry_len_q[target_bank],
-                                        req_word_q[5:0]);
+            access_rdata =
+              profile_read(profile_q[target_bank], retry_len_q[target_bank], req_word_q[5:0]);
           end
         end
         BANK_AREA_ENTRY: access_rdata = entry_read(entries_q[target_bank][req_word_q[3:0]]);
@@ -348,7 +348,11 @@ module pnf_cfg_chan
           if (req_word_q == BANK_RETRY_LEN) begin
             retry_len_q[b] <= req_wdata_q[RETRY_STEP_W-1:0];
           end else if (req_word_q == BANK_LDPC_CFG) begin
-            ldpc_q[b] <= ldpc_write(req_wdata_q);
+            ldpc_q[b] <= '{
+              hard_mag: req_wdata_q[2:0],
+              hard_iter_limit: req_wdata_q[13:8],
+              soft_iter_limit: req_wdata_q[21:16]
+            };
           end else begin
             profile_q[b] <=
               profile_write(profile_q[b], req_word_q[5:0], req_wdata_q[TIMEOUT_W-1:0]);

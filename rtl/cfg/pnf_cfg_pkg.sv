@@ -167,14 +167,6 @@ package pnf_cfg_pkg;
     return data;
   endfunction
 
-  function automatic pnf_ldpc_cfg_t ldpc_write(input logic [31:0] data);
-    pnf_ldpc_cfg_t settings;
-    settings.hard_mag = data[2:0];
-    settings.hard_iter_limit = data[13:8];
-    settings.soft_iter_limit = data[21:16];
-    return settings;
-  endfunction
-
   function automatic logic [31:0] entry_read(input pnf_entry_t entry);
     logic [31:0] data;
     data = '0;
