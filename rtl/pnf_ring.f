@@ -39,6 +39,7 @@ rtl/dmover/pnf_dmover_buf.sv
 rtl/dmover/pnf_dmover_rd.sv
 rtl/dmover/pnf_dmover_wr.sv
 rtl/dmover/pnf_dmover.sv
+rtl/dmover/pnf_dec_port_arb.sv
 rtl/dmover/pnf_axi_master.sv
 rtl/bch/pnf_bch_enc_tables_pkg.sv
 rtl/bch/pnf_bch_enc_stage.sv
@@ -64,6 +65,7 @@ rtl/ldpc/pnf_ldpc_dec_llr.sv
 rtl/ldpc/pnf_ldpc_dec_fill.sv
 rtl/ldpc/pnf_ldpc_dec_wb.sv
 rtl/ldpc/pnf_ldpc_dec.sv
+rtl/ldpc/pnf_ldpc_dec_pool.sv
 rtl/rrm/pnf_rrm.sv
 rtl/cmpl/pnf_cmpl.sv
 rtl/top/pnf_core.sv

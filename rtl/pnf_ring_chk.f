@@ -9,6 +9,7 @@ rtl/sched/pnf_sched_chk.sv
 rtl/sched/pnf_sched_order_chk.sv
 rtl/sched/pnf_sched_progress_chk.sv
 rtl/dmover/pnf_dmover_chk.sv
+rtl/dmover/pnf_dec_port_arb_chk.sv
 rtl/dmover/pnf_axi_master_chk.sv
 rtl/rrm/pnf_rrm_chk.sv
 rtl/cmpl/pnf_cmpl_chk.sv
@@ -16,3 +17,4 @@ rtl/bch/pnf_bch_enc_chk.sv
 rtl/ldpc/pnf_ldpc_enc_chk.sv
 rtl/bch/pnf_bch_dec_chk.sv
 rtl/ldpc/pnf_ldpc_dec_chk.sv
+rtl/ldpc/pnf_ldpc_dec_pool_chk.sv

@@ -38,6 +38,7 @@ rtl/dmover/pnf_dmover_buf.sv
 rtl/dmover/pnf_dmover_rd.sv
 rtl/dmover/pnf_dmover_wr.sv
 rtl/dmover/pnf_dmover.sv
+rtl/dmover/pnf_dec_port_arb.sv
 rtl/fe/pnf_stream_wdata.sv
 rtl/fe/pnf_stream_rdata.sv
 rtl/fe/pnf_stream_if.sv
@@ -65,6 +66,7 @@ rtl/ldpc/pnf_ldpc_dec_llr.sv
 rtl/ldpc/pnf_ldpc_dec_fill.sv
 rtl/ldpc/pnf_ldpc_dec_wb.sv
 rtl/ldpc/pnf_ldpc_dec.sv
+rtl/ldpc/pnf_ldpc_dec_pool.sv
 rtl/rrm/pnf_rrm.sv
 rtl/cmpl/pnf_cmpl.sv
 rtl/top/pnf_core.sv

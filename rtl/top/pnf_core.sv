@@ -100,6 +100,7 @@ module pnf_core
   pnf_profile_t     [NUM_CH-1:0][1:0]            cfg_ch_profile;
   pnf_entry_table_t [NUM_CH-1:0][1:0]            cfg_ch_entries;
   logic [NUM_CH-1:0][1:0][RETRY_STEP_W-1:0]      cfg_ch_retry_len;
+  pnf_ldpc_cfg_t    [NUM_CH-1:0][1:0]            cfg_ch_ldpc;
   logic             [NUM_CH-1:0]                 seq_init_done;
   logic             [NUM_CH-1:0]                 seq_cfg_mi_req;
   logic             [NUM_CH-1:0]                 seq_cfg_mi_bank;
@@ -182,6 +183,12 @@ module pnf_core
   logic             dec_dmover_result_valid;
   logic             dmover_dec_result_ready;
   pnf_dec_result_t  dec_dmover_result;
+  logic             dmover_ldpc_job_valid;
+  logic             ldpc_dmover_job_ready;
+  pnf_ldpc_job_t    dmover_ldpc_job;
+  logic             ldpc_dmover_result_valid;
+  logic             dmover_ldpc_result_ready;
+  pnf_ldpc_result_t ldpc_dmover_result;
   logic             dmover_rrm_page_valid;
   logic             rrm_dmover_page_ready;
   pnf_page_result_t dmover_rrm_page;
@@ -192,7 +199,17 @@ module pnf_core
   logic             cmpl_dmover_ready;
   pnf_done_t        dmover_cmpl_done;
 
-  // page buffer ports
+  // page buffer ports, the decoder port shared by both pools
+  logic          [NUM_CH-1:0]                bch_arb_valid;
+  logic          [NUM_CH-1:0]                arb_bch_ready;
+  pnf_pbuf_req_t [NUM_CH-1:0]                bch_arb_req;
+  logic          [NUM_CH-1:0]                arb_bch_rvalid;
+  logic          [NUM_CH-1:0][WORD_BITS-1:0] arb_bch_rdata;
+  logic          [NUM_CH-1:0]                ldpc_arb_valid;
+  logic          [NUM_CH-1:0]                arb_ldpc_ready;
+  pnf_pbuf_req_t [NUM_CH-1:0]                ldpc_arb_req;
+  logic          [NUM_CH-1:0]                arb_ldpc_rvalid;
+  logic          [NUM_CH-1:0][WORD_BITS-1:0] arb_ldpc_rdata;
   logic          [NUM_CH-1:0]                dec_pbuf_valid;
   logic          [NUM_CH-1:0]                pbuf_dec_ready;
   pnf_pbuf_req_t [NUM_CH-1:0]                dec_pbuf_req;
@@ -254,6 +271,7 @@ module pnf_core
     .cfg_ch_profile       (cfg_ch_profile),
     .cfg_ch_entries       (cfg_ch_entries),
     .cfg_ch_retry_len     (cfg_ch_retry_len),
+    .cfg_ch_ldpc          (cfg_ch_ldpc),
     .seq_cfg_init_done    (seq_init_done),
     .seq_cfg_mi_req       (seq_cfg_mi_req),
     .seq_cfg_mi_bank      (seq_cfg_mi_bank),
@@ -462,6 +480,13 @@ module pnf_core
     .dec_dmover_result_valid   (dec_dmover_result_valid),
     .dmover_dec_result_ready   (dmover_dec_result_ready),
     .dec_dmover_result         (dec_dmover_result),
+    .dmover_ldpc_job_valid     (dmover_ldpc_job_valid),
+    .ldpc_dmover_job_ready     (ldpc_dmover_job_ready),
+    .dmover_ldpc_job           (dmover_ldpc_job),
+    .ldpc_dmover_result_valid  (ldpc_dmover_result_valid),
+    .dmover_ldpc_result_ready  (dmover_ldpc_result_ready),
+    .ldpc_dmover_result        (ldpc_dmover_result),
+    .cfg_ch_ldpc               (cfg_ch_ldpc),
     .dmover_rrm_page_valid     (dmover_rrm_page_valid),
     .rrm_dmover_page_ready     (rrm_dmover_page_ready),
     .dmover_rrm_page           (dmover_rrm_page),
@@ -524,12 +549,53 @@ module pnf_core
     .dec_dmover_result_valid(dec_dmover_result_valid),
     .dmover_dec_result_ready(dmover_dec_result_ready),
     .dec_dmover_result      (dec_dmover_result),
-    .dec_pbuf_valid         (dec_pbuf_valid),
-    .pbuf_dec_ready         (pbuf_dec_ready),
-    .dec_pbuf_req           (dec_pbuf_req),
-    .pbuf_dec_rvalid        (pbuf_dec_rvalid),
-    .pbuf_dec_rdata         (pbuf_dec_rdata)
+    .dec_pbuf_valid         (bch_arb_valid),
+    .pbuf_dec_ready         (arb_bch_ready),
+    .dec_pbuf_req           (bch_arb_req),
+    .pbuf_dec_rvalid        (arb_bch_rvalid),
+    .pbuf_dec_rdata         (arb_bch_rdata)
   );
+
+  pnf_ldpc_dec_pool #(
+    .NUM_CH      (NUM_CH),
+    .NUM_DECODERS(NUM_DEC)
+  ) u_ldpc_pool (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .dmover_ldpc_job_valid   (dmover_ldpc_job_valid),
+    .ldpc_dmover_job_ready   (ldpc_dmover_job_ready),
+    .dmover_ldpc_job         (dmover_ldpc_job),
+    .ldpc_dmover_result_valid(ldpc_dmover_result_valid),
+    .dmover_ldpc_result_ready(dmover_ldpc_result_ready),
+    .ldpc_dmover_result      (ldpc_dmover_result),
+    .ldpc_pbuf_valid         (ldpc_arb_valid),
+    .pbuf_ldpc_ready         (arb_ldpc_ready),
+    .ldpc_pbuf_req           (ldpc_arb_req),
+    .pbuf_ldpc_rvalid        (arb_ldpc_rvalid),
+    .pbuf_ldpc_rdata         (arb_ldpc_rdata)
+  );
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_dec_arb
+    pnf_dec_port_arb u_dec_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bch_arb_valid  (bch_arb_valid[ch]),
+      .arb_bch_ready  (arb_bch_ready[ch]),
+      .bch_arb_req    (bch_arb_req[ch]),
+      .arb_bch_rvalid (arb_bch_rvalid[ch]),
+      .arb_bch_rdata  (arb_bch_rdata[ch]),
+      .ldpc_arb_valid (ldpc_arb_valid[ch]),
+      .arb_ldpc_ready (arb_ldpc_ready[ch]),
+      .ldpc_arb_req   (ldpc_arb_req[ch]),
+      .arb_ldpc_rvalid(arb_ldpc_rvalid[ch]),
+      .arb_ldpc_rdata (arb_ldpc_rdata[ch]),
+      .arb_pbuf_valid (dec_pbuf_valid[ch]),
+      .pbuf_arb_ready (pbuf_dec_ready[ch]),
+      .arb_pbuf_req   (dec_pbuf_req[ch]),
+      .pbuf_arb_rvalid(pbuf_dec_rvalid[ch]),
+      .pbuf_arb_rdata (pbuf_dec_rdata[ch])
+    );
+  end
 
   pnf_rrm #(
     .NUM_CH(NUM_CH)
