@@ -213,7 +213,8 @@ dword   bits    field            meaning
 0       7:0     ``opcode``       operation (table below)
 0       15:8    ``flags``        bit 0 SG, bit 1 SCRAMBLE, bit 2 MULTI_PLANE,
                                  others reserved
-0       19:16   ``t_level``      BCH strength, t = 8 x ``t_level``, 1 to 9
+0       19:16   ``t_level``      ECC level, 1 to 9 BCH with t = 8 x
+                                 ``t_level``, 10 LDPC
 0       31:20   reserved         must be 0
 1       15:0    ``cid``          command identifier, returned in the completion
 1       31:16   reserved
@@ -252,7 +253,7 @@ once with status INVALID:
 1. ``opcode`` is not in the table.
 2. ``ch`` is not below ``NUM_CH``, or ``ce`` is not below ``NUM_CE``, or the CE is
    disabled in ``CH_CTRL``.
-3. For READ and PROGRAM: ``t_level`` is not 1 to 9, ``data_ptr`` or ``meta_ptr``
+3. For READ and PROGRAM: ``t_level`` is not 1 to 10, ``data_ptr`` or ``meta_ptr``
    is not 32-byte aligned, or SG is set and ``sg_count`` is 0 or above 32.
 
 A command that passes and names an offline channel completes at once with
@@ -297,7 +298,8 @@ dword   bits    field               meaning
 1       15:8    ``max_corrected``   largest corrected bit count of any slot
 1       31:16   ``fail_map``        slots still uncorrectable, bit k = slot k
 2       31:0    ``info``            ID bytes (byte 0 in bits 7:0) for READ_ID,
-                                    status byte for READ_STATUS, else 0
+                                    status byte for READ_STATUS, the read
+                                    information below for READ, else 0
 3       15:0    ``sq_head``         submission-ring head when the entry was
                                     written
 3       31:16   reserved            0
@@ -326,6 +328,21 @@ code    name                  meaning
 
 Every accepted descriptor gets exactly one completion entry (a data request is
 not a completion).
+
+The ``info`` of a READ completion, whatever its status, holds:
+
+===========  ==================================================================
+bits         meaning
+===========  ==================================================================
+3:0          ``t_level`` of the descriptor
+13:8         largest LDPC iteration count of the slots decoded in the read's
+             last complete decode pass (the first pass, or the last retry
+             step), 0 for a BCH read and for a read with no complete pass
+7:4, 31:14   0
+===========  ==================================================================
+
+A decode pass is complete when every slot that it decodes has a result. A read
+stopped in its first pass, or refused at intake, has no complete pass.
 
 Page layout and error correction
 --------------------------------

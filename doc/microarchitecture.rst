@@ -18,7 +18,10 @@ the sequence table, the entry-point table and the timing profile are in
                     +------------- pnf_dmover ------+----------+  |           pnf_pbuf)
                                    |     |     |                  |              |
                         pnf_bch_enc_pool |  pnf_rrm          pnf_cmpl <-- events -+
-                                  pnf_bch_dec_pool
+                                         |                                       |
+                      pnf_bch_dec_pool --+-- pnf_ldpc_dec_pool                   |
+                              |                    |                             |
+                              +-- pnf_dec_port_arb x8 -- decoder port -----------+
 
 Conventions
 -----------
@@ -138,8 +141,11 @@ one-port memory, in ``pnf_pbuf``. Slot ``k`` occupies words ``36k`` to
 ``k`` (host metadata beat bytes ``2k`` and ``2k+1``) is slot ``k``'s bytes 1024
 and 1025.
 
-``pnf_pbuf`` has four word ports: the sequencer (NAND side), the decoder pool,
-the encoder pool and the data mover. A port request is a ``pnf_pbuf_req_t``
+``pnf_pbuf`` has four word ports: the sequencer (NAND side), the decoder port,
+the encoder pool and the data mover. The BCH and LDPC decoder pools share the
+decoder port of each channel through ``pnf_dec_port_arb``, which alternates
+between them and returns each read to the pool that made it, with the same
+latency. A port request is a ``pnf_pbuf_req_t``
 with valid/ready. A read returns its word on ``rdata`` with ``rvalid`` exactly
 ``PBUF_RD_LATENCY`` (2) clocks after the accepting clock. Writes have no
 response. The two buffers are arbitrated separately. For each buffer the NAND
@@ -182,9 +188,17 @@ releases the buffer.
 Reads, decoding and recovery
 ----------------------------
 
-For every landed slot the data mover queues a decode job (``pnf_ecc_job_t``) in
-the decoder pool, which takes jobs oldest first. The pool corrects the slot in
-the page buffer and returns a ``pnf_dec_result_t``. The data mover writes slots
+For every landed slot the data mover queues a decode job in the pool of the
+command's code: a ``pnf_ecc_job_t`` in the BCH decoder pool for ``t_level`` 1
+to 9, a ``pnf_ldpc_job_t`` in the LDPC decoder pool for ``t_level`` =
+``ECC_LDPC``. The BCH pool takes jobs oldest first. The LDPC pool
+(``pnf_ldpc_dec_pool``, ``NUM_DEC`` decoders) takes first-pass jobs ahead of
+retry-step jobs, oldest first within each kind, and lets a retry-step job be
+passed by at most 16 first-pass jobs. An LDPC job carries the hard magnitude
+and hard iteration limit of ``LDPC_CFG`` in the bank of the read's epoch. Each
+pool corrects the slot in the page buffer and returns its result
+(``pnf_dec_result_t`` or ``pnf_ldpc_result_t``), and the data mover takes one
+result per clock. The data mover writes slots
 to host memory in slot order, each as soon as it and every earlier slot are
 decoded, and stops at the first failed slot. When every slot of the page has a
 result, the data mover sends a ``pnf_page_result_t`` to ``pnf_rrm``.

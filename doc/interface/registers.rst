@@ -143,6 +143,8 @@ offset       name                   fields
 068h         ``ADDR_FORMAT``        3:0 ``page_bits``, 12:8 ``block_bits``
 06Ch         ``SUSP_BIT``           2:0 status bit that reports "suspended"
 070h         ``RETRY_LEN``          3:0 last retry step of the bank's tables
+074h         ``LDPC_CFG``           2:0 hard magnitude, 13:8 hard iteration limit,
+                                    21:16 soft iteration limit
 080h-09Ch    ``TIMEOUT[class]``     at 080h + 4 * class, 23:0 clocks
 100h-13Ch    ``ENTRY[ep]``          at 100h + 4 * ep, 6:0 program counter, 8 target
                                     scope, 31 valid
@@ -158,32 +160,43 @@ the LUN within the channel (``2 * ce + lun``), step 0 holds the default read
 offset and steps 1 to ``RETRY_LEN`` the retry offsets. A retry entry carries
 the four feature parameters, P1 in bits 7:0.
 
+``LDPC_CFG`` sets the hard decoding of every LDPC read whose epoch uses the
+bank. The hard magnitude is the channel LLR magnitude of a bit read from the
+page buffer, and the hard iteration limit is the iteration at which a hard job
+stops and fails. Both take effect at the first slot of a read and hold for
+its whole retry loop, because the bank stays busy until the loop ends. The
+soft iteration limit is kept for soft decoding jobs. Bits outside the three
+fields read as 0.
+
 After reset both banks hold the reset profile, the reset entry table and
 sequence table of the sequence table section, zero in every retry entry and
 ``RETRY_LEN`` 0. The reset profile's phases are given in the PHY interface
-section. Its other fields are these:
+section. Its other fields and ``LDPC_CFG`` reset to these values:
 
-=========================  ==============
-field                      reset value
-=========================  ==============
-``T_WB``                   32
-``T_WHR``                  20
-``T_ADL``                  24
-``T_CCS``                  24
-``T_RR``                   8
-``POLL_INTERVAL``          32
-``page_bits``              8
-``block_bits``             12
-``SUSP_BIT``               2
-``TIMEOUT[0]`` read        100,000
-``TIMEOUT[1]`` program     400,000
-``TIMEOUT[2]`` erase       4,000,000
-``TIMEOUT[3]`` reset       400,000
-``TIMEOUT[4]`` feature     10,000
-``TIMEOUT[5]`` suspend     100,000
-``TIMEOUT[6]`` resume      100,000
-``TIMEOUT[7]`` status      10,000
-=========================  ==============
+=================================  ==============
+field                              reset value
+=================================  ==============
+``T_WB``                           32
+``T_WHR``                          20
+``T_ADL``                          24
+``T_CCS``                          24
+``T_RR``                           8
+``POLL_INTERVAL``                  32
+``page_bits``                      8
+``block_bits``                     12
+``SUSP_BIT``                       2
+``LDPC_CFG`` hard magnitude        4
+``LDPC_CFG`` hard iteration limit  16
+``LDPC_CFG`` soft iteration limit  40
+``TIMEOUT[0]`` read                100,000
+``TIMEOUT[1]`` program             400,000
+``TIMEOUT[2]`` erase               4,000,000
+``TIMEOUT[3]`` reset               400,000
+``TIMEOUT[4]`` feature             10,000
+``TIMEOUT[5]`` suspend             100,000
+``TIMEOUT[6]`` resume              100,000
+``TIMEOUT[7]`` status              10,000
+=================================  ==============
 
 Loading them ends 258 clocks after ``rst_n``
 rises, and until then the slave accepts no address and no data.

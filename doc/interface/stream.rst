@@ -25,6 +25,8 @@ in the format of the submission descriptor. The fields ``data_ptr``,
 because program and read data travel on the data streams. The intake checks
 are otherwise those of the ring build, so a READ or PROGRAM is never INVALID
 because of its pointers.
+The ECC field ``t_level`` is carried as it is, 1 to 9 for BCH and 10 for LDPC,
+and a READ completion gives it back in ``info`` as in the ring build.
 
 ``s_cmd_tready`` is low until the configuration bank has loaded its reset
 contents. After that the block holds up to two descriptors that the front end

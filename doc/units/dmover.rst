@@ -41,7 +41,9 @@ descriptor through ``dmover_fe_desc``. Only one descriptor fetch is in flight,
 so an assignment waits while the previous descriptor has not returned (four
 clocks or more). Sequencer events are taken one per clock round robin over the
 channels. A ``DM_SLOT_LANDED`` event whose tag matches the context queues a
-decoder job in a 16-entry FIFO, so jobs reach the decoder pool oldest first.
+decoder job in one of two 16-entry FIFOs, so jobs reach each decoder pool
+oldest first. The FIFO is chosen by the command's code, as given under
+"Reads and decoding".
 Events for a tag that no context runs are accepted and dropped. The scheduler
 hands a read to the sequencer only after the assignment has been taken, so a
 landed slot always finds its context, and ``a_landed_known`` of
@@ -121,7 +123,31 @@ after an error. The scheduler frees a program buffer itself.
 Reads and decoding
 ~~~~~~~~~~~~~~~~~~
 
-For a read, each landed slot is decoded and its result recorded per slot. Slots
+For a read, each landed slot is decoded and its result recorded per slot. A
+slot of a command with ``t_level`` below ``ECC_LDPC`` goes to the BCH decoder
+pool as a ``pnf_ecc_job_t``. A slot of a command with ``t_level`` =
+``ECC_LDPC`` goes to the LDPC decoder pool as a ``pnf_ldpc_job_t`` with these
+fields:
+
+================  =============================================================
+field             value
+================  =============================================================
+``kind``          ``LDPC_FIRST`` before the context has sent its first page
+                  result, ``LDPC_RETRY`` after it
+``hard_mag``      hard magnitude of ``LDPC_CFG`` in bank ``epoch[0]`` of the
+                  command's epoch
+``iter_limit``    hard iteration limit of the same register
+================  =============================================================
+
+The bank of the command's epoch is busy while the read runs, so these fields
+cannot change between the first pass and the last retry step. Each retry step
+of an LDPC read is decoded hard, like the first pass. The two pools return their
+results on separate ports, and the data mover takes one result per clock,
+alternating when both pools have one. An LDPC result's corrected count
+saturates at 127 in the per-slot record, so ``max_corrected`` never exceeds
+127.
+
+Slots
 are written to the host in slot order. Slot ``k`` is written once it and every
 earlier slot have decoded without failure, so writing stops at the first failed
 slot. The slot's 32 data words are read from the page buffer, one read per
@@ -153,7 +179,9 @@ field              value
 ``max_corrected``  largest corrected count of a slot that decoded
 ``lun_valid``      1
 ``glun``           ``{ch, lun}``
-``info``           0
+``info``           ``t_level`` in bits 3:0 and, in bits 13:8, the largest
+                   LDPC iteration count of the slots decoded in the last pass
+                   (0 for BCH)
 =================  ============================================================
 
 The release (``dmover_sched_release``) is offered only after the completion
@@ -411,6 +439,13 @@ testbench          what it covers
                    longer than a read's command and address cycles. The
                    sequencer model starts a read's data-out only after the
                    assignment has been taken, as the scheduler does.
+                   The LDPC run is a random run in which one read or program
+                   in three uses ``ECC_LDPC``, with an LDPC pool model beside
+                   the BCH model. It checks that every LDPC job comes from an
+                   LDPC read, its kind against the pass, its hard settings
+                   against the bank of the command's epoch, the saturation of
+                   corrected counts above 127, and ``info`` of every done
+                   record.
 ``rrm``            3,000 reads over 16 buffers with random fail maps, retry
                    table lengths that change under traffic and random ready on
                    all three outputs. Every retry, restore and final is checked

@@ -527,3 +527,82 @@ The checker asserts, as concurrent properties:
 * every write names one of words 0 to 32 of a slot, every address lies in
   the buffer, and read data arrive exactly ``PBUF_RD_LATENCY`` clocks after
   their read.
+
+Decoder pool
+------------
+
+``pnf_ldpc_dec_pool`` holds ``NUM_DECODERS`` decoders (four in the ring build,
+``STREAM_NUM_DEC`` = 2 in the stream build) and serves the data mover's LDPC
+jobs. Its ports have the shape of the BCH pool's:
+
+===================================  =========  ===============================
+port                                 direction  meaning
+===================================  =========  ===============================
+``dmover_ldpc_job_*``                in         one ``pnf_ldpc_job_t`` per
+                                                transfer
+``ldpc_dmover_result_*``             out        one ``pnf_ldpc_result_t`` per
+                                                job
+``ldpc_pbuf_*``, ``pbuf_ldpc_*``     out, in    one page-buffer word port per
+                                                channel, through the channel's
+                                                decoder port arbiter
+===================================  =========  ===============================
+
+Job order
+~~~~~~~~~
+
+Jobs are kept in two queues by kind. First-pass jobs (``LDPC_FIRST``) wait in a
+queue of four entries. Recovery jobs (``LDPC_RETRY``, and later the combine
+and soft jobs) wait in a queue of 16 entries. A job is taken from the data
+mover when the queue of its kind has room, so a full recovery queue holds back
+the data mover's LDPC FIFO. Each queue is oldest first.
+
+A job goes to a decoder whenever one is ready. The oldest first-pass job goes
+first, unless no first-pass job waits or the oldest recovery job has been
+passed 16 times, in which case the oldest recovery job goes. Each recovery job
+counts the first-pass jobs dispatched after it entered the pool, which also
+counts first-pass jobs that were already waiting when it came. The count can
+only be too high, so no recovery job is ever passed by more than 16 first-pass
+jobs that arrived after it. A recovery queue of k jobs therefore waits at most
+16 + k - 1 dispatches for its last job. Among the ready decoders the pool
+rotates, starting after the one that took the last job.
+
+Page-buffer ports
+~~~~~~~~~~~~~~~~~
+
+Each decoder has one page-buffer client and names its channel on
+``dec_pbuf_ch``. For each channel the pool grants one decoder at a time, round
+robin, and a request that was offered and not taken keeps the grant until the
+port takes it. Read data return to the decoder that asked by a record of the
+owner of each read, ``PBUF_RD_LATENCY`` clocks deep, so each decoder sees its
+data exactly ``PBUF_RD_LATENCY`` clocks after its request was taken.
+
+Results leave through one output register. When several decoders have a
+result, the pool rotates among them, so results can leave out of job order.
+
+Decoder port arbiter
+~~~~~~~~~~~~~~~~~~~~
+
+Both decoder pools reach a channel's page buffer through one decoder port,
+shared by ``pnf_dec_port_arb`` (one per channel). When both pools offer a
+request, the pool that did not have the last transfer goes next. A request
+offered and not taken keeps the port, so its payload holds until the page
+buffer takes it. A read's data go back to the pool that made the read, by a
+record of the owner that is ``PBUF_RD_LATENCY`` clocks deep, so each pool sees
+the same read latency as with a port of its own. The port's share of each
+buffer is unchanged. The data mover sends every slot to the pool of its
+command's code, so a slot is decoded by one pool only.
+
+Checks
+~~~~~~
+
+``pnf_ldpc_dec_pool_chk`` asserts that job and result payloads hold until
+taken, that a job goes to one decoder at a time, that each class leaves in
+arrival order, that no recovery job is passed by more than 16 first-pass jobs
+that arrived after it, that a slot has one job in the pool at a time, that every
+write at the pool's page-buffer ports falls into a slot with a job, and that a
+failed hard job (``LDPC_FIRST`` or ``LDPC_RETRY``) has written nothing into its
+slot. ``pnf_dec_port_arb_chk`` asserts that the arbiter serves one pool per
+clock, that the pools take turns while both wait, that requests hold until
+taken and that every read returns to exactly one pool.
+
+A testbench of the pool with the decoder core has not been written.

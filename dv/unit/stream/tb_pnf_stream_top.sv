@@ -438,6 +438,11 @@ module tb_pnf_stream_top;
         error($sformatf("read on channel %0d sent %0d slots before its completion", ch,
                         rdata_expect_slot[read_tag[ch]]));
       end
+      // a BCH read gives its level and no iteration count
+      if (done.exists(read_tag[ch]) && done[read_tag[ch]].info != 32'h0000_0009) begin
+        error($sformatf("read on channel %0d info %08h, expected 00000009", ch,
+                        done[read_tag[ch]].info));
+      end
     end
     finish_test("read_all_channels");
 
