@@ -190,6 +190,15 @@ Weaknesses
        ``suspend`` passed with seed 7, and ``suspend_latency`` passed once
        with its seed and rounds of ``make test-long`` (seed 21, eight
        rounds), run alone. Other seeds can still meet the case.
+   * - shared decode event stage
+     - The data mover takes one sequencer event per clock for all channels and
+       queues landed slots in a BCH and an LDPC FIFO of 16 entries each. When
+       the FIFO of one code is full, the event at the head waits, and events
+       of every channel wait behind it, so a backlog of LDPC recovery jobs
+       (an erased page read through a whole retry table) can also hold up
+       BCH slots of other channels. Inside the LDPC pool a full recovery
+       queue of 16 entries likewise holds back the first-pass jobs behind it
+       in the data mover's FIFO. No test measures this case yet.
    * - RTL layout check
      - ``make lint`` runs ``verible-verilog-format`` with every alignment
        flag set to ``preserve``, so the spacing inside groups of

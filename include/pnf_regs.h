@@ -117,7 +117,7 @@
 #define PNF_LDPC_CFG_HARD_MAG(v) ((v) & 0x7u)
 #define PNF_LDPC_CFG_HARD_ITER_LIMIT(v) (((v) >> 8) & 0x3Fu)
 #define PNF_LDPC_CFG_SOFT_ITER_LIMIT(v) (((v) >> 16) & 0x3Fu)
-#define PNF_LDPC_CFG_RESET PNF_LDPC_CFG(4u, 16u, 40u)
+#define PNF_LDPC_CFG_RESET PNF_LDPC_CFG(4u, 10u, 40u)
 
 /* sequence table: words per bank, the free range of the reset contents, and the pair fields of CMD */
 #define PNF_SEQ_DEPTH 128u

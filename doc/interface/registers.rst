@@ -166,7 +166,8 @@ page buffer, and the hard iteration limit is the iteration at which a hard job
 stops and fails. Both take effect at the first slot of a read and hold for
 its whole retry loop, because the bank stays busy until the loop ends. The
 soft iteration limit is kept for soft decoding jobs. Bits outside the three
-fields read as 0.
+fields read as 0. The hard limit resets to the 99th-percentile iteration count
+at the design load of the LDPC unit document (section "Throughput sizing").
 
 After reset both banks hold the reset profile, the reset entry table and
 sequence table of the sequence table section, zero in every retry entry and
@@ -186,7 +187,7 @@ field                              reset value
 ``block_bits``                     12
 ``SUSP_BIT``                       2
 ``LDPC_CFG`` hard magnitude        4
-``LDPC_CFG`` hard iteration limit  16
+``LDPC_CFG`` hard iteration limit  10
 ``LDPC_CFG`` soft iteration limit  40
 ``TIMEOUT[0]`` read                100,000
 ``TIMEOUT[1]`` program             400,000

@@ -154,7 +154,7 @@ package pnf_cfg_pkg;
   // ldpc settings, hard limit at the 99th-percentile count of the design load
   localparam pnf_ldpc_cfg_t LDPC_CFG_RESET = '{
     hard_mag: 3'd4,
-    hard_iter_limit: 6'd16,
+    hard_iter_limit: 6'd10,
     soft_iter_limit: 6'd40
   };
 

@@ -260,8 +260,8 @@ module tb_pnf_cfg;
         for (int w = 0; w < 'h28; w++) begin
           bank_model[ch][b][w] = profile_word(profile, 4'd0, w);
         end
-        // hard magnitude 4, hard limit 16, soft limit 40
-        bank_model[ch][b]['h1D] = 32'h0028_1004;
+        // hard magnitude 4, hard limit 10, soft limit 40
+        bank_model[ch][b]['h1D] = 32'h0028_0A04;
         for (int e = 0; e < NUM_ENTRIES; e++) begin
           bank_model[ch][b]['h40 + e] = entry_word(entries[e]);
         end
