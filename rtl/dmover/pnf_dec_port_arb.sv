@@ -27,6 +27,8 @@ module pnf_dec_port_arb
 );
 
   logic select_ldpc;
+  logic bch_turn;
+  logic ldpc_turn;
   logic lock_q;
   logic lock_ldpc_q;
   logic prefer_ldpc_q;
@@ -37,21 +39,25 @@ module pnf_dec_port_arb
   logic [PBUF_RD_LATENCY-1:0] track_ldpc_q;
 
   // A request offered and not taken keeps the port, so its payload holds until the page buffer
-  // accepts it. Otherwise the pools take turns.
+  // accepts it. Otherwise the pools take turns. Each pool's ready looks at the other pool's valid
+  // only, but the page buffer's ready follows the buffer of the selected request, which is the
+  // other pool's when this pool offers nothing.
   always_comb begin
     if (lock_q) begin
       select_ldpc = lock_ldpc_q;
-    end else if (prefer_ldpc_q) begin
-      select_ldpc = ldpc_arb_valid;
+      bch_turn = !lock_ldpc_q;
+      ldpc_turn = lock_ldpc_q;
     end else begin
-      select_ldpc = !bch_arb_valid && ldpc_arb_valid;
+      select_ldpc = ldpc_arb_valid && (prefer_ldpc_q || !bch_arb_valid);
+      bch_turn = !(ldpc_arb_valid && prefer_ldpc_q);
+      ldpc_turn = !(bch_arb_valid && !prefer_ldpc_q);
     end
   end
 
   assign arb_pbuf_valid = select_ldpc ? ldpc_arb_valid : bch_arb_valid;
   assign arb_pbuf_req = select_ldpc ? ldpc_arb_req : bch_arb_req;
-  assign arb_bch_ready = !select_ldpc && pbuf_arb_ready;
-  assign arb_ldpc_ready = select_ldpc && pbuf_arb_ready;
+  assign arb_bch_ready = bch_turn && pbuf_arb_ready;
+  assign arb_ldpc_ready = ldpc_turn && pbuf_arb_ready;
   assign port_fire = arb_pbuf_valid && pbuf_arb_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

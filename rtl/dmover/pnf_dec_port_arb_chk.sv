@@ -2,7 +2,10 @@ module pnf_dec_port_arb_chk
   import pnf_pkg::*;
 (
   input logic clk,
+  // reset also gates the assertions, which lint reads as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
   input logic rst_n,
+  /* verilator lint_on SYNCASYNCNET */
 
   input logic          bch_arb_valid,
   input logic          arb_bch_ready,
@@ -21,8 +24,13 @@ module pnf_dec_port_arb_chk
 );
 
   // one pool at a time
-  a_one_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !(arb_bch_ready && arb_ldpc_ready));
+  a_one_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(bch_arb_valid && arb_bch_ready && ldpc_arb_valid && arb_ldpc_ready));
+  a_ready_selected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bch_arb_valid && arb_bch_ready) || (ldpc_arb_valid && arb_ldpc_ready)
+    |-> arb_pbuf_valid && pbuf_arb_ready);
   a_one_return :
   assert property (@(posedge clk) disable iff (!rst_n) !(arb_bch_rvalid && arb_ldpc_rvalid));
 
@@ -54,10 +62,12 @@ module pnf_dec_port_arb_chk
   // the pools take turns while both wait
   a_turn_bch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ldpc_arb_valid && bch_arb_valid && arb_bch_ready |=> !arb_bch_ready || !ldpc_arb_valid);
+    ldpc_arb_valid && bch_arb_valid && arb_bch_ready
+    |=> !(bch_arb_valid && arb_bch_ready) || !ldpc_arb_valid);
   a_turn_ldpc :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ldpc_arb_valid && bch_arb_valid && arb_ldpc_ready |=> !arb_ldpc_ready || !bch_arb_valid);
+    ldpc_arb_valid && bch_arb_valid && arb_ldpc_ready
+    |=> !(ldpc_arb_valid && arb_ldpc_ready) || !bch_arb_valid);
 
 endmodule
 

@@ -532,17 +532,11 @@ module pnf_dmover
   );
 
   // results, the pools take turns when both have one
-  always_comb begin
-    if (dec_dmover_result_valid && ldpc_dmover_result_valid) begin
-      res_take_ldpc = res_prefer_ldpc_q;
-    end else begin
-      res_take_ldpc = ldpc_dmover_result_valid;
-    end
-  end
-
-  assign res_valid = open_q && (dec_dmover_result_valid || ldpc_dmover_result_valid);
-  assign dmover_dec_result_ready = open_q && !res_take_ldpc;
-  assign dmover_ldpc_result_ready = open_q && res_take_ldpc;
+  // Each ready looks at the other pool's valid only, so neither depends on its own valid.
+  assign dmover_dec_result_ready = open_q && !(ldpc_dmover_result_valid && res_prefer_ldpc_q);
+  assign dmover_ldpc_result_ready = open_q && !(dec_dmover_result_valid && !res_prefer_ldpc_q);
+  assign res_take_ldpc = ldpc_dmover_result_valid && dmover_ldpc_result_ready;
+  assign res_valid = (dec_dmover_result_valid && dmover_dec_result_ready) || res_take_ldpc;
 
   always_comb begin
     if (res_take_ldpc) begin
