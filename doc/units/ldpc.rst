@@ -579,6 +579,12 @@ data exactly ``PBUF_RD_LATENCY`` clocks after its request was taken.
 Results leave through one output register. When several decoders have a
 result, the pool rotates among them, so results can leave out of job order.
 
+A decoder must offer its result only after the page buffer has taken the last
+write of the job. The data mover reads a slot for the host through its own
+port as soon as the result arrives, and the page buffer orders the accesses
+of different ports round robin, so a write still waiting at the decoder port
+could reach the buffer after the host read of that word.
+
 Decoder port arbiter
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -605,4 +611,20 @@ slot. ``pnf_dec_port_arb_chk`` asserts that the arbiter serves one pool per
 clock, that the pools take turns while both wait, that requests hold until
 taken and that every read returns to exactly one pool.
 
-A testbench of the pool with the decoder core has not been written.
+Testbench
+~~~~~~~~~
+
+``dv/unit/ldpc_pool`` runs the pool with its decoders in both geometries
+(eight channels and four decoders, four channels and two decoders) on 48 hard
+jobs of the reference model: 24 at the design load with limit 10, six without
+errors, six with 90 errors and limit 4 (which fail) and twelve with 10 errors
+at magnitude 7. A page-buffer model per channel returns read data
+``PBUF_RD_LATENCY`` clocks after a random ready. Every result, and the slot's
+words after the job, must equal the model's, and every page-buffer request
+must fall into a slot with a job on its own channel. The testbench checks the
+dispatch order of each class and counts the passes of every recovery job as
+the pool defines them. It runs three phases: every vector once with kinds
+mixed and random back-pressure on every port, a burst of 72 first-pass jobs
+with two retry jobs early in it while results are held back for 3,000 clocks
+(the largest pass count must reach exactly 16), and 24 jobs on one channel
+with the page buffer ready one clock in four.
