@@ -295,7 +295,9 @@ dword   bits    field               meaning
 0       30:28   reserved            0
 0       31      ``phase``           phase bit of the completion ring
 1       7:0     ``retry_steps``     read-retry steps used by a read
-1       15:8    ``max_corrected``   largest corrected bit count of any slot
+1       15:8    ``max_corrected``   largest corrected bit count of any slot,
+                                    at most 127 (an LDPC slot's count
+                                    saturates there)
 1       31:16   ``fail_map``        slots still uncorrectable, bit k = slot k
 2       31:0    ``info``            ID bytes (byte 0 in bits 7:0) for READ_ID,
                                     status byte for READ_STATUS, the read
