@@ -1763,7 +1763,8 @@ suite           benches and runs of its script                          cases li
                                                                         read recovery, Verification
 ``dmover``      ``tb_pnf_dmover``, seeds 1 to 3 and the runs            the same
                 ``+throughput``, ``+capacity``, ``+reset``,
-                ``+directed``, ``+decoder_stall`` and ``+assign_wait``
+                ``+directed``, ``+decoder_stall``, ``+assign_wait``
+                and ``+ldpc``
 ``rrm``         ``tb_pnf_rrm``, seeds 1 to 3                            the same
 ``ram``         ``tb_pnf_ram``                                          Synthesis and timing, RAM
                                                                         macros for layout
@@ -1773,6 +1774,8 @@ suite           benches and runs of its script                          cases li
                 reference model, back to back and with back-pressure    Decoder, Verification
 ``ldpc_model``  ``pnf_ldpc_ref.py``: self-checks, 100 slots against     Verification, LDPC reference
                 the ``ldpc`` package, a job file                        model
+``ldpc_pool``   ``tb_pnf_ldpc_pool`` in both geometries on jobs and     LDPC code and decoder,
+                outcomes of the reference model                         Decoder pool
 ==============  ======================================================  ==============================
 
 The ring interface bench of
