@@ -628,3 +628,5 @@ mixed and random back-pressure on every port, a burst of 72 first-pass jobs
 with two retry jobs early in it while results are held back for 3,000 clocks
 (the largest pass count must reach exactly 16), and 24 jobs on one channel
 with the page buffer ready one clock in four.
+Both geometries passed on seed 1 with the decoder at its default (C = 7),
+146 jobs each, in the ``ldpc_pool`` suite of ``make test``.
