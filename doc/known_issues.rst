@@ -111,6 +111,14 @@ Sign-off runs not finished
        time vary from 75 s to past an hour. Both pdr tasks now run
        without it, and three runs of the dispatch proof took 397 s to 434 s
        of pdr time.
+   * - elaboration of the LDPC decoder
+     - ``make elab`` reads ``pnf_ldpc_dec_pool`` with the decoder core
+       (``pnf_ldpc_dec``) as a black box, and the tops with the pool as one.
+       Read whole, the ring build's pool of four decoders grew past 21 GB in
+       Yosys and was stopped by the machine's memory limit, and one decoder
+       alone ran out of 9 GB in the ``check`` pass. The decoder core is
+       therefore not checked by ``make elab`` for latches, loops and undriven
+       nets.
    * - layout (``make pnr``)
      - Partly run. With the present constraints, which count every port delay
        from the clock at one flip-flop of the unit, ``make pnr`` has passed
