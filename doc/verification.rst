@@ -86,6 +86,83 @@ as well. ``dv/tests/bch_miscorrect.py`` writes the codeword of another
 message plus at most t flips for each slot, and the NAND model flips exactly
 those bits, so that the decoder must take the slot to that other codeword.
 
+LDPC reads
+~~~~~~~~~~
+
+The model records the ``t_level`` of every program. A read whose code is not
+the code of the page it sees (BCH against LDPC, either way) fails to decode in
+every slot at every step, so it must complete UNCORRECTABLE with ``fail_map``
+FFFFh, no correction, and ``retry_steps`` equal to the length of its bank's
+table. A read of a BCH page at another BCH level is not modelled.
+
+The outcome of an LDPC slot is not a function of its error count alone, so
+the model uses two bounds: a slot with at most 12 injected errors decodes and
+a slot with 300 or more fails, and a slot between them may go either way. A
+slot of the second kind leaves the read's status, ``retry_steps`` and
+``max_corrected`` open, and the slot's bit in ``fail_map`` free. Tests that
+need an exact retry loop build their patterns from the two bounds only.
+``python3 dv/tests/ldpc_jobs_check.py --bounds`` checks the bounds on the
+bit-exact model at hard magnitude 4: at iteration limits 10 (the reset value)
+and 12, all of 200 slots with 12 random errors in the message bits decoded, in
+at most 4 iterations, all of 100 slots with 300 random errors failed, and an
+erased slot failed. Errors
+go into the 8,208 message bits unless a test asks for the whole slot, so that
+the corrected count of a decoded slot is its error count.
+
+When ``pnf_core`` has the LDPC pool (the test scripts then define
+``PNF_LDPC``),
+``info`` of every read that completes SUCCESS or UNCORRECTABLE must hold its
+``t_level`` in bits 3:0, zero in bits 13:8 for BCH, and for LDPC the largest
+iteration count of the last decode pass, nonzero. A read of a clean LDPC page
+must give 1, since a codeword costs one iteration. For a read that runs alone
+on its channel the tests take the expected count from the decoder jobs that
+the job monitor saw, which are checked against the bit-exact model themselves.
+In a build without the pool ``t_level`` 10 is INVALID at intake and ``info`` of
+a read is not checked.
+
+LDPC decoder jobs
+~~~~~~~~~~~~~~~~~
+
+``pnf_ldpc_job_mon`` watches only the job, result and per-channel page-buffer
+ports of ``pnf_ldpc_dec_pool``. It is bound to the pool by
+``dv/tb/pnf_ldpc_job_bind.sv``, which the test scripts compile when it exists.
+That file is not yet written, since the pool's ports are not yet in the tree,
+and an LDPC test fails while the monitor is not bound. A job opens a record on its
+channel, buffer and slot. Every word that the pool reads from that slot is
+stored in the record when its data return, every write is kept with its word
+and data, and the result closes the record. Each job is written as it ends to
+``<build>/<test>.ldpc_jobs``: its job fields, the 36 words it read, its
+outcome, iteration count and corrected count, and its writes. A read or write
+outside an open job, a second job on an open slot, a result with no job, or a
+job that did not read each word of its slot exactly once is an error of the
+monitor and fails the test.
+
+After a test has passed in the simulator, ``dv/run_top.sh`` and
+``dv/run_stream.sh`` run ``dv/tests/ldpc_jobs_check.py`` on these files
+whenever they exist, and always after an LDPC test. The script decodes every
+job's input with the bit-exact model, at the job's magnitude and iteration
+limit, and requires the same outcome, iteration count and corrected count,
+and on success exactly the writes of slot words 0 to 32 that the model's
+decided slot changes, with the decided data. A failed job must write nothing.
+The tests also write every slot of each programmed LDPC page as the array
+holds it, descrambled, to ``<build>/<test>.ldpc_programs``, and the script
+requires each to be the model's codeword of its message. A mismatch, an
+unreadable line, a job kind that the model has no form for, missing files or a
+model that cannot be imported fail the test, with the details in
+``<build>/<test>.ldpc_check``. Its summary line (``LDPC_JOBS``) is printed
+with the throughput figures. The LDPC
+top-level tests have not yet run on a build with the LDPC pool, which is in
+neither build, so they stop at their first check and are listed as known
+issues.
+
+The NAND model can also flip exactly N bits at fresh random places in every
+slot of every read, over the whole slot of 9,216 bits, from a seeded xorshift
+state of its own (``random_count`` of an error spec, or ``set_random_errors``
+for every page of a LUN). The tests use N = 36, the design load. An erased
+page reads as FFh in every byte. Block rows 2, 3, 4 and 6 of the LDPC base
+matrix have odd degree, so the all-ones word is not a codeword, and the tests
+expect an unscrambled erased page read with LDPC to fail in every slot.
+
 LDPC reference model
 --------------------
 
@@ -1331,6 +1408,77 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        ``t_wb`` gaps, the LUN pairs four more. In its first run the closest
        gaps were 12 clocks over ``T_RR`` and 76 clocks over ``T_WB``.
      - ``t_wb`` and ``t_rr`` against a committed profile
+   * - ``ldpc_main_path``
+     - 40
+     - On every channel one LUN's block is erased and four pages are
+       programmed with LDPC, direct and through SG lists, scrambled and not.
+       Each array page must hold the host data and metadata, and each slot
+       must be the bit-exact model's codeword. The pages are read back one
+       at a time, clean (SUCCESS, ``info`` 1 iteration), then with up to 12
+       errors in every slot and exactly 12 in one (SUCCESS, 12 corrected),
+       then one page at the design load of 36 random errors in every slot,
+       whose outcome comes from the model. READ_ID, READ_STATUS and the
+       erase of the block follow. The error counts of every LUN must match
+       the completions.
+     - LDPC program and read on every channel
+   * - ``ldpc_mixed``
+     - 41
+     - On channel 2, six LUNs each get an LDPC page and a BCH page (levels 1,
+       5 and 9 in turn) in one block, with all twelve programs in flight
+       together. All twelve pages are read at once clean, then again with up
+       to t errors per slot for BCH and up to 12 for LDPC, and every read
+       must complete SUCCESS with its data. The first LUN's block is then
+       erased, its two pages programmed with the other code and read back.
+     - BCH and LDPC commands mixed on one channel and in one block
+   * - ``ldpc_wrong_code``
+     - 42
+     - Channel 4 commits retry tables of three steps. An LDPC page is read
+       with BCH levels 9 and 1, a BCH page of level 9 and one of level 2 are
+       read with LDPC, and an erased page is read with LDPC. Each read must
+       complete UNCORRECTABLE with ``fail_map`` FFFFh after three retry
+       steps, with the offset feature writes of the table, four array reads
+       and four pages of data-out on the bus. Every LDPC job of such a read
+       must fail at the hard iteration limit read from ``LDPC_CFG`` and
+       write nothing. The three pages then read back SUCCESS with their own
+       codes.
+     - a read with the other code, an erased page read with LDPC
+   * - ``ldpc_retry``
+     - 43
+     - Channel 6 commits retry tables of seven steps with offset 10h x k at
+       step k, and ``LDPC_CFG`` with hard magnitude 3 and hard iteration
+       limit 12, which the active view must then show. LDPC pages get errors that fall with the read offset: 600 in
+       the failing slots, 4 at the right offset, and 300 or more at every
+       other step. Two slots decode at step 3 (scrambled and not), every slot
+       at step 1, two slots never (UNCORRECTABLE at the table end) and no
+       slot fails. The steps, the offset writes, the array reads and the
+       data beats (a page and the re-read slots) must match the reference
+       model, and so must the data and ``info``. Each read must give sixteen
+       first-pass jobs and one retry-step job per re-read slot, all with the
+       committed magnitude and limit.
+     - LDPC retry loop, decode at a retry step
+   * - ``ldpc_throughput``
+     - 44
+     - The BCH ``throughput`` measurement with LDPC pages: one page per LUN
+       on four CEs of every channel, 36 random errors in every slot of every
+       read, six reads per LUN with two in flight and the memory model
+       without back-pressure. Every channel's data bus must be busy at least
+       90% of the clocks between its 4th and 20th completion, and the release
+       tail of every page whose data-out ended in that window must stay under
+       1,000 clocks. The test also prints the first-pass jobs' mean and
+       largest iteration counts and failures, and the reads that completed
+       UNCORRECTABLE.
+     - sustained LDPC reads at the design load
+   * - ``ldpc_erased_load``
+     - 45
+     - Design-review case LD-4. Channels 1 to 7 run the ``ldpc_throughput``
+       reads while channel 0, with a retry table of 15 steps, reads an erased
+       page with LDPC again and again as long as any of the seven channels is
+       inside its window. Every erased read must complete UNCORRECTABLE with
+       ``fail_map`` FFFFh after 15 steps and the hard iteration limit in
+       ``info``, and the seven channels' busy figures and release tails are
+       printed and held to the same targets. The soft loop of the plan is not
+       built, so it is not run.
+     - failing LDPC jobs beside sustained first-pass jobs
 
 Cover points
 ------------
@@ -1707,6 +1855,15 @@ test                         seed  what it does
                                    array. The queued reads complete ABORTED, the erase SUCCESS, and
                                    SWEEP_BUSY clears. Two programs and a read then run at once on
                                    the channel, and both pages read back.
+``stream_ldpc_main_path``    36    On every channel three LDPC pages of one LUN are programmed, each
+                                   slot checked as the model's codeword, read back clean, two of
+                                   them with up to 12 errors per slot, and the third at the design
+                                   load, with back-pressure on ``m_rdata`` and ``m_cmpl``
+``stream_ldpc_throughput``   37    ``stream_throughput`` with LDPC pages at the design load: every
+                                   channel's data bus must be busy at least 90% over 40 reads, and
+                                   the time from a page's last data-out beat to its last beat on
+                                   ``m_rdata`` must stay under 1,000 clocks for every page whose
+                                   data-out ended in that window
 ===========================  ====  ================================================================
 
 The stream build's top-level tests do not run a die reset during data-out

@@ -29,6 +29,8 @@ suite=(
   "stream_commit_cost 32 600000"
   "stream_status 34 600000"
   "stream_abort_owed 35 200000"
+  "stream_ldpc_main_path 36 600000"
+  "stream_ldpc_throughput 37 1500000"
 )
 
 # long measurements, run by make test-long and never in CI
@@ -60,6 +62,16 @@ log="$build/build.log"
 rtl_f=${PNF_RTL_F:-$root/rtl/pnf_stream.f}
 chk_f=${PNF_CHK_F:-$root/rtl/pnf_stream_chk.f}
 
+# LDPC reads are checked where the core has the LDPC decoder pool, and the job monitor is bound
+# where its bind file exists; an LDPC test fails without the monitor
+ldpc=()
+if grep -q "pnf_ldpc_dec_pool" "$root/rtl/top/pnf_core.sv"; then
+  ldpc=(+define+PNF_LDPC)
+  if [ -e "$root/dv/tb/pnf_ldpc_job_bind.sv" ]; then
+    ldpc+=("$root/dv/tb/pnf_ldpc_job_mon.sv" "$root/dv/tb/pnf_ldpc_job_bind.sv")
+  fi
+fi
+
 # the build is skipped when its sources and options match the last good build
 stamp=$( (
   echo "$rtl_f ${PNF_COVERAGE:-} ${PNF_OPT_FAST:-}"
@@ -83,6 +95,8 @@ else
     "$root/dv/models/pnf_nand_model_pkg.sv" \
     "$root/dv/refmodel/pnf_ref_pkg.sv" \
     "$root/dv/tests/pnf_top_regs_pkg.sv" \
+    "$root/dv/tb/pnf_ldpc_job_pkg.sv" \
+    "${ldpc[@]}" \
     "$root/dv/models/pnf_axil_master.sv" \
     "$root/dv/models/pnf_phy_model.sv" \
     "$root/dv/tb/pnf_stream_cover.sv" \
@@ -105,10 +119,21 @@ run_one() {
   local name=$1 seed=$2 watchdog=$3 limit=1800
   [ "$mode" = long ] && limit=$((watchdog / 200))
   # a build with unit netlists runs slower, so PNF_TIME_SCALE multiplies the limit
+  local dump="$build/$name"
+  rm -f "$dump.ldpc_jobs" "$dump.ldpc_programs" "$dump.ldpc_check"
   timeout $((limit * ${PNF_TIME_SCALE:-1})) "$build/obj/tb_stream_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+error+limit+1000 +verilator+coverage+file+"$build/$name.dat" > "$build/$name.log" 2>&1
+    +verilator+error+limit+1000 +verilator+coverage+file+"$build/$name.dat" +LDPC_DUMP="$dump" > "$build/$name.log" 2>&1
   if grep -q "^TEST $name PASS" "$build/$name.log" && ! grep -q "%Error" "$build/$name.log"; then
+    # every ldpc decoder job and programmed ldpc page against the bit-exact model
+    if [ -e "$dump.ldpc_jobs" ] || [ -e "$dump.ldpc_programs" ] || [ "${name#stream_ldpc_}" != "$name" ]; then
+      if python3 dv/tests/ldpc_jobs_check.py "$dump" > "$dump.ldpc_check" 2>&1; then
+        echo "PASS $name (seed $seed)"
+      else
+        echo "FAIL $name (seed $seed), LDPC jobs differ from the model, see $dump.ldpc_check"
+      fi
+      return
+    fi
     echo "PASS $name (seed $seed)"
   else
     echo "FAIL $name (seed $seed), see $build/$name.log"
@@ -122,6 +147,7 @@ echo "$results" | sort
 for entry in "${selected[@]}"; do
   name=${entry%% *}
   grep -E "^THROUGHPUT" "$build/$name.log" 2>/dev/null
+  grep -E "^LDPC_JOBS" "$build/$name.ldpc_check" 2>/dev/null
 done
 
 passed=$(echo "$results" | grep -c "^PASS")

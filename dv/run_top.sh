@@ -54,6 +54,12 @@ suite=(
   "lun_failed 29 250000"
   "erase_block_read 30 200000"
   "trr_twb 31 150000"
+  "ldpc_main_path 40 600000"
+  "ldpc_mixed 41 500000"
+  "ldpc_wrong_code 42 500000"
+  "ldpc_retry 43 500000"
+  "ldpc_throughput 44 400000"
+  "ldpc_erased_load 45 1500000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -94,6 +100,16 @@ log="$build/build.log"
 rtl_f=${PNF_RTL_F:-$root/rtl/pnf_ring.f}
 chk_f=${PNF_CHK_F:-$root/rtl/pnf_ring_chk.f}
 
+# LDPC reads are checked where the core has the LDPC decoder pool, and the job monitor is bound
+# where its bind file exists; an LDPC test fails without the monitor
+ldpc=()
+if grep -q "pnf_ldpc_dec_pool" "$root/rtl/top/pnf_core.sv"; then
+  ldpc=(+define+PNF_LDPC)
+  if [ -e "$root/dv/tb/pnf_ldpc_job_bind.sv" ]; then
+    ldpc+=("$root/dv/tb/pnf_ldpc_job_mon.sv" "$root/dv/tb/pnf_ldpc_job_bind.sv")
+  fi
+fi
+
 # the build is skipped when its sources and options match the last good build, so that CI can
 # build the chip early, beside the other checks, and the suite run reuses it
 stamp=$( (
@@ -130,6 +146,8 @@ else
     "$root/dv/models/pnf_nand_model_pkg.sv" \
     "$root/dv/refmodel/pnf_ref_pkg.sv" \
     "$root/dv/tests/pnf_top_regs_pkg.sv" \
+    "$root/dv/tb/pnf_ldpc_job_pkg.sv" \
+    "${ldpc[@]}" \
     "$root/dv/models/pnf_axi_mem_model.sv" \
     "$root/dv/models/pnf_axil_master.sv" \
     "$root/dv/models/pnf_phy_model.sv" \
@@ -165,10 +183,22 @@ run_one() {
   fi
   # a build with unit netlists runs slower, so PNF_TIME_SCALE multiplies the limit
   limit=$((limit * ${PNF_TIME_SCALE:-1}))
+  local dump="${log%.log}"
+  rm -f "$dump.ldpc_jobs" "$dump.ldpc_programs" "$dump.ldpc_check"
   timeout "$limit" "$build/obj/tb_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+error+limit+1000 +verilator+coverage+file+"$coverage" +OUTDIR="$build" $extra > "$log" 2>&1
+    +verilator+error+limit+1000 +verilator+coverage+file+"$coverage" +OUTDIR="$build" +LDPC_DUMP="$dump" \
+    $extra > "$log" 2>&1
   if grep -q "^TEST $name PASS" "$log" && ! grep -q "%Error" "$log"; then
+    # every ldpc decoder job and programmed ldpc page against the bit-exact model
+    if [ -e "$dump.ldpc_jobs" ] || [ -e "$dump.ldpc_programs" ] || [ "${name#ldpc_}" != "$name" ]; then
+      if python3 dv/tests/ldpc_jobs_check.py "$dump" > "$dump.ldpc_check" 2>&1; then
+        echo "PASS $label (seed $seed)"
+      else
+        echo "FAIL $label (seed $seed), LDPC jobs differ from the model, see $dump.ldpc_check"
+      fi
+      return
+    fi
     echo "PASS $label (seed $seed)"
   else
     echo "FAIL $label (seed $seed), see $log"
@@ -201,6 +231,7 @@ for entry in "${selected[@]}"; do
   log="$build/$name.log"
   [ "$mode" = long ] && log="$build/$name.$seed.log"
   grep -E "^(THROUGHPUT|TAIL|SUSPEND_LATENCY|COMMIT_COST|OUTSTANDING)" "$log" 2>/dev/null
+  grep -E "^LDPC_JOBS" "${log%.log}.ldpc_check" 2>/dev/null
 done
 
 passed=$(echo "$results" | grep -c "^PASS")

@@ -66,6 +66,11 @@ package pnf_nand_model_pkg;
     bit [SLOTS_PER_PAGE-1:0] exact;
     int unsigned exact_bits [SLOTS_PER_PAGE][$];
 
+    // exactly random_count bits at fresh places in every slot of every read, over random_span_bytes
+    int unsigned random_count = 0;
+    int unsigned random_span_bytes = SLOT_BYTES;
+    bit [31:0]   random_state = 32'h1;
+
     function new(input int unsigned errors = 0);
       foreach (base[k]) begin
         base[k] = errors;
@@ -662,6 +667,8 @@ package pnf_nand_model_pkg;
         int unsigned bits[$];
         if (spec.exact[k]) begin
           bits = spec.exact_bits[k];
+        end else if (spec.random_count != 0) begin
+          random_error_bits(spec, bits);
         end else begin
           error_bits(row, k, spec.errors_at(k, offset), spec.span_bytes, bits);
         end
@@ -683,6 +690,26 @@ package pnf_nand_model_pkg;
       bits.delete();
       for (int i = 0; i < count && i < span_bits; i++) begin
         bits.push_back((seed + i * ERROR_STRIDE) % span_bits);
+      end
+    endfunction
+
+    // distinct random bits of one slot from the spec's own xorshift state, so that a seed gives the
+    // same patterns whatever else the test draws
+    function void random_error_bits(input pnf_nand_error_spec spec, ref int unsigned bits[$]);
+      bit          taken [int unsigned];
+      int unsigned span_bits;
+      span_bits = spec.random_span_bytes * 8;
+      bits.delete();
+      while (bits.size() < spec.random_count && bits.size() < span_bits) begin
+        int unsigned position;
+        spec.random_state ^= spec.random_state << 13;
+        spec.random_state ^= spec.random_state >> 17;
+        spec.random_state ^= spec.random_state << 5;
+        position = spec.random_state % span_bits;
+        if (!taken.exists(position)) begin
+          taken[position] = 1'b1;
+          bits.push_back(position);
+        end
       end
     endfunction
 
@@ -880,6 +907,17 @@ package pnf_nand_model_pkg;
     function void set_errors(input int unsigned l, input int unsigned row,
                              input pnf_nand_error_spec spec);
       lun[l].error_specs[key_of(row)] = spec;
+    endfunction
+
+    // random errors on every read of the lun's pages that have no spec of their own
+    function void set_random_errors(input int unsigned l, input int unsigned count, input bit [31:0] seed,
+                                    input int unsigned span_bytes = SLOT_BYTES);
+      pnf_nand_error_spec spec;
+      spec = new(0);
+      spec.random_count = count;
+      spec.random_span_bytes = span_bytes;
+      spec.random_state = (seed == 0) ? 32'h1 : seed;
+      lun[l].default_errors = (count == 0) ? null : spec;
     endfunction
 
     function void fail_program(input int unsigned l, input int unsigned row);

@@ -6,6 +6,10 @@ package pnf_ref_pkg;
   localparam int unsigned SG_ENTRY_BYTES = 16;
   localparam int unsigned SG_MAX_ENTRIES = 32;
 
+  // injected error counts that an LDPC slot decodes at the reset iteration limit, or never decodes
+  localparam int unsigned LDPC_SURE_ERRORS = 12;
+  localparam int unsigned LDPC_FAIL_ERRORS = 300;
+
   typedef enum {
     VER_PENDING,
     VER_PROGRAMMED,
@@ -43,6 +47,7 @@ package pnf_ref_pkg;
   // one program or erase in the history of a page or block
   class pnf_version;
     int unsigned  seq;
+    int unsigned  t_level;
     pnf_version_e state;
     pnf_ref_page  page;
     pnf_expect    owner;
@@ -70,6 +75,10 @@ package pnf_ref_pkg;
     longint unsigned completed_cycle;
     int unsigned     completion_rank;
 
+    // largest ldpc iteration count of the last decode pass, -1 when only its range is known
+    int              ldpc_iterations;
+    int              ldpc_first_job;
+
     function new();
       status_mask = '0;
       info = '0;
@@ -81,6 +90,8 @@ package pnf_ref_pkg;
       retry_bank = -1;
       reread_slots = 0;
       completed = 1'b0;
+      ldpc_iterations = -1;
+      ldpc_first_job = -1;
     endfunction
 
     function void allow(pnf_status_e status);
@@ -116,6 +127,10 @@ package pnf_ref_pkg;
       ST_HOST_ERROR: return "HOST_ERROR";
       default: return $sformatf("status %0d", status);
     endcase
+  endfunction
+
+  function automatic bit is_ldpc(int unsigned t_level);
+    return t_level == ECC_LDPC;
   endfunction
 
   // injected behaviour of one NAND page or block, told by the test
@@ -181,7 +196,15 @@ package pnf_ref_pkg;
     int unsigned bank_retry_len[MAX_CH][2];
     int read_bank[MAX_CH];
 
+    // the build decodes ldpc, so t_level ECC_LDPC passes intake
+    bit ldpc;
+
     function new(int unsigned channels = RING_NUM_CH, int unsigned ces = RING_NUM_CE);
+`ifdef PNF_LDPC
+      ldpc = 1'b1;
+`else
+      ldpc = 1'b0;
+`endif
       num_ch = channels;
       num_ce = ces;
       foreach (ce_enabled[c]) ce_enabled[c] = '1;
@@ -248,6 +271,14 @@ package pnf_ref_pkg;
       expect_entry.retry_steps = 0;
       expect_entry.max_corrected = 0;
       expect_entry.fail_map = 0;
+      if (wrong_code(expect_entry)) begin
+        wrong_code_outcome(expect_entry);
+        return;
+      end
+      if (is_ldpc(expect_entry.desc.t_level)) begin
+        ldpc_outcome(expect_entry);
+        return;
+      end
       if (!faults.exists(page_key(expect_entry.desc))) return;
       fault = faults[page_key(expect_entry.desc)];
       if (!fault.has_errors) return;
@@ -273,6 +304,116 @@ package pnf_ref_pkg;
           expect_entry.max_corrected = -1;
         end
       end
+    endfunction
+
+    // last retry step of the table a read runs with, or -1 when the test did not say
+    function int retry_length(pnf_expect expect_entry);
+      if (expect_entry.retry_bank >= 0) return bank_retry_len[expect_entry.desc.ch][expect_entry.retry_bank];
+      if (retry_len[expect_entry.desc.ch] != 0) return -1;
+      return 0;
+    endfunction
+
+    // code of the programmed page a read sees, or -1 when it sees none
+    function int programmed_level(pnf_expect expect_entry);
+      pnf_version v;
+      int unsigned seq = expect_entry.seq;
+      forever begin
+        v = visible_version(expect_entry.desc, seq);
+        if (v == null) return -1;
+        if (v.state != VER_NONE) break;
+        seq = v.seq;
+      end
+      if (v.page == null || v.state inside {VER_ERASED, VER_UNKNOWN}) return -1;
+      return v.t_level;
+    endfunction
+
+    function bit wrong_code(pnf_expect expect_entry);
+      int level = programmed_level(expect_entry);
+      return level >= 0 && is_ldpc(level) != is_ldpc(expect_entry.desc.t_level);
+    endfunction
+
+    // no slot decodes at any step, so the loop runs to the end of its table
+    function void wrong_code_outcome(pnf_expect expect_entry);
+      expect_entry.status_mask = '0;
+      expect_entry.allow(ST_UNCORRECTABLE);
+      expect_entry.fail_map = 16'hFFFF;
+      expect_entry.fail_map_free = '0;
+      expect_entry.max_corrected = 0;
+      expect_entry.retry_steps = retry_length(expect_entry);
+      if (expect_entry.retry_steps >= 0) expect_entry.reread_slots = SLOTS_PER_PAGE * expect_entry.retry_steps;
+    endfunction
+
+    // 0 decodes, 1 fails, 2 either, for an ldpc slot with count injected errors
+    static function int unsigned ldpc_class(int unsigned count);
+      if (count <= LDPC_SURE_ERRORS) return 0;
+      if (count >= LDPC_FAIL_ERRORS) return 1;
+      return 2;
+    endfunction
+
+    // An LDPC slot decodes at the first step whose error count is sure to decode. A slot whose
+    // count falls between the two bounds, or that the test marked uncertain, leaves the step count,
+    // its own outcome and the largest correction open.
+    function void ldpc_outcome(pnf_expect expect_entry);
+      pnf_fault fault = null;
+      int unsigned ch = expect_entry.desc.ch;
+      int unsigned lun = 2 * expect_entry.desc.ce + expect_entry.desc.lun;
+      int bank = expect_entry.retry_bank;
+      int length = retry_length(expect_entry);
+      int decode_step [SLOTS_PER_PAGE];
+      bit [15:0] failing = '0;
+      bit [15:0] open_slots = '0;
+      bit [15:0] keep = expect_entry.status_mask & ~((16'h1 << ST_SUCCESS) | (16'h1 << ST_UNCORRECTABLE));
+      int unsigned steps = 0;
+      if (faults.exists(page_key(expect_entry.desc)) && faults[page_key(expect_entry.desc)].has_errors) begin
+        fault = faults[page_key(expect_entry.desc)];
+      end
+      expect_entry.max_corrected = 0;
+      expect_entry.reread_slots = 0;
+      if (fault != null) open_slots = fault.uncertain;
+
+      // step at which each slot decodes
+      for (int k = 0; k < SLOTS_PER_PAGE; k++) begin
+        decode_step[k] = 0;
+        if (fault == null || open_slots[k]) continue;
+        decode_step[k] = -1;
+        for (int step = 0; step <= ((length < 0) ? 0 : length); step++) begin
+          bit [7:0] offset = (bank < 0) ? 8'd0 : retry_offset[ch][bank][lun][step];
+          int unsigned count = fault.errors_at(k, offset);
+          int unsigned decision = ldpc_class(count);
+          if (decision == 2) begin
+            open_slots[k] = 1'b1;
+            break;
+          end
+          if (decision == 0) begin
+            decode_step[k] = step;
+            if (step > steps) steps = step;
+            if (count > expect_entry.max_corrected) expect_entry.max_corrected = count;
+            break;
+          end
+        end
+        if (decode_step[k] < 0 && !open_slots[k]) failing[k] = 1'b1;
+      end
+      if (failing != 0 && length >= 0) steps = length;
+
+      // slots moved again by the retry steps
+      for (int step = 1; step <= steps; step++) begin
+        for (int k = 0; k < SLOTS_PER_PAGE; k++) begin
+          if (failing[k] || decode_step[k] >= step) expect_entry.reread_slots++;
+        end
+      end
+
+      expect_entry.status_mask = keep;
+      expect_entry.fail_map = failing;
+      expect_entry.fail_map_free = open_slots;
+      expect_entry.retry_steps = (open_slots != 0 || (failing != 0 && length < 0)) ? -1 : steps;
+      if (open_slots != 0) begin
+        expect_entry.max_corrected = -1;
+        expect_entry.allow(ST_SUCCESS);
+        expect_entry.allow(ST_UNCORRECTABLE);
+      end else begin
+        expect_entry.allow((failing != 0) ? ST_UNCORRECTABLE : ST_SUCCESS);
+      end
+      if (fault == null) expect_entry.ldpc_iterations = 1;
     endfunction
 
     // a read without retry tables whose slots beyond t were decoded by galois
@@ -353,7 +494,7 @@ package pnf_ref_pkg;
       if (desc.opcode < OPC_READ || desc.opcode > OPC_SET_FEATURE) return 1'b1;
       if (desc.ch >= num_ch || desc.ce >= num_ce || !ce_enabled[desc.ch][desc.ce]) return 1'b1;
       if (desc.opcode == OPC_READ || desc.opcode == OPC_PROGRAM) begin
-        if (desc.t_level < 1 || desc.t_level > T_LEVEL_MAX) return 1'b1;
+        if ((desc.t_level < 1 || desc.t_level > T_LEVEL_MAX) && !(ldpc && is_ldpc(desc.t_level))) return 1'b1;
         if (desc.data_ptr[4:0] != 0 || desc.meta_ptr[4:0] != 0) return 1'b1;
         if (desc.flags[FLAG_SG] && (desc.sg_count == 0 || desc.sg_count > SG_MAX_ENTRIES)) return 1'b1;
       end
@@ -438,6 +579,7 @@ package pnf_ref_pkg;
             expect_entry.allow(ST_SUCCESS);
           end
           v.seq = expect_entry.seq;
+          v.t_level = desc.t_level;
           v.state = VER_PENDING;
           v.owner = expect_entry;
           v.page = program_page;

@@ -77,6 +77,9 @@ module pnf_stream_test;
 
   static pnf_read_capture capture[int unsigned];
 
+  // clock of the last read data beat of each completed read, by cid
+  static longint unsigned read_end_cycle[int unsigned];
+
   // completions waiting one clock for their data to be judged
   typedef struct {
     pnf_cqe_t cqe;
@@ -467,6 +470,7 @@ module pnf_stream_test;
     end
     read = capture.exists(cqe.tag) ? capture[cqe.tag] : null;
     capture.delete(cqe.tag);
+    if (read != null) read_end_cycle[cqe.cid] = read.last_cycle;
 
     // a program's completion follows its whole page
     if (expect_entry.desc.opcode == OPC_PROGRAM) begin
@@ -507,6 +511,7 @@ module pnf_stream_test;
     if (read != null && read.last_cycle >= cycle) fail($sformatf("%s: completion not after the last read data beat", where));
     if (cqe.status == ST_SUCCESS && cqe.fail_map != 0) fail($sformatf("%s: SUCCESS with fail_map %04h", where, cqe.fail_map));
     if (cqe.status == ST_UNCORRECTABLE && cqe.fail_map == 0) fail($sformatf("%s: UNCORRECTABLE with an empty fail_map", where));
+    if (ref_model.ldpc) check_read_info(expect_entry, cqe, where);
     if (!(cqe.status inside {ST_SUCCESS, ST_UNCORRECTABLE})) begin
       if (read != null && read.meta_seen) fail($sformatf("%s: metadata packet for status %s", where, status_name(cqe.status)));
       return;
@@ -678,6 +683,7 @@ module pnf_stream_test;
     note($sformatf("submitted %0d completed %0d checks %0d", submitted, completed, checks));
     for (int st = 0; st < 16; st++) if (status_count[st] != 0) $display("COVER status_%s %0d", status_name(st), status_count[st]);
     foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
+    ldpc_summary();
     if (failures == 0) $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL (%0d failures)", test_name, failures);
     $finish;
@@ -704,6 +710,10 @@ module pnf_stream_test;
 `include "test_stream_commit_cost.svh"
 `include "test_stream_status.svh"
 `include "test_stream_abort_owed.svh"
+`define PNF_TB tb_stream_top
+`include "ldpc_env.svh"
+`include "test_stream_ldpc_main_path.svh"
+`include "test_stream_ldpc_throughput.svh"
 
   static task run();
     failures = 0;
@@ -759,6 +769,8 @@ module pnf_stream_test;
       "stream_commit_cost_long": test_stream_commit_cost(16);
       "stream_status": test_stream_status();
       "stream_abort_owed": test_stream_abort_owed();
+      "stream_ldpc_main_path": test_stream_ldpc_main_path();
+      "stream_ldpc_throughput": test_stream_ldpc_throughput();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish_test();

@@ -478,6 +478,7 @@
       end
       if (cqe.status == ST_SUCCESS && cqe.fail_map != 0) fail($sformatf("%s: SUCCESS with fail_map %04h", where, cqe.fail_map));
       if (cqe.status == ST_UNCORRECTABLE && cqe.fail_map == 0) fail($sformatf("%s: UNCORRECTABLE with an empty fail_map", where));
+      if (ref_model.ldpc) check_read_info(expect_entry, cqe, where);
       ref_model.count_error(expect_entry.desc, cqe.status);
       return;
     end
@@ -627,6 +628,7 @@
     note($sformatf("submitted %0d completed %0d checks %0d", submitted, completed, checks));
     for (int st = 0; st < 16; st++) if (status_count[st] != 0) cover_hits[$sformatf("status_%s", status_name(st))] = status_count[st];
     foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
+    ldpc_summary();
     if (failures == 0) $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL (%0d failures)", test_name, failures);
     $finish;
@@ -658,7 +660,7 @@
   endfunction
 
   static function int unsigned parity_bytes(int unsigned t_level);
-    return (t_level == 9) ? 126 : 14 * t_level;
+    return (t_level == 9 || is_ldpc(t_level)) ? 126 : 14 * t_level;
   endfunction
 
   // compare the page in the nand array with the host data it was programmed from
@@ -751,3 +753,28 @@
       end
     end
   endtask
+
+  // ldpc
+
+  // program a page and check its array image, with the parity left to the test script
+  static task ldpc_program(pnf_desc_t desc, output pnf_expect e, input pnf_ref_page page = null,
+                              input int unsigned sg_count = 0);
+    if (page == null) begin
+      page = new();
+      page.randomize_contents();
+    end
+    desc.opcode = OPC_PROGRAM;
+    submit(desc, e, page, sg_count);
+    wait_done(e, 400_000);
+    if (e.got_status == ST_SUCCESS) begin
+      check_raw_page(desc, page);
+      if (is_ldpc(desc.t_level)) ldpc_record_program(desc);
+    end
+  endtask
+
+  // the completion entry of a command, kept while cqe_record is set
+  static function pnf_cqe_t completion_of(int unsigned cid);
+    for (int i = cqe_log.size() - 1; i >= 0; i--) if (cqe_log[i].cid == cid) return cqe_log[i];
+    fail($sformatf("no completion entry recorded for cid %0d", cid));
+    return '0;
+  endfunction

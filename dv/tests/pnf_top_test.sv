@@ -12,6 +12,8 @@ module pnf_top_test;
   class pnf_top_suite;
 
 `include "pnf_top_env.svh"
+`define PNF_TB tb_top
+`include "ldpc_env.svh"
 `include "test_smoke.svh"
 `include "test_main_path.svh"
 `include "test_random.svh"
@@ -51,6 +53,12 @@ module pnf_top_test;
 `include "test_lun_failed.svh"
 `include "test_erase_block_read.svh"
 `include "test_trr_twb.svh"
+`include "test_ldpc_main_path.svh"
+`include "test_ldpc_mixed.svh"
+`include "test_ldpc_wrong_code.svh"
+`include "test_ldpc_retry.svh"
+`include "test_ldpc_throughput.svh"
+`include "test_ldpc_erased_load.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -116,6 +124,12 @@ module pnf_top_test;
         "lun_failed": test_lun_failed();
         "erase_block_read": test_erase_block_read();
         "trr_twb": test_trr_twb();
+        "ldpc_main_path": test_ldpc_main_path();
+        "ldpc_mixed": test_ldpc_mixed();
+        "ldpc_wrong_code": test_ldpc_wrong_code();
+        "ldpc_retry": test_ldpc_retry();
+        "ldpc_throughput": test_ldpc_throughput();
+        "ldpc_erased_load": test_ldpc_erased_load();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
