@@ -43,3 +43,6 @@ export PLACE_DENSITY_LB_ADDON = 0.2
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # the clock root is routed with double spacing, so no pin lies within two tracks of the clock pin
 export PRE_GLOBAL_PLACE_TCL = $(PNR_ROOT)/syn/pnr/clock_pin.tcl
+
+# per-unit settings, read last so that they override the defaults above
+-include $(PNR_ROOT)/syn/pnr/$(PNR_UNIT).mk
