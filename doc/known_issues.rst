@@ -122,21 +122,24 @@ Sign-off runs not finished
    * - layout (``make pnr``)
      - Partly run. With the present constraints, which count every port delay
        from the clock at one flip-flop of the unit, ``make pnr`` has passed
-       16 of the 17 entries of ``syn/pnr/units.txt``: ``pnf_sched`` at one
+       17 of the 19 entries of ``syn/pnr/units.txt``: ``pnf_sched`` at one
        channel of two CEs and 16 tags, ``pnf_dmover`` at one channel
        (``pnf_dmover_ch1``), ``pnf_fe``, ``pnf_bch_enc_pool_t32``,
        ``pnf_ring_if``, ``pnf_bch_dec_bm_t16``, ``pnf_bch_dec_syn`` (at 25%),
        ``pnf_cmpl`` (at 25%), ``pnf_bch_dec_chien_t8``, ``pnf_cfg_ch1``,
        ``pnf_axi_master``, ``pnf_stream_if``, ``pnf_bch_dec_fix``,
-       ``pnf_sched_event``, ``pnf_rrm`` and ``pnf_sched_lun``. ``pnf_chan``
-       is not laid out. At ``NUM_CE=2`` the detailed router ran out of the
-       machine's 24 GB twice (24.4 GB at its peak), and at ``NUM_CE=1``,
-       which keeps the six RAM macros, global routing ended with congestion
-       at 40% and at 25% utilization. Its best figure is that of ``NUM_CE=2``
-       after global routing, setup +610 ps and hold +1.3 ps at the slow
-       corner with estimated parasitics. The ring
-       and stream tops are not laid out at any size. The figures are in
-       "Synthesis and timing".
+       ``pnf_sched_event``, ``pnf_rrm``, ``pnf_sched_lun`` and
+       ``pnf_phy_if``. ``pnf_chan`` holds no logic of its own and is laid
+       out as its sequencer at two CEs (``pnf_seq_ce2``), its PHY interface
+       and its page buffers (``pnf_pbuf``, with the six RAM macros).
+       ``pnf_seq_ce2`` and ``pnf_pbuf`` passed global routing, but the first
+       detailed routing of each was stopped by the out-of-memory handler
+       beside other builds (8.5 GB and 12.8 GB), and the second had not
+       ended when these results were taken. Their best figures are those
+       after global routing, with estimated parasitics at the slow corner:
+       setup +604 ps and hold +38.1 ps for ``pnf_seq_ce2``, setup +874 ps
+       and hold +20.4 ps for ``pnf_pbuf``. The ring and stream tops are not
+       laid out at any size. The figures are in "Synthesis and timing".
 
 Missed targets
 --------------

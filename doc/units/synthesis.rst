@@ -1181,6 +1181,11 @@ detailed router still left four violations in its XOR trees after three
 hours, and ``pnf_cmpl`` at 25%, because at 40% its global routing ended with
 congestion. Every other unit is placed at 40%.
 
+A unit can have settings of its own in ``syn/pnr/UNIT.mk``, named after its
+entry in ``syn/pnr/units.txt``, which ``syn/pnr/config.mk`` reads after its
+defaults. Only ``pnf_pbuf`` has one (see "Page buffer" below), so every other
+unit is laid out with the same settings as before.
+
 The detailed router needs far more memory than the steps before it, which
 stay under 1.5 GB. It peaked at 16.6 GB for ``pnf_fe``, 10.5 GB for the
 scheduler at its reduced size, 7.0 GB for ``pnf_cfg_ch1`` and 1.9 GB for
@@ -1189,6 +1194,15 @@ scheduler at its reduced size, 7.0 GB for ``pnf_cfg_ch1`` and 1.9 GB for
 hand. For the runs below, each unit was first run to global routing, and its
 detailed routing was started only while the routers already running and the
 new one fitted in 21 GB by these figures.
+
+The channel's parts were not held back in this way. The first detailed
+routing of ``pnf_seq_ce2`` was stopped by the out-of-memory handler at
+8.5 GB, 40% into its first iteration, while the router of ``pnf_pbuf`` and
+other builds ran beside it. The router of ``pnf_pbuf`` was stopped in the
+same way at 12.8 GB in its second iteration, with the sequencer's router
+suspended at 0.7 GB and other builds beside it. The page buffer has only
+13,674 instances after global routing, but its core, set by the macros, is
+43,900 um^2, nearly twice that of ``pnf_fe``.
 
 Constraints
 ~~~~~~~~~~~
@@ -1279,13 +1293,26 @@ unit                    laid out as                             cells       macr
 ``pnf_dmover``          ``NUM_CH=1``                            30,562      one ``fakeram7_256x256``
 ``pnf_cfg``             ``NUM_CH=1``                            13,546      one ``fakeram7_256x32``,
                                                                             four ``fakeregfile_128x64``
-``pnf_chan``            ``NUM_CE=2``                            37,606      six ``fakeram7_256x256``
+``pnf_chan``            ``pnf_seq``, ``NUM_CE=2``               35,234
+\                       ``pnf_phy_if``                          2,852
+\                       ``pnf_pbuf``                            6,221       six ``fakeram7_256x256``
 ``pnf_bch_dec``         ``pnf_bch_dec_syn``                     24,745
 \                       ``pnf_bch_dec_fix``                     8,289
 \                       ``pnf_bch_dec_bm``, ``T_LIMIT=16``      27,302
 \                       ``pnf_bch_dec_chien``, ``T_LIMIT=8``    19,124
 ``pnf_bch_enc_pool``    ``NUM_ENCODERS=1``, ``T_LIMIT=32``      33,843
 ======================  ======================================  ==========  ===========================
+
+``pnf_chan`` holds no logic of its own. It contains three instances, the
+sequencer (``pnf_seq``, with the scrambler ``pnf_scram`` inside it), the PHY
+interface (``pnf_phy_if``) and the two page buffers (``pnf_pbuf``), wired
+port to port, so it is laid out as these three parts. Their counts above are
+those of the flow's own synthesis in ``make pnr``, macros included. In the
+same synthesis the sequencer has 91,980 cells at the ring build's eight CEs
+and 54,730 at four, so it is laid out at two. There it keeps four of its 16
+LUN contexts, and its choice among the contexts is shorter than at full
+size. The PHY interface, at eight CEs, and the page buffers, which do not
+depend on ``NUM_CE``, are laid out whole at the ring build's sizes.
 
 The scheduler is laid out whole at one channel of two CEs (four LUNs) and
 16 tags. Its parts were laid out on their own before, but their dies were
@@ -1324,6 +1351,53 @@ The stream interface (``pnf_stream_if``, 14,973 cells in
 ``make synth-stream``) is listed whole, read from the stream build's file
 list.
 
+Page buffer
+~~~~~~~~~~~
+
+A page buffer of 576 words of 256 bits is built from three
+``fakeram7_256x256`` stacked by depth, so ``pnf_pbuf`` holds six macros of
+33.25 x 84 um and a few thousand cells of port selection and read return.
+Each macro has its 525 signal pins on M4 along its left edge, one every
+three M4 tracks. The three macros of a buffer share their address, write
+enable and write data, and their read data meet in one multiplexer.
+
+The unit's settings are in ``syn/pnr/pnf_pbuf.mk``:
+
+==========================  ==================================================
+setting                     value
+==========================  ==================================================
+``MACRO_PLACEMENT_TCL``     ``syn/pnr/pnf_pbuf_macros.tcl``
+``CORE_ASPECT_RATIO``       1.65 (core of 163 x 269 um at 40%)
+``MACRO_ROWS_HALO_X``       5 um, instead of the platform's 2 um
+``PLACE_PINS_ARGS``         left and right edges excluded
+==========================  ==================================================
+
+``syn/pnr/pnf_pbuf_macros.tcl`` places the macros before the flow's macro
+placer runs, which then finds every macro fixed and places none. Each buffer
+fills one column of three macros, 4 um apart and 2 um from the core edge,
+the first buffer at the left edge and the second at the right. The left
+column is mirrored (``MY``), so the pin edges of both columns face the logic
+between them. In a column each bit's address and write data pins line up, so
+those nets run straight along the column, and the read data of the three
+macros reach their multiplexer from one side. The core is made tall enough
+for three macros in a column at the usual 40% utilization. The standard cell
+rows, and with them the core's M5 power stripes, stop 5 um from a macro's
+sides, which leaves room beside the pin edges for the M4 wires to turn onto
+M5. The ports are kept off the left and right edges, where they would sit
+behind the macros.
+
+The flow of this version has no setting for the channel between macros
+(``MACRO_PLACE_CHANNEL``), so the gaps are set by the placement script.
+``MACRO_PLACE_HALO`` stays at 2 um, because the flow's macro placer, which
+is the only step that reads it, places no macro here.
+
+With these settings ``make pnr UNIT=pnf_pbuf`` ended global routing with no
+overflow (13.7% of the routing resources used, M3 the most at 34.7%), where
+``pnf_chan`` at one CE had ended congested with the flow's own macro
+placement. No run was made with only some of the settings, so it is not
+known which of them the routing needs. The detailed routing of the page
+buffer has not ended (see "Runs not finished").
+
 Layout results
 ~~~~~~~~~~~~~~
 
@@ -1337,6 +1411,8 @@ share is given beside it. Each unit ran with ``NUM_CORES=2`` up to global
 routing and with 2 or 3 from detailed routing on, with at most two other
 layouts beside it, except ``pnf_dmover_ch1``, which ran alone with
 ``NUM_CORES=6`` beside test builds. Its detailed router peaked at 14.5 GB.
+``pnf_phy_if`` ran with ``NUM_CORES=2`` through the whole flow, beside one
+other layout and test builds.
 
 ========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 unit                      cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time (min),
@@ -1358,6 +1434,7 @@ unit                      cells   area        util.   setup WC  hold WC   setup 
 ``pnf_sched_event``       8,572   926         49.4    738       40.2      1,014     41.9      0           38,965     18, 12
 ``pnf_rrm``               7,439   966         43.1    764       55.7      1,029     36.2      0           25,855     14, 10
 ``pnf_sched_lun``         2,431   272         50.0    769       57.1      1,030     42.8      0           6,844      5, 2
+``pnf_phy_if``            3,566   444         46.6    1,464     40.1      1,830     40.9      0           11,186     7, 5
 ========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 
 Their recovery and removal slack, which the setup and hold figures above
@@ -1383,6 +1460,7 @@ unit                      recovery WC    removal WC     recovery BC    removal B
 ``pnf_sched_event``       2,060          40.2           2,133          41.9
 ``pnf_rrm``               1,439          55.7           1,812          53.1
 ``pnf_sched_lun``         1,867          61.0           2,029          51.9
+``pnf_phy_if``            1,981          66.5           2,094          55.3
 ========================  =============  =============  =============  =============
 
 The clock tree step's hold repair and the detailed router went as follows.
@@ -1408,33 +1486,47 @@ unit                      hold endpoints  hold buffers  router violations after 
 ``pnf_sched_event``       0               0             2,132, 312, 177, 1, 1, 0
 ``pnf_rrm``               0               0             1,792, 149, 84, 8, 8, 0
 ``pnf_sched_lun``         0               0             411, 62, 21, 0
+``pnf_phy_if``            0               0             583, 88, 36, 0
 ========================  ==============  ============  ==================================================
 
 Runs not finished
 ~~~~~~~~~~~~~~~~~
 
-``pnf_chan`` has no layout. At ``NUM_CE=2`` its global routing passed, but
-the detailed router was stopped by the out-of-memory handler of a machine
-with 24 GB in both runs, the second time while it ran alone, at a peak of
-24.4 GB in its first iteration. At ``NUM_CE=1`` the die keeps the six
+``pnf_chan`` is now laid out as its three parts (see "Units" above). Whole,
+it had no layout. At ``NUM_CE=2`` its global routing passed, but the
+detailed router was stopped by the out-of-memory handler of a machine with
+24 GB in both runs, the second time while it ran alone, at a peak of 24.4 GB
+in its first iteration. At ``NUM_CE=1`` the die keeps the six
 ``fakeram7_256x256`` of the two page buffers, and global routing ended with
 congestion at 40% and at 25% utilization (530 and 452 overflows, most of them
-on M6 and M4). The layers were used to 18.5% and 10.9% on average, so the
-congestion is local and does not ease with utilization. The list keeps
-``NUM_CE=2``, whose detailed routing needs more memory than this machine has.
+on M6 and M4), with the macros placed by the flow's macro placer. The layers
+were used to 18.5% and 10.9% on average, so the congestion was local and did
+not ease with utilization.
 
-The unit below was taken through global routing with the present
-constraints, but its detailed routing was not run to the end.
+Of the parts, ``pnf_phy_if`` passed (see the tables above). ``pnf_seq_ce2``
+and ``pnf_pbuf`` passed global routing, but the first detailed routing of
+each was stopped by the out-of-memory handler (see "Layout" above). The page
+buffer's router had left 3,698 violations after its first iteration. The
+second detailed routing of ``pnf_seq_ce2``, resumed from its global routing
+with the same inputs, and then that of ``pnf_pbuf`` had not ended when these
+results were taken.
+
+The units below were taken through global routing with the present
+constraints, but their detailed routing was not run to the end.
 The figures are those of the global routing step, with estimated
 parasitics at the slow corner. Instances include tap cells and the buffers
-that the flow added.
+that the flow added, and the macros of ``pnf_pbuf``.
 
 ========================  ======  ==========  ==========  ==========
 unit                      util.   instances   setup (ps)  hold (ps)
                           (%)
 ========================  ======  ==========  ==========  ==========
 ``pnf_chan_ce2``          40      56,048      610         1.3
+``pnf_seq_ce2``           40      40,370      604         38.1
+``pnf_pbuf``              40      13,674      874         20.4
 ========================  ======  ==========  ==========  ==========
+
+``pnf_chan_ce2`` is no longer in ``syn/pnr/units.txt``.
 
 ``pnf_cmpl`` ended global routing with congestion at 40% (156 overflows, most
 of them on M6 and M4, beside its four ``fakeregfile_128x64``) and passed it at

@@ -86,7 +86,7 @@ below and in the known issues document.
 | `make coverage-report` | the same report on the coverage files of the last run (`make test COVERAGE=1`) |
 | `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the whole scheduler at one channel, the configuration epochs) and fails on any task that does not end PASS |
 | `make formal-long` | runs the widened scheduler check to 25 clocks, outside CI |
-| `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one, `PNR_JOBS=N` to run N units side by side), whole under 40,000 cells, at reduced sizes (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_dmover` and `pnf_cfg` at one channel, `pnf_chan` at two CEs, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
+| `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one, `PNR_JOBS=N` to run N units side by side), whole under 40,000 cells, at reduced sizes (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_dmover` and `pnf_cfg` at one channel, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`, `pnf_chan` as its sequencer at two CEs, PHY interface and page buffers) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
 | `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then makes the top-level runs of `syn/gls/top_runs.txt` with units as netlists (or one run of the `GLS_TOP_UNITS` of the `GLS_TOP_BUILD` chip with `GLS_TESTS`), outside CI |
 | `make planted` | applies each deliberate test bug and RTL fault of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
@@ -237,7 +237,7 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | same size with suspension, pairs, busy timeouts, die resets, failed LUNs, retry steps and restores: a command goes to the sequencer once and only after its commit, a tag retires once and within 5 clocks of its end, and an eligible head is passed over by at most 3 commits | proved at a small size | bounded, 20 clocks | `make formal` (`sched_wide bounded`) |
 | same, to 25 clocks, past the end of a restore | proved at a small size | bounded, 25 clocks, 676 s of CPU time and 3,063 s of wall-clock time on a loaded machine | `make formal-long` (`sched_wide deep`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
-| layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 16 of the 17 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` and `pnf_dmover` at one channel, the encoder pool and decoder stages at lower t), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +621 ps and worst hold +22.3 ps (slow), worst hold +3.9 ps (fast), worst removal of `rst_n` +22.3 ps (slow); `pnf_sched` worst between flip-flops +1,474 ps against +331 ps at full size in `make synth`; `pnf_chan` not laid out (see the known issues) | `make pnr UNIT=...` |
+| layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 17 of the 19 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` and `pnf_dmover` at one channel, the encoder pool and decoder stages at lower t, the channel's PHY interface), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +621 ps and worst hold +22.3 ps (slow), worst hold +3.9 ps (fast), worst removal of `rst_n` +22.3 ps (slow); `pnf_sched` worst between flip-flops +1,474 ps against +331 ps at full size in `make synth`; `pnf_seq_ce2` and `pnf_pbuf` (the channel's sequencer and page buffers) not ended (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
 | `smoke` with `pnf_bch_enc_pool` as a netlist | pass | pass | `make gls GLS_TOP_UNITS=pnf_bch_enc_pool` |
@@ -262,11 +262,13 @@ document (`doc/units`).
 ## Known issues
 
 Every feature of the feature list is built and tested at the top level, and
-no known issue is a data corruption or a hang. `make pnr` has passed 16 of
-the 17 units and reduced sizes of `syn/pnr/units.txt`, and `pnf_chan` has no
-layout: at two CEs its detailed router needs more than the 24 GB of the
-machine, and at one CE its global routing ends congested (best figure, two
-CEs after global routing: setup +610 ps, hold +1.3 ps). The ring and stream
+no known issue is a data corruption or a hang. `make pnr` has passed 17 of
+the 19 units, parts and reduced sizes of `syn/pnr/units.txt`. `pnf_chan` is
+laid out as its three parts, of which the sequencer at two CEs and the page
+buffers passed global routing, but their detailed routing was stopped by the
+out-of-memory handler beside other builds and has not ended again (best
+figures after global routing: setup +604 ps and hold +38.1 ps, setup +874 ps
+and hold +20.4 ps). The ring and stream
 tops are not laid out. The decoder pool has run top-level tests as a netlist
 with one decoder only, and the ring build's scheduler and decoder pool were
 checked from X at reduced sizes. The Verible layout check keeps the
