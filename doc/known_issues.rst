@@ -132,13 +132,14 @@ Sign-off runs not finished
        ``pnf_phy_if``. ``pnf_chan`` holds no logic of its own and is laid
        out as its sequencer at two CEs (``pnf_seq_ce2``), its PHY interface
        and its page buffers (``pnf_pbuf``, with the six RAM macros).
-       ``pnf_seq_ce2`` and ``pnf_pbuf`` passed global routing, but the first
-       detailed routing of each was stopped by the out-of-memory handler
-       beside other builds (8.5 GB and 12.8 GB), and the second had not
-       ended when these results were taken. Their best figures are those
-       after global routing, with estimated parasitics at the slow corner:
-       setup +604 ps and hold +38.1 ps for ``pnf_seq_ce2``, setup +874 ps
-       and hold +20.4 ps for ``pnf_pbuf``. The ring and stream tops are not
+       ``pnf_seq_ce2`` and ``pnf_pbuf`` passed global routing. Both detailed
+       routings of ``pnf_seq_ce2`` were stopped by the out-of-memory handler
+       beside other builds (at 8.5 GB and 11.9 GB), and so was the first of
+       ``pnf_pbuf`` (12.8 GB), whose second had not ended when these results
+       were taken. Their best figures are those after global routing, with
+       estimated parasitics at the slow corner: setup +604 ps and hold
+       +38.1 ps for ``pnf_seq_ce2``, setup +874 ps and hold +20.4 ps for
+       ``pnf_pbuf``. The ring and stream tops are not
        laid out at any size. The figures are in "Synthesis and timing".
 
 Missed targets

@@ -1200,7 +1200,10 @@ routing of ``pnf_seq_ce2`` was stopped by the out-of-memory handler at
 8.5 GB, 40% into its first iteration, while the router of ``pnf_pbuf`` and
 other builds ran beside it. The router of ``pnf_pbuf`` was stopped in the
 same way at 12.8 GB in its second iteration, with the sequencer's router
-suspended at 0.7 GB and other builds beside it. The page buffer has only
+suspended at 0.7 GB and other builds beside it. The second detailed routing
+of ``pnf_seq_ce2``, resumed from its global routing with the same inputs,
+ran beside other builds only and was stopped at 11.9 GB in its second
+iteration, when a synthesis beside it grew past 20 GB. The page buffer has only
 13,674 instances after global routing, but its core, set by the macros, is
 43,900 um^2, nearly twice that of ``pnf_fe``.
 
@@ -1503,13 +1506,15 @@ on M6 and M4), with the macros placed by the flow's macro placer. The layers
 were used to 18.5% and 10.9% on average, so the congestion was local and did
 not ease with utilization.
 
-Of the parts, ``pnf_phy_if`` passed (see the tables above). ``pnf_seq_ce2``
-and ``pnf_pbuf`` passed global routing, but the first detailed routing of
-each was stopped by the out-of-memory handler (see "Layout" above). The page
-buffer's router had left 3,698 violations after its first iteration. The
-second detailed routing of ``pnf_seq_ce2``, resumed from its global routing
-with the same inputs, and then that of ``pnf_pbuf`` had not ended when these
-results were taken.
+Of the parts, ``pnf_phy_if`` passed (see the tables above).
+``pnf_seq_ce2`` passed global routing, but both of its detailed routings were
+stopped by the out-of-memory handler (see "Layout" above), the second after
+a first iteration that left 9,699 violations. It is a miss, and its best
+figure is that of global routing in the table below. ``pnf_pbuf`` passed
+global routing as well, and its first detailed routing was stopped in the
+same way after a first iteration that left 3,698 violations. Its second,
+resumed from its global routing with the same inputs, had not ended when
+these results were taken.
 
 The units below were taken through global routing with the present
 constraints, but their detailed routing was not run to the end.
