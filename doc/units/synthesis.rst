@@ -1513,8 +1513,9 @@ a first iteration that left 9,699 violations. It is a miss, and its best
 figure is that of global routing in the table below. ``pnf_pbuf`` passed
 global routing as well, and its first detailed routing was stopped in the
 same way after a first iteration that left 3,698 violations. Its second,
-resumed from its global routing with the same inputs, had not ended when
-these results were taken.
+resumed from its global routing with the same inputs, left 3,698 and then
+699 violations after its first two iterations and had not ended when these
+results were taken.
 
 The units below were taken through global routing with the present
 constraints, but their detailed routing was not run to the end.
