@@ -180,13 +180,11 @@ Weaknesses
    * - item
      - reason
    * - small LDPC hard magnitudes
-     - With a hard magnitude of 0 every channel LLR is 0 and decides 0, and
-       the all-zero word satisfies every check, so every hard job succeeds
-       after one iteration with a corrected count of 0 and overwrites every
-       nonzero word among slot words 0 to 32 with zeros. The decoder rounds
-       every check message down after scaling by 3/4, so with a magnitude of
-       1 all check messages are 0 and a hard job decodes only a slot that is
-       already a codeword. Magnitudes 2 and 3 decode far fewer slots than 4
+     - A hard magnitude of 0 is taken as 1 by the decoder, because with zero
+       LLRs the all-zero word would pass every check and overwrite the slot.
+       The decoder rounds every check message down after scaling by 3/4, so
+       with a magnitude of 1 all check messages are 0 and a hard job decodes
+       only a slot that is already a codeword. Magnitudes 2 and 3 decode far fewer slots than 4
        (section "Throughput sizing" of "LDPC code and decoder"). The banked
        hard magnitude can still be set to any of them.
    * - ready poll check of ``suspend`` and ``suspend_latency``

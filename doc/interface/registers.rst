@@ -162,7 +162,7 @@ the four feature parameters, P1 in bits 7:0.
 
 ``LDPC_CFG`` sets the hard decoding of every LDPC read whose epoch uses the
 bank. The hard magnitude is the channel LLR magnitude of a bit read from the
-page buffer, and the hard iteration limit is the iteration at which a hard job
+page buffer (a written 0 is used as 1 by the decoder and reads back as 0), and the hard iteration limit is the iteration at which a hard job
 stops and fails. Both take effect at the first slot of a read and hold for
 its whole retry loop, because the bank stays busy until the loop ends. The
 soft iteration limit is kept for soft decoding jobs. Bits outside the three

@@ -187,7 +187,9 @@ A positive value favours bit 0 and a negative one bit 1. The hard decision of
 a value x is 1 when x < 0 and 0 otherwise, so zero decides 0.
 
 For a hard job, the channel LLR of a bit b read from the page buffer is
-+m for b = 0 and -m for b = 1, with m the job's hard magnitude (0 to 7).
++m for b = 0 and -m for b = 1, with m the job's hard magnitude (1 to 7). A
+magnitude of 0 is taken as 1, because with a zero LLR every bit would decide 0
+and the all-zero word would pass every check.
 
 Iteration
 ~~~~~~~~~

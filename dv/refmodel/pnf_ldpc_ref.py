@@ -154,6 +154,8 @@ def bits_to_slot(bits):
 
 
 def hard_llrs(bits, magnitude):
+    # a hard magnitude of 0 is taken as 1
+    magnitude = max(int(magnitude), 1)
     bits = np.asarray(bits, dtype=np.int64)
     return np.where(bits == 0, magnitude, -magnitude).astype(np.int64)
 

@@ -13,6 +13,8 @@ module pnf_ldpc_dec_llr
   output logic [LDPC_LOAD_BITS-1:0][LDPC_LLR_W-1:0] llr_fill_llr
 );
 
+  logic [LDPC_MAG_W-1:0] llr_mag;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llr_fill_valid <= 1'b0;
@@ -21,10 +23,13 @@ module pnf_ldpc_dec_llr
     end
   end
 
+  // a magnitude of 0 would decide every bit 0 and pass every check, so it is taken as 1
+  assign llr_mag = (ctl_llr_mag == '0) ? LDPC_MAG_W'(1) : ctl_llr_mag;
+
   always_ff @(posedge clk) begin
     if (rd_llr_valid) begin
       for (int m = 0; m < int'(LDPC_LOAD_BITS); m++) begin
-        llr_fill_llr[m] <= {rd_llr_bits[m], ctl_llr_mag};
+        llr_fill_llr[m] <= {rd_llr_bits[m], llr_mag};
       end
     end
   end
