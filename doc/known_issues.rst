@@ -9,10 +9,15 @@ Failing and unproven tests
 
 Tests listed in ``dv/known_issues.txt`` run in every ``make test`` and are
 reported, but do not fail it. Each new top-level test stays listed until it
-has passed on the present tree. No test is listed at present. ``lun_failed``
-and ``erase_block_read`` were taken off the list once they had passed on the
-merged tree. Both passed in the release run of ``.ci/run``, and again on
-the tree of release 1.0 in ``dv/run_top.sh``.
+has passed on the present tree. Three LDPC tests are listed, each for a
+missed throughput target of the LDPC plan (see "Missed targets"):
+``ldpc_throughput`` and ``ldpc_erased_load`` of the ring build and
+``stream_ldpc_throughput`` of the stream build. The last also expects every
+slot of 36 errors to decode, while the hard iteration limit of 10 lets a few
+fail, so its expectation needs the same open outcome that the ring tests
+allow. Every decoder job of the three tests matches the bit-exact model.
+``lun_failed`` and ``erase_block_read`` were taken off the list once they had
+passed on the merged tree.
 
 Gate-level checks
 -----------------
@@ -57,7 +62,10 @@ Features not built
 ------------------
 
 Every feature of the feature list in the README is built and exercised by a
-top-level test. The sign-off runs below are not finished.
+top-level test. Of the LDPC work, the code, the encoders, the hard-decision
+decoder pool and their integration are built. Soft-decision recovery from
+multi-strobe reads (the soft store, the soft loop and its registers) is not
+built. The sign-off runs below are not finished.
 
 Sign-off runs not finished
 --------------------------
@@ -160,6 +168,19 @@ Missed targets
        decoder"). The 27 circulants per clock of the throughput sizing were
        not built, since they would not shorten the iteration of this
        pipeline.
+   * - sustained LDPC reads at the design load
+     - The plan asks for every data bus at least 90% busy and a release tail
+       under 1,000 clocks. With 36 random errors in every slot the lowest
+       channel reached 59.7% with a largest tail of 4,657 clocks in the ring
+       build (``ldpc_throughput``), 62.2% and 4,112 clocks on the seven
+       channels beside an erased-page read (``ldpc_erased_load``), and 59.5%
+       in the stream build (``stream_ldpc_throughput``), because four
+       decoders at about 234 clocks per slot carry about 158 bits per clock
+       against the 230 needed. A hard magnitude of 7 takes the mean to 4.58
+       iterations (section "Throughput sizing" of "LDPC code and decoder"),
+       which would bring the decoders near 230 bits per clock, but the
+       reset value stays at the magnitude that sized the pool, and this was
+       not run at the top level.
    * - LDPC decoder size
      - The plan expects about 300,000 cells for one decoder. At seven
        circulants per clock it synthesizes to 614,423 cells, so four
