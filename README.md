@@ -4,7 +4,9 @@ Paracas-NFC is an eight-channel NAND flash controller subsystem in
 SystemVerilog. Each channel has eight chip enables of two LUNs and a 32-bit
 per clock interface to its PHY. Up to 256 commands are in flight, scheduled per
 LUN, run by a microcoded channel sequencer and protected by a BCH code over
-GF(2^14) that corrects 8 to 72 bits per 1 KiB codeword, chosen per command.
+GF(2^14) that corrects 8 to 72 bits per 1 KiB codeword, or by a quasi-cyclic
+LDPC code of the same slot size with hard-decision decoding, chosen per
+command.
 Timing profiles, sequence tables and read-retry tables are held in two banks per
 channel, so one channel's configuration can change at a command boundary while
 the other channels carry traffic.
@@ -34,11 +36,14 @@ The diagram shows the ring build (`pnf_ring_top`). In the stream build
 `axi_master`, with AXI4-Stream command, write-data, read-data and completion
 ports.
 
-## Release 1.0
+## Releases
 
-This tree is release 1.0. Every feature of the feature list is built and
-exercised by a top-level test, and no known issue is a data corruption or a
-hang. The release runs were:
+Release 1.0 holds every feature of the requirements, each exercised by a
+top-level test, and no known issue of it is a data corruption or a hang. This
+tree is release 1.0 with its follow-ups and the first part of the LDPC work
+(the code, its encoders and the hard-decision decoder pool in both builds).
+Soft-decision recovery is not built, so release 1.1 is not taken. The release
+1.0 runs were:
 
 | run | result |
 |---|---|
@@ -54,6 +59,17 @@ were not run again for the release, and their figures are from earlier runs
 on the present tests and models. The misses, the sizes at which each layout
 and netlist run was made, and what was not run are listed under Known issues
 below and in the known issues document.
+
+Since release 1.0:
+
+| run | result |
+|---|---|
+| R/B# of every new busy time dropped at a seeded clock anywhere inside the tWB gap, in every test | the whole `top` (38 tests) and `stream_tests` (14) suites passed with it; the `suspend_retry_mate` failure of the stricter model was the test's own check, which took the CE mate's busy state from the NAND model instead of R/B#; no RTL changed |
+| `make planted` | 19 of the 26 rows run: 18 caught, three of them after a stronger test, and `epoch_per_channel` missed; 7 rows not run for time (known issues) |
+| `make test-long` | every long test but `bch_dec_long` run; `random` fails at seeds 8 and 11 on a status byte with the FAIL bit, which its tag-wrap phase does not mask (known issues); `stream_commit_cost_long` run for the first time, 0.00% lost |
+| `make pnr`, the channel as its parts | `pnf_phy_if` passed; `pnf_seq_ce2` and `pnf_pbuf` passed global routing, and their detailed routing was stopped by the out-of-memory handler (misses, known issues) |
+| LDPC, unit and top level | every decoder job of the LDPC unit and top-level tests matches the bit-exact model; the sustained-read targets of the LDPC plan are missed (59.7% against 90%) |
+| `make synth`, `make synth-stream` | not run again since release 1.0, so neither includes the LDPC units |
 
 ## Layout
 
@@ -91,7 +107,7 @@ below and in the known issues document.
 | `make planted` | applies each deliberate test bug and RTL fault of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
 
-`.ci/run` installs galois, and ccache where it is missing, and runs the test
+`.ci/run` installs galois and ldpc, and ccache where it is missing, and runs the test
 command of this table through its suite runner: the whole-chip builds start
 first, `make lint`, `make elab`, `make formal` and the unit suites run beside
 them, the mutants of each unit suite start as soon as that suite has passed,
@@ -146,6 +162,13 @@ Built and tested at unit level:
 - stream interface with the tag sequence, data requests and slot packets, and
   the whole requested page owed by the host after an abort (`stream` and
   `stream_top` suites)
+- LDPC code (7 x 64 base matrix of 144-bit circulants, no 4- or 6-cycle, table
+  written by `scripts/ldpc_code.py`), its bit-exact Python model checked
+  against numpy, galois and the `ldpc` package (`ldpc_model` suite), an LDPC
+  encoder beside each BCH encoder (`ldpc_enc` suite), the layered min-sum
+  decoder matched bit for bit against the model (`ldpc_dec` suite), and the
+  decoder pool with first-pass jobs ahead of retry jobs and a bound of 16
+  passes (`ldpc_pool` suite)
 
 End to end on the ring build, with the NAND, PHY and AXI memory models and the
 reference model (`top` suite): register reset values and access rules,
@@ -199,7 +222,15 @@ uncorrectable slots run in `stream_status`, the commit cost in
 `stream_commit_cost`, and an abort while the host still owes a program's
 page in `stream_abort_owed`.
 
-No test or cover point is listed as failing in `dv/known_issues.txt`.
+LDPC end to end, with the bit-exact model checking every decoder job that
+the tests make: programs and reads on all eight channels (`ldpc_main_path`),
+BCH and LDPC traffic on one channel (`ldpc_mixed`), reads with the other code,
+UNCORRECTABLE after the retry loop (`ldpc_wrong_code`), a retry loop that
+decodes at step 3 (`ldpc_retry`), and in the stream build the main path
+(`stream_ldpc_main_path`). The sustained-read tests `ldpc_throughput`,
+`ldpc_erased_load` (design-review row LD-4) and `stream_ldpc_throughput` run
+and are listed as failing in `dv/known_issues.txt`, because the decoders miss
+the plan's throughput.
 
 ## Measured results
 
@@ -212,7 +243,8 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `make test` (`stream_tests` suite, `stream_throughput`) |
 | commit cost, data bus busy lost by channels 1 to 7 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% to 0.01% (96.03% without, 96.03% with 4 commits) | `make test` (`top` suite, `commit_cost`) |
 | commit cost, long run, 30 commits | under 1% | 0.03% at most | `make test-long` (`commit_cost_long`) |
-| commit cost, stream build, data bus busy lost by channels 1 to 3 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% (96.03% without, 96.03% with 4 commits); the 16-read long run has not been run | `make test` (`stream_tests` suite, `stream_commit_cost`) |
+| commit cost, stream build, data bus busy lost by channels 1 to 3 while channel 0 copies its bank, rewrites a whole profile, the read, program and erase programs and 15 retry entries and commits, under sustained reads | under 1% | 0.00% (96.03% without, 96.03% with 4 commits) | `make test` (`stream_tests` suite, `stream_commit_cost`) |
+| commit cost, stream build, long run, 30 commits, 16 reads per LUN | under 1% | 0.00% (96.03% without, 96.23% to 96.26% with) | `make test-long` (`stream_commit_cost_long`) |
 | commit cost on programs, program throughput of channels 1 to 7 (four LUNs per channel on separate CEs, tPROG 8,000 clocks, 320 MHz) with and without 23 commits on channel 0 | under 1% | 432.1 to 433.4 MB/s per channel both ways, 0.00% lost | `make test-long` (`commit_cost_programs`) |
 | intake wait during a read's restore of retry entry 0, READ_ID doorbell to its 90h on an idle channel | none set (the test fails above the wait with no restore plus 300 clocks) | 41 clocks worst with a 30,000-clock restore running, 41 clocks with none | `make test` (`top` suite, `restore_intake`) |
 | suspend to read command at the top level, CE mate erasing, three other CEs streaming, reset and slow profile | 600 clocks | 196 clocks (reset profile, channel 6) and 191 clocks (slow profile, channel 7), three rounds each | `make test` (`top` suite, `suspend`) |
@@ -229,6 +261,17 @@ No test or cover point is listed as failing in `dv/known_issues.txt`.
 | host write capacity of the data mover | 0.95 beats per clock | 0.998 | `make test` (`dmover` suite, `+capacity`) |
 | decoder against galois, 0 to t+8 errors | same correction or failure | same in all 66 cases of every level (12 at t = 72, 9 at t = 8 and t = 40, 6 at each other level), t + 1 and t + 8 errors among them; the `long` mode was not run | `make test` (`bch_dec` suite) |
 | encoder against galois | same parity | every t | `make test` (`bch_enc` suite) |
+| LDPC encoder, parity of 12 LDPC slots in both encoder slots beside BCH jobs | H c = 0 over GF(2) and the parity of a systematic solve in galois | same parity | `make test` (`ldpc_enc` suite) |
+| LDPC decoder against the bit-exact model, 0 to 80 errors, limits 0 to 63, back-pressure | same outcome, iterations, corrections and written words on every job | 34 jobs twice, every one the same; 494 checks in the long mode | `make test` (`ldpc_dec` suite), `make test-long` (`ldpc_dec_long`) |
+| LDPC decoder jobs of the top-level tests against the bit-exact model | every job the same | 1,152 (`ldpc_main_path`), 208 (`ldpc_mixed`), 208 (`ldpc_wrong_code`), 122 (`ldpc_retry`), 3,072 (`ldpc_throughput`), 384 (`stream_ldpc_main_path`) and 3,840 (`stream_ldpc_throughput`) jobs, none differ | `make test` (`top` and `stream_tests` suites) |
+| bit-exact model against the `ldpc` package's min-sum decoder (serial schedule, scale 0.75), 1,000 slots of 0 to 80 errors | same codeword where both decode | 821 decoded by the model and 881 by the package, all 821 the same | `make test-long` (`ldpc_model_long`) |
+| LDPC iterations at the design load (36 errors in every slot, hard magnitude 4), 2,000 slots | none set (sets the decoder width and the hard limit) | mean 6.76, 99th percentile 10, 1 of 2,000 failed at limit 63 | `make test-long` (`ldpc_model_long`) |
+| LDPC decoder time per slot at the design load | 144 clocks on average (LDPC plan) | about 234 clocks (35 clocks per iteration at seven circulants per clock), missed | `make test` (`ldpc_dec` suite, back-to-back pass) |
+| data bus busy, ring build, sustained LDPC reads at the design load, all eight channels | 90% on every channel (LDPC plan) | 59.7% on the lowest channel, release tail 4,657 clocks against 1,000, missed | `make test` (`top` suite, `ldpc_throughput`) |
+| same on seven channels while channel 0 reads an erased page through its whole retry table (LD-4) | 90% (LDPC plan) | 62.2% on the lowest channel, missed | `make test` (`top` suite, `ldpc_erased_load`) |
+| data bus busy, stream build, sustained LDPC reads at the design load | 90% (LDPC plan) | 59.5% on the lowest channel, missed | `make test` (`stream_tests` suite, `stream_ldpc_throughput`) |
+| LDPC decoder, synthesis before placement at 320 MHz | 0 ps or more | 614,423 cells, 19,694 flip-flops, setup +1,280 ps, hold +55 ps | `syn/syn_unit.sh pnf_ldpc_dec rtl/pnf_ring.f` |
+| encoder pool with its LDPC encoders, same conditions | 0 ps or more | 171,075 cells, setup +1,337 ps | `syn/syn_unit.sh pnf_bch_enc_pool rtl/pnf_ring.f` |
 | per-block order, table contents and eligible counts of the scheduler's command table, one channel, four tags, two LUNs, two blocks | proved at a small size | unbounded, k-induction (k = 3) | `make formal` (`sched_table prove`) |
 | whole scheduler, one channel, one CE, four tags, no suspension, pairs, recovery or resets: a command goes to the sequencer once and only after its commit | proved at a small size | unbounded, abc pdr | `make formal` (`sched_whole dispatch`) |
 | same size: a tag retires once and within 5 clocks of its end | proved at a small size | unbounded, k-induction (k = 8) | `make formal` (`sched_whole retire`) |
@@ -262,7 +305,12 @@ document (`doc/units`).
 ## Known issues
 
 Every feature of the feature list is built and tested at the top level, and
-no known issue is a data corruption or a hang. `make pnr` has passed 17 of
+no known issue is a data corruption or a hang. Of the LDPC work, soft-decision
+recovery is not built, the decoders miss the LDPC plan's throughput (about
+234 clocks per slot against 144, so sustained LDPC reads keep the data buses
+near 60% busy against 90%) and are twice the plan's size, `make elab` reads
+the decoder core as a black box, and the LDPC units have no layout, gate-level
+check or mutants yet. `make pnr` has passed 17 of
 the 19 units, parts and reduced sizes of `syn/pnr/units.txt`. `pnf_chan` is
 laid out as its three parts, of which the sequencer at two CEs and the page
 buffers passed global routing, but their detailed routing was stopped by the
