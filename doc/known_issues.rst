@@ -208,6 +208,12 @@ Weaknesses
        only a slot that is already a codeword. Magnitudes 2 and 3 decode far fewer slots than 4
        (section "Throughput sizing" of "LDPC code and decoder"). The banked
        hard magnitude can still be set to any of them.
+   * - LDPC units repeat BCH code
+     - The LDPC pool's routing of decoder clients to the channels' page-buffer
+       ports and read returns repeats about 60 lines of the BCH decoder
+       pool, and the LDPC encoder's page-buffer read and write sequence
+       repeats about 60 lines of the BCH encoder core. One shared client
+       router and one shared slot sequencer would serve both codes.
    * - ready poll check of ``suspend`` and ``suspend_latency``
      - The PHY model drops R/B# for a new busy time at a clock of the
        ``t_wb`` gap picked under the test's seed. The bus hold check of
