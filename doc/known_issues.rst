@@ -142,9 +142,11 @@ Sign-off runs not finished
        and its page buffers (``pnf_pbuf``, with the six RAM macros).
        ``pnf_seq_ce2`` and ``pnf_pbuf`` passed global routing. Both detailed
        routings of ``pnf_seq_ce2`` were stopped by the out-of-memory handler
-       beside other builds (at 8.5 GB and 11.9 GB), and so was the first of
-       ``pnf_pbuf`` (12.8 GB), whose second had not ended when these results
-       were taken. Their best figures are those after global routing, with
+       beside other builds (at 8.5 GB and 11.9 GB). So were all three
+       detailed routings of ``pnf_pbuf`` (the first at 12.8 GB, the third at
+       14.2 GB), and its second ended with the process that ran it, each
+       after a second iteration that left 699 violations. Both are misses.
+       Their best figures are those after global routing, with
        estimated parasitics at the slow corner: setup +604 ps and hold
        +38.1 ps for ``pnf_seq_ce2``, setup +874 ps and hold +20.4 ps for
        ``pnf_pbuf``. The ring and stream tops are not

@@ -1399,7 +1399,7 @@ overflow (13.7% of the routing resources used, M3 the most at 34.7%), where
 ``pnf_chan`` at one CE had ended congested with the flow's own macro
 placement. No run was made with only some of the settings, so it is not
 known which of them the routing needs. The detailed routing of the page
-buffer has not ended (see "Runs not finished").
+buffer did not end in three runs (see "Runs not finished").
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1514,8 +1514,11 @@ figure is that of global routing in the table below. ``pnf_pbuf`` passed
 global routing as well, and its first detailed routing was stopped in the
 same way after a first iteration that left 3,698 violations. Its second,
 resumed from its global routing with the same inputs, left 3,698 and then
-699 violations after its first two iterations and had not ended when these
-results were taken.
+699 violations after its first two iterations and ended with the process
+that ran it. The third, resumed the same way with ``NUM_CORES=4``, left 699
+violations after its second iteration and was stopped by the out-of-memory
+handler at 14.2 GB beside a run of ``.ci/run``. It is a miss, and its best
+figure is that of global routing in the table below.
 
 The units below were taken through global routing with the present
 constraints, but their detailed routing was not run to the end.

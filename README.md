@@ -314,8 +314,8 @@ check or mutants yet. `make pnr` has passed 17 of
 the 19 units, parts and reduced sizes of `syn/pnr/units.txt`. `pnf_chan` is
 laid out as its three parts, of which the sequencer at two CEs and the page
 buffers passed global routing, but their detailed routing was stopped by the
-out-of-memory handler beside other builds, twice for the sequencer, and the
-page buffer's second has not ended (best figures after global routing: setup
+out-of-memory handler beside other builds, twice for the sequencer and
+twice of three runs for the page buffer (misses; best figures after global routing: setup
 +604 ps and hold +38.1 ps, setup +874 ps and hold +20.4 ps). The ring and stream
 tops are not laid out. The decoder pool has run top-level tests as a netlist
 with one decoder only, and the ring build's scheduler and decoder pool were
