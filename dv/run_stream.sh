@@ -15,6 +15,8 @@ shift || true
 
 # name, seed and watchdog in clocks of every test of the stream build
 suite=(
+  # the longest test first, so that it does not start in the last round
+  "stream_ldpc_throughput 37 1500000"
   "stream_main_path 21 600000"
   "stream_review 22 400000"
   "stream_random 23 3000000"
@@ -30,7 +32,6 @@ suite=(
   "stream_status 34 600000"
   "stream_abort_owed 35 200000"
   "stream_ldpc_main_path 36 600000"
-  "stream_ldpc_throughput 37 1500000"
 )
 
 # long measurements, run by make test-long and never in CI

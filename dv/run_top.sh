@@ -209,7 +209,7 @@ export build mode
 
 # Tests start longest first, by their wall-clock times in the last CI run, so that no long test
 # starts in the last round. Tests not named here start last, in the order of the suite.
-longest_first="suspend random pair_faults suspend_sweep ecc_miscorrect tag_exhaust throughput fair_pick commit
+longest_first="ldpc_erased_load ldpc_throughput suspend random pair_faults suspend_sweep ecc_miscorrect tag_exhaust throughput fair_pick commit
 commit_cost commit_tables pairs recovery die_reset throughput_latency all_features closure_picks abort review reset
 main_path ecc_levels closure_epochs owed_restore invalid_pointers status restore_intake smoke"
 ordered=()
