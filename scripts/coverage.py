@@ -19,6 +19,9 @@ import shutil
 import subprocess
 import sys
 
+# suites that run no RTL and so leave no coverage file
+MODEL_ONLY_SUITES = {"ldpc_model"}
+
 TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 FIELD = re.compile(r"\x01([a-zA-Z]+)\x02([^\x01]*)")
@@ -110,6 +113,9 @@ def main():
     files = []
     print("suite          files")
     for suite in suites:
+        if suite in MODEL_ONLY_SUITES:
+            print("%-14s     -  runs the Python reference model only, no RTL to cover" % suite)
+            continue
         found = sorted(path for path in glob.glob(os.path.join(args.build, suite, "**", "*.dat"),
                                                   recursive=True)
                        if not path.endswith("__verFiles.dat"))
