@@ -290,8 +290,8 @@ the plan's throughput.
 | scheduler pick order | no tag passes a waiting entry twice | 49,393 states, no error | `make model` (`pipe_fair` run) |
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed, none waived | `make mutants` |
-| RTL line and branch coverage, every suite | 90% of lines and branches | 99.6% of lines (4,319 of 4,337), 99.1% of branches (1,891 of 1,909), every SVA cover point hit (`coverage: 143 passed, 0 failed`) | `make coverage` |
-| `.ci/run` on a clean clone with an empty `HOME`, eight-core machine with nothing else running: lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage | half an hour (aim), 45 minutes (limit) | 2,399 s wall-clock, 18,015 s of CPU time, 3,810,860 checks passed (unit suite checks, 58 chip tests, 12 formal tasks, 34 mutants, lint and elab), 0 failed; an earlier tree took 1,147 s and 8,702 s of CPU time | `.ci/run` |
+| RTL line and branch coverage, every suite | 90% of lines and branches | 99.3% of lines (5,187 of 5,225), 98.8% of branches (2,188 of 2,215), LDPC units 97.5% and 98.6%, every SVA cover point hit | `make coverage` |
+| `.ci/run` on a clean clone with an empty `HOME`, eight-core machine: lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage | half an hour (aim), 45 minutes (limit) | 4,292 s wall-clock and 30,176 s of CPU time with a layout beside it for its first 15 minutes, missed; 4,101,643 checks passed (63 chip tests, 12 formal tasks, 34 mutants), the coverage report failed only on the `ldpc_model` suite, which leaves no coverage file and is now passed over by name; the three LDPC throughput tests failed as listed. Release 1.0's tree took 2,399 s | `.ci/run` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth` |
 | setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +596 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts) |
 | hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
