@@ -349,6 +349,8 @@ module pnf_cfg_chan
             retry_len_q[b] <= req_wdata_q[RETRY_STEP_W-1:0];
           end else if (req_word_q == BANK_LDPC_CFG) begin
             ldpc_q[b] <= '{
+              soft_len: ldpc_q[b].soft_len,
+              soft_mag: ldpc_q[b].soft_mag,
               hard_mag: req_wdata_q[2:0],
               hard_iter_limit: req_wdata_q[13:8],
               soft_iter_limit: req_wdata_q[21:16]

@@ -153,6 +153,8 @@ package pnf_cfg_pkg;
 
   // ldpc settings, hard limit at the 99th-percentile count of the design load
   localparam pnf_ldpc_cfg_t LDPC_CFG_RESET = '{
+    soft_len: 3'd0,
+    soft_mag: {3'd1, 3'd2, 3'd3, 3'd4, 3'd5, 3'd6, 3'd7},
     hard_mag: 3'd4,
     hard_iter_limit: 6'd10,
     soft_iter_limit: 6'd40

@@ -697,7 +697,9 @@ module pnf_seq
       status: ctx_evt_status[evt_pick_q],
       tag: evt_tag,
       buf_id: evt_buf_id,
-      slot: '0
+      slot: '0,
+      soft_step: 1'b0,
+      strobe0: 1'b0
   };
 
   // second plane of a finished program or erase, from its own status byte

@@ -278,7 +278,8 @@ module pnf_seq_dp
   assign dm_pop = seq_dmover_evt_valid && dmover_seq_evt_ready;
 
   assign dm_in = land_pending_q
-                 ? '{kind: DM_SLOT_LANDED, status: ST_SUCCESS, tag: tag_q, buf_id: buf_id_q, slot: land_slot_q}
+                 ? '{kind: DM_SLOT_LANDED, status: ST_SUCCESS, tag: tag_q, buf_id: buf_id_q, slot: land_slot_q,
+                    soft_step: 1'b0, strobe0: 1'b0}
                  : evt_dm;
 
   always_ff @(posedge clk or negedge rst_n) begin

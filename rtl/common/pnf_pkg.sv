@@ -74,6 +74,16 @@ package pnf_pkg;
   localparam int unsigned LDPC_ITER_W = 6;
   localparam int unsigned LDPC_CORR_W = 14;
   localparam int unsigned LDPC_LOAD_BITS = 64;
+  // soft-decision recovery
+  localparam int unsigned SOFT_LEN_W = 3;
+  localparam int unsigned SOFT_LEN_MAX = 6;
+  localparam int unsigned SOFT_ENTRIES = 8;
+  localparam int unsigned SOFT_ENTRY_W = 3;
+  localparam int unsigned SOFT_COUNT_W = 3;
+  localparam int unsigned SOFT_NUM_MAG = SOFT_LEN_MAX + 1;
+  localparam int unsigned SOFT_CHUNK_BITS = 64;
+  localparam int unsigned SOFT_WORDS_PER_SLOT = LDPC_N / SOFT_CHUNK_BITS;
+  localparam int unsigned SOFT_ADDR_W = 12;
 
   // host memory
   localparam int unsigned HADDR_W = 64;
@@ -333,6 +343,9 @@ package pnf_pkg;
     logic [31:0]               feat_param;
     logic [RETRY_STEP_W-1:0]   retry_step;
     logic [SLOTS_PER_PAGE-1:0] slot_mask;
+    logic                      soft_step;
+    logic                      withdraw;
+    logic                      withdraw_timeout;
   } pnf_seq_op_t;
 
   typedef enum logic [2:0] {
@@ -368,6 +381,8 @@ package pnf_pkg;
     logic [TAG_W-1:0]  tag;
     logic              buf_id;
     logic [SLOT_W-1:0] slot;
+    logic              soft_step;
+    logic              strobe0;
   } pnf_seq_dm_evt_t;
 
   // sequencer to timing and PHY interface
@@ -430,7 +445,10 @@ package pnf_pkg;
     LDPC_SOFT    = 2'd3
   } pnf_ldpc_kind_e;
 
+  typedef logic [SOFT_NUM_MAG-1:0][LDPC_MAG_W-1:0] pnf_soft_mag_t;
   typedef struct packed {
+    logic [SOFT_LEN_W-1:0]  soft_len;
+    pnf_soft_mag_t          soft_mag;
     logic [LDPC_MAG_W-1:0]  hard_mag;
     logic [LDPC_ITER_W-1:0] hard_iter_limit;
     logic [LDPC_ITER_W-1:0] soft_iter_limit;
@@ -443,6 +461,8 @@ package pnf_pkg;
     pnf_ldpc_kind_e         kind;
     logic [LDPC_MAG_W-1:0]  hard_mag;
     logic [LDPC_ITER_W-1:0] iter_limit;
+    logic                   strobe0;
+    pnf_soft_mag_t          soft_mag;
   } pnf_ldpc_job_t;
 
   typedef struct packed {
@@ -465,6 +485,7 @@ package pnf_pkg;
     logic [RETRY_STEP_W-1:0]   retry_step;
     logic [SLOTS_PER_PAGE-1:0] fail_map;
     logic [NERR_W-1:0]         max_corrected;
+    logic                      ldpc;
   } pnf_page_result_t;
 
   typedef struct packed {
@@ -473,6 +494,7 @@ package pnf_pkg;
     logic [TAG_W-1:0]          tag;
     logic [RETRY_STEP_W:0]     retry_steps;
     logic [SLOTS_PER_PAGE-1:0] fail_map;
+    logic                      soft_done;
   } pnf_read_final_t;
 
   typedef struct packed {
@@ -482,7 +504,16 @@ package pnf_pkg;
     logic [RETRY_STEP_W-1:0]   retry_step;
     logic [SLOTS_PER_PAGE-1:0] slot_mask;
     logic                      restore;
+    logic                      soft_step;
   } pnf_retry_req_t;
+  // soft decode of a recovery's failed slots, from the recovery manager to the soft store
+  typedef struct packed {
+    logic [CH_W-1:0]           ch;
+    logic                      buf_id;
+    logic [SLOTS_PER_PAGE-1:0] slot_mask;
+    pnf_soft_mag_t             soft_mag;
+    logic [LDPC_ITER_W-1:0]    iter_limit;
+  } pnf_soft_dec_cmd_t;
 
   // done records into the completion unit
   typedef struct packed {

@@ -492,7 +492,9 @@ module pnf_dmover
     slot: evt_q.slot,
     kind: buf_retry[evt_buf] ? LDPC_RETRY : LDPC_FIRST,
     hard_mag: evt_ldpc_cfg.hard_mag,
-    iter_limit: evt_ldpc_cfg.hard_iter_limit
+    iter_limit: evt_ldpc_cfg.hard_iter_limit,
+    strobe0: 1'b0,
+    soft_mag: '0
   };
 
   pnf_dmover_fifo #(

@@ -583,7 +583,8 @@ module pnf_dmover_buf
     epoch: epoch_q,
     retry_step: step_q,
     fail_map: fail_q,
-    max_corrected: max_corr_q
+    max_corrected: max_corr_q,
+    ldpc: t_level_q == ECC_LDPC
   };
 
   // done record

@@ -108,14 +108,16 @@ module pnf_rrm
           lun: dmover_rrm_page.lun,
           retry_step: page_retry ? dmover_rrm_page.retry_step + 1'b1 : '0,
           slot_mask: page_retry ? dmover_rrm_page.fail_map : '0,
-          restore: !page_retry
+          restore: !page_retry,
+          soft_step: 1'b0
         };
         ctx_final_q[page_index] <= '{
           ch: dmover_rrm_page.ch,
           buf_id: dmover_rrm_page.buf_id,
           tag: dmover_rrm_page.tag,
           retry_steps: (RETRY_STEP_W + 1)'(dmover_rrm_page.retry_step),
-          fail_map: dmover_rrm_page.fail_map
+          fail_map: dmover_rrm_page.fail_map,
+          soft_done: 1'b0
         };
       end
     end

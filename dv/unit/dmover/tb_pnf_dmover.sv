@@ -943,7 +943,7 @@ module tb_pnf_dmover;
         check(c.abort_after < 0 || buf_pass[b] < c.abort_pass, "no page result after an abort");
         if (page.fail_map == '0 || buf_pass[b] >= c.retry_len) begin
           final_queue.push_back('{ch: page.ch, buf_id: page.buf_id, tag: page.tag,
-                                  retry_steps: (RETRY_STEP_W + 1)'(buf_pass[b]), fail_map: page.fail_map});
+                                  retry_steps: (RETRY_STEP_W + 1)'(buf_pass[b]), fail_map: page.fail_map, soft_done: 1'b0});
           final_due.push_back(cycle + $urandom_range(2, 30));
         end else begin
           land_job_t job;
@@ -1751,7 +1751,7 @@ module tb_pnf_dmover;
     void'($urandom(seed));
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int bank = 0; bank < 2; bank++) begin
-        cfg_ch_ldpc[ch][bank] = '{hard_mag: 3'($urandom()), hard_iter_limit: 6'($urandom()),
+        cfg_ch_ldpc[ch][bank] = '{soft_len: 3'($urandom()), soft_mag: 21'($urandom()), hard_mag: 3'($urandom()), hard_iter_limit: 6'($urandom()),
                                   soft_iter_limit: 6'($urandom())};
       end
     end

@@ -280,7 +280,7 @@ module tb_pnf_ldpc_pool #(
       kind: kind,
       hard_mag: LDPC_MAG_W'(vec_mag[v]),
       iter_limit: LDPC_ITER_W'(vec_limit[v])
-    };
+    , strobe0: 1'b0, soft_mag: '0};
     do @(posedge clk); while (!job_ready);
     @(negedge clk);
     job_valid = 1'b0;

@@ -111,15 +111,15 @@ module tb_pnf_rrm;
     if (page.fail_map != '0 && page.retry_step < len) begin
       action.expect_retry = 1'b1;
       action.retry = '{tag: page.tag, ch: page.ch, lun: page.lun, retry_step: page.retry_step + 1'b1,
-                       slot_mask: page.fail_map, restore: 1'b0};
+                       slot_mask: page.fail_map, restore: 1'b0, soft_step: 1'b0};
     end else begin
       action.expect_final = 1'b1;
       action.final_rec = '{ch: page.ch, buf_id: page.buf_id, tag: page.tag,
-                           retry_steps: (RETRY_STEP_W + 1)'(page.retry_step), fail_map: page.fail_map};
+                           retry_steps: (RETRY_STEP_W + 1)'(page.retry_step), fail_map: page.fail_map, soft_done: 1'b0};
       if (page.retry_step != 0) begin
         action.expect_retry = 1'b1;
         action.retry = '{tag: page.tag, ch: page.ch, lun: page.lun, retry_step: '0,
-                         slot_mask: '0, restore: 1'b1};
+                         slot_mask: '0, restore: 1'b1, soft_step: 1'b0};
       end
     end
     return action;
@@ -127,7 +127,7 @@ module tb_pnf_rrm;
 
   function automatic pnf_page_result_t page_of(input int b);
     return '{ch: CH_W'(b >> 1), buf_id: 1'(b), tag: buf_tag[b], lun: buf_lun[b], epoch: buf_epoch[b],
-             retry_step: RETRY_STEP_W'(buf_step[b]), fail_map: buf_fail[b], max_corrected: NERR_W'($urandom())};
+             retry_step: RETRY_STEP_W'(buf_step[b]), fail_map: buf_fail[b], max_corrected: NERR_W'($urandom()), ldpc: 1'b0};
   endfunction
 
   always @(posedge clk) begin

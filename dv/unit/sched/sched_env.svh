@@ -453,7 +453,7 @@
               end else begin
                 final_q.push_back('{due: cycle + rrm_delay,
                                     final_rec: '{ch: CH_W'(c), buf_id: cmds[t].buf_id[0], tag: TAG_W'(t),
-                                                 retry_steps: '0, fail_map: '0}});
+                                                 retry_steps: '0, fail_map: '0, soft_done: 1'b0}});
               end
             end
           end
@@ -547,7 +547,7 @@
       if (m.req.restore) begin
         final_q.push_back('{due: cycle + 2,
                             final_rec: '{ch: m.req.ch, buf_id: cmds[m.req.tag].buf_id[0], tag: m.req.tag,
-                                         retry_steps: 5'(retry_seen[m.req.tag]), fail_map: '0}});
+                                         retry_steps: 5'(retry_seen[m.req.tag]), fail_map: '0, soft_done: 1'b0}});
       end
     end
   end

@@ -207,7 +207,7 @@
     wait_cycles(60);
     check(sched_cfg_bank_busy[0][1], "bank released before the read was final");
     final_q.push_back('{due: cycle, final_rec: '{ch: 3'd0, buf_id: cmds[1].buf_id[0], tag: 8'd1,
-                                                 retry_steps: '0, fail_map: '0}});
+                                                 retry_steps: '0, fail_map: '0, soft_done: 1'b0}});
     rrm_manual = 1'b0;
     enqueue(2, CLS_ERASE, 0, 0, 1, 2);
     wait_idle();
@@ -265,7 +265,7 @@
     wait_dispatch(1);
     while (ctx[0].busy) @(posedge clk);
     final_q.push_back('{due: cycle, final_rec: '{ch: 3'd0, buf_id: cmds[1].buf_id[0], tag: 8'd1,
-                                                 retry_steps: '0, fail_map: '0}});
+                                                 retry_steps: '0, fail_map: '0, soft_done: 1'b0}});
     wait_cycles(30);
     check(cmds[2].dispatch_cycle < 0, "LUN released before the read's last event");
     evt_stall[0] = 1'b0;
@@ -1396,12 +1396,12 @@
       wait_cycles(5);
       enqueue(12, CLS_PROGRAM, 0, 0, 0, 9);
       final_q.push_back('{due: cycle + d, final_rec: '{ch: 3'd0, buf_id: cmds[10].buf_id[0], tag: 8'd10,
-                                                    retry_steps: '0, fail_map: '0}});
+                                                    retry_steps: '0, fail_map: '0, soft_done: 1'b0}});
       wait_dispatch(11);
       while (ctx[0].busy) @(posedge clk);
       wait_cycles(5);
       final_q.push_back('{due: cycle, final_rec: '{ch: 3'd0, buf_id: cmds[11].buf_id[0], tag: 8'd11,
-                                                 retry_steps: '0, fail_map: '0}});
+                                                 retry_steps: '0, fail_map: '0, soft_done: 1'b0}});
       wait_idle();
       check(retire_count[10] == d + 1 && retire_count[11] == d + 1 && retire_count[12] == d + 1,
             $sformatf("offset %0d: a command retired other than once", d));
@@ -1501,9 +1501,9 @@
     wait_dispatch(21);
     while (ctx[0].busy) @(posedge clk);
     final_q.push_back('{due: cycle, final_rec: '{ch: 3'd0, buf_id: cmds[22].buf_id[0], tag: 8'd22,
-                                                 retry_steps: '0, fail_map: '0}});
+                                                 retry_steps: '0, fail_map: '0, soft_done: 1'b0}});
     final_q.push_back('{due: cycle, final_rec: '{ch: 3'd0, buf_id: cmds[21].buf_id[0], tag: 8'd21,
-                                                 retry_steps: '0, fail_map: '0}});
+                                                 retry_steps: '0, fail_map: '0, soft_done: 1'b0}});
     wait_cycles(30);
     check(cmds[23].dispatch_cycle < 0, "LUN released before the pair's events");
     evt_stall[0] = 1'b0;
@@ -1697,7 +1697,7 @@
 
   task automatic push_final(input int tag);
     final_q.push_back('{due: cycle, final_rec: '{ch: 3'd0, buf_id: cmds[tag].buf_id[0], tag: TAG_W'(tag),
-                                                 retry_steps: '0, fail_map: '0}});
+                                                 retry_steps: '0, fail_map: '0, soft_done: 1'b0}});
   endtask
 
   task automatic wait_gone(input int tag, input int limit = 2000);
