@@ -7,7 +7,8 @@ jobs=${FORMAL_JOBS:-2}
 export TMPDIR=/tmp
 
 tasks=${FORMAL_TASKS:-"sched_whole:dispatch sched_table:prove sched_table:cover sched_whole:retire sched_whole:pick sched_whole:live sched_whole:cover
-sched_wide:bounded sched_wide:cover cfg_epoch:banks cfg_epoch:transfers cfg_epoch:cover"}
+sched_wide:bounded sched_wide:cover cfg_epoch:banks cfg_epoch:transfers cfg_epoch:cover
+ldpc_soft_grant:prove ldpc_soft_grant:cover"}
 
 for tool in sby yosys yosys-abc yices-smt2; do
   if ! command -v "$tool" > /dev/null; then
