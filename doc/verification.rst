@@ -1933,6 +1933,8 @@ suite           benches and runs of its script                          cases li
                 the ``ldpc`` package, a job file                        model
 ``ldpc_pool``   ``tb_pnf_ldpc_pool`` in both geometries on jobs and     LDPC code and decoder,
                 outcomes of the reference model                         Decoder pool
+``ldpc_soft``   every bench of ``dv/unit/ldpc_soft`` in both            LDPC code and decoder,
+                geometries (``tb_pnf_ldpc_soft_grant``)                 Soft store
 ==============  ======================================================  ==============================
 
 The ring interface bench of
@@ -2216,10 +2218,17 @@ task                       design and size               engine        result   
 ``cfg_epoch transfers``    same                          abc pdr       unbounded           26     32
 ``cfg_epoch cover``        same                          smtbmc yices  every cover hit     149    201
                                                                        within 280 clocks
+``ldpc_soft_grant prove``  ``pnf_ldpc_soft_grant``,      abc pdr       unbounded           1      6
+                           four contexts, owner release
+                           within 4 clocks
+``ldpc_soft_grant cover``  same                          smtbmc yices  every cover hit     0      2
+                                                                       within 14 clocks
 =========================  ============================  ============  ==================  =====  ======
 
 The task ``sched_wide deep`` runs only in ``make formal-long``, outside CI,
 for its time.
+The ``ldpc_soft_grant`` figures are from a run of its two tasks together,
+on a machine loaded by other builds.
 Their figures, and those of ``sched_whole retire``, ``sched_whole pick``,
 ``sched_whole cover``, ``sched_wide bounded`` and ``sched_wide cover``, are
 from runs of their own on the present harnesses, two at a time, on a

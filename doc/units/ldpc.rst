@@ -458,10 +458,11 @@ result is posted when the last write has left the port, so a result never
 comes before its writes. An iteration limit of 0 acts as a limit of 1, as in
 the reference model.
 
-Soft jobs (``LDPC_COMBINE`` and ``LDPC_SOFT``) are not built. A soft job must
-write every message word, the decided bits on success and the signs of its
-input on failure, which the write-back stage can do by taking every word as
-changed.
+Combine jobs (``LDPC_COMBINE``) never reach a decoder, because the soft store
+carries them out (section Soft store). Soft jobs (``LDPC_SOFT``) are not built.
+A soft job must write every message word, the decided bits on success and the
+signs of its input on failure, which the write-back stage can do by taking
+every word as changed.
 
 Throughput
 ~~~~~~~~~~
@@ -632,3 +633,191 @@ with two retry jobs early in it while results are held back for 3,000 clocks
 with the page buffer ready one clock in four.
 Both geometries passed on seed 1 with the decoder at its default (C = 7),
 146 jobs each, in the ``ldpc_pool`` suite of ``make test``.
+
+Soft store
+----------
+
+``pnf_ldpc_soft`` holds the sign and strobe count of every bit of up to 16
+slots for one recovery at a time. It grants itself to one recovery context,
+combines the strobe reads of that recovery's failed slots into the store,
+issues one soft decode job per failed slot on the recovery manager's command,
+and feeds the decoders that take those jobs. There is one store in each
+build, instantiated beside the decoder pool. Its parameters are ``NUM_CH``
+and ``NUM_DECODERS``.
+
+======================================================  =========  =========================================================
+port                                                    direction  meaning
+======================================================  =========  =========================================================
+``sched_soft_req``                                      in         one request bit per recovery context (channel and buffer)
+``soft_sched_grant``                                    out        registered grant, at most one bit high
+``rrm_final_fire``, ``rrm_final``                       in         a final record taken by the data mover
+``dmover_release_fire``, ``dmover_release``             in         a buffer release taken by the scheduler
+``ldpc_soft_comb_valid``, ``ldpc_soft_comb``            in         combine job from the pool
+``soft_ldpc_comb_ready``                                out        the combine job is taken
+``soft_ldpc_comb_done_valid``, ``soft_ldpc_comb_done``  out        combine result to the pool
+``ldpc_soft_comb_done_ready``                           in         the pool takes the result
+``soft_ldpc_pbuf_*``, ``ldpc_soft_pbuf_*``              out, in    page-buffer client, of the same form as a decoder's
+``rrm_soft_dec_valid``, ``rrm_soft_dec``                in         soft decode command
+``soft_rrm_dec_ready``                                  out        the command is taken
+``soft_ldpc_job_valid``, ``soft_ldpc_job``              out        soft decode job into the pool's recovery queue
+``ldpc_soft_job_ready``                                 in         the pool takes the job
+``ldpc_soft_load_valid``, ``ldpc_soft_load_slot``       in         load request of each decoder, with its slot
+``soft_ldpc_load_ready``                                out        the load request is taken
+``soft_ldpc_word_valid``                                out        one bit per decoder, a store word for it
+``soft_ldpc_word``                                      out        store word, shared by every decoder
+======================================================  =========  =========================================================
+
+Every ready output and the grant are low while ``rst_n`` is low and in the
+first clock after it.
+
+Word layout
+~~~~~~~~~~~
+
+The store is one ``pnf_ram_1p`` of 2,304 words of 256 bits (16 slots of 144
+words), which the layout flow builds from nine 256 x 256 macros. Word w of
+slot s is at address 144s + w and holds codeword bits 64w to 64w + 63 in the
+bit order of section Bit order. For bit j of the chunk, word bit j is the sign
+and word bits 64 + 3j + 2 to 64 + 3j are the count. Slot s of the store holds
+slot s of the owner's page. The store is not cleared, because the combine job
+of soft step 0 writes every bit of its slot.
+
+Grant and release
+~~~~~~~~~~~~~~~~~
+
+A recovery context is the read's buffer, numbered ch x 2 + ``buf_id``. A
+request is queued when its bit rises. Requests whose bits rise in the same
+clock are queued in context order, lowest first. A bit that falls before its
+grant withdraws the request. In a clock without an owner, the oldest request
+whose bit is high is granted, and the grant bit rises at the end of that
+clock. The grant consumes the request, so a bit that stays high after its
+grant is not queued again until it has fallen and risen.
+
+The store is released at the first of two events of the owner's channel and
+buffer: a final record taken by the data mover, or a buffer release taken by
+the scheduler. The grant falls at the end of the clock of that event. Events
+of other buffers are ignored. The next grant can be decided in the clock after
+the release, so it rises two clock edges after the release event.
+
+When the scheduler drops a request in the clock in which the grant was
+decided, the grant still rises and is held until the withdrawn read's final
+record or buffer release.
+
+Combine
+~~~~~~~
+
+A combine job is taken when the combine engine is idle and no decoder load
+runs. The engine reads words 36k to 36k + 35 of the job's buffer for slot k
+through its page-buffer client, at most four words ahead of their use, and
+splits each word into four 64-bit chunks in bit order. Each pair of chunks
+takes four clocks of the store port: the two store words are read, merged with
+the chunks and written back. For soft step 0 (``strobe0``) the bit read
+becomes the sign and the count becomes 0. Otherwise the count of a bit that
+differs from its sign grows by 1 and stays at 7 once it gets there.
+
+With the page buffer and the result always ready, the result comes 292 clocks
+after the job is taken (288 clocks of store port and four of latency), and the
+next job can be taken in the clock after the result. A slot of data-out also
+takes 288 clocks, so each combine job falls five clocks further behind its
+data-out, and the last of 16 slots ends about 80 clocks plus its own 292
+clocks and the pool's latency after its data-out. The result names the job's channel, buffer and slot, kind
+``LDPC_COMBINE``, fail 1, no iterations and no corrections.
+
+Decoder loads
+~~~~~~~~~~~~~
+
+Loads are served one at a time. Among the decoders with a load request the
+store takes the next one after the decoder it served last. A waiting combine
+job goes ahead of a new load, and a load is not taken while the combine engine
+is busy.
+
+A load taken in clock t reads the store words of its slot in order, one a
+clock, and delivers word w in clock t + 3 + w on the decoder's
+``soft_ldpc_word_valid`` bit. The next load can be taken in clock t + 145, so
+a decoder waits at most 145 clocks for each load ahead of it.
+
+Soft decode jobs
+~~~~~~~~~~~~~~~~
+
+A soft decode command is taken when no job of the previous command is left.
+The store then offers one ``LDPC_SOFT`` job for each slot of the command's
+mask, lowest slot first, with the command's channel, buffer, magnitudes and
+iteration limit. A command with an empty mask is taken and issues no job.
+
+Checks
+~~~~~~
+
+``pnf_ldpc_soft_chk`` is bound to the store and asserts, as concurrent
+properties:
+
+* the ports stay shut in reset;
+* at most one grant bit is high, a grant rises only for a request that was
+  high in the clock before and has not been granted since it rose, a grant is
+  held until a release of its own buffer, and no owner keeps the store for
+  4,000,000 clocks;
+* combine jobs, soft decode commands and soft decode jobs name the owner's
+  channel and buffer;
+* the combine engine never uses the store while a load runs, and the reverse;
+* results, page-buffer requests and soft decode jobs hold until taken, and
+  page-buffer requests are reads inside the buffer;
+* one load is taken at a time, only after the words of the previous load have
+  been read, one decoder gets a word in a clock, and no word comes without a
+  load.
+
+Testbench
+~~~~~~~~~
+
+``dv/unit/ldpc_soft/tb_pnf_ldpc_soft_grant.sv`` drives the store as the
+scheduler, the recovery manager, the data mover and the decoders would, with
+the checker bound. A reference of the grant order, written from the rules
+above, is compared with the grant in every clock. Its tests are the grant
+order with requests in different clocks and in one clock, a withdrawal and a
+new request of the same context, a withdrawal in the clock of the grant, a bit
+held high through its release, release by either event with events of other
+buffers in between, 20,000 clocks of random requests, dispatches, withdrawals
+and releases, soft decode commands with full, empty and random masks under
+job back-pressure, and a reset in mid-traffic followed by a request in the
+first clock after it.
+
+The store tests run combine jobs of 7 and 10 strobes (the second drives
+counts to saturation), and of 3 strobes with the page buffer ready 30% of the
+time and results taken 40% of the time. A page-buffer model holds random
+strobe reads, some of which repeat the center read. Every decoder then loads
+every combined slot at once, and each word is compared with the sign and count
+that the combine rule gives for the model's bits. With every ready high, a
+combine result must come 292 clocks after its job, and word w of a load in
+clock t + 3 + w.
+
+The ``ldpc_soft`` suite of ``make test`` runs every ``tb_*.sv`` of the folder
+at eight channels with four decoders and at four channels with two. Both
+geometries passed all 11 tests on seed 1. The two random runs made 529 and
+129 grants at eight channels, 7 and 0 of them racing a withdrawal, and 530 and
+134 grants at four channels, with 5 and 2 races.
+
+Formal
+~~~~~~
+
+``ldpc_soft_grant`` in ``make formal`` proves the grant alone
+(``pnf_ldpc_soft_grant``) at four contexts, with free requests and an owner
+that releases within 4 clocks. The ``prove`` task (abc pdr, unbounded) shows
+that at most one context owns the store, that a grant goes only to a request
+that was high in the clock before and has not been granted since it rose,
+that a grant is held until a release, and that a request that stays high is
+granted within 20 clocks. The ``cover`` task reaches a grant that races a
+withdrawal, four waiting requests and a request granted after 12 clocks.
+
+Synthesis
+~~~~~~~~~
+
+The store was synthesized alone at the ring build's defaults with the
+command below. It gives 10,607 cells and 2,217 flip-flops, with the store RAM
+as one black box.
+
+.. code-block:: sh
+
+   syn/syn_unit.sh pnf_ldpc_soft rtl/common/pnf_pkg.sv rtl/common/pnf_ram_1p.sv \
+     rtl/common/pnf_ram_1p_macro.sv rtl/ldpc/pnf_ldpc_soft_grant.sv \
+     rtl/ldpc/pnf_ldpc_soft_comb.sv rtl/ldpc/pnf_ldpc_soft_load.sv rtl/ldpc/pnf_ldpc_soft.sv
+
+The worst setup slack at 3,125 ps is +819 ps, on the combinational path from a
+decoder's load request to its ready. The worst path between registers has
++2,430 ps, from the round robin pointer of the loads to the store address.

@@ -506,7 +506,10 @@ module tb_pnf_ldpc_soft_grant;
     close_test(name, errors_at_start);
   endtask
 
-  // combine jobs of one owner, then loads by every decoder at once
+  // combine jobs of one owner, then loads by every decoder at once; with every ready high a
+  // combine result comes 292 clocks after its job and word 0 of a load 3 clocks after the load
+  localparam int COMBINE_CLOCKS = 292;
+  localparam int LOAD_FIRST_WORD = 3;
   int loads_done[NUM_DEC];
 
   task automatic combine(input int ch, input int buf_id, input int slot, input bit strobe0);
@@ -536,6 +539,9 @@ module tb_pnf_ldpc_soft_grant;
       @(posedge clk);
       waited++;
     end while (!(soft_ldpc_comb_done_valid && ldpc_soft_comb_done_ready) && waited < 5000);
+    if (pbuf_ready_pct == 100 && done_ready_pct == 100) begin
+      check(waited == COMBINE_CLOCKS, $sformatf("combine took %0d clocks", waited));
+    end
     check(soft_ldpc_comb_done_valid, "combine result missing");
     check(soft_ldpc_comb_done.ch == CH_W'(ch) && soft_ldpc_comb_done.buf_id == 1'(buf_id) &&
           soft_ldpc_comb_done.slot == SLOT_W'(slot) && soft_ldpc_comb_done.kind == LDPC_COMBINE &&
@@ -561,6 +567,8 @@ module tb_pnf_ldpc_soft_grant;
       if (soft_ldpc_word_valid[d]) begin
         check(soft_ldpc_word == exp_word(slot, words), $sformatf(
               "decoder %0d slot %0d word %0d differs", d, slot, words));
+        check(waited == words + LOAD_FIRST_WORD, $sformatf(
+              "decoder %0d word %0d %0d clocks after the load", d, words, waited));
         words++;
       end
     end

@@ -100,7 +100,7 @@ Since release 1.0:
 | `make synth-stream` | the same for the stream build, every unit at the stream top's parameters |
 | `make coverage` | builds and runs every suite (or `SUITES=...`) with Verilator line and user coverage and reports the line and branch coverage of the RTL per unit and in total, with the SVA cover points of the top-level tests |
 | `make coverage-report` | the same report on the coverage files of the last run (`make test COVERAGE=1`) |
-| `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the whole scheduler at one channel, the configuration epochs) and fails on any task that does not end PASS |
+| `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the whole scheduler at one channel, the configuration epochs, the soft store's grant) and fails on any task that does not end PASS |
 | `make formal-long` | runs the widened scheduler check to 25 clocks, outside CI |
 | `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one, `PNR_JOBS=N` to run N units side by side), whole under 40,000 cells, at reduced sizes (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_dmover` and `pnf_cfg` at one channel, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`, `pnf_chan` as its sequencer at two CEs, PHY interface and page buffers) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
 | `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then makes the top-level runs of `syn/gls/top_runs.txt` with units as netlists (or one run of the `GLS_TOP_UNITS` of the `GLS_TOP_BUILD` chip with `GLS_TESTS`), outside CI |
