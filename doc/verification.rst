@@ -2048,7 +2048,7 @@ after it, matches the expression from its start. The report prints the lines
 and branches that each one removed, and an exclusion without a reason or one
 that removes nothing fails.
 
-Eight exclusions are the default items of state-machine ``case`` statements
+Nine exclusions are the default items of state-machine ``case`` statements
 that list every state of a reset state register, so that only an encoding the
 register never holds can reach them. In ``pnf_bch_dec_bm`` the four states
 fill the two-bit register and no other value exists. Two more remove
@@ -2068,6 +2068,7 @@ file                          lines  branches
 ``pnf_cfg_chan.sv``           1      1
 ``pnf_dmover.sv``             1      1
 ``pnf_dmover_buf.sv``         1      1
+``pnf_ldpc_soft_comb.sv``     1      1
 ``pnf_ring_if.sv``            1      1
 ``pnf_cfg_chan.sv``, word     5      2
 ``pnf_dmover_buf.sv``, count  3      2
