@@ -791,7 +791,9 @@ The ``ldpc_soft`` suite of ``make test`` runs every ``tb_*.sv`` of the folder
 at eight channels with four decoders and at four channels with two. Both
 geometries passed all 11 tests on seed 1. The two random runs made 529 and
 129 grants at eight channels, 7 and 0 of them racing a withdrawal, and 530 and
-134 grants at four channels, with 5 and 2 races.
+134 grants at four channels, with 5 and 2 races. ``make coverage
+SUITES=ldpc_soft`` gave 100% of the store's 222 lines and 79 branches, after
+the exclusion of the combine engine's spare state.
 
 Formal
 ~~~~~~
