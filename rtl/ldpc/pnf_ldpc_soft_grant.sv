@@ -20,7 +20,8 @@ module pnf_ldpc_soft_grant #(
   logic                            decide;
   logic [NUM_CTX-1:0]              pending_next;
 
-  // a request joins the age order when its bit rises and leaves it when the bit falls
+  // a request joins the age order when its bit rises and leaves it at its grant or when the bit
+  // falls
   assign live = req & (pending_q | ~req_q);
 
   // age order, new requests behind every queued one and by index among themselves
