@@ -59,10 +59,9 @@ module pnf_dmover
   output pnf_ldpc_job_t                   dmover_ldpc_job,
   input  logic                            ldpc_dmover_result_valid,
   output logic                            dmover_ldpc_result_ready,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // a result counts against its buffer whatever its kind, and only hard jobs start here, so the
-  // soft limit is not used
   input  pnf_ldpc_result_t                ldpc_dmover_result,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // soft decode jobs start in the soft store, so only the hard settings are used here
   input  pnf_ldpc_cfg_t    [NUM_CH-1:0][1:0] cfg_ch_ldpc,
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -130,6 +129,7 @@ module pnf_dmover
   logic            [NUM_BUFS-1:0]                  buf_landed;
   logic            [NUM_BUFS-1:0]                  buf_abort;
   logic            [NUM_BUFS-1:0]                  buf_final;
+  logic            [NUM_BUFS-1:0]                  buf_evt_soft;
   logic            [NUM_BUFS-1:0]                  buf_dec_done;
   logic            [NUM_BUFS-1:0]                  buf_enc_done;
   logic            [NUM_BUFS-1:0]                  buf_rd_word;
@@ -201,6 +201,7 @@ module pnf_dmover
   logic                  evt_to_decoder;
   logic                  evt_leave;
   logic                  evt_ldpc;
+  logic                  evt_soft;
   /* verilator lint_off UNUSEDSIGNAL */
   pnf_ldpc_cfg_t         evt_ldpc_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -223,6 +224,7 @@ module pnf_dmover
   logic             res_fail;
   logic [NERR_W-1:0] res_corrected;
   logic [LDPC_ITER_W-1:0] res_iterations;
+  logic             res_soft;
   logic      enc_push_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // the encoder fifo has room for every slot of every buffer, so it never
@@ -318,10 +320,13 @@ module pnf_dmover
       .landed        (buf_landed[b]),
       .abort         (buf_abort[b]),
       .abort_status  (evt_q.status),
+      .evt_soft      (buf_evt_soft[b]),
       .final_load    (buf_final[b]),
       .final_fail_map(rrm_dmover_final.fail_map),
       .final_retry_steps(rrm_dmover_final.retry_steps),
+      .final_soft_done(rrm_dmover_final.soft_done),
       .dec_done      (buf_dec_done[b]),
+      .dec_soft      (res_soft),
       .dec_slot      (res_slot),
       .dec_fail      (res_fail),
       .dec_corrected (res_corrected),
@@ -472,30 +477,50 @@ module pnf_dmover
   always_comb begin
     buf_landed = '0;
     buf_abort = '0;
+    buf_evt_soft = '0;
     if (evt_leave && evt_to_decoder) begin
       buf_landed[evt_buf] = 1'b1;
+      buf_evt_soft[evt_buf] = evt_q.soft_step;
     end
     if (evt_stage_q && (evt_q.kind == DM_DOUT_ABORT) && evt_match && buf_accept_abort[evt_buf]) begin
       buf_abort[evt_buf] = 1'b1;
+      buf_evt_soft[evt_buf] = evt_q.soft_step;
     end
   end
 
   // decoder jobs, oldest first within each pool
   // A slot goes to the pool of its command's code. An LDPC job takes the hard settings of the
-  // bank of the command's epoch and is a retry job once the first page result has left.
-  assign evt_ldpc = (buf_t_level[evt_buf] == ECC_LDPC);
+  // bank of the command's epoch and is a retry job once the first page result has left. A slot
+  // of a soft step is a combine job for the soft store, which carries no settings.
+  assign evt_soft = evt_q.soft_step;
+  assign evt_ldpc = (buf_t_level[evt_buf] == ECC_LDPC) || evt_soft;
   assign evt_ldpc_cfg = cfg_ch_ldpc[evt_ch_q[CH_INDEX_W-1:0]][buf_bank[evt_buf]];
   assign dec_push_ready = evt_ldpc ? ldpc_push_ready : bch_push_ready;
-  assign ldpc_push = '{
-    ch: evt_ch_q,
-    buf_id: evt_q.buf_id,
-    slot: evt_q.slot,
-    kind: buf_retry[evt_buf] ? LDPC_RETRY : LDPC_FIRST,
-    hard_mag: evt_ldpc_cfg.hard_mag,
-    iter_limit: evt_ldpc_cfg.hard_iter_limit,
-    strobe0: 1'b0,
-    soft_mag: '0
-  };
+
+  always_comb begin
+    ldpc_push = '{
+      ch: evt_ch_q,
+      buf_id: evt_q.buf_id,
+      slot: evt_q.slot,
+      kind: buf_retry[evt_buf] ? LDPC_RETRY : LDPC_FIRST,
+      hard_mag: evt_ldpc_cfg.hard_mag,
+      iter_limit: evt_ldpc_cfg.hard_iter_limit,
+      strobe0: 1'b0,
+      soft_mag: '0
+    };
+    if (evt_soft) begin
+      ldpc_push = '{
+        ch: evt_ch_q,
+        buf_id: evt_q.buf_id,
+        slot: evt_q.slot,
+        kind: LDPC_COMBINE,
+        hard_mag: '0,
+        iter_limit: '0,
+        strobe0: evt_q.strobe0,
+        soft_mag: '0
+      };
+    end
+  end
 
   pnf_dmover_fifo #(
     .WIDTH($bits(slot_ref_t)),
@@ -549,6 +574,7 @@ module pnf_dmover
       res_corrected = (ldpc_dmover_result.corrected > LDPC_CORR_W'(CORRECTED_MAX)) ? CORRECTED_MAX
                       : NERR_W'(ldpc_dmover_result.corrected);
       res_iterations = ldpc_dmover_result.iterations;
+      res_soft = (ldpc_dmover_result.kind == LDPC_SOFT);
     end else begin
       res_ch = dec_dmover_result.ch;
       res_buf_id = dec_dmover_result.buf_id;
@@ -556,6 +582,7 @@ module pnf_dmover
       res_fail = dec_dmover_result.fail;
       res_corrected = dec_dmover_result.corrected;
       res_iterations = '0;
+      res_soft = 1'b0;
     end
   end
 

@@ -23,10 +23,13 @@ module pnf_dmover_buf
   input logic            landed,
   input logic            abort,
   input pnf_status_e     abort_status,
+  input logic            evt_soft,
   input logic                      final_load,
   input logic [SLOTS_PER_PAGE-1:0] final_fail_map,
   input logic [RETRY_STEP_W:0]     final_retry_steps,
+  input logic                      final_soft_done,
   input logic                      dec_done,
+  input logic                      dec_soft,
   input logic [SLOT_W-1:0]         dec_slot,
   input logic                      dec_fail,
   input logic [NERR_W-1:0]         dec_corrected,
@@ -89,6 +92,7 @@ module pnf_dmover_buf
   localparam logic BUF_ID = 1'(BUF_INDEX);
   localparam logic [POS_W-1:0] PAGE_END = POS_W'(PAGE_WORDS);
   localparam int unsigned CNT_W = 6;
+  localparam logic [RETRY_STEP_W-1:0] MAX_STEP = '1;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -137,13 +141,17 @@ module pnf_dmover_buf
   logic [SLOTS_PER_PAGE-1:0] fail_q;
   logic [SLOTS_PER_PAGE-1:0] got_q;
   logic [SLOTS_PER_PAGE-1:0] expect_q;
-  logic [RETRY_STEP_W-1:0]   step_q;
+  logic [RETRY_STEP_W:0]     step_q;
+  logic                      soft_q;
+  logic [RETRY_STEP_W:0]     soft_retry_steps_q;
+  logic [RETRY_STEP_W:0]     abort_retry_steps;
   logic [NERR_W-1:0]         max_corr_q;
   logic [LDPC_ITER_W-1:0]    pass_iter_q;
   logic [LDPC_ITER_W-1:0]    last_iter_q;
   logic                      final_q;
   logic [SLOTS_PER_PAGE-1:0] final_fail_q;
   logic [RETRY_STEP_W:0]     final_steps_q;
+  logic                      final_soft_q;
   logic                      aborted_q;
   pnf_status_e               abort_status_q;
 
@@ -186,6 +194,7 @@ module pnf_dmover_buf
   assign buf_t_level = t_level_q;
   assign buf_bank = epoch_q[0];
   assign buf_retry = (step_q != '0);
+  assign abort_retry_steps = soft_q ? soft_retry_steps_q : step_q;
 
   assign accept_landed = is_read && (state_q != ST_IDLE) && (state_q < ST_DONE) && !aborted_q && !final_q;
   assign accept_abort = accept_landed;
@@ -484,7 +493,8 @@ module pnf_dmover_buf
     end else begin
       rd_out_q <= rd_out_q + CNT_W'(rd_grant) - CNT_W'(rd_burst_done);
       wr_out_q <= wr_out_q + CNT_W'(wr_grant) - CNT_W'(wr_burst_done);
-      dec_out_q <= dec_out_q + CNT_W'(landed) - CNT_W'(dec_done);
+      // soft decode jobs come from the soft store, not from landed slots
+      dec_out_q <= dec_out_q + CNT_W'(landed) - CNT_W'(dec_done && !dec_soft);
       if (start) begin
         enc_count_q <= '0;
         host_err_q <= 1'b0;
@@ -523,8 +533,11 @@ module pnf_dmover_buf
       final_q <= 1'b0;
       final_fail_q <= '0;
       final_steps_q <= '0;
+      final_soft_q <= 1'b0;
       aborted_q <= 1'b0;
       abort_status_q <= ST_SUCCESS;
+      soft_q <= 1'b0;
+      soft_retry_steps_q <= '0;
     end else begin
       if (start) begin
         good_q <= '0;
@@ -538,7 +551,10 @@ module pnf_dmover_buf
         final_q <= 1'b0;
         final_fail_q <= '0;
         final_steps_q <= '0;
+        final_soft_q <= 1'b0;
         aborted_q <= 1'b0;
+        soft_q <= 1'b0;
+        soft_retry_steps_q <= '0;
       end else begin
         if (dec_done && !aborted_q) begin
           got_q[dec_slot] <= 1'b1;
@@ -563,6 +579,14 @@ module pnf_dmover_buf
           final_q <= 1'b1;
           final_fail_q <= final_fail_map;
           final_steps_q <= final_retry_steps;
+          final_soft_q <= final_soft_done;
+        end
+
+        // The first soft event comes after the page result of the last retry step, and
+        // that page result counted one pass more than there were retry steps.
+        if (evt_soft && !soft_q) begin
+          soft_q <= 1'b1;
+          soft_retry_steps_q <= step_q - 1'b1;
         end
         if (abort) begin
           aborted_q <= 1'b1;
@@ -581,7 +605,7 @@ module pnf_dmover_buf
     tag: tag_q,
     lun: lun_q,
     epoch: epoch_q,
-    retry_step: step_q,
+    retry_step: (step_q > (RETRY_STEP_W + 1)'(MAX_STEP)) ? MAX_STEP : RETRY_STEP_W'(step_q),
     fail_map: fail_q,
     max_corrected: max_corr_q,
     ldpc: t_level_q == ECC_LDPC
@@ -608,10 +632,10 @@ module pnf_dmover_buf
     status: done_status,
     lun_valid: 1'b1,
     glun: {CH, lun_q},
-    retry_steps: aborted_q ? 8'(step_q) : 8'(final_steps_q),
+    retry_steps: aborted_q ? 8'(abort_retry_steps) : 8'(final_steps_q),
     max_corrected: 8'(max_corr_q),
     fail_map: aborted_q ? '0 : final_fail_q,
-    info: read_info(t_level_q, last_iter_q)
+    info: read_info(t_level_q, last_iter_q, final_soft_q && !aborted_q)
   };
 
   assign release_valid = (state_q == ST_RELEASE);

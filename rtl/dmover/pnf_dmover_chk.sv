@@ -113,10 +113,13 @@ module pnf_dmover_chk
   a_bch_level :
   assert property (@(posedge clk) disable iff (!rst_n)
     dmover_dec_job_valid |-> (dmover_dec_job.t_level != ECC_LDPC));
-  a_ldpc_hard :
+  // soft decode jobs start in the soft store, and only a combine job marks strobe 0
+  a_ldpc_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dmover_ldpc_job_valid |-> (dmover_ldpc_job.kind == LDPC_FIRST)
-                              || (dmover_ldpc_job.kind == LDPC_RETRY));
+    dmover_ldpc_job_valid |-> (dmover_ldpc_job.kind != LDPC_SOFT));
+  a_ldpc_strobe0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmover_ldpc_job_valid && dmover_ldpc_job.strobe0 |-> (dmover_ldpc_job.kind == LDPC_COMBINE));
   a_one_result :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(dec_dmover_result_valid && dmover_dec_result_ready

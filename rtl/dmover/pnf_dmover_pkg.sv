@@ -87,13 +87,18 @@ package pnf_dmover_pkg;
     return ({6'd0, slot} << 5) + ({6'd0, slot} << 2) + word;
   endfunction
 
-  // completion info of a read: level in 3:0, largest LDPC iteration count of the last pass in 13:8
+  // completion info of a read: level in 3:0, largest LDPC iteration count of the last pass in 13:8,
+  // soft flag in 16
+  localparam int unsigned INFO_SOFT_BIT = 16;
+
   function automatic logic [31:0] read_info(input logic [T_LEVEL_W-1:0] t_level,
-                                            input logic [LDPC_ITER_W-1:0] iterations);
+                                            input logic [LDPC_ITER_W-1:0] iterations,
+                                            input logic soft_done);
     logic [31:0] info;
     info = '0;
     info[T_LEVEL_W-1:0] = t_level;
     info[8+:LDPC_ITER_W] = iterations;
+    info[INFO_SOFT_BIT] = soft_done;
     return info;
   endfunction
 

@@ -30,7 +30,8 @@ passed=0
 failed=0
 chosen=0
 for run in "+seed=1" "+seed=2" "+seed=3" "+seed=4 +throughput" "+seed=5 +capacity" "+seed=6 +reset" \
-    "+seed=7 +directed" "+seed=8 +decoder_stall" "+seed=9 +assign_wait" "+seed=10 +ldpc"; do
+    "+seed=7 +directed" "+seed=8 +decoder_stall" "+seed=9 +assign_wait" "+seed=10 +ldpc" \
+    "+seed=11 +soft"; do
   key=${run##*+}
   if [ $# -gt 0 ]; then
     case " $* " in

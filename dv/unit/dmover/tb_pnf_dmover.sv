@@ -29,6 +29,8 @@ module tb_pnf_dmover;
     int unsigned          fail_until [16];
     int unsigned          corrected [16];
     int unsigned          retry_len;
+    int unsigned          soft_len;
+    logic [15:0]          soft_fix;
     int                   abort_after;
     int unsigned          abort_pass;
     logic                 host_error;
@@ -239,6 +241,14 @@ module tb_pnf_dmover;
   int unsigned assign_wait_max;
   logic        throughput_mode;
   logic        ldpc_mode;
+  logic        soft_mode;
+  int unsigned soft_loops;
+  int unsigned soft_aborts;
+  int unsigned soft_aborts_unlanded;
+  int unsigned soft_clean;
+  int unsigned soft_failed;
+  int unsigned combine_jobs;
+  int unsigned soft_results;
   logic        capacity_mode;
   logic        release_now;
   logic        first_access_seen;
@@ -251,6 +261,10 @@ module tb_pnf_dmover;
   logic        buf_busy [NUM_BUFS];
   int          buf_queue [NUM_BUFS][$];
   int unsigned buf_pass [NUM_BUFS];
+  // soft loop of a buffer: -1 before it, k in soft step k, soft_len + 1 in the soft decode pass
+  int          buf_soft_k [NUM_BUFS];
+  int unsigned buf_soft_base [NUM_BUFS];
+  logic [15:0] buf_soft_mask [NUM_BUFS];
   logic        buf_done_seen [NUM_BUFS];
   int unsigned buf_last_land [NUM_BUFS];
   int unsigned tail_max;
@@ -322,6 +336,19 @@ module tb_pnf_dmover;
     c.abort_after = -1;
     c.abort_pass = 0;
     c.retry_len = $urandom_range(1, 5);
+    c.soft_len = 0;
+    c.soft_fix = 16'($urandom());
+    if (soft_mode) begin
+      c.t_level = ($urandom_range(9) == 0) ? 4'($urandom_range(1, 9)) : ECC_LDPC;
+      c.retry_len = $urandom_range(0, 3);
+      case ($urandom_range(3))
+        0: c.soft_len = 0;
+        1: c.soft_len = 1;
+        2: c.soft_len = SOFT_LEN_MAX;
+        default: c.soft_len = $urandom_range(1, SOFT_LEN_MAX);
+      endcase
+      if ($urandom_range(3) == 0) c.soft_fix = '1;
+    end
     c.meta_ptr = alloc(32, 1'b0);
     if (sg) begin
       int unsigned left;
@@ -404,6 +431,8 @@ module tb_pnf_dmover;
     logic [15:0] slots;
     int unsigned pass;
     int          abort_after;
+    logic        soft_step;
+    logic        strobe0;
   } land_job_t;
 
   // scheduler: assignments
@@ -536,7 +565,13 @@ module tb_pnf_dmover;
             evt.tag = cur[land_job[ch].buf_index].tag;
             evt.buf_id = 1'(land_job[ch].buf_index);
             evt.slot = '0;
+            evt.soft_step = land_job[ch].soft_step;
+            evt.strobe0 = land_job[ch].soft_step && land_job[ch].strobe0;
             evt_queue[ch].push_back(evt);
+            if (land_job[ch].soft_step) begin
+              soft_aborts++;
+              if (land_count[ch] == 0) soft_aborts_unlanded++;
+            end
             land_active[ch] = 1'b0;
           end else begin
             int b;
@@ -568,6 +603,8 @@ module tb_pnf_dmover;
               evt.tag = c.tag;
               evt.buf_id = 1'(b);
               evt.slot = SLOT_W'(s);
+              evt.soft_step = land_job[ch].soft_step;
+              evt.strobe0 = land_job[ch].strobe0;
               evt_queue[ch].push_back(evt);
               buf_last_land[b] = cycle;
               land_count[ch]++;
@@ -712,7 +749,7 @@ module tb_pnf_dmover;
     return (pass == 0) ? 16'hffff : fail_map_at(c, pass - 1);
   endfunction
 
-  function automatic logic [31:0] expected_info(input cmd_t c, input int unsigned pass);
+  function automatic logic [31:0] expected_info(input cmd_t c, input int unsigned pass, input int b);
     logic [31:0] info;
     logic [15:0] slots;
     int unsigned most;
@@ -720,6 +757,10 @@ module tb_pnf_dmover;
     info[3:0] = c.t_level;
     most = 0;
     slots = pass_slots(c, pass);
+    if (buf_soft_k[b] >= 0) begin
+      slots = buf_soft_mask[b];
+      info[16] = 1'b1;
+    end
     for (int s = 0; s < 16; s++) begin
       if (slots[s] && ldpc_iterations(c, s, pass) > most) begin
         most = ldpc_iterations(c, s, pass);
@@ -755,11 +796,22 @@ module tb_pnf_dmover;
         settings = cfg_ch_ldpc[dmover_ldpc_job.ch][cur[b].epoch[0]];
         check(buf_busy[b] && !cur[b].is_program, "ldpc job for a read buffer");
         check(cur[b].t_level == ECC_LDPC, "ldpc job for an ldpc read");
-        check(dmover_ldpc_job.kind == ((buf_pass[b] == 0) ? LDPC_FIRST : LDPC_RETRY),
-              $sformatf("ldpc job kind %0d in pass %0d", dmover_ldpc_job.kind, buf_pass[b]));
-        check(dmover_ldpc_job.hard_mag == settings.hard_mag
-              && dmover_ldpc_job.iter_limit == settings.hard_iter_limit,
-              "ldpc job settings of the epoch's bank");
+        if (buf_soft_k[b] >= 0) begin
+          // a slot of a soft step goes to the soft store as a combine job with no settings
+          check(dmover_ldpc_job.kind == LDPC_COMBINE && dmover_ldpc_job.strobe0 == (buf_soft_k[b] == 0)
+                && dmover_ldpc_job.hard_mag == '0 && dmover_ldpc_job.iter_limit == '0
+                && dmover_ldpc_job.soft_mag == '0,
+                $sformatf("combine job kind %0d strobe0 %0d in soft step %0d", dmover_ldpc_job.kind,
+                          dmover_ldpc_job.strobe0, buf_soft_k[b]));
+          check(buf_soft_mask[b][dmover_ldpc_job.slot], "combine job for a slot of the soft loop");
+          combine_jobs++;
+        end else begin
+          check(dmover_ldpc_job.kind == ((buf_pass[b] == 0) ? LDPC_FIRST : LDPC_RETRY),
+                $sformatf("ldpc job kind %0d in pass %0d", dmover_ldpc_job.kind, buf_pass[b]));
+          check(dmover_ldpc_job.hard_mag == settings.hard_mag
+                && dmover_ldpc_job.iter_limit == settings.hard_iter_limit && !dmover_ldpc_job.strobe0,
+                "ldpc job settings of the epoch's bank");
+        end
         ldpc_busy.push_back(work);
         ldpc_jobs++;
       end
@@ -782,7 +834,11 @@ module tb_pnf_dmover;
           result.slot = job.slot;
           result.kind = job.kind;
           result.iterations = 6'(ldpc_iterations(c, s, buf_pass[b]));
-          if (c.fail_until[s] > buf_pass[b]) begin
+          if (job.kind == LDPC_COMBINE) begin
+            result.fail = 1'b1;
+            result.iterations = '0;
+            result.corrected = '0;
+          end else if (c.fail_until[s] > buf_pass[b]) begin
             result.fail = 1'b1;
             result.corrected = '0;
           end else begin
@@ -922,6 +978,49 @@ module tb_pnf_dmover;
     return map;
   endfunction
 
+  // failed slots of a buffer's current pass: every slot of a soft step fails, and the soft decode
+  // recovers the command's soft_fix slots
+  function automatic logic [15:0] fail_map_of(input int b);
+    if (buf_soft_k[b] < 0) begin
+      return fail_map_at(cur[b], buf_pass[b]);
+    end else if (buf_soft_k[b] <= int'(cur[b].soft_len)) begin
+      return buf_soft_mask[b];
+    end
+    return buf_soft_mask[b] & ~cur[b].soft_fix;
+  endfunction
+
+  // soft store: one soft job per slot of the loop, in slot order, each writing the slot's message
+  // words before its result, the decoded data on success and the center read on failure
+  task automatic soft_decode(input int b);
+    cmd_t c;
+    c = cur[b];
+    for (int s = 0; s < 16; s++) begin
+      if (buf_soft_mask[b][s]) begin
+        pnf_ldpc_result_t result;
+        for (int w = 0; w < 33; w++) begin
+          logic [255:0] data;
+          data = slot_word(c.tag, s, w);
+          if (w == 32) begin
+            data[255:16] = hash_word(64'(c.tag), 64'(s))[255:16];
+          end
+          if (!c.soft_fix[s] && w == 5) begin
+            data = ~data;
+          end
+          dec_writes[b >> 1].push_back('{we: 1'b1, buf_id: 1'(b), addr: BUF_ADDR_W'(36 * s + w), wdata: data});
+        end
+        result.ch = CH_W'(b >> 1);
+        result.buf_id = 1'(b);
+        result.slot = SLOT_W'(s);
+        result.kind = LDPC_SOFT;
+        result.fail = !c.soft_fix[s];
+        result.iterations = 6'(ldpc_iterations(c, s, buf_pass[b]));
+        result.corrected = c.soft_fix[s] ? LDPC_CORR_W'(c.corrected[s]) : '0;
+        ldpc_results.push_back(result);
+        soft_results++;
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rrm_dmover_page_ready <= 1'b0;
@@ -935,13 +1034,43 @@ module tb_pnf_dmover;
         page = dmover_rrm_page;
         b = {page.ch, page.buf_id};
         c = cur[b];
-        expected_fail = fail_map_at(c, buf_pass[b]);
+        expected_fail = fail_map_of(b);
         check(buf_busy[b] && !c.is_program, "page result for a read buffer");
         check(page.tag == c.tag && page.lun == c.lun && page.epoch == c.epoch, "page result context");
         check(page.retry_step == RETRY_STEP_W'(buf_pass[b]), $sformatf("page result step %0d, expected %0d", page.retry_step, buf_pass[b]));
         check(page.fail_map == expected_fail, $sformatf("page fail map %h, expected %h", page.fail_map, expected_fail));
+        check(page.ldpc == (c.t_level == ECC_LDPC), "page result code");
         check(c.abort_after < 0 || buf_pass[b] < c.abort_pass, "no page result after an abort");
-        if (page.fail_map == '0 || buf_pass[b] >= c.retry_len) begin
+        if (buf_soft_k[b] > int'(c.soft_len)) begin
+          // the soft decode pass ends the loop
+          final_queue.push_back('{ch: page.ch, buf_id: page.buf_id, tag: page.tag,
+                                  retry_steps: (RETRY_STEP_W + 1)'(buf_soft_base[b]), fail_map: page.fail_map,
+                                  soft_done: 1'b1});
+          final_due.push_back(cycle + $urandom_range(2, 30));
+          if (page.fail_map == '0) soft_clean++;
+          else soft_failed++;
+        end else if (buf_soft_k[b] == int'(c.soft_len)) begin
+          buf_pass[b]++;
+          buf_soft_k[b]++;
+          soft_decode(b);
+        end else if (page.fail_map != '0 && (buf_soft_k[b] >= 0 || (buf_pass[b] >= c.retry_len
+                                                                    && page.ldpc && c.soft_len != 0))) begin
+          land_job_t job;
+          if (buf_soft_k[b] < 0) begin
+            buf_soft_base[b] = buf_pass[b];
+            buf_soft_mask[b] = page.fail_map;
+            soft_loops++;
+          end
+          buf_pass[b]++;
+          buf_soft_k[b]++;
+          job.buf_index = b;
+          job.slots = buf_soft_mask[b];
+          job.pass = buf_pass[b];
+          job.abort_after = (buf_pass[b] == c.abort_pass) ? c.abort_after : -1;
+          job.soft_step = 1'b1;
+          job.strobe0 = (buf_soft_k[b] == 0);
+          land_queue[page.ch].push_back(job);
+        end else if (page.fail_map == '0 || buf_pass[b] >= c.retry_len) begin
           final_queue.push_back('{ch: page.ch, buf_id: page.buf_id, tag: page.tag,
                                   retry_steps: (RETRY_STEP_W + 1)'(buf_pass[b]), fail_map: page.fail_map, soft_done: 1'b0});
           final_due.push_back(cycle + $urandom_range(2, 30));
@@ -952,6 +1081,8 @@ module tb_pnf_dmover;
           job.slots = page.fail_map;
           job.pass = buf_pass[b];
           job.abort_after = (buf_pass[b] == c.abort_pass) ? c.abort_after : -1;
+          job.soft_step = 1'b0;
+          job.strobe0 = 1'b0;
           land_queue[page.ch].push_back(job);
         end
       end
@@ -975,7 +1106,7 @@ module tb_pnf_dmover;
     logic [15:0] fail;
     logic [255:0] meta_expected;
     c = cur[b];
-    fail = fail_map_at(c, buf_pass[b]);
+    fail = fail_map_of(b);
     for (int s = 0; s < 16; s++) begin
       for (int w = 0; w < 32; w++) begin
         logic [63:0] addr;
@@ -1121,18 +1252,23 @@ module tb_pnf_dmover;
           c = cur[b];
           check(writes_pending(c) == 0 && reads_pending(c) == 0,
                 $sformatf("tag %0d done record after every host request", c.tag));
-          fail = fail_map_at(c, buf_pass[b]);
+          fail = fail_map_of(b);
           if (c.abort_after >= 0) begin
+            int unsigned steps;
+            // a read aborted inside its soft loop counts the retry steps before the loop
+            steps = (buf_soft_k[b] >= 0) ? buf_soft_base[b] : c.abort_pass;
             check(done.status == ST_TIMEOUT || done.status == ST_ABORTED_BY_RESET,
                   $sformatf("tag %0d aborted read status %0d", c.tag, done.status));
-            check(done.retry_steps == 8'(c.abort_pass) && done.fail_map == '0,
-                  $sformatf("tag %0d aborted read steps %0d", c.tag, done.retry_steps));
+            check(done.retry_steps == 8'(steps) && done.fail_map == '0,
+                  $sformatf("tag %0d aborted read steps %0d, expected %0d", c.tag, done.retry_steps, steps));
+            check(!done.info[16], $sformatf("tag %0d aborted read without the soft flag", c.tag));
           end else begin
             expected = c.host_error ? ST_HOST_ERROR : c.sg_bad ? ST_INVALID
                      : (fail != 0) ? ST_UNCORRECTABLE : ST_SUCCESS;
             check(done.status == expected, $sformatf("tag %0d status %0d, expected %0d", c.tag, done.status, expected));
             check(done.fail_map == fail, $sformatf("tag %0d fail map %h, expected %h", c.tag, done.fail_map, fail));
-            check(done.retry_steps == 8'(buf_pass[b]), $sformatf("tag %0d retry steps %0d", c.tag, done.retry_steps));
+            check(done.retry_steps == 8'((buf_soft_k[b] >= 0) ? buf_soft_base[b] : buf_pass[b]),
+                  $sformatf("tag %0d retry steps %0d", c.tag, done.retry_steps));
             begin
               int unsigned max_corr;
               max_corr = 0;
@@ -1147,8 +1283,8 @@ module tb_pnf_dmover;
               check(done.max_corrected == 8'(max_corr), $sformatf("tag %0d max corrected %0d, expected %0d",
                     c.tag, done.max_corrected, max_corr));
             end
-            check(done.info == expected_info(c, buf_pass[b]),
-                  $sformatf("tag %0d info %h, expected %h", c.tag, done.info, expected_info(c, buf_pass[b])));
+            check(done.info == expected_info(c, buf_pass[b], b),
+                  $sformatf("tag %0d info %h, expected %h", c.tag, done.info, expected_info(c, buf_pass[b], b)));
             check_read_data(b);
           end
           check(done.lun_valid && done.glun == {CH_W'(b >> 1), c.lun}, "done record lun");
@@ -1201,6 +1337,7 @@ module tb_pnf_dmover;
     tag_to_cmd[cur[b].tag] = index;
     buf_busy[b] = 1'b1;
     buf_pass[b] = 0;
+    buf_soft_k[b] = -1;
     buf_done_seen[b] = 1'b0;
     enc_jobs_seen[b] = 0;
     assign_queue.push_back(b);
@@ -1209,6 +1346,8 @@ module tb_pnf_dmover;
       job.buf_index = b;
       job.slots = '1;
       job.pass = 0;
+      job.soft_step = 1'b0;
+      job.strobe0 = 1'b0;
       job.abort_after = (cur[b].abort_pass == 0) ? cur[b].abort_after : -1;
       first_land[b] = job;
       first_land_valid[b] = 1'b1;
@@ -1457,6 +1596,40 @@ module tb_pnf_dmover;
         // an error response on the metadata pointer
         c.meta_ptr[ERROR_BIT] = 1'b1;
         c.host_error = 1'b1;
+      end
+      add_cmd(b, c);
+    end
+  endtask
+
+  // LDPC reads whose slots fail to the end of the retry table, some stopped by a die reset in a soft
+  // step, before or after slots of the step have landed
+  task automatic build_soft_plan(input int count);
+    for (int i = 0; i < count; i++) begin
+      cmd_t c;
+      int b;
+      int roll;
+      b = $urandom_range(NUM_BUFS - 1);
+      c = new_cmd(1'b0, ($urandom_range(99) < 20), 1'b0);
+      if ($urandom_range(99) < 70) begin
+        c.fail_until[$urandom_range(15)] = NEVER;
+      end
+      roll = $urandom_range(99);
+      if (roll < 20 && (c.soft_len != 0 || c.retry_len != 0)) begin
+        int first;
+        // four slots that never decode, so the stopped pass lands at least four
+        first = $urandom_range(15);
+        for (int k = 0; k < 4; k++) begin
+          c.fail_until[(first + k) % 16] = NEVER;
+        end
+        c.t_level = ECC_LDPC;
+        c.abort_after = (roll < 8) ? 0 : $urandom_range(1, 3);
+        if (roll < 15 && c.soft_len != 0) begin
+          c.abort_pass = c.retry_len + 1 + $urandom_range(0, c.soft_len);
+        end else if (c.retry_len != 0) begin
+          c.abort_pass = c.retry_len;
+        end else begin
+          c.abort_pass = 1 + $urandom_range(0, c.soft_len);
+        end
       end
       add_cmd(b, c);
     end
@@ -1737,7 +1910,15 @@ module tb_pnf_dmover;
     end
     throughput_mode = $test$plusargs("throughput") || $test$plusargs("capacity");
     capacity_mode = $test$plusargs("capacity");
-    ldpc_mode = $test$plusargs("ldpc");
+    soft_mode = $test$plusargs("soft");
+    ldpc_mode = $test$plusargs("ldpc") || soft_mode;
+    soft_loops = 0;
+    soft_aborts = 0;
+    soft_aborts_unlanded = 0;
+    soft_clean = 0;
+    soft_failed = 0;
+    combine_jobs = 0;
+    soft_results = 0;
     ldpc_jobs = 0;
     dump_state = 1'b0;
     release_now = 1'b0;
@@ -1768,6 +1949,7 @@ module tb_pnf_dmover;
     for (int b = 0; b < NUM_BUFS; b++) begin
       buf_busy[b] = 1'b0;
       buf_pass[b] = 0;
+      buf_soft_k[b] = -1;
       buf_last_land[b] = 0;
     end
     ready_percent = 70;
@@ -1803,6 +1985,8 @@ module tb_pnf_dmover;
       build_throughput_plan(6);
       w_window_start = 20000;
       watchdog = 400000;
+    end else if (soft_mode) begin
+      build_soft_plan(160);
     end else if (!$test$plusargs("reset") && !$test$plusargs("directed")) begin
       build_random_plan(160);
     end
@@ -1855,6 +2039,14 @@ module tb_pnf_dmover;
       check(ldpc_jobs > 0, "no ldpc job");
       $display("ldpc jobs %0d", ldpc_jobs);
     end
+    if (soft_mode) begin
+      check(soft_loops > 20 && soft_clean > 5 && soft_failed > 5 && soft_aborts > 5 && soft_aborts_unlanded > 2
+            && combine_jobs > 100 && soft_results > 20,
+            $sformatf("soft coverage: %0d loops, %0d clean, %0d failed, %0d aborted", soft_loops, soft_clean,
+                      soft_failed, soft_aborts));
+      $display("%0d soft loops, %0d clean and %0d failed after the soft decode, %0d aborted (%0d before any slot landed), %0d combine jobs, %0d soft results",
+               soft_loops, soft_clean, soft_failed, soft_aborts, soft_aborts_unlanded, combine_jobs, soft_results);
+    end
 
     if (throughput_mode) begin
       real utilization;
@@ -1871,7 +2063,7 @@ module tb_pnf_dmover;
     end
     mode = capacity_mode ? " capacity" : throughput_mode ? " throughput" : $test$plusargs("reset") ? " reset"
          : $test$plusargs("directed") ? " directed" : $test$plusargs("decoder_stall") ? " decoder_stall"
-         : $test$plusargs("assign_wait") ? " assign_wait" : ldpc_mode ? " ldpc" : "";
+         : $test$plusargs("assign_wait") ? " assign_wait" : soft_mode ? " soft" : ldpc_mode ? " ldpc" : "";
     if (failed == 0) begin
       $display("PASS tb_pnf_dmover seed %0d%s", seed, mode);
     end else begin
