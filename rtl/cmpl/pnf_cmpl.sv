@@ -27,7 +27,8 @@ module pnf_cmpl
   input  logic          fe_cmpl_rec_ready,
   output pnf_cmpl_rec_t cmpl_fe_rec,
 
-  output logic [NUM_LUNS-1:0][15:0] cmpl_cfg_err_count
+  output logic [NUM_LUNS-1:0][15:0] cmpl_cfg_err_count,
+  output logic [NUM_LUNS-1:0][15:0] cmpl_cfg_soft_count
 );
 
   localparam int unsigned SRC_FE = 0;
@@ -37,6 +38,7 @@ module pnf_cmpl
   localparam int unsigned NUM_SRC = SRC_SEQ + NUM_CH;
   localparam int unsigned SRC_W = $clog2(NUM_SRC);
   localparam int unsigned COUNT_W = TAG_W + 1;
+  localparam int unsigned INFO_SOFT_BIT = 16;
 
   typedef struct packed {
     logic [3:0]  status;
@@ -85,6 +87,8 @@ module pnf_cmpl
   logic                  err_inc_q;
   logic [GLUN_W-1:0]     err_glun_q;
   logic [NUM_LUNS-1:0][15:0] err_count_q;
+  logic                  soft_inc_q;
+  logic [NUM_LUNS-1:0][15:0] soft_count_q;
 
   // sources as done records
   always_comb begin
@@ -282,5 +286,21 @@ module pnf_cmpl
   end
 
   assign cmpl_cfg_err_count = err_count_q;
+
+  // soft recoveries, counted from the data mover because only its records are reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_inc_q <= 1'b0;
+      soft_count_q <= '0;
+    end else begin
+      soft_inc_q <= grant_any && (grant_index == SRC_W'(SRC_DMOVER)) && granted.lun_valid
+                    && (granted.status == ST_SUCCESS) && granted.info[INFO_SOFT_BIT];
+      if (soft_inc_q && (soft_count_q[err_glun_q] != '1)) begin
+        soft_count_q[err_glun_q] <= soft_count_q[err_glun_q] + 16'd1;
+      end
+    end
+  end
+
+  assign cmpl_cfg_soft_count = soft_count_q;
 
 endmodule

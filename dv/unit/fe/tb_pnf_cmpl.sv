@@ -27,6 +27,7 @@ module tb_pnf_cmpl;
   logic                      fe_cmpl_rec_ready;
   pnf_cmpl_rec_t             cmpl_fe_rec;
   logic [NUM_LUNS-1:0][15:0] cmpl_cfg_err_count;
+  logic [NUM_LUNS-1:0][15:0] cmpl_cfg_soft_count;
 
   pnf_cmpl #(
     .NUM_CH(NUM_CH)
@@ -48,7 +49,8 @@ module tb_pnf_cmpl;
     .cmpl_fe_rec_valid (cmpl_fe_rec_valid),
     .fe_cmpl_rec_ready (fe_cmpl_rec_ready),
     .cmpl_fe_rec       (cmpl_fe_rec),
-    .cmpl_cfg_err_count(cmpl_cfg_err_count)
+    .cmpl_cfg_err_count(cmpl_cfg_err_count),
+    .cmpl_cfg_soft_count(cmpl_cfg_soft_count)
   );
 
   `include "bench_check.svh"
@@ -68,6 +70,9 @@ module tb_pnf_cmpl;
   pnf_cmpl_rec_t tag_expect [NUM_TAGS];
   int            tag_source [NUM_TAGS];
   int            model_err [NUM_LUNS];
+  int            model_soft [NUM_LUNS];
+  int            soft_counted = 0;
+  int            soft_elsewhere = 0;
   int            src_sent [NUM_SRC];
   int            src_order [NUM_SRC][$];
   int            free_tags [$];
@@ -82,6 +87,8 @@ module tb_pnf_cmpl;
   int            fixed_glun = -1;
   int            fixed_status = -1;
   int            limit = 0;
+  int            only_dmover = 0;
+  int            fixed_soft = 0;
 
   function automatic int take_tag();
     int index;
@@ -106,6 +113,7 @@ module tb_pnf_cmpl;
           retry_steps: 8'($urandom), max_corrected: 8'($urandom), fail_map: 16'($urandom),
           info: $urandom};
     if (fixed_glun >= 0) d.lun_valid = 1'b1;
+    if (fixed_soft != 0) d.info[16] = 1'b1;
     return d;
   endfunction
 
@@ -116,14 +124,23 @@ module tb_pnf_cmpl;
     tag_expect[d.tag] = '{tag: d.tag, status: d.status, retry_steps: d.retry_steps,
                           max_corrected: d.max_corrected, fail_map: d.fail_map, info: d.info};
     if (d.lun_valid && counts(d.status)) model_err[d.glun]++;
+    // a soft recovery is a read done record, which only the data mover sends
+    if (d.lun_valid && d.status == ST_SUCCESS && d.info[16]) begin
+      if (source == 2) begin
+        model_soft[d.glun]++;
+        soft_counted++;
+      end else begin
+        soft_elsewhere++;
+      end
+    end
     src_order[source].push_back(d.tag);
     src_sent[source]++;
     sent++;
   endtask
 
-  function automatic bit may_send();
+  function automatic bit may_send(int source);
     return (src_enable != 0) && (free_tags.size() > 0) && (limit == 0 || sent < limit) &&
-           ($urandom_range(0, 99) < valid_percent);
+           (only_dmover == 0 || source == 2) && ($urandom_range(0, 99) < valid_percent);
   endfunction
 
   always @(posedge clk) begin
@@ -155,20 +172,20 @@ module tb_pnf_cmpl;
       end
     end
 
-    if (!(fe_cmpl_valid && !cmpl_fe_ready) && may_send()) begin
+    if (!(fe_cmpl_valid && !cmpl_fe_ready) && may_send(0)) begin
       fe_cmpl_valid <= 1'b1;
       fe_cmpl_done <= new_done(0);
     end
-    if (!(sched_cmpl_valid && !cmpl_sched_ready) && may_send()) begin
+    if (!(sched_cmpl_valid && !cmpl_sched_ready) && may_send(1)) begin
       sched_cmpl_valid <= 1'b1;
       sched_cmpl_done <= new_done(1);
     end
-    if (!(dmover_cmpl_valid && !cmpl_dmover_ready) && may_send()) begin
+    if (!(dmover_cmpl_valid && !cmpl_dmover_ready) && may_send(2)) begin
       dmover_cmpl_valid <= 1'b1;
       dmover_cmpl_done <= new_done(2);
     end
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (!(seq_cmpl_evt_valid[ch] && !cmpl_seq_evt_ready[ch]) && may_send()) begin
+      if (!(seq_cmpl_evt_valid[ch] && !cmpl_seq_evt_ready[ch]) && may_send(3 + ch)) begin
         pnf_seq_evt_t e;
         e.tag = TAG_W'(take_tag());
         e.lun = (fixed_glun >= 0) ? CLUN_W'(fixed_glun) : CLUN_W'($urandom);
@@ -234,6 +251,10 @@ module tb_pnf_cmpl;
         $display("  lun %0d count %0d expected %0d", l, cmpl_cfg_err_count[l], model_err[l]);
         return 1'b0;
       end
+      if (cmpl_cfg_soft_count[l] != 16'((model_soft[l] > 65535) ? 65535 : model_soft[l])) begin
+        $display("  lun %0d soft count %0d expected %0d", l, cmpl_cfg_soft_count[l], model_soft[l]);
+        return 1'b0;
+      end
     end
     return 1'b1;
   endfunction
@@ -255,6 +276,7 @@ module tb_pnf_cmpl;
       free_tags.push_back(t);
     end
     for (int l = 0; l < NUM_LUNS; l++) model_err[l] = 0;
+    for (int l = 0; l < NUM_LUNS; l++) model_soft[l] = 0;
     for (int s = 0; s < NUM_SRC; s++) src_sent[s] = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -267,6 +289,8 @@ module tb_pnf_cmpl;
     check("source_order", order_errors == 0, $sformatf("%0d errors", order_errors));
     check("events_ignored", ignored > 1000, $sformatf("%0d", ignored));
     check("error_counters", counters_match());
+    check("soft_counted", soft_counted > 100 && soft_elsewhere > 100,
+          $sformatf("%0d soft reads, %0d soft flags from other sources", soft_counted, soft_elsewhere));
 
     // a stalled host stalls no source: all 256 tags are taken
     sink_percent = 0;
@@ -290,6 +314,20 @@ module tb_pnf_cmpl;
     check("counter_saturates", cmpl_cfg_err_count[37] == 16'hFFFF && model_err[37] > 65535 &&
           counters_match());
 
+    // soft counter saturation on another lun, from read done records only
+    fixed_glun = 90;
+    fixed_status = ST_SUCCESS;
+    fixed_soft = 1;
+    only_dmover = 1;
+    src_enable = 1;
+    limit = sent + 66000;
+    while (sent < limit) @(posedge clk);
+    drain(200000);
+    check("soft_counter_saturates", cmpl_cfg_soft_count[90] == 16'hFFFF && model_soft[90] > 65535 &&
+          counters_match());
+    fixed_soft = 0;
+    only_dmover = 0;
+
     // reset in mid-traffic with every source offering, so each offer meets the first clock after it
     fixed_glun = -1;
     fixed_status = -1;
@@ -306,7 +344,7 @@ module tb_pnf_cmpl;
     #1;
     check("reset_ports_closed", !cmpl_fe_ready && !cmpl_sched_ready && !cmpl_dmover_ready &&
           cmpl_seq_evt_ready == '0 && !cmpl_fe_rec_valid);
-    check("reset_counters_clear", cmpl_cfg_err_count == '0);
+    check("reset_counters_clear", cmpl_cfg_err_count == '0 && cmpl_cfg_soft_count == '0);
 
     // records taken before the reset are lost with their tags
     for (int t = 0; t < NUM_TAGS; t++) begin
@@ -317,6 +355,7 @@ module tb_pnf_cmpl;
     end
     for (int s = 0; s < NUM_SRC; s++) src_order[s].delete();
     for (int l = 0; l < NUM_LUNS; l++) model_err[l] = 0;
+    for (int l = 0; l < NUM_LUNS; l++) model_soft[l] = 0;
     received = sent;
     repeat (3) @(posedge clk);
     check("reset_offers_held", fe_cmpl_valid && sched_cmpl_valid && dmover_cmpl_valid &&
