@@ -294,7 +294,8 @@ dword   bits    field               meaning
 0       27:24   ``status``          status code (table below)
 0       30:28   reserved            0
 0       31      ``phase``           phase bit of the completion ring
-1       7:0     ``retry_steps``     read-retry steps used by a read
+1       7:0     ``retry_steps``     read-retry steps used by a read, soft
+                                    steps not counted
 1       15:8    ``max_corrected``   largest corrected bit count of any slot,
                                     at most 127 (an LDPC slot's count
                                     saturates there)
@@ -316,7 +317,8 @@ code    name                  meaning
 3       TIMEOUT               the LUN stayed busy past the profile's timeout; the
                               block reset the die
 4       UNCORRECTABLE         at least one slot failed to decode after every retry
-                              step; good slots' data were written
+                              step and the soft loop, if any; good slots' data were
+                              written
 5       WRITE_PROTECTED       program or erase with WP# asserted
 6       INVALID               the descriptor or its SG list broke a rule
 7       ABORTED               removed from the queue by a channel abort or offline
@@ -333,18 +335,25 @@ not a completion).
 
 The ``info`` of a READ completion, whatever its status, holds:
 
-===========  ==================================================================
-bits         meaning
-===========  ==================================================================
-3:0          ``t_level`` of the descriptor
-13:8         largest LDPC iteration count of the slots decoded in the read's
-             last complete decode pass (the first pass, or the last retry
-             step), 0 for a BCH read and for a read with no complete pass
-7:4, 31:14   0
-===========  ==================================================================
+=================  ==================================================================
+bits               meaning
+=================  ==================================================================
+3:0                ``t_level`` of the descriptor
+13:8               largest LDPC iteration count of the slots decoded in the read's
+                   last complete decode pass (the first pass, the last retry step or
+                   the soft decode pass), 0 for a BCH read and for a read with no
+                   complete pass
+16                 soft flag, 1 when the read went through its soft loop to the soft
+                   decode pass, else 0 (always 0 for ABORTED_BY_RESET and TIMEOUT)
+7:4, 15:14, 31:17  0
+=================  ==================================================================
 
 A decode pass is complete when every slot that it decodes has a result. A read
-stopped in its first pass, or refused at intake, has no complete pass.
+stopped in its first pass, or refused at intake, has no complete pass. The
+steps of a soft loop are not decode passes, because their slots are only
+combined in the soft store, so after a soft loop bits 13:8 cover the soft
+decode pass. A read stopped inside its soft loop reports in ``retry_steps`` the
+retry steps that ran before the loop.
 
 Page layout and error correction
 --------------------------------
@@ -651,6 +660,28 @@ read to a LUN mid-erase or mid-program while   the read suspends the operation, 
 its CE mate's retry loop, whose                the loop starts once the operation has ended, and the LUN takes
 ``EP_RETRY_READ`` has target scope, waits for  no new operation until the looping read is final (and a
 that operation to end                          target-scope restore has ended)
+die reset during a soft step, or between two   as for a retry step, the read completes ABORTED_BY_RESET and entry
+soft steps                                     0 is written before the LUN takes new work; between two steps the
+                                               reset waits until the next step has been sent to the sequencer,
+                                               and after the last step until the read is final; the soft store
+                                               is released once the buffer's jobs have drained
+busy timeout of a soft step                    the read completes TIMEOUT, one automatic die reset follows and
+                                               entry 0 is written; the soft store is released once the buffer's
+                                               jobs have drained
+die reset or timeout reset reaching a read     the read completes ABORTED_BY_RESET, or TIMEOUT when the reset
+that waits for the soft store                  follows a busy timeout; its store request is withdrawn; entry 0 is
+                                               written only if a retry step of the read ran; later store
+                                               requests are served
+COMMIT during a soft loop                      the loop keeps its epoch; the bank stays busy until the restore
+                                               has ended
+slots that still fail after the soft decode    the read completes UNCORRECTABLE with ``fail_map``; the good
+pass                                           slots are written to the host; a failed slot holds the center
+                                               read's bits in the page buffer
+abort or offline of a channel during a soft    the loop runs to its end, as a retry loop does
+loop
+several reads need the soft store at once      the store serves one loop at a time, in the order the requests
+                                               were raised; a read waits with its LUN and CE grant held
+``SOFT_LEN`` = 0, or a BCH read                no soft loop; the read ends after its retry table as before
 =============================================  ================================================================
 
 Host memory errors

@@ -193,8 +193,8 @@ command's code: a ``pnf_ecc_job_t`` in the BCH decoder pool for ``t_level`` 1
 to 9, a ``pnf_ldpc_job_t`` in the LDPC decoder pool for ``t_level`` =
 ``ECC_LDPC``. The BCH pool takes jobs oldest first. The LDPC pool
 (``pnf_ldpc_dec_pool``, ``NUM_DEC`` decoders) takes first-pass jobs ahead of
-retry-step jobs, oldest first within each kind, and lets a retry-step job be
-passed by at most 16 first-pass jobs. An LDPC job carries the hard magnitude
+recovery jobs (retry-step, combine and soft jobs), oldest first within each
+class, and lets a recovery job be passed by at most 16 first-pass jobs. An LDPC job carries the hard magnitude
 and hard iteration limit of ``LDPC_CFG`` in the bank of the read's epoch. Each
 pool corrects the slot in the page buffer and returns its result
 (``pnf_dec_result_t`` or ``pnf_ldpc_result_t``), and the data mover takes one
@@ -206,11 +206,71 @@ result, the data mover sends a ``pnf_page_result_t`` to ``pnf_rrm``.
 ``pnf_rrm`` decides. With no failed slot, or at the end of the retry table, it
 sends a ``pnf_read_final_t`` to the scheduler (which ends the read's hold on the
 LUN and releases its chain successor) and to the data mover. Otherwise it
-requests the next retry step from the scheduler with a ``pnf_retry_req_t``. The
-data mover, on the final record, writes the remaining good slots and the
-metadata beat, waits for every write response, and posts the read's done record
-with the step count, the failed-slot map and the largest corrected count. Any
-write response with an error gives ``HOST_ERROR``.
+requests the next retry step from the scheduler with a ``pnf_retry_req_t``. An
+LDPC read at the end of its retry table goes on to a soft loop when its bank
+allows one, as described below. The data mover, on the final record, writes the
+remaining good slots and the metadata beat, waits for every write response, and
+posts the read's done record with the step count, the failed-slot map and the
+largest corrected count. Any write response with an error gives
+``HOST_ERROR``.
+
+Soft loop
+~~~~~~~~~
+
+An LDPC read that still has failed slots at the end of its retry table, in a
+bank whose ``SOFT_LEN`` is above 0, runs a soft loop before its restore. The
+loop reads the failed slots ``SOFT_LEN`` + 1 times with the soft entries of the
+read's epoch. The soft store (``pnf_ldpc_soft``) keeps for every bit the value
+of the center read (its sign) and the number of later strobes that read it
+differently (its count), and each failed slot is then decoded once from the
+store. The store serves one loop at a time. The steps are:
+
+#. ``pnf_rrm`` sends the scheduler a retry request with ``soft_step`` = 1,
+   ``retry_step`` = 0, ``restore`` = 0 and the failed slots in ``slot_mask``.
+   The scheduler stores it on the read's LUN like a retry request and, once the
+   CE's recovery grant is the read's, raises ``sched_soft_req[ch][buf_id]``.
+#. The store grants one request at a time, oldest first, on
+   ``soft_sched_grant``. Soft step 0 is dispatched only with the grant, and the
+   request bit drops in the clock of that dispatch.
+#. Soft step k is an ``EP_RETRY_READ`` operation with ``soft_step`` = 1 and
+   ``retry_step`` = k. Its feature write takes ``SOFT[lun][k]`` of the read's
+   epoch (``seq_cfg_retry_soft``), and its data-out re-reads the failed slots
+   into the page buffer. Every ``DM_SLOT_LANDED`` event of the step carries
+   ``soft_step`` = 1 and ``strobe0`` = (k = 0).
+#. The data mover turns each landed slot into an ``LDPC_COMBINE`` job. The pool
+   passes it to the store, which reads the slot through the pool's page-buffer
+   port, updates signs and counts and returns a failing result. The page result
+   of the step therefore names the loop's slots again.
+#. On that page result ``pnf_rrm`` requests soft step k + 1, so a step starts
+   only after every combine job of the step before has read its slot. After
+   step ``SOFT_LEN`` it sends the store a ``pnf_soft_dec_cmd_t`` with the
+   loop's slots and the soft magnitudes and soft iteration limit of the read's
+   bank.
+#. The store issues one ``LDPC_SOFT`` job per slot into the pool's recovery
+   queue, in slot order. A decoder loads the slot's signs and counts from the
+   store, maps each bit to (1 - 2 x sign) x ``soft_mag[count]``, decodes, and
+   writes all 33 message words of the slot, the decoded data on success and the
+   center read on failure. The page buffer holds the last strobe's read by
+   then, so no word of it may reach the host.
+#. The data mover counts the soft results as one more pass and sends its page
+   result. ``pnf_rrm`` requests the restore of entry 0 and then sends the final
+   record with ``soft_done`` = 1 and the retry steps that ran before the loop.
+   The done record carries ``soft_done`` in ``info`` bit 16, and ``pnf_cmpl``
+   counts each read that completes ``SUCCESS`` with that bit in ``LUN_SOFT`` of
+   its LUN.
+#. The store is released by the final record of its owner's buffer or by the
+   data mover's release of that buffer, whichever comes first. A read stopped
+   inside the loop sends no final record, and the data mover releases its
+   buffer only after the buffer's combine and decode jobs have drained.
+
+The loop is part of the read's recovery. Its buffer, its LUN and, for a
+target-scope entry point, both LUNs of the CE stay held from the first retry or
+soft step until the restore has ended, and the CE's recovery grant is taken
+before the store request. A die reset or busy timeout that reaches a read
+waiting for the store withdraws the request. The scheduler dispatches that
+read's soft step 0 with ``withdraw`` set, and the sequencer ends it without a
+bus cycle with ``EVT_RESET_ABORT`` and ``DM_DOUT_ABORT``. The data mover and
+``pnf_rrm`` treat the read as one stopped in a soft step.
 
 Encoding
 --------
@@ -258,7 +318,7 @@ Completion
 ``pnf_cmpl`` accepts done records from the front end (intake rejects), the
 scheduler (swept entries, host errors of staging, failed LUNs), the sequencer
 events and the data mover (reads). It keeps one done record per tag, so none of
-these sources waits on the host, counts errors per LUN, and sends
+these sources waits on the host, counts errors and soft recoveries per LUN, and sends
 ``pnf_cmpl_rec_t`` records to the front end. The front end adds the command
 identifier, hands the entry to the host adapter, returns the tag to the pool
 when the adapter accepts the entry, and runs the interrupt coalescing.

@@ -1920,8 +1920,8 @@ suite           benches and runs of its script                          cases li
                                                                         read recovery, Verification
 ``dmover``      ``tb_pnf_dmover``, seeds 1 to 3 and the runs            the same
                 ``+throughput``, ``+capacity``, ``+reset``,
-                ``+directed``, ``+decoder_stall``, ``+assign_wait``
-                and ``+ldpc``
+                ``+directed``, ``+decoder_stall``, ``+assign_wait``,
+                ``+ldpc`` and ``+soft``
 ``rrm``         ``tb_pnf_rrm``, seeds 1 to 3                            the same
 ``ram``         ``tb_pnf_ram``                                          Synthesis and timing, RAM
                                                                         macros for layout

@@ -5,7 +5,8 @@ The data mover (``pnf_dmover``) moves pages between host memory and the page
 buffers. It stages program data into a buffer and runs the encoder over it, and
 for a read it runs the decoder over each landed slot and writes the corrected
 data to the host. The read-recovery manager (``pnf_rrm``) decides after each
-pass over a page whether the read is final or needs another retry step. In the
+pass over a page whether the read is final or needs another retry step, soft
+step or soft decode. In the
 ring build the data mover and the ring interface reach host memory through one
 AXI4 master (``pnf_axi_master``).
 
@@ -141,11 +142,23 @@ field             value
 
 The bank of the command's epoch is busy while the read runs, so these fields
 cannot change between the first pass and the last retry step. Each retry step
-of an LDPC read is decoded hard, like the first pass. The two pools return their
-results on separate ports, and the data mover takes one result per clock,
-alternating when both pools have one. An LDPC result's corrected count
-saturates at 127 in the per-slot record, so ``max_corrected`` never exceeds
-127.
+of an LDPC read is decoded hard, like the first pass.
+
+A ``DM_SLOT_LANDED`` event with ``soft_step`` set belongs to a soft step. Its
+slot goes to the LDPC pool, whatever the command's code, as a combine job for
+the soft store: ``kind`` = ``LDPC_COMBINE``, ``strobe0`` from the event, and
+``hard_mag``, ``iter_limit`` and ``soft_mag`` 0. The soft store answers every
+combine job with a result of kind ``LDPC_COMBINE`` and ``fail`` = 1, so the
+page result of a soft step names the same slots as the one before it. The soft
+decode pass that follows the last soft step has no landed events. Its jobs are
+issued by the soft store, one per slot of the loop, and their ``LDPC_SOFT``
+results are counted like any other, except that they are not part of the
+context's count of outstanding decoder jobs, which only landed slots raise.
+
+The two pools return their results on separate ports, and the data mover takes
+one result per clock, alternating when both pools have one. An LDPC result's
+corrected count saturates at 127 in the per-slot record, so ``max_corrected``
+never exceeds 127.
 
 Slots
 are written to the host in slot order. Slot ``k`` is written once it and every
@@ -156,10 +169,12 @@ beat.
 
 When every slot expected in the current pass has a result, the context sends a
 ``pnf_page_result_t`` to the recovery manager. The first pass expects all 16
-slots. A retry pass expects the slots that failed before, which are the slots
-the sequencer re-reads. ``retry_step`` counts the page results already sent,
-``fail_map`` holds the slots still failing and ``max_corrected`` the largest
-corrected count of any slot that decoded.
+slots. A retry pass, a soft step and the soft decode pass expect the slots that
+failed before, which are the slots the sequencer re-reads and the soft store
+decodes. ``retry_step`` counts the page results already sent, saturating at 15,
+so it is 0 only in the first pass. ``fail_map`` holds the slots still failing,
+``max_corrected`` the largest corrected count of any slot that decoded and
+``ldpc`` is set when the command's ``t_level`` is ``ECC_LDPC``.
 
 The final record from the recovery manager lets the context write the remaining
 slots. Failed slots of the final map are passed over without a write, the other
@@ -179,9 +194,10 @@ field              value
 ``max_corrected``  largest corrected count of a slot that decoded
 ``lun_valid``      1
 ``glun``           ``{ch, lun}``
-``info``           ``t_level`` in bits 3:0 and, in bits 13:8, the largest
-                   LDPC iteration count of the slots decoded in the last pass
-                   (0 for BCH)
+``info``           ``t_level`` in bits 3:0, in bits 13:8 the largest LDPC
+                   iteration count of the slots decoded in the last pass (0 for
+                   BCH, and the soft decode pass after a soft loop), and in
+                   bit 16 ``soft_done`` of the final record
 =================  ============================================================
 
 The release (``dmover_sched_release``) is offered only after the completion
@@ -192,20 +208,29 @@ Aborted reads
 ~~~~~~~~~~~~~
 
 ``DM_DOUT_ABORT`` for the running tag stops the context. It queues no further
-decoder job, offers no further burst and sends no page result. Decoder jobs,
-list reads and host writes already issued drain, and their results are counted
-and dropped. The done record then carries the status of the event
-(``TIMEOUT`` or ``ABORTED_BY_RESET``), ``retry_steps`` equal to the number of
-page results sent, a zero fail map and the largest corrected count so far.
+decoder job, offers no further burst and sends no page result. Decoder jobs
+(combine jobs included), list reads and host writes already issued drain, and
+their results are counted and dropped. The done record then carries the status
+of the event (``TIMEOUT`` or ``ABORTED_BY_RESET``), a zero fail map, the largest
+corrected count so far, ``info`` bit 16 clear and ``retry_steps`` equal to the
+number of page results sent. A read stopped inside its soft loop reports the
+retry steps that ran before the loop instead. The context marks the loop at its
+first event with ``soft_step`` set, landed or abort, and keeps the page result
+count of that moment less one.
+
+Note that a read stopped in soft step 0 before any slot has landed, or withdrawn
+while it waits for the store, is known to be in its soft loop only from its
+``DM_DOUT_ABORT`` event. The sequencer must therefore set ``soft_step`` on the
+abort event of a soft step, or the read reports one retry step too many.
 
 The recovery manager is not told, and it needs no port for it. A read can be
-stopped only while the sequencer runs its data-out, which is either the first
-pass or a retry read that the scheduler has already taken from the recovery
-manager. In both cases the recovery manager's context for the buffer is idle,
-because a context holds a decision only from the page result until the
-scheduler takes the retry request. The next read of the buffer starts with
-``retry_step`` = 0, and its first page result is decided afresh. Writing entry
-0 back to the die after a stopped retry loop is the scheduler's part.
+stopped only while the sequencer runs its data-out or, in a soft loop, while it
+waits for the store, and by then the scheduler has taken the recovery manager's
+request. The recovery manager's context for the buffer is idle, apart from the
+record of a soft loop in progress. The next read of the buffer starts with
+``retry_step`` = 0, which clears that record, and its first page result is
+decided afresh. Writing entry 0 back to the die after a stopped retry or soft
+loop is the scheduler's part.
 
 Host memory errors
 ~~~~~~~~~~~~~~~~~~
@@ -381,6 +406,32 @@ page result                                    action
                                                (uncorrectable)
 =============================================  ===================================
 
+An LDPC read whose retry table ends with failed slots (``fail_map`` /= 0 and
+``retry_step`` >= length) goes into its soft loop when ``soft_len`` of
+``cfg_ch_ldpc[ch][epoch[0]]`` is above 0. The context then
+records the loop (its slot mask, its bank and the retry steps so far), and the
+following page results of the buffer are decided by the loop. A page result
+with ``retry_step`` = 0 always starts a new read, because every soft pass
+follows at least one other pass.
+
+=============================================  ===================================
+page result                                    action
+=============================================  ===================================
+end of the retry table, ``soft_len`` > 0       retry request with ``soft_step`` =
+                                               1, ``retry_step`` = 0 and
+                                               ``slot_mask`` = ``fail_map``
+soft step k, k < ``soft_len``                  retry request with ``soft_step`` =
+                                               1, ``retry_step`` = k + 1 and the
+                                               loop's slot mask
+soft step k, k = ``soft_len``                  soft decode command with the
+                                               loop's slot mask and ``soft_mag``
+                                               and ``soft_iter_limit`` of the
+                                               loop's bank
+soft decode pass                               restore, then final with
+                                               ``soft_done`` = 1, ``retry_steps``
+                                               = the retry steps before the loop
+=============================================  ===================================
+
 A final of a read with ``retry_step`` above 0 is preceded by a retry request
 with ``restore`` = 1, ``retry_step`` = 0 and ``slot_mask`` = 0. The final is
 offered only after the scheduler has accepted the restore, so the scheduler
@@ -389,7 +440,9 @@ The final record goes to the scheduler and to the data mover from one register,
 and each side takes it at its own pace. The next final is loaded when both have
 taken the previous one.
 
-Retry requests and finals of different buffers are arbitrated round robin.
+Retry requests, soft decode commands and finals of different buffers are
+arbitrated round robin. Only the owner of the soft store reaches its soft
+decode, so in operation one soft decode command is pending at most.
 
 Verification
 ------------
@@ -446,13 +499,33 @@ testbench          what it covers
                    against the bank of the command's epoch, the saturation of
                    corrected counts above 127, and ``info`` of every done
                    record.
+                   The soft run is a random run of LDPC reads (one in ten BCH)
+                   with retry tables of 0 to 3 steps and soft loops of 0, 1, 6
+                   or a random number of strobes, played by the testbench's
+                   recovery manager. Its LDPC pool model answers combine jobs as
+                   the soft store does and issues the soft decode results, with
+                   the slot's message words written first. It checks the kind,
+                   ``strobe0`` and settings of every combine job, the page
+                   results of every soft pass, and ``retry_steps``,
+                   ``fail_map``, ``info`` (bit 16 included) and the host data
+                   of every done record. One read in five is stopped by a die
+                   reset in a retry or soft pass, some before any slot of the
+                   pass has landed, and must report the retry steps before its
+                   soft loop.
 ``rrm``            3,000 reads over 16 buffers with random fail maps, retry
                    table lengths that change under traffic and random ready on
                    all three outputs. Every retry, restore and final is checked
                    against a reference decision, and the restore must be taken
                    before either final. About one retry loop in twelve is
                    stopped after its retry request, and the buffer's next read
-                   must be decided afresh. The block is reset once in
-                   mid-traffic and a page result is offered in the first clock
-                   after it.
+                   must be decided afresh. Seven reads in ten are LDPC reads,
+                   and the soft length of each bank is 0, 1, 6 or random and
+                   changes under traffic. Every soft step request, soft decode
+                   command and soft final is checked against the reference
+                   decision, written from the soft loop's rules. The run must
+                   see soft loops at lengths 1 and 6 and after a retry table of
+                   0 steps, loops that end clean and failed, loops stopped by a
+                   reset, failed LDPC and BCH reads that end without a loop, and
+                   two loops at once. The block is reset once in mid-traffic
+                   and a page result is offered in the first clock after it.
 =================  ============================================================
