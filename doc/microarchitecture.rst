@@ -194,9 +194,10 @@ to 9, a ``pnf_ldpc_job_t`` in the LDPC decoder pool for ``t_level`` =
 ``ECC_LDPC``. The BCH pool takes jobs oldest first. The LDPC pool
 (``pnf_ldpc_dec_pool``, ``NUM_DEC`` decoders) takes first-pass jobs ahead of
 recovery jobs (retry-step, combine and soft jobs), oldest first within each
-class, and lets a recovery job be passed by at most 16 first-pass jobs. An LDPC job carries the hard magnitude
-and hard iteration limit of ``LDPC_CFG`` in the bank of the read's epoch. Each
-pool corrects the slot in the page buffer and returns its result
+class, and lets a recovery job be passed by at most 16 first-pass jobs. An LDPC
+job carries the hard magnitude and hard iteration limit of ``LDPC_CFG`` in the
+bank of the read's epoch, except the combine job of a soft step, described
+below. Each pool corrects the slot in the page buffer and returns its result
 (``pnf_dec_result_t`` or ``pnf_ldpc_result_t``), and the data mover takes one
 result per clock. The data mover writes slots
 to host memory in slot order, each as soon as it and every earlier slot are
