@@ -250,11 +250,11 @@ module pnf_rrm
     for (int b = 0; b < NUM_BUFS; b++) begin
       decode_offer_valid[b] = (ctx_state_q[b] == CTX_DECODE);
       decode_offer[b] = '{
-        ch: ctx_retry_q[b].ch,
+        ch: CH_W'(b >> 1),
         buf_id: 1'(b),
         slot_mask: ctx_retry_q[b].slot_mask,
-        soft_mag: cfg_ch_ldpc[ctx_retry_q[b].ch][ctx_bank_q[b]].soft_mag,
-        iter_limit: cfg_ch_ldpc[ctx_retry_q[b].ch][ctx_bank_q[b]].soft_iter_limit
+        soft_mag: cfg_ch_ldpc[b>>1][ctx_bank_q[b]].soft_mag,
+        iter_limit: cfg_ch_ldpc[b>>1][ctx_bank_q[b]].soft_iter_limit
       };
     end
   end
