@@ -45,6 +45,10 @@ module pnf_sched
   output logic            sched_rrm_final_ready,
   input  pnf_read_final_t rrm_sched_final,
 
+  // soft store
+  output logic [NUM_CH-1:0][BUFS_PER_CH-1:0] sched_soft_req,
+  input  logic [NUM_CH-1:0][BUFS_PER_CH-1:0] soft_sched_grant,
+
   // swept entries
   output logic      sched_cmpl_valid,
   input  logic      cmpl_sched_ready,
@@ -391,6 +395,9 @@ module pnf_sched
   logic              [NUM_LUNS-1:0]   want_resume;
   logic              [NUM_LUNS-1:0]   want_retry;
   logic              [NUM_LUNS-1:0]   want_staged;
+  logic              [NUM_LUNS-1:0]   soft_request;
+  logic              [NUM_LUNS-1:0]   retry_withdraw;
+  logic              [NUM_LUNS-1:0]   retry_withdraw_timeout;
   logic [NUM_LUNS-1:0][TAG_W-1:0]     suspend_tag;
   logic [NUM_LUNS-1:0][EPOCH_W-1:0]   suspend_epoch;
   logic [NUM_LUNS-1:0][BLOCK_W-1:0]   suspend_block;
@@ -466,6 +473,7 @@ module pnf_sched
       .restore_hold    (restore_hold[l]),
       .restore_ce      (restore_ce[l]),
       .restore_running (restore_running[l]),
+      .store_grant     (soft_sched_grant[C][lun_q[l].own_buf]),
       .mate_in         (mate[l ^ 1]),
       .mate_out        (mate[l]),
       .clear_failed    (cfg_lun_clear_failed[l]),
@@ -474,6 +482,7 @@ module pnf_sched
       .retry_restore   (retry_q.restore),
       .retry_step      (retry_q.retry_step),
       .retry_mask      (retry_q.slot_mask),
+      .retry_soft      (retry_q.soft_step),
       .ev_hit          (ev_seq_q && (ev_lun_q == LUN_IDX_W'(l))),
       .ev_kind         (ev_q.kind),
       .ev_entry        (ev_q.entry),
@@ -504,6 +513,9 @@ module pnf_sched
       .want_resume     (want_resume[l]),
       .want_retry      (want_retry[l]),
       .want_staged     (want_staged[l]),
+      .soft_request    (soft_request[l]),
+      .retry_withdraw  (retry_withdraw[l]),
+      .retry_withdraw_timeout(retry_withdraw_timeout[l]),
       .suspend_tag     (suspend_tag[l]),
       .suspend_epoch   (suspend_epoch[l]),
       .suspend_block   (suspend_block[l]),
@@ -521,6 +533,18 @@ module pnf_sched
 
     assign sched_cfg_lun_failed[l] = lun_q[l].failed;
     assign retry_scope[l] = cfg_ch_entries[C][lun_q[l].own_epoch[0]][EP_RETRY_READ].target_scope;
+  end
+
+  // one soft store request per recovery context, named by the read's buffer
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int b = 0; b < BUFS_PER_CH; b++) begin
+        sched_soft_req[c][b] = 1'b0;
+        for (int k = 0; k < LUNS_PER_CH; k++) begin
+          sched_soft_req[c][b] |= soft_request[c*LUNS_PER_CH+k] && (lun_q[c*LUNS_PER_CH+k].own_buf == 1'(b));
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -834,6 +858,8 @@ module pnf_sched
       .want_resume         (want_resume[BASE +: LUNS_PER_CH]),
       .want_retry          (want_retry[BASE +: LUNS_PER_CH]),
       .want_staged         (want_staged[BASE +: LUNS_PER_CH]),
+      .retry_withdraw      (retry_withdraw[BASE +: LUNS_PER_CH]),
+      .retry_withdraw_timeout(retry_withdraw_timeout[BASE +: LUNS_PER_CH]),
       .lun_failed          (sched_cfg_lun_failed[BASE +: LUNS_PER_CH]),
       .suspend_tag         (suspend_tag[BASE +: LUNS_PER_CH]),
       .suspend_epoch       (suspend_epoch[BASE +: LUNS_PER_CH]),

@@ -24,6 +24,8 @@ module pnf_sched_chan
   input  logic [LUNS_PER_CH-1:0]           want_resume,
   input  logic [LUNS_PER_CH-1:0]           want_retry,
   input  logic [LUNS_PER_CH-1:0]           want_staged,
+  input  logic [LUNS_PER_CH-1:0]           retry_withdraw,
+  input  logic [LUNS_PER_CH-1:0]           retry_withdraw_timeout,
   input  logic [LUNS_PER_CH-1:0]           lun_failed,
   input  logic [LUNS_PER_CH-1:0][TAG_W-1:0]   suspend_tag,
   input  logic [LUNS_PER_CH-1:0][EPOCH_W-1:0] suspend_epoch,
@@ -266,6 +268,9 @@ module pnf_sched_chan
         direct_op.scramble = direct_lun.own_scramble;
         direct_op.retry_step = direct_lun.retry_step;
         direct_op.slot_mask = direct_lun.retry_mask;
+        direct_op.soft_step = direct_lun.retry_soft;
+        direct_op.withdraw = retry_withdraw[want_index];
+        direct_op.withdraw_timeout = retry_withdraw[want_index] && retry_withdraw_timeout[want_index];
       end
     endcase
   end

@@ -49,6 +49,17 @@ module pnf_sched_chk
   input logic [NUM_LUNS-1:0]          restore_owe,
   input logic [NUM_LUNS-1:0]          restore_ce,
   input logic [NUM_LUNS/2-1:0]        recovery_scope_q,
+  input logic [NUM_LUNS/2-1:0]        recovery_q,
+  input logic [NUM_LUNS/2-1:0]        recovery_lun_q,
+  input logic [NUM_LUNS-1:0][3:0]     lun_has_work,
+  input logic [NUM_LUNS-1:0]          lun_finalize,
+  input logic [NUM_LUNS-1:0]          soft_request,
+  input logic [NUM_LUNS-1:0]          retry_withdraw,
+  input logic [NUM_CH-1:0]            direct_valid,
+  input pnf_sched_direct_e [NUM_CH-1:0] direct_kind,
+  input logic [NUM_CH-1:0][CLUN_W-1:0] direct_clun,
+  input logic [NUM_CH-1:0][BUFS_PER_CH-1:0] sched_soft_req,
+  input logic [NUM_CH-1:0][BUFS_PER_CH-1:0] soft_sched_grant,
   input logic [NUM_CH-1:0][BUFS_PER_CH-1:0] buf_busy_q,
   input pnf_sched_staged_t [NUM_CH-1:0] staged_q,
   input logic [NUM_CH-1:0][1:0][TAG_W+1:0] bank_count_q,
@@ -272,6 +283,68 @@ module pnf_sched_chk
     else $error("target-scope retry step of tag %0d beside a busy CE mate", sched_seq_op[c].tag);
   end
 
+  // soft step 0 goes to the sequencer only with the store's grant for its buffer, or withdrawn
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_soft_grant
+    a_soft_step0_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid[c] && seq_sched_ready[c] && (sched_seq_op[c].entry == EP_RETRY_READ)
+      && sched_seq_op[c].soft_step && (sched_seq_op[c].retry_step == '0) && !sched_seq_op[c].withdraw
+      |-> soft_sched_grant[c][sched_seq_op[c].buf_id])
+    else $error("soft step 0 of tag %0d without the store's grant", sched_seq_op[c].tag);
+
+    a_withdraw_step0 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_valid[c] && seq_sched_ready[c] && sched_seq_op[c].withdraw
+      |-> (sched_seq_op[c].entry == EP_RETRY_READ) && sched_seq_op[c].soft_step
+          && (sched_seq_op[c].retry_step == '0))
+    else $error("withdrawn op of tag %0d is not a soft step 0", sched_seq_op[c].tag);
+
+    for (genvar b = 0; b < BUFS_PER_CH; b++) begin : g_buf
+      logic [LUNS_PER_CH-1:0] asking;
+
+      for (genvar k = 0; k < LUNS_PER_CH; k++) begin : g_lun
+        assign asking[k] = soft_request[c*LUNS_PER_CH+k] && (lun_q[c*LUNS_PER_CH+k].own_buf == 1'(b));
+      end
+
+      a_soft_request_owner :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        asking
+      ) && (sched_soft_req[c][b] == (|asking)))
+      else $error("store request of buffer %0d of channel %0d not from one read", b, c);
+    end
+  end
+
+  // A store request is raised only under the CE's recovery grant of its read, and falls only when its
+  // soft step 0 is loaded, normal or withdrawn, or when the read is final.
+  for (genvar l = 0; l < NUM_LUNS; l++) begin : g_soft_lun
+    localparam int unsigned C = l / LUNS_PER_CH;
+    logic step_load;
+    logic reset_due;
+
+    assign step_load = direct_valid[C] && (direct_kind[C] == DIR_RETRY)
+                     && (direct_clun[C] == CLUN_W'(l % LUNS_PER_CH));
+    assign reset_due = lun_has_work[l][GRP_RESET] || lun_has_work[l^1][GRP_RESET]
+                     || lun_q[l].reset_pending || lun_q[l^1].reset_pending;
+
+    a_soft_request_ce :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      soft_request[l]
+      |-> recovery_q[l/2] && (recovery_lun_q[l/2] == 1'(l % 2)) && lun_q[l].own_valid
+          && (lun_q[l].own_class == CLS_READ))
+    else $error("store request of LUN %0d without its CE's recovery grant", l);
+
+    a_soft_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      soft_request[l] && !step_load && !lun_finalize[l] |=> soft_request[l])
+    else $error("store request of LUN %0d dropped before its soft step 0", l);
+
+    a_withdraw_reset :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      step_load && retry_withdraw[l]
+      |-> reset_due && soft_request[l] && !soft_sched_grant[C][lun_q[l].own_buf] && !lun_q[l].seq_busy)
+    else $error("soft step 0 of LUN %0d withdrawn with no die reset pending", l);
+  end
+
   // only reads run beside a parked op
   for (genvar l = 0; l < NUM_LUNS; l++) begin : g_parked
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -407,6 +480,17 @@ bind pnf_sched pnf_sched_chk #(
   .restore_owe               (restore_owe),
   .restore_ce                (restore_ce),
   .recovery_scope_q          (recovery_scope_q),
+  .recovery_q                (recovery_q),
+  .recovery_lun_q            (recovery_lun_q),
+  .lun_has_work              (lun_has_work),
+  .lun_finalize              (lun_finalize),
+  .soft_request              (soft_request),
+  .retry_withdraw            (retry_withdraw),
+  .direct_valid              (direct_valid),
+  .direct_kind               (direct_kind),
+  .direct_clun               (direct_clun),
+  .sched_soft_req            (sched_soft_req),
+  .soft_sched_grant          (soft_sched_grant),
   .buf_busy_q                (buf_busy_q),
   .staged_q                  (staged_q),
   .bank_count_q              (bank_count_q),

@@ -23,6 +23,7 @@ module pnf_sched_lun
   input  logic            restore_hold,
   input  logic            restore_ce,
   input  logic            restore_running,
+  input  logic            store_grant,
 
   // CE mate
   input  pnf_sched_mate_t mate_in,
@@ -35,6 +36,7 @@ module pnf_sched_lun
   input  logic              retry_restore,
   input  logic [RETRY_STEP_W-1:0] retry_step,
   input  logic [SLOTS_PER_PAGE-1:0] retry_mask,
+  input  logic              retry_soft,
   input  logic              ev_hit,
   input  pnf_seq_evt_e      ev_kind,
   input  pnf_entry_e        ev_entry,
@@ -70,6 +72,9 @@ module pnf_sched_lun
   output logic              want_resume,
   output logic              want_retry,
   output logic              want_staged,
+  output logic              soft_request,
+  output logic              retry_withdraw,
+  output logic              retry_withdraw_timeout,
   output logic [TAG_W-1:0]  suspend_tag,
   output logic [EPOCH_W-1:0] suspend_epoch,
   output logic [BLOCK_W-1:0] suspend_block,
@@ -99,6 +104,9 @@ module pnf_sched_lun
   logic suspension_read;
   logic op_running;
   logic held_read;
+  logic soft_first;
+  logic store_wait;
+  logic reset_due;
   logic read_buffer;
   logic suspend_room;
   logic ev_terminal;
@@ -114,11 +122,21 @@ module pnf_sched_lun
 
   assign lun_reset_idle = !lun_q.resetting && !lun_q.reset_pending;
 
+  // soft step 0 asks the soft store first, once the CE's recovery is this read's
+  assign soft_first = lun_q.retry_pending && lun_q.retry_soft && (lun_q.retry_step == '0);
+  assign soft_request = soft_first && ce_recovery_mine;
+  assign store_wait = soft_request && !store_grant && !lun_q.seq_busy;
+
   // A die reset of the CE waits while a read sits between two retry steps, and
   // goes right after the next step is dispatched. It then stops that step in
-  // the sequencer, so the read ends ABORTED_BY_RESET and owes its restore.
-  assign held_read = lun_q.own_valid && (lun_q.own_class == CLS_READ) && lun_q.own_retried
-                   && !lun_q.seq_busy;
+  // the sequencer, so the read ends ABORTED_BY_RESET and owes its restore. A
+  // read waiting for the soft store holds the reset in the same way, and its
+  // soft step 0 is sent withdrawn, so that no grant goes to a read on a reset die.
+  assign held_read = lun_q.own_valid && (lun_q.own_class == CLS_READ) && !lun_q.seq_busy
+                   && (lun_q.own_retried || store_wait);
+  assign reset_due = reset_work || lun_q.reset_pending;
+  assign retry_withdraw = store_wait && (reset_due || mate_in.reset_due);
+  assign retry_withdraw_timeout = lun_q.reset_pending || mate_in.reset_auto;
   // A die reset also waits while the CE's restore is in the sequencer, so that the restore is not
   // stopped and owed a second time.
   assign lun_reset_hold = held_read || mate_in.held_read || restore_running;
@@ -201,11 +219,13 @@ module pnf_sched_lun
                      && (recovery_hold
                          || (!lun_q.own_valid
                              && ((lun_q.reads_served >= cfg_limits.reads_per_suspend) || !read_wanted)));
-  assign want_retry = lun_q.retry_pending && lun_q.own_valid && !lun_q.seq_busy && ce_recovery_mine
-                    && (ce_recovery_scope ? (!mate_in.seq_busy && !mate_in.park_valid) : !lun_q.mate_hold)
-                    && !lun_q.resetting && !mate_in.resetting
-                    && ((lun_reset_idle && mate_in.reset_idle) || held_read)
-                    && !lun_q.park_valid && !restore_ce;
+  assign want_retry = retry_withdraw
+                    || (lun_q.retry_pending && lun_q.own_valid && !lun_q.seq_busy && ce_recovery_mine
+                        && (!soft_first || store_grant)
+                        && (ce_recovery_scope ? (!mate_in.seq_busy && !mate_in.park_valid) : !lun_q.mate_hold)
+                        && !lun_q.resetting && !mate_in.resetting
+                        && ((lun_reset_idle && mate_in.reset_idle) || held_read)
+                        && !lun_q.park_valid && !restore_ce);
   assign want_staged = lun_free && (!ch_staged_scope || lun_scope_free)
                      && (!read_work || !read_buffer
                          || (lun_q.consecutive_reads >= cfg_limits.bypass_limit));
@@ -281,10 +301,12 @@ module pnf_sched_lun
       lun_d.pair_retry_pending = 1'b1;
       lun_d.pair_retry_step = retry_step;
       lun_d.pair_retry_mask = retry_mask;
+      lun_d.pair_retry_soft = retry_soft;
     end else if (retry_hit && !retry_restore) begin
       lun_d.retry_pending = 1'b1;
       lun_d.retry_step = retry_step;
       lun_d.retry_mask = retry_mask;
+      lun_d.retry_soft = retry_soft;
     end
 
     // sequencer events
@@ -388,6 +410,7 @@ module pnf_sched_lun
       lun_d.retry_pending = lun_d.pair_retry_pending;
       lun_d.retry_step = lun_d.pair_retry_step;
       lun_d.retry_mask = lun_d.pair_retry_mask;
+      lun_d.retry_soft = lun_d.pair_retry_soft;
       lun_d.pair_final_early = 1'b0;
       lun_d.pair_retry_pending = 1'b0;
     end else if (finalize) begin
@@ -502,7 +525,8 @@ module pnf_sched_lun
         DIR_RETRY: begin
           lun_d.retry_pending = 1'b0;
           lun_d.seq_busy = 1'b1;
-          lun_d.own_retried = 1'b1;
+          // a withdrawn step runs no bus cycle, so it owes no restore of its own
+          lun_d.own_retried = lun_q.own_retried || !retry_withdraw;
         end
         default: ;
       endcase
@@ -537,6 +561,8 @@ module pnf_sched_lun
   assign mate_out.reset_idle = lun_reset_idle;
   assign mate_out.resetting = lun_q.resetting;
   assign mate_out.held_read = held_read;
+  assign mate_out.reset_due = reset_due;
+  assign mate_out.reset_auto = lun_q.reset_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -74,6 +74,7 @@ package pnf_sched_pkg;
     logic                      pair_retry_pending;
     logic [RETRY_STEP_W-1:0]   pair_retry_step;
     logic [SLOTS_PER_PAGE-1:0] pair_retry_mask;
+    logic                      pair_retry_soft;
     pnf_opclass_e              own_class;
     logic                      own_scope;
     logic [EPOCH_W-1:0]        own_epoch;
@@ -95,6 +96,7 @@ package pnf_sched_pkg;
     logic                      retry_pending;
     logic [RETRY_STEP_W-1:0]   retry_step;
     logic [SLOTS_PER_PAGE-1:0] retry_mask;
+    logic                      retry_soft;
     logic                      park_valid;
     pnf_sched_park_e           park_state;
     logic [TAG_W-1:0]          park_tag;
@@ -136,6 +138,8 @@ package pnf_sched_pkg;
     logic reset_idle;
     logic resetting;
     logic held_read;
+    logic reset_due;
+    logic reset_auto;
   } pnf_sched_mate_t;
 
   // op handed to a LUN by a pick commit or a staged program dispatch
