@@ -40,7 +40,9 @@ sweep_offline_clear fair_pick suspend_next_buffer reads_beside_erase reset_betwe
 mp_erase_pair mp_pair_abort mp_pair_timeout mp_pair_suspend mp_read_pair mp_program_pair mp_pair_half_fails
 mp_pair_staged_abort mp_pair_one_buffer final_before_restore restore_reset_commit restore_after_timeout
 restore_mate_suspend retry_lun_scope_suspend retry_wait_suspend intake_during_restore pair_suspend_meets_end cr2_event_after_commit assign_wait_long
-cr1_mate_commits cr2_suspend_write cr2_final_write cr3_offline_sweep cr5_epoch_between cancelled_pick"
+cr1_mate_commits cr2_suspend_write cr2_final_write cr3_offline_sweep cr5_epoch_between cancelled_pick
+soft_after_retry soft_no_retry soft_grant_delayed soft_ce_mates_wait soft_pair_both soft_reset_waiting
+soft_timeout_waiting soft_reset_in_step soft_commit_step2"
 
 # name, log suffix and plusargs of every run; four runs at a time
 runs=$(for t in $tests; do echo "$t - -"; done

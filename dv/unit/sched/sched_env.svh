@@ -82,6 +82,38 @@
   } retry_msg_t;
   retry_msg_t   retry_fifo[$];
 
+  // soft loop of the recovery stub: soft_plan[tag] strobe steps after the center step, 0 for none
+  int           soft_plan[NUM_TAGS];
+  int           soft_seen[NUM_TAGS];
+  bit           last_soft[NUM_TAGS];
+  int           soft_decode_delay = 30;
+  typedef struct {
+    int cycle;
+    int tag;
+    bit timeout;
+  } withdraw_log_t;
+  withdraw_log_t withdraw_log[$];
+
+  // soft store stub: one owner, oldest request first; store_block keeps it owned from outside the bench
+  bit           store_block;
+  int           store_owner_ch = -1;
+  int           store_owner_buf = -1;
+  int           store_owner_tag = -1;
+  bit           store_req_seen[NUM_CH][BUFS_PER_CH];
+  typedef struct {
+    int ch;
+    int buf_id;
+  } store_key_t;
+  store_key_t   store_age[$];
+  typedef struct {
+    int cycle;
+    int ch;
+    int buf_id;
+    int tag;
+  } store_grant_log_t;
+  store_grant_log_t store_grants[$];
+  int           store_withdrawn;
+
   // every op the stub takes
   typedef struct {
     int         cycle;
@@ -92,6 +124,8 @@
     int         step;
     int         restore;
     int         epoch;
+    bit         soft_step;
+    bit         withdraw;
   } op_log_t;
   op_log_t      op_log[$];
   bit           seq_ready_force[NUM_CH];
@@ -221,16 +255,37 @@
           l = c * LUNS_PER_CH + int'(op.lun);
           op_log.push_back('{cycle: cycle, ch: c, entry: op.entry, tag: int'(op.tag), lun: l,
                              step: int'(op.retry_step), restore: int'(op.entry == EP_RETRY_RESTORE),
-                             epoch: int'(op.epoch)});
-          if (op.entry == EP_RETRY_READ) begin
+                             epoch: int'(op.epoch), soft_step: op.soft_step, withdraw: op.withdraw});
+          if (op.entry == EP_RETRY_READ && op.soft_step) begin
+            if (!op.withdraw && op.retry_step == '0
+                && (store_owner_ch != c || store_owner_buf != int'(op.buf_id))) begin
+              fail($sformatf("soft step 0 of tag %0d without the store", op.tag));
+            end
+            if (!op.withdraw && int'(op.retry_step) != ((op.retry_step == '0) ? 0 : soft_seen[op.tag] + 1)) begin
+              fail($sformatf("soft step %0d of tag %0d after step %0d", op.retry_step, op.tag, soft_seen[op.tag]));
+            end
+            soft_seen[op.tag] = int'(op.retry_step);
+            last_soft[op.tag] = 1'b1;
+          end else if (op.entry == EP_RETRY_READ) begin
             retry_seen[op.tag] = int'(op.retry_step);
+            last_soft[op.tag] = 1'b0;
           end
           if (op.entry == EP_RETRY_READ && cmds[op.tag].active
               && (op.pair_valid || int'(op.block) != cmds[op.tag].block || int'(op.buf_id) != cmds[op.tag].buf_id)) begin
             fail($sformatf("%s of tag %0d on block %0d buffer %0d, the read has block %0d buffer %0d",
                            op.entry.name(), op.tag, op.block, op.buf_id, cmds[op.tag].block, cmds[op.tag].buf_id));
           end
-          if (op.entry inside {EP_RESET, EP_LUN_RESET}) begin
+          if (op.withdraw) begin
+            // a withdrawn step runs no bus cycle and ends at once
+            pnf_seq_evt_t ev;
+            if (op.entry != EP_RETRY_READ || !op.soft_step || op.retry_step != '0) begin
+              fail($sformatf("withdrawn %s of tag %0d is not a soft step 0", op.entry.name(), op.tag));
+            end
+            ev = make_evt(int'(op.tag), l, EP_RETRY_READ, EVT_RESET_ABORT);
+            if (op.withdraw_timeout) ev.status = ST_TIMEOUT;
+            evq[c].push_back(ev);
+            withdraw_log.push_back('{cycle: cycle, tag: int'(op.tag), timeout: op.withdraw_timeout});
+          end else if (op.entry inside {EP_RESET, EP_LUN_RESET}) begin
             stop_ctx(l);
             if (op_target(c, op)) begin
               stop_ctx(l ^ 1);
@@ -443,11 +498,26 @@
               req.tag = TAG_W'(t);
               req.ch = CH_W'(c);
               req.lun = ev.lun;
-              if (done_steps < retry_plan[t]) begin
+              req.slot_mask = 16'h0301;
+              if (ev.entry == EP_RETRY_READ && last_soft[t]) begin
+                // the soft decode pass follows the last strobe, then the restore
+                if (soft_seen[t] < soft_plan[t]) begin
+                  req.soft_step = 1'b1;
+                  req.retry_step = RETRY_STEP_W'(soft_seen[t] + 1);
+                  retry_fifo.push_back('{due: cycle + rrm_delay, req: req});
+                end else begin
+                  req.slot_mask = '0;
+                  req.restore = 1'b1;
+                  retry_fifo.push_back('{due: cycle + rrm_delay + soft_decode_delay, req: req});
+                end
+              end else if (done_steps < retry_plan[t]) begin
                 req.retry_step = RETRY_STEP_W'(done_steps + 1);
-                req.slot_mask = 16'h0301;
+                retry_fifo.push_back('{due: cycle + rrm_delay, req: req});
+              end else if (soft_plan[t] > 0) begin
+                req.soft_step = 1'b1;
                 retry_fifo.push_back('{due: cycle + rrm_delay, req: req});
               end else if (done_steps > 0) begin
+                req.slot_mask = '0;
                 req.restore = 1'b1;
                 retry_fifo.push_back('{due: cycle + rrm_delay, req: req});
               end else begin
@@ -513,6 +583,34 @@
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // store requests join the age order as they rise and leave it when they fall before a grant
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int b = 0; b < BUFS_PER_CH; b++) begin
+          if (sched_soft_req[c][b] && !store_req_seen[c][b]) begin
+            store_age.push_back('{ch: c, buf_id: b});
+          end
+          if (!sched_soft_req[c][b] && store_req_seen[c][b]) begin
+            foreach (store_age[i]) begin
+              if (store_age[i].ch == c && store_age[i].buf_id == b) begin
+                store_age.delete(i);
+                store_withdrawn++;
+                break;
+              end
+            end
+          end
+          store_req_seen[c][b] = sched_soft_req[c][b];
+        end
+      end
+      if (store_owner_ch < 0 && !store_block && store_age.size() > 0) begin
+        store_key_t k;
+        k = store_age.pop_front();
+        store_owner_ch = k.ch;
+        store_owner_buf = k.buf_id;
+        store_owner_tag = buf_owner[k.ch][k.buf_id];
+        store_grants.push_back('{cycle: cycle, ch: k.ch, buf_id: k.buf_id, tag: store_owner_tag});
+        if (trace) $display("%0d store grant ch%0d buf %0d tag %0d", cycle, k.ch, k.buf_id, store_owner_tag);
+      end
+
       if (dmover_sched_staged_valid && sched_dmover_staged_ready) begin
         void'(staged_q.pop_front());
       end
@@ -520,6 +618,9 @@
         buf_msg_t m;
         m = release_q.pop_front();
         buf_owner[m.evt.ch][m.evt.buf_id] = -1;
+        if (int'(m.evt.ch) == store_owner_ch && int'(m.evt.buf_id) == store_owner_buf) begin
+          store_owner_ch = -1;
+        end
       end
       if (rrm_sched_final_valid && sched_rrm_final_ready) begin
         final_msg_t m;
@@ -527,9 +628,20 @@
         m = final_q.pop_front();
         t = int'(m.final_rec.tag);
         mark_final(t);
+        if (int'(m.final_rec.ch) == store_owner_ch && int'(m.final_rec.buf_id) == store_owner_buf) begin
+          store_owner_ch = -1;
+        end
         if (read_held[cmds[t].lun] > 0) read_held[cmds[t].lun]--;
         release_q.push_back('{due: cycle + release_delay,
                               evt: '{ch: m.final_rec.ch, buf_id: m.final_rec.buf_id, host_error: 1'b0}});
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int b = 0; b < BUFS_PER_CH; b++) begin
+        soft_sched_grant[c][b] <= rst_n && store_owner_ch == c && store_owner_buf == b;
       end
     end
   end
@@ -547,7 +659,8 @@
       if (m.req.restore) begin
         final_q.push_back('{due: cycle + 2,
                             final_rec: '{ch: m.req.ch, buf_id: cmds[m.req.tag].buf_id[0], tag: m.req.tag,
-                                         retry_steps: 5'(retry_seen[m.req.tag]), fail_map: '0, soft_done: 1'b0}});
+                                         retry_steps: 5'(retry_seen[m.req.tag]), fail_map: '0,
+                                         soft_done: soft_plan[m.req.tag] > 0}});
       end
     end
   end
@@ -619,7 +732,7 @@
     n = 0;
     // an owed restore outlives its read
     while ((!all_final() || release_q.size() > 0 || final_q.size() > 0 || retry_fifo.size() > 0
-            || (|dut.restore_ce)) && n < limit) begin
+            || (|dut.restore_ce) || store_owner_ch >= 0) && n < limit) begin
       @(posedge clk);
       n++;
     end

@@ -1934,6 +1934,336 @@
     check(cancelled_picks > 0, "no pick was cancelled");
   endtask
 
+  // soft loops
+  int soft_req_rise[NUM_CH][BUFS_PER_CH];
+  int soft_req_fall[NUM_CH][BUFS_PER_CH];
+  int soft_req_rises;
+  bit soft_req_before[NUM_CH][BUFS_PER_CH];
+  int abort_status[NUM_TAGS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int b = 0; b < BUFS_PER_CH; b++) begin
+          if (sched_soft_req[c][b] && !soft_req_before[c][b]) begin
+            soft_req_rise[c][b] = cycle;
+            soft_req_rises++;
+          end
+          if (!sched_soft_req[c][b] && soft_req_before[c][b]) soft_req_fall[c][b] = cycle;
+          soft_req_before[c][b] = sched_soft_req[c][b];
+        end
+      end
+      if (seq_sched_evt_valid[0] && sched_seq_evt_ready[0] && seq_sched_evt[0].kind == EVT_RESET_ABORT) begin
+        abort_status[seq_sched_evt[0].tag] = int'(seq_sched_evt[0].status);
+      end
+    end
+  end
+
+  function automatic int grant_cycle(input int tag);
+    foreach (store_grants[i]) begin
+      if (store_grants[i].tag == tag) return store_grants[i].cycle;
+    end
+    return -1;
+  endfunction
+
+  function automatic int last_op(input pnf_entry_e e, input int tag);
+    int at;
+    at = -1;
+    foreach (op_log[i]) begin
+      if (op_log[i].entry == e && op_log[i].tag == tag) at = op_log[i].cycle;
+    end
+    return at;
+  endfunction
+
+  // Retry steps 1 to retries, then soft steps 0 to soft_len, each once and in order on the read's epoch,
+  // soft step 0 after the store's grant, then one restore and the final.
+  task automatic check_soft_loop(input int tag, input int retries, input int soft_len, input int epoch);
+    int retry_next;
+    int soft_next;
+    int last_step_at;
+    int restore_at;
+    retry_next = 1;
+    soft_next = 0;
+    last_step_at = -1;
+    foreach (op_log[i]) begin
+      if (op_log[i].tag != tag) continue;
+      if (op_log[i].entry == EP_RETRY_READ) begin
+        check(!op_log[i].withdraw, $sformatf("tag %0d withdrawn", tag));
+        check(op_log[i].epoch == epoch, $sformatf("step of tag %0d on epoch %0d, read had %0d", tag,
+                                                  op_log[i].epoch, epoch));
+        if (op_log[i].soft_step) begin
+          check(retry_next == retries + 1, $sformatf("soft step of tag %0d before its retry steps ended", tag));
+          check(op_log[i].step == soft_next, $sformatf("soft step %0d of tag %0d sent as %0d", soft_next, tag,
+                                                       op_log[i].step));
+          if (soft_next == 0) begin
+            check(grant_cycle(tag) >= 0 && op_log[i].cycle > grant_cycle(tag),
+                  $sformatf("soft step 0 of tag %0d at %0d, store granted at %0d", tag, op_log[i].cycle,
+                            grant_cycle(tag)));
+          end
+          soft_next++;
+        end else begin
+          check(op_log[i].step == retry_next, $sformatf("retry step %0d of tag %0d sent as %0d", retry_next, tag,
+                                                        op_log[i].step));
+          retry_next++;
+        end
+        last_step_at = op_log[i].cycle;
+      end
+    end
+    check(retry_next == retries + 1 && soft_next == soft_len + 1,
+          $sformatf("tag %0d ran %0d retry and %0d soft steps, expected %0d and %0d", tag, retry_next - 1, soft_next,
+                    retries, soft_len + 1));
+    restore_at = first_op(EP_RETRY_RESTORE, tag);
+    check(count_ops(EP_RETRY_RESTORE, tag) == 1 && restore_at > last_step_at,
+          $sformatf("tag %0d: %0d restores, the first before the last step", tag, count_ops(EP_RETRY_RESTORE, tag)));
+    check(restore_epoch(tag) == epoch, $sformatf("restore of tag %0d on epoch %0d", tag, restore_epoch(tag)));
+    check(cmds[tag].final_seen && retire_count[tag] == 1, $sformatf("tag %0d not final or retired twice", tag));
+  endtask
+
+  // two retry steps, then a soft loop of four strobes; the LUN's next read goes after the restore
+  task automatic test_soft_after_retry();
+    enable_retry(0, 1'b0);
+    retry_plan[1] = 2;
+    soft_plan[1] = 4;
+    cfg_ch_epoch[0] <= 8'd2;
+    enqueue(1, CLS_READ, 0, 0, 0, 4);
+    wait_dispatch(1);
+    enqueue(2, CLS_READ, 0, 0, 0, 9);
+    wait_idle();
+    check_soft_loop(1, 2, 4, 2);
+    check(soft_req_rises == 1 && store_grants.size() == 1, "not one store request and one grant");
+    check(soft_req_rise[0][cmds[1].buf_id] <= grant_cycle(1) && soft_req_fall[0][cmds[1].buf_id] > grant_cycle(1),
+          "store request fell before its grant");
+    check(soft_req_fall[0][cmds[1].buf_id] <= first_op(EP_RETRY_READ, 1, 0, grant_cycle(1)),
+          "store request still up after soft step 0");
+    check(cmds[2].dispatch_cycle > restore_end_cycle[1], "LUN took a read before the restore ended");
+    check(store_owner_ch < 0 && sched_cfg_bank_busy[0] == 2'b00, "store or bank still held");
+  endtask
+
+  // RETRY_LEN 0: the soft loop follows the first read at once
+  task automatic test_soft_no_retry();
+    enable_retry(0, 1'b1);
+    soft_plan[1] = 2;
+    enqueue(1, CLS_READ, 0, 1, 1, 4);
+    wait_idle();
+    check_soft_loop(1, 0, 2, 0);
+    check(store_grants.size() == 1, "store not granted once");
+  endtask
+
+  // soft step 0 waits for the store, and the request stays up meanwhile
+  task automatic test_soft_grant_delayed();
+    int released;
+    enable_retry(0, 1'b0);
+    retry_plan[1] = 1;
+    soft_plan[1] = 1;
+    store_block = 1'b1;
+    enqueue(1, CLS_READ, 0, 0, 0, 4);
+    wait_dispatch(1);
+    while (!(|sched_soft_req[0])) @(posedge clk);
+    wait_cycles(600);
+    check(count_ops(EP_RETRY_READ, 1) == 1, "soft step 0 went without the store");
+    check(sched_soft_req[0][cmds[1].buf_id] && !soft_sched_grant[0][cmds[1].buf_id], "store request not held");
+    check(!cmds[1].final_seen, "read final while waiting for the store");
+    released = cycle;
+    store_block = 1'b0;
+    wait_idle();
+    check_soft_loop(1, 1, 1, 0);
+    check(first_op(EP_RETRY_READ, 1, 0, released) - released < 30, "soft step 0 slow after the grant");
+  endtask
+
+  // LD-2: reads of both LUNs of a CE fail at once with target-scope entries while a read of the other
+  // channel owns the store
+  task automatic test_soft_ce_mates_wait();
+    int end_a;
+    int end_b;
+    int owner_lun;
+    owner_lun = glun(1, 0, 0);
+    enable_retry(0, 1'b1);
+    enable_retry(1, 1'b0);
+    soft_plan[10] = 2;
+    enqueue(10, CLS_READ, 1, 0, 0, 7);
+    while (!(soft_seen[10] == 1 && ctx[owner_lun].busy)) @(posedge clk);
+    hold_lun[owner_lun] = 1'b1;
+    retry_plan[1] = 1;
+    soft_plan[1] = 2;
+    retry_plan[2] = 1;
+    soft_plan[2] = 1;
+    enqueue(1, CLS_READ, 0, 0, 0, 3);
+    enqueue(2, CLS_READ, 0, 0, 1, 3);
+    wait_cycles(1500);
+    check(!cmds[1].final_seen && !cmds[2].final_seen, "a read finished while the store was owned");
+    check($countones(sched_soft_req[0]) == 1, "not exactly one store request of the CE");
+    release_lun(owner_lun);
+    wait_idle(40_000);
+    check_soft_loop(10, 0, 2, 0);
+    check_soft_loop(1, 1, 2, 0);
+    check_soft_loop(2, 1, 1, 0);
+    check(store_grants.size() == 3 && store_grants[0].tag == 10, "store not granted to the owner first");
+    end_a = restore_end_cycle[1];
+    end_b = restore_end_cycle[2];
+    if (end_a < end_b) begin
+      check(first_op(EP_RETRY_READ, 2) > end_a, "recoveries of one CE overlapped");
+    end else begin
+      check(first_op(EP_RETRY_READ, 1) > end_b, "recoveries of one CE overlapped");
+    end
+  endtask
+
+  // LD-2: both halves of a read pair go soft one after the other, each with its own store request, and
+  // the LUN stays held until the second half's restore has ended
+  task automatic test_soft_pair_both();
+    int end_first;
+    int end_second;
+    enable_mp(0);
+    enable_retry(0, 1'b0);
+    retry_plan[2] = 1;
+    soft_plan[2] = 1;
+    soft_plan[3] = 2;
+    hold_lun[0] = 1'b1;
+    enqueue(1, CLS_ERASE, 0, 0, 0, 41);
+    wait_dispatch(1);
+    enqueue(2, CLS_READ, 0, 0, 0, 2, 5, 1'b1);
+    enqueue(3, CLS_READ, 0, 0, 0, 3, 5, 1'b1);
+    wait_cycles(20);
+    release_lun(0);
+    wait_dispatch(2);
+    enqueue(7, CLS_READ, 0, 0, 0, 12);
+    wait_idle(40_000);
+    check(pair_ops == 1, "reads not paired");
+    check_soft_loop(2, 1, 1, 0);
+    check_soft_loop(3, 0, 2, 0);
+    check(store_grants.size() == 2 && store_grants[0].buf_id != store_grants[1].buf_id,
+          "halves did not make their own store requests");
+    end_first = (restore_end_cycle[2] < restore_end_cycle[3]) ? restore_end_cycle[2] : restore_end_cycle[3];
+    end_second = (restore_end_cycle[2] < restore_end_cycle[3]) ? restore_end_cycle[3] : restore_end_cycle[2];
+    check(first_op(EP_RETRY_READ, (end_first == restore_end_cycle[2]) ? 3 : 2) > end_first,
+          "loops of the two halves overlapped");
+    check(cmds[7].dispatch_cycle > end_second, "LUN took a read before the second half's restore ended");
+  endtask
+
+  // LD-3: a die reset reaches a read waiting for the store, after retry steps and without any; the
+  // read is withdrawn ahead of the reset and owes a restore only in the first case
+  task automatic test_soft_reset_waiting();
+    int withdraw_at;
+    enable_retry(0, 1'b0);
+    enable_retry(1, 1'b0);
+    store_block = 1'b1;
+    retry_plan[1] = 2;
+    soft_plan[1] = 2;
+    enqueue(1, CLS_READ, 0, 0, 0, 4);
+    while (!(|sched_soft_req[0])) @(posedge clk);
+    wait_cycles(50);
+    enqueue(2, CLS_RESET, 0, 0, 1, 0);
+    enqueue(3, CLS_READ, 0, 0, 0, 8);
+    wait_idle();
+    check(withdraw_log.size() == 1 && withdraw_log[0].tag == 1 && !withdraw_log[0].timeout,
+          "read 1 not withdrawn once for the reset");
+    withdraw_at = withdraw_log[0].cycle;
+    check(first_op(EP_RESET, 2) > withdraw_at, "reset went before the withdrawn step");
+    check(abort_status[1] == int'(ST_ABORTED_BY_RESET), "read 1 not ABORTED_BY_RESET");
+    check(count_ops(EP_RETRY_READ, 1) == 3 && count_ops(EP_RETRY_RESTORE, 1) == 1, "read 1: steps or restore");
+    check(first_op(EP_RETRY_RESTORE, 1) > withdraw_at, "restore of read 1 before its withdrawn step");
+    check(cmds[3].dispatch_cycle > restore_end_cycle[1], "next read before the restore");
+    check(!(|sched_soft_req[0]) && store_withdrawn == 1 && store_grants.size() == 0, "request not withdrawn");
+
+    soft_plan[4] = 1;
+    enqueue(4, CLS_READ, 0, 0, 0, 5);
+    while (!(|sched_soft_req[0])) @(posedge clk);
+    wait_cycles(50);
+    enqueue(5, CLS_RESET, 0, 0, 0, 0);
+    wait_idle();
+    check(withdraw_log.size() == 2 && withdraw_log[1].tag == 4, "read 4 not withdrawn");
+    check(first_op(EP_RESET, 5) > withdraw_log[1].cycle, "reset went before the withdrawn step");
+    check(abort_status[4] == int'(ST_ABORTED_BY_RESET), "read 4 not ABORTED_BY_RESET");
+    check(count_ops(EP_RETRY_RESTORE, 4) == 0, "restore owed without a retry step");
+
+    // soft recoveries after the withdrawals are served
+    store_block = 1'b0;
+    soft_plan[6] = 1;
+    soft_plan[7] = 1;
+    enqueue(6, CLS_READ, 1, 0, 0, 4);
+    enqueue(7, CLS_READ, 0, 1, 0, 4);
+    wait_idle();
+    check_soft_loop(6, 0, 1, 0);
+    check_soft_loop(7, 0, 1, 0);
+  endtask
+
+  // LD-3: the CE mate's erase times out while a read waits for the store
+  task automatic test_soft_timeout_waiting();
+    enable_retry(0, 1'b0);
+    store_block = 1'b1;
+    erase_latency = 800;
+    for (int phase = 0; phase < 2; phase++) begin
+      int erase_tag;
+      int read_tag;
+      erase_tag = 1 + 2 * phase;
+      read_tag = 2 + 2 * phase;
+      retry_plan[read_tag] = 1 - phase;
+      soft_plan[read_tag] = 1;
+      timeout_lun[1] = 1'b1;
+      enqueue(erase_tag, CLS_ERASE, 0, 0, 1, 6 + phase);
+      wait_dispatch(erase_tag);
+      enqueue(read_tag, CLS_READ, 0, 0, 0, 4 + phase);
+      while (!(|sched_soft_req[0])) @(posedge clk);
+      check(!cmds[erase_tag].final_seen, "erase ended before the read waited for the store");
+      wait_idle();
+      check(withdraw_log.size() == phase + 1 && withdraw_log[phase].tag == read_tag && withdraw_log[phase].timeout,
+            $sformatf("read %0d not withdrawn for the timeout", read_tag));
+      check(abort_status[read_tag] == int'(ST_TIMEOUT), $sformatf("read %0d not TIMEOUT", read_tag));
+      check(first_op(EP_LUN_RESET, erase_tag) > withdraw_log[phase].cycle,
+            "automatic reset went before the withdrawn step");
+      check(count_ops(EP_RETRY_RESTORE, read_tag) == 1 - phase,
+            $sformatf("read %0d: %0d restores", read_tag, count_ops(EP_RETRY_RESTORE, read_tag)));
+      if (phase == 0) begin
+        check(first_op(EP_RETRY_RESTORE, read_tag) > first_op(EP_LUN_RESET, erase_tag), "restore before the reset");
+      end
+    end
+    check(store_grants.size() == 0 && !(|sched_soft_req), "request left after the withdrawals");
+  endtask
+
+  // a die reset stops soft step 2: the read ends, the restore of its epoch follows, the store is released
+  task automatic test_soft_reset_in_step();
+    enable_retry(0, 1'b0);
+    retry_plan[1] = 1;
+    soft_plan[1] = 4;
+    cfg_ch_epoch[0] <= 8'd4;
+    enqueue(1, CLS_READ, 0, 0, 0, 3);
+    while (!(soft_seen[1] == 2 && ctx[0].busy)) @(posedge clk);
+    hold_lun[0] = 1'b1;
+    cfg_ch_epoch[0] <= 8'd5;
+    enqueue(2, CLS_RESET, 0, 0, 1, 0);
+    enqueue(3, CLS_READ, 0, 0, 0, 8);
+    wait_dispatch(2);
+    hold_lun[0] = 1'b0;
+    wait_idle();
+    check(reset_abort_seen[1] == 1 && abort_status[1] == int'(ST_ABORTED_BY_RESET), "soft step not stopped");
+    check(soft_seen[1] == 2 && count_ops(EP_RETRY_READ, 1) == 4, "steps after the reset");
+    check(withdraw_log.size() == 0, "a running step was withdrawn");
+    check(first_op(EP_RETRY_RESTORE, 1) > cmds[2].final_cycle && restore_epoch(1) == 4,
+          "no restore of the read's epoch after the reset");
+    check(cmds[3].dispatch_cycle > restore_end_cycle[1] && cmds[3].epoch == 5, "next read before the restore");
+    check(store_owner_ch < 0 && store_grants.size() == 1, "store not released");
+    check(sched_cfg_bank_busy[0] == 2'b00, "bank still busy");
+  endtask
+
+  // a commit during soft step 2 changes nothing for the loop, and its bank stays busy until the restore ends
+  task automatic test_soft_commit_step2();
+    enable_retry(0, 1'b1);
+    retry_plan[1] = 1;
+    soft_plan[1] = 4;
+    cfg_ch_epoch[0] <= 8'd4;
+    enqueue(1, CLS_READ, 0, 0, 0, 3);
+    while (!(soft_seen[1] == 2 && ctx[0].busy)) @(posedge clk);
+    watch_bank0 = 1'b1;
+    cfg_ch_epoch[0] <= 8'd5;
+    enqueue(2, CLS_READ, 0, 0, 0, 8);
+    for (int n = 0; n < 20_000 && restore_end_cycle[1] == 0; n++) @(posedge clk);
+    watch_bank0 = 1'b0;
+    wait_idle();
+    check_soft_loop(1, 1, 4, 4);
+    check(bank0_gaps == 0, $sformatf("bank 0 free for %0d clocks during the loop", bank0_gaps));
+    check(cmds[2].dispatch_cycle > restore_end_cycle[1] && cmds[2].epoch == 5, "next read before the restore");
+    check(sched_cfg_bank_busy[0] == 2'b00, "bank still busy after the restore");
+  endtask
+
   initial begin
     string name;
     int seed;
@@ -2006,6 +2336,15 @@
       "cr3_offline_sweep": test_cr3_offline_sweep();
       "cr5_epoch_between": test_cr5_epoch_between();
       "cancelled_pick": test_cancelled_pick();
+      "soft_after_retry": test_soft_after_retry();
+      "soft_no_retry": test_soft_no_retry();
+      "soft_grant_delayed": test_soft_grant_delayed();
+      "soft_ce_mates_wait": test_soft_ce_mates_wait();
+      "soft_pair_both": test_soft_pair_both();
+      "soft_reset_waiting": test_soft_reset_waiting();
+      "soft_timeout_waiting": test_soft_timeout_waiting();
+      "soft_reset_in_step": test_soft_reset_in_step();
+      "soft_commit_step2": test_soft_commit_step2();
       "random": test_random(seed, 1'b0);
       "random_suspend": test_random(seed, 1'b1);
       default: fail({"unknown test ", name});

@@ -36,6 +36,8 @@ module tb_sched;
   logic            rrm_sched_final_valid;
   logic            sched_rrm_final_ready;
   pnf_read_final_t rrm_sched_final;
+  logic [NUM_CH-1:0][BUFS_PER_CH-1:0] sched_soft_req;
+  logic [NUM_CH-1:0][BUFS_PER_CH-1:0] soft_sched_grant;
   logic            sched_cmpl_valid;
   logic            cmpl_sched_ready;
   pnf_done_t       sched_cmpl_done;
@@ -80,6 +82,8 @@ module tb_sched;
     .rrm_sched_final_valid     (rrm_sched_final_valid),
     .sched_rrm_final_ready     (sched_rrm_final_ready),
     .rrm_sched_final           (rrm_sched_final),
+    .sched_soft_req            (sched_soft_req),
+    .soft_sched_grant          (soft_sched_grant),
     .sched_cmpl_valid          (sched_cmpl_valid),
     .cmpl_sched_ready          (cmpl_sched_ready),
     .sched_cmpl_done           (sched_cmpl_done),
