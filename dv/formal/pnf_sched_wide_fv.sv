@@ -222,6 +222,8 @@ module pnf_sched_wide_fv
     .rrm_sched_final_valid     (final_valid),
     .sched_rrm_final_ready     (final_ready),
     .rrm_sched_final           (final_record),
+    .sched_soft_req            (),
+    .soft_sched_grant          ('0),
     .sched_cmpl_valid          (cmpl_valid),
     .cmpl_sched_ready          (cmpl_ready),
     .sched_cmpl_done           (cmpl_done),
