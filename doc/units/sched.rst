@@ -11,7 +11,7 @@ aborted channels. Its types are in ``pnf_sched_pkg``.
 module                 contents
 =====================  ==============================================================
 ``pnf_sched``          payload memory, staged run choice, change marks, CE recovery
-                       grants, epoch registers
+                       grants, soft store requests, epoch registers
 ``pnf_sched_table``    command table, enqueue CAM, eligible counters, pick CAM, sweep
 ``pnf_sched_event``    input registers, event arbitration and the event stage register
 ``pnf_sched_retire``   event decode, staged drops and sweep, retire and completion
@@ -91,9 +91,11 @@ field                    meaning
 ``own_pair_*``           second half of a multi-plane pair: tag, buffer, block
 ``pair_running``         a read pair is in the sequencer, before its second event
 ``pair_final_early``     rrm's final of the second half arrived before that event
-``pair_retry_*``         a retry request of the second half, waiting for the LUN
+``pair_retry_*``         a retry or soft request of the second half, waiting for
+                         the LUN
 ``own_scope``            the op is target scope and also holds the CE mate
-``own_retried``          a retry step of the read has been dispatched
+``own_retried``          a retry or soft step of the read has been dispatched
+                         (a withdrawn soft step does not count)
 ``seq_busy``             the sequencer has the active op in a context
 ``final_early``          rrm's final arrived before the read's last event
 ``mate_hold``            held by a target-scope op of the CE mate
@@ -102,7 +104,8 @@ field                    meaning
                          asks once, at the event of its second half)
 ``failed``               the die reset itself timed out
 ``consecutive_reads``    reads picked in a row, saturating at 15
-``retry_*``              a retry request waiting for dispatch
+``retry_*``              a retry request waiting for dispatch, a soft step when
+                         ``retry_soft`` is set
 ``park_*``               erase or program moved aside by a suspension: tag,
                          class, epoch, buffer, block, page and ``park_state``
 ``suspend_count``        suspensions of the current erase or program
@@ -234,9 +237,10 @@ op                      when
 owed restore            no reset covers the CE and the LUNs that the restore holds
                         are quiet (see Owed restore)
 ``EP_RESUME``           the parked op's suspension has ended (see below)
-retry step              a retry request waits, its LUN holds the CE's recovery
+retry or soft step      a retry request waits, its LUN holds the CE's recovery
                         grant and the LUNs that the loop holds are idle (see
-                        Read recovery)
+                        Read recovery), and for soft step 0 the store is granted
+                        or the step is withdrawn (see Soft recovery)
 staged program          the LUN is free and no read of that LUN can go first
 ======================  ============================================================
 
@@ -525,6 +529,9 @@ sequencer's abort reaches the data mover) and leaves a restore owed. The hold
 lasts at most the decode of the last step's slots and the rest of any op of the
 CE mate already in the sequencer. A die reset is also held back while the CE's
 owed restore is in the sequencer, and goes at the restore's terminal event.
+A read that waits for the soft store holds a die reset back in the same way,
+and its soft step 0 is then sent withdrawn ahead of the reset (see Soft
+recovery).
 
 Owed restore
 ------------
@@ -650,6 +657,99 @@ is still in the sequencer is held in ``final_early`` and takes effect at that
 op's last event. When both LUNs of a CE need recovery, the second waits for
 the first read to be final and for the first read's restore to end.
 
+Soft recovery
+-------------
+
+An LDPC read that still has failed slots after its retry loop runs a soft loop
+when the bank of its epoch has ``SOFT_LEN`` above 0. ``pnf_rrm`` asks for each
+soft step with a retry request that has ``soft_step`` set and the soft entry k
+(0 to ``SOFT_LEN``) in ``retry_step``. The request is stored on the LUN like a
+retry request, with ``retry_soft`` set (``pair_retry_soft`` for the second half
+of a pair), and the step goes out as ``EP_RETRY_READ`` with ``soft_step`` set,
+k in ``retry_step`` and the failed slots in ``slot_mask``. The sequencer then
+takes the feature parameters from the soft table instead of the retry table.
+
+A soft step is dispatched under the conditions of a retry step, holds the same
+LUNs and sets ``own_retried``. A die reset between two soft steps, a die reset
+or busy timeout during one, the owed restore and a commit during the loop
+therefore behave as for a retry loop, and the loop keeps its epoch and its bank
+count until the restore has ended. An abort or offline of the channel does not
+stop the loop. Steps 1 to ``SOFT_LEN`` wait for nothing more than a retry step.
+
+Soft step 0 also needs the soft store, which ``pnf_ldpc_soft`` grants to one
+recovery at a time. The scheduler has one request bit per recovery context,
+that is per buffer of a channel.
+
+==============================  ======  ==================================================
+port                            dir     meaning
+==============================  ======  ==================================================
+``sched_soft_req[ch][buf]``     out     the read that holds buffer ``buf`` of channel
+                                        ``ch`` waits to run soft step 0
+``soft_sched_grant[ch][buf]``   in      the store belongs to that read, registered in the
+                                        store and held until it is released
+==============================  ======  ==================================================
+
+The bit is high while the read's LUN holds a soft step 0 request and the CE's
+recovery grant (``recovery_q``) names that LUN. It is decoded from flops only,
+so it rises in the clock after the later of the two is stored. Because the CE
+grant is taken first, no read holds the store while it waits for its CE, and a
+read that waits for the store holds nothing that the store's owner needs. Soft
+step 0 is loaded only while ``soft_sched_grant`` of its buffer is high, in
+addition to every condition of a retry step, and the bit is low from the clock
+after that load. It also falls when the read becomes final in another way. The
+store is released by ``pnf_rrm``'s final record or by the buffer release, so
+the scheduler never drops a grant itself.
+
+When both halves of a read pair need the soft loop, their loops run one after
+the other as retry loops do. The second half's requests wait in
+``pair_retry_*`` until the first half is final, and its steps wait until the
+first half's restore has ended. The second half holds the LUN in between and
+its own restore holds it after its loop, so the LUN takes no other work until
+the second half's restore has ended. Each half raises the bit of its own
+buffer.
+
+A read that waits for the store (its bit high, no grant and nothing in the
+sequencer) has no context that a die reset could stop. It holds back a die
+reset of its CE as a read between two retry steps does (``held_read``), whether
+or not it has run a retry step. As soon as a die reset is due on the CE, that
+is a reset descriptor is an eligible head on either LUN or ``reset_pending`` is
+set after a busy timeout, the read's soft step 0 is dispatched at once with
+``withdraw`` set, without the grant and without waiting for the CE mate.
+``withdraw_timeout`` is set as well when the reset follows a busy timeout. The
+request bit falls with that load, and the reset is no longer held and goes as
+usual after it.
+
+The sequencer ends a withdrawn op without any bus cycle with
+``EVT_RESET_ABORT`` (status ``ABORTED_BY_RESET``, or ``TIMEOUT`` with
+``withdraw_timeout``), and the read is final as after a stopped retry step. A
+withdrawn op does not set ``own_retried``, so a restore is owed only if a retry
+step of the read had been dispatched. An owed restore is a direct load and can
+reach the sequencer before the pick of a reset descriptor commits, as after a
+retry loop that ends while a descriptor waits, and the reset then follows the
+restore's terminal event. When the store grants the request in the clock in
+which the withdraw is loaded, the grant is released by the buffer release that
+follows the abort.
+
+=========================================  ==============================================
+event                                      outcome in the scheduler
+=========================================  ==============================================
+die reset or busy timeout during a soft    read final with ``ABORTED_BY_RESET`` or
+step                                       ``TIMEOUT``, restore owed
+die reset between two soft steps           held until the next step is loaded, which
+                                           the reset then stops
+die reset or timeout reset reaching a      soft step 0 withdrawn ahead of the reset, read
+read that waits for the store              final with ``ABORTED_BY_RESET`` or
+                                           ``TIMEOUT``, restore owed only after a retry
+                                           step
+commit during the loop                     no change, the bank stays busy until the
+                                           restore has ended
+abort or offline of the channel            the loop runs to its end
+=========================================  ==============================================
+
+The Murphi models do not contain the soft loop or the store. The rules of this
+section are covered by the unit tests whose names begin with ``soft_`` and by
+the assertions of ``pnf_sched_chk`` listed under Verification.
+
 Not implemented
 ---------------
 
@@ -760,208 +860,255 @@ Verification
 ``dv/unit/sched/run.sh [build folder]`` builds the testbench with Verilator
 (``--assert``, checker bound) and runs every test. The testbench has behavioral
 sequencers (with suspend, resume and the follow register), data mover,
-recovery manager (retry steps, then a restore with ``restore`` = 1, then the
-final once the restore has been taken) and completion unit. It keeps its own
-record of arrival order, finality and buffer owners, and it fails a dispatch
-ahead of an unfinished older command of the same block, an array op to a busy
-or held LUN, a non-read to a LUN with a parked op, a target-scope op (by the
-bank of the op's own epoch) while the mate is busy, and an assign of an owned
-buffer.
+recovery manager (retry steps, then soft steps 0 to the read's planned
+``SOFT_LEN`` where it has one, then a restore with ``restore`` = 1, then the
+final once the restore has been taken), soft store (one owner, requests granted
+oldest first a clock after they are seen, released by the owner's final record
+or buffer release) and completion unit. The sequencer stub ends a withdrawn op
+at once with ``EVT_RESET_ABORT``. The testbench keeps its own record of arrival
+order, finality and buffer owners, and it fails a dispatch ahead of an
+unfinished older command of the same block, an array op to a busy or held LUN,
+a non-read to a LUN with a parked op, a target-scope op (by the bank of the
+op's own epoch) while the mate is busy, an assign of an owned buffer, a soft
+step 0 that is not withdrawn while the store belongs to another buffer, and a
+soft step out of order.
 
-==========================  ===================================================
-test                        checks
-==========================  ===================================================
-``dr1_back_to_back``        same-block commands entered in consecutive clocks
-``dr1_retire_same_clock``   enqueue in the first clock after its tail's sweep
-                            retire is written, never in that clock
-``read_bypass``             a read passes a queued program to another block
-``no_bypass_same_block``    a read waits for the program of its block
-``bypass_limit``            reads first, at most ``bypass_limit`` pass a program
-``target_scope_hold``       read ID waits for the mate and holds it
-``die_reset_at_once``       reset goes at once, stops both LUNs, queue resumes
-``abort_stale_link``        marked chain behind a running op, staged program
-``epoch_latched``           op keeps its epoch, bank busy until the read is final
-``timeout_reset_failed``    automatic reset, failed LUN, clear
-``op_waits_assign``         model case above
-``final_before_dout``       model case above
-``final_before_restore``    the final reaches the LUN while its restore waits
-                            behind another LUN's op: the read retires, the
-                            restore still holds the LUN and is sent, and a
-                            target-scope op of the CE mate waits for it; then
-                            the restore request and the final overtake the last
-                            step's own event, the restore is still sent and the
-                            read retires once
-``scope_failed_mate``       model case above
-``staged_failed_lun``       model case above
-``host_error``              staging error completes the program, chain goes on
-``dr5_suspend_cap``         ten reads to a LUN mid-erase with ``suspend_limit``
-                            3 and ``reads_per_suspend`` 2: three suspensions,
-                            two reads each, three resumes, the erase completes
-                            once and the last four reads run after it
-``suspend_limit_third``     one read per suspension, the read arriving after the
-                            third suspension waits for the erase
-``dr6_suspend_finds_done``  the suspend finds the erase finished with FAIL: one
-                            ``ERASE_FAIL``, one retire, no resume, the read
-                            enters after the erase's status
-``reset_while_parked``      die reset with an erase parked and a read running:
-                            both end once, nothing resumes, the queue goes on
-``retry_steps``             three steps with rising ``retry_step``, restore,
-                            final, all on the read's epoch across a commit
-``r1_parked_retry``         target-scope retry on a LUN with a parked erase: the
-                            erase is resumed and ends before the first step, and
-                            nothing else runs during the loop
-``r1_both_luns_fail``       both LUNs of a CE need retries: the loops do not
-                            overlap and both finish
-``retry_mate_busy``         a read of LUN 0 needs two target-scope retry steps
-                            while LUN 1 erases: no step goes before the erase
-                            ends, then the loop and its restore run
-``retry_lun_scope_suspend`` a read of LUN 0 runs four LUN-scope retry steps
-                            while LUN 1 erases: the loop starts during the
-                            erase, a read of LUN 1 suspends it between two
-                            steps within 200 clocks of its arrival, the erase
-                            is resumed, and the loop ends with its restore
-``retry_wait_suspend``      a target-scope loop of LUN 0 waits for the erase of
-                            LUN 1: a read of LUN 1 in that wait suspends the
-                            erase within 200 clocks, the erase is resumed and
-                            ends, then the two steps and the restore run with
-                            no other op between them
-``r5_reset_in_retry``       target reset stops a retry step after a commit:
-                            restore of the read's epoch goes before the LUN's
-                            next read, with ``a_busy_rises_active`` bound
-``r6_epoch_scope``          commit while a feature op waits for the sequencer:
-                            its epoch and scope stay, the next op takes the new
-                            bank's target scope
-``sweep_offline_clear``     offline with entries queued and one behind a running
-                            erase: ``sched_cfg_sweep_busy`` stays high until
-                            the last marked entry retires, then clears with the
-                            channel still offline, and an abort with nothing
-                            queued does not set it
-``fair_pick``               a read with tag 255 among a stream of reads with
-                            tags 0 to 9 to other blocks of its LUN: it is
-                            dispatched after at most nine other reads
-``suspend_next_buffer``     an erase runs on LUN 0 while reads of CEs 1 to 3
-                            stream with one read always waiting for a buffer;
-                            a read to LUN 0 arrives with both buffers taken:
-                            its suspend is dispatched within 20 cycles of the
-                            next buffer release, ahead of the waiting read of
-                            CE 3, and the read runs before the erase ends
-``reads_beside_erase``      an erase with no read for it runs on LUN 0: two
-                            reads of other CEs hold both buffers at once
-``suspend_meets_end``       a read enqueued at 24 offsets around the end of an
-                            erase, so that a suspend pick reaches P3 in the
-                            clock the erase's ``EVT_DONE`` lands: the erase
-                            retires once and no park record is left
-``mp_erase_pair``           two flagged erases on different planes go as one
-                            op and complete with their own statuses (one
-                            ``ERASE_FAIL``); same-plane erases, a missing flag
-                            and an invalid ``EP_MP_FIRST`` give no pair
-``mp_pair_abort``           abort with a pair queued aborts both halves, abort
-                            with a pair running lets both end normally and
-                            aborts the read chained behind it
-``mp_pair_timeout``         an erase pair times out with its two events 30
-                            cycles apart: each half retires once and one
-                            automatic die reset is dispatched
-``mp_pair_suspend``         a read suspends a running pair, which is resumed
-                            and ends once per half
-``reset_between_steps``     target reset while a read waits between retry
-                            steps 2 and 3: step 3 goes, the reset follows and
-                            stops it, the read ends with ``EVT_RESET_ABORT``,
-                            the restore of the read's epoch goes before the
-                            LUN's next read
-``random`` (seeds 1 to 4)   mixed traffic on few blocks with aborts
-``random_suspend``          the same with suspension enabled and random limits
+============================  ===================================================
+test                          checks
+============================  ===================================================
+``dr1_back_to_back``          same-block commands entered in consecutive clocks
+``dr1_retire_same_clock``     enqueue in the first clock after its tail's sweep
+                              retire is written, never in that clock
+``read_bypass``               a read passes a queued program to another block
+``no_bypass_same_block``      a read waits for the program of its block
+``bypass_limit``              reads first, at most ``bypass_limit`` pass a program
+``target_scope_hold``         read ID waits for the mate and holds it
+``die_reset_at_once``         reset goes at once, stops both LUNs, queue resumes
+``abort_stale_link``          marked chain behind a running op, staged program
+``epoch_latched``             op keeps its epoch, bank busy until the read is final
+``timeout_reset_failed``      automatic reset, failed LUN, clear
+``op_waits_assign``           model case above
+``final_before_dout``         model case above
+``final_before_restore``      the final reaches the LUN while its restore waits
+                              behind another LUN's op: the read retires, the
+                              restore still holds the LUN and is sent, and a
+                              target-scope op of the CE mate waits for it; then
+                              the restore request and the final overtake the last
+                              step's own event, the restore is still sent and the
+                              read retires once
+``scope_failed_mate``         model case above
+``staged_failed_lun``         model case above
+``host_error``                staging error completes the program, chain goes on
+``dr5_suspend_cap``           ten reads to a LUN mid-erase with ``suspend_limit``
+                              3 and ``reads_per_suspend`` 2: three suspensions,
+                              two reads each, three resumes, the erase completes
+                              once and the last four reads run after it
+``suspend_limit_third``       one read per suspension, the read arriving after the
+                              third suspension waits for the erase
+``dr6_suspend_finds_done``    the suspend finds the erase finished with FAIL: one
+                              ``ERASE_FAIL``, one retire, no resume, the read
+                              enters after the erase's status
+``reset_while_parked``        die reset with an erase parked and a read running:
+                              both end once, nothing resumes, the queue goes on
+``retry_steps``               three steps with rising ``retry_step``, restore,
+                              final, all on the read's epoch across a commit
+``r1_parked_retry``           target-scope retry on a LUN with a parked erase: the
+                              erase is resumed and ends before the first step, and
+                              nothing else runs during the loop
+``r1_both_luns_fail``         both LUNs of a CE need retries: the loops do not
+                              overlap and both finish
+``retry_mate_busy``           a read of LUN 0 needs two target-scope retry steps
+                              while LUN 1 erases: no step goes before the erase
+                              ends, then the loop and its restore run
+``retry_lun_scope_suspend``   a read of LUN 0 runs four LUN-scope retry steps
+                              while LUN 1 erases: the loop starts during the
+                              erase, a read of LUN 1 suspends it between two
+                              steps within 200 clocks of its arrival, the erase
+                              is resumed, and the loop ends with its restore
+``retry_wait_suspend``        a target-scope loop of LUN 0 waits for the erase of
+                              LUN 1: a read of LUN 1 in that wait suspends the
+                              erase within 200 clocks, the erase is resumed and
+                              ends, then the two steps and the restore run with
+                              no other op between them
+``r5_reset_in_retry``         target reset stops a retry step after a commit:
+                              restore of the read's epoch goes before the LUN's
+                              next read, with ``a_busy_rises_active`` bound
+``r6_epoch_scope``            commit while a feature op waits for the sequencer:
+                              its epoch and scope stay, the next op takes the new
+                              bank's target scope
+``sweep_offline_clear``       offline with entries queued and one behind a running
+                              erase: ``sched_cfg_sweep_busy`` stays high until
+                              the last marked entry retires, then clears with the
+                              channel still offline, and an abort with nothing
+                              queued does not set it
+``fair_pick``                 a read with tag 255 among a stream of reads with
+                              tags 0 to 9 to other blocks of its LUN: it is
+                              dispatched after at most nine other reads
+``suspend_next_buffer``       an erase runs on LUN 0 while reads of CEs 1 to 3
+                              stream with one read always waiting for a buffer;
+                              a read to LUN 0 arrives with both buffers taken:
+                              its suspend is dispatched within 20 cycles of the
+                              next buffer release, ahead of the waiting read of
+                              CE 3, and the read runs before the erase ends
+``reads_beside_erase``        an erase with no read for it runs on LUN 0: two
+                              reads of other CEs hold both buffers at once
+``suspend_meets_end``         a read enqueued at 24 offsets around the end of an
+                              erase, so that a suspend pick reaches P3 in the
+                              clock the erase's ``EVT_DONE`` lands: the erase
+                              retires once and no park record is left
+``mp_erase_pair``             two flagged erases on different planes go as one
+                              op and complete with their own statuses (one
+                              ``ERASE_FAIL``); same-plane erases, a missing flag
+                              and an invalid ``EP_MP_FIRST`` give no pair
+``mp_pair_abort``             abort with a pair queued aborts both halves, abort
+                              with a pair running lets both end normally and
+                              aborts the read chained behind it
+``mp_pair_timeout``           an erase pair times out with its two events 30
+                              cycles apart: each half retires once and one
+                              automatic die reset is dispatched
+``mp_pair_suspend``           a read suspends a running pair, which is resumed
+                              and ends once per half
+``reset_between_steps``       target reset while a read waits between retry
+                              steps 2 and 3: step 3 goes, the reset follows and
+                              stops it, the read ends with ``EVT_RESET_ABORT``,
+                              the restore of the read's epoch goes before the
+                              LUN's next read
+``random`` (seeds 1 to 4)     mixed traffic on few blocks with aborts
+``random_suspend``            the same with suspension enabled and random limits
 (seeds 1 to 3)
-``random_mp`` (seeds 1, 2)  the same with every erase flagged for pairing
-``mp_read_pair``            two flagged reads of one page on both planes go as
-                            one op on both buffers and retire once each;
-                            another page, the same plane and an invalid
-                            ``EP_MP_FIRST`` give no pair; both finals arrive
-                            before the pair's events, and the LUN is released
-                            only after them
-``mp_program_pair``         two flagged programs are staged in both buffers and
-                            go as one op, one half ``PROGRAM_FAIL``; a staging
-                            error on either half completes it ``HOST_ERROR``
-                            and the other half runs alone
-``mp_pair_half_fails``      one half of a read pair needs two retry steps: only
-                            that half retries, alone, after the pair; then both
-                            halves need retries and the loops do not overlap
-``mp_pair_staged_abort``    abort while a program pair is staged: both halves
-                            complete ``ABORTED`` at their staged notices, no
-                            program op is sent, both buffers return
-``mp_pair_one_buffer``      a read of another LUN holds one buffer: two flagged
-                            reads and two flagged programs run alone
-``random_mp_all``           mixed traffic with suspension, every read, program
-(seeds 1 to 3)              and erase flagged, half of them followed at once by
-                            a partner, some reads retried; at least one read
-                            or program pair must form
-``restore_reset_commit``    a target reset stops retry step 2 of a read on
-                            epoch 4 and the channel commits to epoch 5 during
-                            the reset: bank 0 is busy in every clock until the
-                            restore's terminal event and free after it, the
-                            restore runs on epoch 4, and the LUN's next read
-                            goes after it on epoch 5
-``restore_after_timeout``   a retry step times out: one automatic die reset,
-                            then the restore on the read's epoch across a
-                            commit, bank 0 busy until it ends, the LUN's next
-                            read after it
-``restore_mate_suspend``    a LUN-scope restore held 600 clocks in the
-                            sequencer: the CE mate's erase, suspend and read go
-                            meanwhile; then a target-scope loop starts while the
-                            mate is inside a suspension: the mate's read, resume
-                            and erase end first, and a mate erase queued later
-                            waits for the restore's end
-``intake_during_restore``   ``sched_fe_ready`` stays high while the restore
-                            runs, three descriptors (one reusing the read's
-                            tag) enter at once, reads of other CEs run during
-                            the restore and the LUN's own read after it
-``pair_suspend_meets_end``  a read enqueued at 24 offsets around the first
-                            terminal event of an erase pair, whose second event
-                            is held 30 clocks: suspend picks reach P3 in the
-                            clock of the first event and after it, no suspend
-                            commits from that clock on, each half retires once
-``cr2_event_after_commit``  an erase's terminal event in the clock after its
-                            suspend commit, and a read's final that releases its
-                            chain successor in the clock after a program stage
-                            on the same LUN (16 offsets): nothing is lost and
-                            every command retires once
-``assign_wait_long``        the data mover takes no assign for 300 clocks: the
-                            read's op is not shown until the clock after the
-                            assign is taken, and a read with a ready data mover
-                            reaches the sequencer one clock after its assign
-``cr1_mate_commits``        an erase and a target-scope read ID of one CE
-                            enqueued 0 to 7 clocks apart, in both orders: they
-                            never overlap; then two reads of other LUNs
-                            enqueued 0 to 3 clocks apart while one buffer is
-                            held: exactly one takes the last buffer
-``cr2_suspend_write``       a read enqueued at 32 offsets around the end of an
-                            erase, so that the erase's ``EVT_DONE`` lands in
-                            the clock of a suspend's write at least once: the
-                            erase and the read retire once, no park record,
-                            hold or buffer is left
-``cr2_final_write``         a read's final, which releases a read chained
-                            behind it, lands at 16 offsets around the write of
-                            a program stage of the same LUN, at least once in
-                            that clock: every tag retires once, the successor
-                            runs after the final and the program runs once
-``cr3_offline_sweep``       40 commands on one channel, offline raised at 12
-                            points while the first ones are picked and
-                            committed: every tag retires once and completes at
-                            most once
-``cr5_epoch_between``       the epoch moves 0 to 9 clocks after a read ID is
-                            enqueued, with its entry LUN scope in one bank and
-                            target scope in the other and the mate erasing: a
-                            read ID checked in the old bank runs with that
-                            epoch and counts on that bank, one checked in the
-                            new bank waits for the mate, and both cases occur;
-                            an erase of a bank without ``EP_SUSPEND`` is not
-                            suspended after the epoch moves to a bank with it,
-                            and one of a bank with it is suspended after the
-                            epoch moves away
-``cancelled_pick``          a read of LUN 0 picked at 16 offsets around the
-                            end of an erase of its CE mate: some picks are
-                            cancelled, no cancelled pick is written, the read
-                            is dispatched and retires once
-==========================  ===================================================
+``random_mp`` (seeds 1, 2)    the same with every erase flagged for pairing
+``mp_read_pair``              two flagged reads of one page on both planes go as
+                              one op on both buffers and retire once each;
+                              another page, the same plane and an invalid
+                              ``EP_MP_FIRST`` give no pair; both finals arrive
+                              before the pair's events, and the LUN is released
+                              only after them
+``mp_program_pair``           two flagged programs are staged in both buffers and
+                              go as one op, one half ``PROGRAM_FAIL``; a staging
+                              error on either half completes it ``HOST_ERROR``
+                              and the other half runs alone
+``mp_pair_half_fails``        one half of a read pair needs two retry steps: only
+                              that half retries, alone, after the pair; then both
+                              halves need retries and the loops do not overlap
+``mp_pair_staged_abort``      abort while a program pair is staged: both halves
+                              complete ``ABORTED`` at their staged notices, no
+                              program op is sent, both buffers return
+``mp_pair_one_buffer``        a read of another LUN holds one buffer: two flagged
+                              reads and two flagged programs run alone
+``random_mp_all``             mixed traffic with suspension, every read, program
+(seeds 1 to 3)                and erase flagged, half of them followed at once by
+                              a partner, some reads retried; at least one read
+                              or program pair must form
+``restore_reset_commit``      a target reset stops retry step 2 of a read on
+                              epoch 4 and the channel commits to epoch 5 during
+                              the reset: bank 0 is busy in every clock until the
+                              restore's terminal event and free after it, the
+                              restore runs on epoch 4, and the LUN's next read
+                              goes after it on epoch 5
+``restore_after_timeout``     a retry step times out: one automatic die reset,
+                              then the restore on the read's epoch across a
+                              commit, bank 0 busy until it ends, the LUN's next
+                              read after it
+``restore_mate_suspend``      a LUN-scope restore held 600 clocks in the
+                              sequencer: the CE mate's erase, suspend and read go
+                              meanwhile; then a target-scope loop starts while the
+                              mate is inside a suspension: the mate's read, resume
+                              and erase end first, and a mate erase queued later
+                              waits for the restore's end
+``intake_during_restore``     ``sched_fe_ready`` stays high while the restore
+                              runs, three descriptors (one reusing the read's
+                              tag) enter at once, reads of other CEs run during
+                              the restore and the LUN's own read after it
+``pair_suspend_meets_end``    a read enqueued at 24 offsets around the first
+                              terminal event of an erase pair, whose second event
+                              is held 30 clocks: suspend picks reach P3 in the
+                              clock of the first event and after it, no suspend
+                              commits from that clock on, each half retires once
+``cr2_event_after_commit``    an erase's terminal event in the clock after its
+                              suspend commit, and a read's final that releases its
+                              chain successor in the clock after a program stage
+                              on the same LUN (16 offsets): nothing is lost and
+                              every command retires once
+``assign_wait_long``          the data mover takes no assign for 300 clocks: the
+                              read's op is not shown until the clock after the
+                              assign is taken, and a read with a ready data mover
+                              reaches the sequencer one clock after its assign
+``cr1_mate_commits``          an erase and a target-scope read ID of one CE
+                              enqueued 0 to 7 clocks apart, in both orders: they
+                              never overlap; then two reads of other LUNs
+                              enqueued 0 to 3 clocks apart while one buffer is
+                              held: exactly one takes the last buffer
+``cr2_suspend_write``         a read enqueued at 32 offsets around the end of an
+                              erase, so that the erase's ``EVT_DONE`` lands in
+                              the clock of a suspend's write at least once: the
+                              erase and the read retire once, no park record,
+                              hold or buffer is left
+``cr2_final_write``           a read's final, which releases a read chained
+                              behind it, lands at 16 offsets around the write of
+                              a program stage of the same LUN, at least once in
+                              that clock: every tag retires once, the successor
+                              runs after the final and the program runs once
+``cr3_offline_sweep``         40 commands on one channel, offline raised at 12
+                              points while the first ones are picked and
+                              committed: every tag retires once and completes at
+                              most once
+``cr5_epoch_between``         the epoch moves 0 to 9 clocks after a read ID is
+                              enqueued, with its entry LUN scope in one bank and
+                              target scope in the other and the mate erasing: a
+                              read ID checked in the old bank runs with that
+                              epoch and counts on that bank, one checked in the
+                              new bank waits for the mate, and both cases occur;
+                              an erase of a bank without ``EP_SUSPEND`` is not
+                              suspended after the epoch moves to a bank with it,
+                              and one of a bank with it is suspended after the
+                              epoch moves away
+``cancelled_pick``            a read of LUN 0 picked at 16 offsets around the
+                              end of an erase of its CE mate: some picks are
+                              cancelled, no cancelled pick is written, the read
+                              is dispatched and retires once
+``soft_after_retry``          two retry steps, then soft steps 0 to 4 in order
+                              on the read's epoch, soft step 0 after the grant,
+                              one request that falls after the grant and by the
+                              step's load, the restore after the last step and
+                              the LUN's next read after the restore
+``soft_no_retry``             ``RETRY_LEN`` 0 with target scope: soft steps 0 to
+                              2 follow the first read, then the restore
+``soft_grant_delayed``        the store stays owned for 600 clocks: the request
+                              stays up, soft step 0 waits and goes within 30
+                              clocks of the grant
+``soft_ce_mates_wait``        a read of channel 1 owns the store with its soft
+                              step 1 held, and reads of both LUNs of a CE of
+                              channel 0 fail at once with target-scope entries:
+                              one request of the CE is up, neither read ends
+                              while the store is owned, then all three loops
+                              complete, the store goes to the owner first and
+                              the two recoveries of the CE do not overlap
+``soft_pair_both``            both halves of a read pair go soft: two grants on
+                              two buffers, the second loop starts after the first
+                              restore has ended and a later read of the LUN goes
+                              after the second restore
+``soft_reset_waiting``        a reset descriptor of the CE reaches a read that
+                              waits for the store after two retry steps, then one
+                              without retry steps: soft step 0 is withdrawn
+                              before the reset, the read ends
+                              ``ABORTED_BY_RESET``, the request falls without a
+                              grant and a restore follows only the first read;
+                              two soft recoveries are then served
+``soft_timeout_waiting``      the CE mate's erase times out while a read waits
+                              for the store, with and without a retry step:
+                              withdrawn with ``withdraw_timeout``, status
+                              ``TIMEOUT``, the automatic reset after the
+                              withdrawn step and a restore only after a retry
+                              step
+``soft_reset_in_step``        a die reset stops soft step 2 after a commit: no
+                              withdraw, no later step, the restore on the read's
+                              epoch after the reset, the store released, the
+                              LUN's next read after the restore on the new epoch
+``soft_commit_step2``         a commit during soft step 2: every step and the
+                              restore keep the read's epoch, bank 0 is busy in
+                              every clock until the restore's terminal event and
+                              the LUN's next read goes after it
+============================  ===================================================
 
 The bound checker ``pnf_sched_chk`` asserts the held payloads of the op, assign
 and completion outputs, that a read or program reaches the sequencer only after
@@ -977,6 +1124,16 @@ other tags of its LUN and group, counted as described under the pick
 pipeline). ``pnf_sched_order_chk`` also asserts that a bank's count rises only
 for an epoch that ``epoch_q`` held one or two clocks earlier, and that the old
 bank reads busy in the clock the epoch moves.
+
+For the soft loop ``pnf_sched_chk`` asserts that soft step 0 reaches the
+sequencer only with the grant of its buffer unless it is withdrawn
+(``a_soft_step0_grant``), that only a soft step 0 is withdrawn
+(``a_withdraw_step0``), that each request bit comes from exactly one read
+(``a_soft_request_owner``), that a read raises it only under its CE's
+recovery grant (``a_soft_request_ce``), that it falls only with the load of
+soft step 0 or the read's finalize (``a_soft_request_held``), and that a step
+is withdrawn only while a die reset is due on the CE and the read waits for
+the store (``a_withdraw_reset``).
 
 ``a_stage_lun_quiet`` in ``pnf_sched_chk`` asserts the staging rule of the
 interface specification (Scheduling) in the first clock in which a program's
