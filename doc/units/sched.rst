@@ -719,6 +719,10 @@ set after a busy timeout, the read's soft step 0 is dispatched at once with
 request bit falls with that load, and the reset is no longer held and goes as
 usual after it.
 
+A reset descriptor that an abort sweeps after the withdrawn step has been
+loaded does not bring the read back, so the read then ends
+``ABORTED_BY_RESET`` without a reset.
+
 The sequencer ends a withdrawn op without any bus cycle with
 ``EVT_RESET_ABORT`` (status ``ABORTED_BY_RESET``, or ``TIMEOUT`` with
 ``withdraw_timeout``), and the read is final as after a stopped retry step. A
@@ -1108,6 +1112,12 @@ test                          checks
                               restore keep the read's epoch, bank 0 is busy in
                               every clock until the restore's terminal event and
                               the LUN's next read goes after it
+``soft_withdraw_race``        the CE mate's erase times out at 40 offsets
+                              around the rise of a read's store request, with
+                              the store free: every command retires once, a
+                              withdrawn read runs no later step and the store
+                              is released each time; both the withdraw and the
+                              grant occur, and once both in the same clock
 ============================  ===================================================
 
 The bound checker ``pnf_sched_chk`` asserts the held payloads of the op, assign

@@ -42,7 +42,7 @@ mp_pair_staged_abort mp_pair_one_buffer final_before_restore restore_reset_commi
 restore_mate_suspend retry_lun_scope_suspend retry_wait_suspend intake_during_restore pair_suspend_meets_end cr2_event_after_commit assign_wait_long
 cr1_mate_commits cr2_suspend_write cr2_final_write cr3_offline_sweep cr5_epoch_between cancelled_pick
 soft_after_retry soft_no_retry soft_grant_delayed soft_ce_mates_wait soft_pair_both soft_reset_waiting
-soft_timeout_waiting soft_reset_in_step soft_commit_step2"
+soft_timeout_waiting soft_reset_in_step soft_commit_step2 soft_withdraw_race"
 
 # name, log suffix and plusargs of every run; four runs at a time
 runs=$(for t in $tests; do echo "$t - -"; done

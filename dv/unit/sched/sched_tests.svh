@@ -2264,6 +2264,45 @@
     check(sched_cfg_bank_busy[0] == 2'b00, "bank still busy after the restore");
   endtask
 
+  // the CE mate's timeout lands at 40 offsets around the rise of a read's store request, with the store
+  // free: every read ends once and the store is released, whether the read was withdrawn or granted
+  task automatic test_soft_withdraw_race();
+    int withdrawn;
+    int granted;
+    int both;
+    enable_retry(0, 1'b0);
+    withdrawn = 0;
+    granted = 0;
+    both = 0;
+    for (int d = 0; d < 40; d++) begin
+      int erase_tag;
+      int read_tag;
+      bit was_withdrawn;
+      erase_tag = 2 * d + 1;
+      read_tag = 2 * d + 2;
+      soft_plan[read_tag] = 1;
+      erase_latency = 20 + d;
+      timeout_lun[1] = 1'b1;
+      enqueue(erase_tag, CLS_ERASE, 0, 0, 1, 6);
+      wait_dispatch(erase_tag);
+      enqueue(read_tag, CLS_READ, 0, 0, 0, 4);
+      wait_idle();
+      was_withdrawn = 1'b0;
+      foreach (withdraw_log[i]) if (withdraw_log[i].tag == read_tag) was_withdrawn = 1'b1;
+      if (was_withdrawn) withdrawn++;
+      if (grant_cycle(read_tag) >= 0) granted++;
+      if (was_withdrawn && grant_cycle(read_tag) >= 0) both++;
+      check(retire_count[read_tag] == 1 && retire_count[erase_tag] == 1,
+            $sformatf("offset %0d: a command retired other than once", d));
+      check(!was_withdrawn || count_ops(EP_RETRY_READ, read_tag) == 1,
+            $sformatf("offset %0d: steps after the withdraw", d));
+      check(count_ops(EP_LUN_RESET, erase_tag) == 1, $sformatf("offset %0d: no single automatic reset", d));
+    end
+    $display("withdrawn %0d, granted %0d, granted and withdrawn %0d", withdrawn, granted, both);
+    check(withdrawn > 0 && granted > 0, "the offsets did not reach both outcomes");
+    check(!(|sched_soft_req) && store_owner_ch < 0, "request or store left");
+  endtask
+
   initial begin
     string name;
     int seed;
@@ -2345,6 +2384,7 @@
       "soft_timeout_waiting": test_soft_timeout_waiting();
       "soft_reset_in_step": test_soft_reset_in_step();
       "soft_commit_step2": test_soft_commit_step2();
+      "soft_withdraw_race": test_soft_withdraw_race();
       "random": test_random(seed, 1'b0);
       "random_suspend": test_random(seed, 1'b1);
       default: fail({"unknown test ", name});
