@@ -719,10 +719,6 @@ set after a busy timeout, the read's soft step 0 is dispatched at once with
 request bit falls with that load, and the reset is no longer held and goes as
 usual after it.
 
-A reset descriptor that an abort sweeps after the withdrawn step has been
-loaded does not bring the read back, so the read then ends
-``ABORTED_BY_RESET`` without a reset.
-
 The sequencer ends a withdrawn op without any bus cycle with
 ``EVT_RESET_ABORT`` (status ``ABORTED_BY_RESET``, or ``TIMEOUT`` with
 ``withdraw_timeout``), and the read is final as after a stopped retry step. A
@@ -732,7 +728,9 @@ reach the sequencer before the pick of a reset descriptor commits, as after a
 retry loop that ends while a descriptor waits, and the reset then follows the
 restore's terminal event. When the store grants the request in the clock in
 which the withdraw is loaded, the grant is released by the buffer release that
-follows the abort.
+follows the abort. A reset descriptor that an abort sweeps after the withdrawn
+step has been loaded does not bring the read back, so the read then ends
+``ABORTED_BY_RESET`` although no reset runs.
 
 =========================================  ==============================================
 event                                      outcome in the scheduler
