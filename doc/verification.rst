@@ -1912,7 +1912,7 @@ suite           benches and runs of its script                          cases li
                                                                         and tests
 ``bch_dec``     ``tb_pnf_bch_dec_pool`` in both geometries on galois    BCH code, Decoder, Checks
                 vectors                                                 and tests
-``sched``       ``tb_sched``: the 54 named tests of its list,           Die scheduler, Verification
+``sched``       ``tb_sched``: the 66 named tests of its list,           Die scheduler, Verification
                 ``random`` (seeds 1 to 4), ``random_suspend`` and
                 ``random_mp_all`` (seeds 1 to 3), ``random_mp``
                 (seeds 1 and 2)
