@@ -677,7 +677,8 @@ count until the restore has ended. The LUN, and the CE mate for target scope,
 stay held from the first step to the end of the restore. The buffer returns
 with the data mover's release after the final record, as after a retry loop,
 so another read of the channel can take it while the restore is still owed. An
-abort or offline of the channel does not stop the loop. Steps 1 to ``SOFT_LEN`` wait for nothing more than a retry step.
+abort or offline of the channel does not stop the loop. Steps 1 to
+``SOFT_LEN`` wait for nothing more than a retry step.
 
 Soft step 0 also needs the soft store, which ``pnf_ldpc_soft`` grants to one
 recovery at a time. The scheduler has one request bit per recovery context,
