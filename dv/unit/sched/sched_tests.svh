@@ -2070,7 +2070,7 @@
     check(first_op(EP_RETRY_READ, 1, 0, released) - released < 30, "soft step 0 slow after the grant");
   endtask
 
-  // LD-2: reads of both LUNs of a CE fail at once with target-scope entries while a read of the other
+  // reads of both LUNs of a CE fail at once with target-scope entries while a read of the other
   // channel owns the store
   task automatic test_soft_ce_mates_wait();
     int end_a;
@@ -2107,7 +2107,7 @@
     end
   endtask
 
-  // LD-2: both halves of a read pair go soft one after the other, each with its own store request, and
+  // both halves of a read pair go soft one after the other, each with its own store request, and
   // the LUN stays held until the second half's restore has ended
   task automatic test_soft_pair_both();
     int end_first;
@@ -2139,7 +2139,7 @@
     check(cmds[7].dispatch_cycle > end_second, "LUN took a read before the second half's restore ended");
   endtask
 
-  // LD-3: a die reset reaches a read waiting for the store, after retry steps and without any; the
+  // a die reset reaches a read waiting for the store, after retry steps and without any; the
   // read is withdrawn ahead of the reset and owes a restore only in the first case
   task automatic test_soft_reset_waiting();
     int withdraw_at;
@@ -2186,7 +2186,7 @@
     check_soft_loop(7, 0, 1, 0);
   endtask
 
-  // LD-3: the CE mate's erase times out while a read waits for the store
+  // the CE mate's erase times out while a read waits for the store
   task automatic test_soft_timeout_waiting();
     enable_retry(0, 1'b0);
     store_block = 1'b1;
