@@ -74,6 +74,7 @@
 #define PNF_LUN_LIMITS(glun) (PNF_LUN_BASE(glun) + 0x0u)
 #define PNF_LUN_STATUS(glun) (PNF_LUN_BASE(glun) + 0x4u)
 #define PNF_LUN_CLEAR(glun) (PNF_LUN_BASE(glun) + 0x8u)
+#define PNF_LUN_SOFT(glun) (PNF_LUN_BASE(glun) + 0xCu)
 
 #define PNF_LUN_LIMITS_SUSPEND(n) ((uint32_t)(n) & 0x7u)
 #define PNF_LUN_LIMITS_READS_PER_SUSPEND(n) (((uint32_t)(n) & 0x7u) << 4)
@@ -82,6 +83,7 @@
 #define PNF_LUN_STATUS_ERR_COUNT(v) ((v) & 0xFFFFu)
 #define PNF_LUN_STATUS_FAILED (1u << 16)
 #define PNF_LUN_CLEAR_FAILED (1u << 0)
+#define PNF_LUN_SOFT_COUNT(v) ((v) & 0xFFFFu)
 
 /* banked configuration, shadow and active views of each channel */
 #define PNF_BANK_SHADOW 0u
@@ -99,11 +101,14 @@
 #define PNF_BANK_SUSP_BIT(ch, view) (PNF_BANK_BASE(ch, view) + 0x06Cu)
 #define PNF_BANK_RETRY_LEN(ch, view) (PNF_BANK_BASE(ch, view) + 0x070u)
 #define PNF_BANK_LDPC_CFG(ch, view) (PNF_BANK_BASE(ch, view) + 0x074u)
+#define PNF_BANK_SOFT_MAG(ch, view) (PNF_BANK_BASE(ch, view) + 0x078u)
 #define PNF_BANK_TIMEOUT(ch, view, cls) (PNF_BANK_BASE(ch, view) + 0x080u + (uint32_t)(cls) * 4u)
 #define PNF_BANK_ENTRY(ch, view, ep) (PNF_BANK_BASE(ch, view) + 0x100u + (uint32_t)(ep) * 4u)
 #define PNF_BANK_SEQ(ch, view, pc) (PNF_BANK_BASE(ch, view) + 0x200u + (uint32_t)(pc) * 4u)
 #define PNF_BANK_RETRY(ch, view, lun, step) \
   (PNF_BANK_BASE(ch, view) + 0x800u + (uint32_t)(lun) * 0x40u + (uint32_t)(step) * 4u)
+#define PNF_BANK_SOFT(ch, view, lun, k) \
+  (PNF_BANK_BASE(ch, view) + 0xC00u + (uint32_t)(lun) * 0x20u + (uint32_t)(k) * 4u)
 
 #define PNF_PHASE(vec, count) ((((uint32_t)(vec) & 0x3Fu) << 8) | ((uint32_t)(count) & 0xFFu))
 #define PNF_ADDR_FORMAT(page_bits, block_bits) \
@@ -118,6 +123,13 @@
 #define PNF_LDPC_CFG_HARD_ITER_LIMIT(v) (((v) >> 8) & 0x3Fu)
 #define PNF_LDPC_CFG_SOFT_ITER_LIMIT(v) (((v) >> 16) & 0x3Fu)
 #define PNF_LDPC_CFG_RESET PNF_LDPC_CFG(4u, 10u, 40u)
+#define PNF_LDPC_CFG_SOFT_LEN_FIELD(n) (((uint32_t)(n) & 0x7u) << 24)
+#define PNF_LDPC_CFG_SOFT_LEN(v) (((v) >> 24) & 0x7u)
+#define PNF_SOFT_LEN_MAX 6u
+#define PNF_SOFT_ENTRIES 8u
+#define PNF_SOFT_MAG(count, mag) (((uint32_t)(mag) & 0x7u) << (3u * (uint32_t)(count)))
+#define PNF_SOFT_MAG_OF(v, count) (((v) >> (3u * (uint32_t)(count))) & 0x7u)
+#define PNF_SOFT_MAG_RESET 0x00053977u
 
 /* sequence table: words per bank, the free range of the reset contents, and the pair fields of CMD */
 #define PNF_SEQ_DEPTH 128u
@@ -232,6 +244,7 @@ struct pnf_cqe {
 #define PNF_CQE_SQ_HEAD(e) ((e)->dw3 & 0xFFFFu)
 #define PNF_CQE_READ_T_LEVEL(e) ((e)->info & 0xFu)
 #define PNF_CQE_READ_LDPC_ITERATIONS(e) (((e)->info >> 8) & 0x3Fu)
+#define PNF_CQE_READ_SOFT(e) (((e)->info >> 16) & 0x1u)
 
 enum pnf_status {
   PNF_ST_SUCCESS = 0,

@@ -114,11 +114,14 @@ offset  name                 access  reset         fields
                                                    ``READS_PER_SUSPEND``, 11:8 ``BYPASS_LIMIT``
 4h      ``LUN_STATUS``       RO      0             15:0 ``ERR_COUNT``, 16 ``FAILED``
 8h      ``LUN_CLEAR``        WO      0             0 ``FAILED``, reads as 0
+Ch      ``LUN_SOFT``         RO      0             15:0 ``SOFT_COUNT``
 ======  ===================  ======  ============  ==============================================
 
 ``ERR_COUNT`` counts the completions of the LUN with status PROGRAM_FAIL,
 ERASE_FAIL, TIMEOUT or UNCORRECTABLE, stops at FFFFh and is cleared only by a
 reset. A write of 1 to ``LUN_CLEAR`` bit 0 clears the LUN's failed mark.
+``SOFT_COUNT`` counts the LUN's reads that completed with status SUCCESS and
+the soft flag set. It also stops at FFFFh and is cleared only by a reset.
 
 Banked configuration
 ~~~~~~~~~~~~~~~~~~~~
@@ -144,12 +147,14 @@ offset       name                   fields
 06Ch         ``SUSP_BIT``           2:0 status bit that reports "suspended"
 070h         ``RETRY_LEN``          3:0 last retry step of the bank's tables
 074h         ``LDPC_CFG``           2:0 hard magnitude, 13:8 hard iteration limit,
-                                    21:16 soft iteration limit
+                                    21:16 soft iteration limit, 26:24 ``SOFT_LEN``
+078h         ``SOFT_MAG``           3c+2:3c magnitude of strobe count c, c = 0 to 6
 080h-09Ch    ``TIMEOUT[class]``     at 080h + 4 * class, 23:0 clocks
 100h-13Ch    ``ENTRY[ep]``          at 100h + 4 * ep, 6:0 program counter, 8 target
                                     scope, 31 valid
 200h-3FCh    ``SEQ[pc]``            at 200h + 4 * pc, one microinstruction
 800h-BFCh    ``RETRY[lun][step]``   at 800h + 40h * lun + 4 * step, one retry entry
+C00h-DFCh    ``SOFT[lun][k]``       at C00h + 20h * lun + 4 * k, one soft entry
 ===========  =====================  ====================================================
 
 ``cyc`` is the cycle type (0 command, 1 address, 2 data in, 3 data out, 4
@@ -158,20 +163,29 @@ program, 2 erase, 3 reset, 4 feature, 5 suspend, 6 resume, 7 status). ``ep`` is
 the entry point number of the sequence table section. In ``RETRY``, ``lun`` is
 the LUN within the channel (``2 * ce + lun``), step 0 holds the default read
 offset and steps 1 to ``RETRY_LEN`` the retry offsets. A retry entry carries
-the four feature parameters, P1 in bits 7:0.
+the four feature parameters, P1 in bits 7:0. ``SOFT`` has the same ``lun``
+and the form of a retry entry. Entry 0 is the center read of a soft loop and
+entries 1 to ``SOFT_LEN`` are its strobes. Entry 7 is stored and read back but
+never used.
 
 ``LDPC_CFG`` sets the hard decoding of every LDPC read whose epoch uses the
 bank. The hard magnitude is the channel LLR magnitude of a bit read from the
 page buffer (a written 0 is used as 1 by the decoder and reads back as 0), and the hard iteration limit is the iteration at which a hard job
 stops and fails. Both take effect at the first slot of a read and hold for
 its whole retry loop, because the bank stays busy until the loop ends. The
-soft iteration limit is kept for soft decoding jobs. Bits outside the three
-fields read as 0. The hard limit resets to the 99th-percentile iteration count
+soft iteration limit is the limit of every soft decoding job. ``SOFT_LEN`` is
+the number of strobe entries after the center entry, and 0 turns soft recovery
+off for reads of the bank. A write above 6 is stored as 6. ``SOFT_MAG`` holds
+the LLR magnitude given to a bit whose strobe count is c. As for the hard
+magnitude, a magnitude of 0 is used as 1 by the decoder and reads back as 0.
+The soft settings and the soft table of a loop are those of the read's epoch,
+and they too hold for its whole loop. Bits outside the fields of both
+registers read as 0. The hard limit resets to the 99th-percentile iteration count
 at the design load of the LDPC unit document (section "Throughput sizing").
 
 After reset both banks hold the reset profile, the reset entry table and
 sequence table of the sequence table section, zero in every retry entry and
-``RETRY_LEN`` 0. The reset profile's phases are given in the PHY interface
+soft entry, and ``RETRY_LEN`` 0. The reset profile's phases are given in the PHY interface
 section. Its other fields and ``LDPC_CFG`` reset to these values:
 
 =================================  ==============
@@ -189,6 +203,8 @@ field                              reset value
 ``LDPC_CFG`` hard magnitude        4
 ``LDPC_CFG`` hard iteration limit  10
 ``LDPC_CFG`` soft iteration limit  40
+``SOFT_LEN``                       0
+``SOFT_MAG``                       00053977h (counts 0 to 6 give 7 down to 1)
 ``TIMEOUT[0]`` read                100,000
 ``TIMEOUT[1]`` program             400,000
 ``TIMEOUT[2]`` erase               4,000,000
@@ -223,17 +239,20 @@ reset load                 256 clocks, which end before the sequencer starts
 =========================  =========================================================
 
 A copy moves each of the 128 sequence words with a read clock and a write
-clock of the port, and copies the retry tables through their own ports at the
-same time. It takes 257 clocks with the sequencer idle and at most 513 clocks
+clock of the port, and copies the retry tables and soft tables through their
+own ports at the same time. The soft table is copied in step with the first
+128 retry words, so it does not lengthen the copy. It takes 257 clocks with the sequencer idle and at most 513 clocks
 while the sequencer fetches.
 
 A transfer that waits for the port holds its response until the access has
 been made and is never refused for waiting. The busy check of a shadow write
 is made in the clock of the write.
 
-The retry tables keep one RAM per bank with a read port and a write port. The
-sequencer reads a retry entry at most every other clock and always gets it one
-clock after the request. A slave read of a retry table waits for a clock in
-which the sequencer does not read the same bank, so it too waits at most one
+The retry tables keep one RAM per bank with a read port and a write port, and
+so do the soft tables. The sequencer reads a retry entry or a soft entry at
+most every other clock and always gets it one clock after the request. Its
+lookup names the bank, the LUN, the step and the table, and reads ``SOFT``
+instead of ``RETRY`` when the op is a soft step. A slave read of a retry or soft table waits for a clock in
+which the sequencer does not read the same table of the same bank, so it too waits at most one
 clock, and a write never waits. Reads of the profile and the entry table take
 no extra time.

@@ -64,6 +64,7 @@ module pnf_cfg
 
   // retry table read ports, data one clock after the request
   input  logic [NUM_CH-1:0]                   seq_cfg_retry_req,
+  input  logic [NUM_CH-1:0]                   seq_cfg_retry_soft,
   input  logic [NUM_CH-1:0]                   seq_cfg_retry_bank,
   input  logic [NUM_CH-1:0][CLUN_W-1:0]       seq_cfg_retry_lun,
   input  logic [NUM_CH-1:0][RETRY_STEP_W-1:0] seq_cfg_retry_step,
@@ -77,7 +78,8 @@ module pnf_cfg
   output pnf_lun_limits_t [NUM_LUNS-1:0]       cfg_lun_limits,
   output logic            [NUM_LUNS-1:0]       cfg_lun_clear_failed,
   input  logic            [NUM_LUNS-1:0]       sched_cfg_lun_failed,
-  input  logic            [NUM_LUNS-1:0][15:0] cmpl_cfg_err_count
+  input  logic            [NUM_LUNS-1:0][15:0] cmpl_cfg_err_count,
+  input  logic            [NUM_LUNS-1:0][15:0] cmpl_cfg_soft_count
 );
 
   localparam int unsigned LUN_IDX_W = $clog2(NUM_LUNS);
@@ -405,6 +407,10 @@ module pnf_cfg
         REG_LUN_CLEAR: begin
           wr_lun_clear = op_write_q && w_data_q[0];
         end
+        REG_LUN_SOFT: begin
+          local_rdata[15:0] = cmpl_cfg_soft_count[dec_glun];
+          local_error = op_write_q;
+        end
         default: local_error = 1'b1;
       endcase
     end else begin
@@ -551,6 +557,7 @@ module pnf_cfg
       .seq_cfg_mi_pc       (seq_cfg_mi_pc[ch]),
       .cfg_seq_mi_data     (cfg_seq_mi_data[ch]),
       .seq_cfg_retry_req   (seq_cfg_retry_req[ch]),
+      .seq_cfg_retry_soft  (seq_cfg_retry_soft[ch]),
       .seq_cfg_retry_bank  (seq_cfg_retry_bank[ch]),
       .seq_cfg_retry_lun   (seq_cfg_retry_lun[ch]),
       .seq_cfg_retry_step  (seq_cfg_retry_step[ch]),

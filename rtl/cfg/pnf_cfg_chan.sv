@@ -39,6 +39,7 @@ module pnf_cfg_chan
   input  logic [SEQ_PC_W-1:0]     seq_cfg_mi_pc,
   output logic [31:0]             cfg_seq_mi_data,
   input  logic                    seq_cfg_retry_req,
+  input  logic                    seq_cfg_retry_soft,
   input  logic                    seq_cfg_retry_bank,
   input  logic [CLUN_W-1:0]       seq_cfg_retry_lun,
   input  logic [RETRY_STEP_W-1:0] seq_cfg_retry_step,
@@ -49,6 +50,8 @@ module pnf_cfg_chan
   localparam int unsigned SEQ_ADDR_W = SEQ_PC_W + 1;
   localparam int unsigned RETRY_ADDR_W = CLUN_W + RETRY_STEP_W;
   localparam int unsigned RETRY_DEPTH = LUNS_PER_CH * RETRY_STEPS;
+  localparam int unsigned SOFT_TABLE_ADDR_W = CLUN_W + SOFT_ENTRY_W;
+  localparam int unsigned SOFT_DEPTH = LUNS_PER_CH * SOFT_ENTRIES;
   localparam int unsigned INIT_DEPTH = (RETRY_DEPTH > SEQ_RAM_DEPTH) ? RETRY_DEPTH : SEQ_RAM_DEPTH;
   localparam int unsigned INIT_COUNT_W = $clog2(INIT_DEPTH) + 1;
 
@@ -100,16 +103,28 @@ module pnf_cfg_chan
   logic [RETRY_ADDR_W-1:0] retry_ram_raddr [2];
   logic [31:0]             retry_ram_rdata [2];
   logic                    retry_rdata_bank_q;
+  logic                    retry_rdata_soft_q;
+  logic                         soft_ram_we [2];
+  logic [SOFT_TABLE_ADDR_W-1:0] soft_ram_waddr;
+  logic [31:0]                  soft_ram_wdata;
+  logic                         soft_ram_re [2];
+  logic [SOFT_TABLE_ADDR_W-1:0] soft_ram_raddr [2];
+  logic [31:0]                  soft_ram_rdata [2];
+  logic                         seq_retry_lookup;
+  logic                         seq_soft_lookup;
 
   // init and copy
   logic [INIT_COUNT_W-1:0] init_count_q;
   logic                    init_seq_we;
   logic                    init_retry_we;
+  logic                    init_soft_we;
   logic [SEQ_PC_W:0]       copy_seq_index_q;
   logic [RETRY_ADDR_W:0]   copy_retry_index_q;
   logic                    copy_seq_read;
   logic                    copy_seq_write;
   logic                    copy_retry_read;
+  logic                    copy_soft_read;
+  logic                    copy_soft_write_q;
   logic                    copy_seq_fresh_q;
   logic                    copy_seq_held_q;
   logic [31:0]             copy_seq_data_q;
@@ -123,6 +138,7 @@ module pnf_cfg_chan
   pnf_bank_area_e area;
   logic           ram_port_free;
   logic           seq_area;
+  logic           soft_area;
   logic           access_error;
   logic           access_ram_read;
   logic           access_ram_wait;
@@ -139,6 +155,9 @@ module pnf_cfg_chan
   assign target_bank = req_active_q ? active_bank : shadow_bank;
   assign area = req_bank_q ? bank_area(req_word_q) : BANK_AREA_NONE;
   assign seq_area = (area == BANK_AREA_SEQ);
+  assign soft_area = (area == BANK_AREA_SOFT);
+  assign seq_retry_lookup = seq_cfg_retry_req && !seq_cfg_retry_soft;
+  assign seq_soft_lookup = seq_cfg_retry_req && seq_cfg_retry_soft;
 
   // The sequencer never fetches in two clocks in a row, so every other user of the table port
   // waits at most one clock.
@@ -172,8 +191,10 @@ module pnf_cfg_chan
     copy_start = 1'b0;
     if (seq_area) begin
       ram_port_free = seq_port_free;
+    end else if (soft_area) begin
+      ram_port_free = !(seq_soft_lookup && (seq_cfg_retry_bank == target_bank));
     end else begin
-      ram_port_free = !(seq_cfg_retry_req && (seq_cfg_retry_bank == target_bank));
+      ram_port_free = !(seq_retry_lookup && (seq_cfg_retry_bank == target_bank));
     end
 
     if (!req_bank_q) begin
@@ -225,6 +246,8 @@ module pnf_cfg_chan
         BANK_AREA_PROFILE: begin
           if (req_word_q == BANK_LDPC_CFG) begin
             access_rdata = ldpc_read(ldpc_q[target_bank]);
+          end else if (req_word_q == BANK_SOFT_MAG) begin
+            access_rdata = 32'(ldpc_q[target_bank].soft_mag);
           end else begin
             access_rdata =
               profile_read(profile_q[target_bank], retry_len_q[target_bank], req_word_q[5:0]);
@@ -285,7 +308,9 @@ module pnf_cfg_chan
       resp_error_q <= access_error;
       resp_rdata_q <= access_rdata;
     end else if (state_q == ST_RAM_DATA) begin
-      resp_rdata_q <= seq_area ? seq_ram_rdata : retry_ram_rdata[target_bank];
+      resp_rdata_q <= seq_area ? seq_ram_rdata
+                    : soft_area ? soft_ram_rdata[target_bank]
+                    : retry_ram_rdata[target_bank];
     end
   end
 
@@ -349,12 +374,14 @@ module pnf_cfg_chan
             retry_len_q[b] <= req_wdata_q[RETRY_STEP_W-1:0];
           end else if (req_word_q == BANK_LDPC_CFG) begin
             ldpc_q[b] <= '{
-              soft_len: ldpc_q[b].soft_len,
+              soft_len: soft_len_clamp(req_wdata_q[26:24]),
               soft_mag: ldpc_q[b].soft_mag,
               hard_mag: req_wdata_q[2:0],
               hard_iter_limit: req_wdata_q[13:8],
               soft_iter_limit: req_wdata_q[21:16]
             };
+          end else if (req_word_q == BANK_SOFT_MAG) begin
+            ldpc_q[b].soft_mag <= req_wdata_q[$bits(pnf_soft_mag_t)-1:0];
           end else begin
             profile_q[b] <=
               profile_write(profile_q[b], req_word_q[5:0], req_wdata_q[TIMEOUT_W-1:0]);
@@ -378,6 +405,7 @@ module pnf_cfg_chan
 
   assign init_seq_we = (state_q == ST_INIT) && (init_count_q < INIT_COUNT_W'(SEQ_RAM_DEPTH));
   assign init_retry_we = (state_q == ST_INIT) && (init_count_q < INIT_COUNT_W'(RETRY_DEPTH));
+  assign init_soft_we = (state_q == ST_INIT) && (init_count_q < INIT_COUNT_W'(SOFT_DEPTH));
 
   // copy engine, active to shadow, in clocks the sequencer leaves free
   // A sequence word takes a read and a write clock on the one port. When a fetch takes the clock
@@ -386,10 +414,15 @@ module pnf_cfg_chan
                           && (copy_seq_fresh_q || copy_seq_held_q);
   assign copy_seq_read = (state_q == ST_COPY) && seq_port_free && !copy_seq_fresh_q
                          && !copy_seq_held_q && !copy_seq_index_q[SEQ_PC_W];
+  // the soft table is copied in step with the first part of the retry table, so a lookup of
+  // either table in the active bank holds both
   assign copy_retry_read = (state_q == ST_COPY) && !copy_retry_index_q[RETRY_ADDR_W] &&
                            !(seq_cfg_retry_req && (seq_cfg_retry_bank == active_bank));
+  assign copy_soft_read = copy_retry_read
+                          && (copy_retry_index_q < (RETRY_ADDR_W + 1)'(SOFT_DEPTH));
   assign copy_done = copy_seq_index_q[SEQ_PC_W] && copy_retry_index_q[RETRY_ADDR_W] &&
-                     !copy_seq_fresh_q && !copy_seq_held_q && !copy_retry_write_q;
+                     !copy_seq_fresh_q && !copy_seq_held_q && !copy_retry_write_q &&
+                     !copy_soft_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,6 +431,7 @@ module pnf_cfg_chan
       copy_seq_fresh_q <= 1'b0;
       copy_seq_held_q <= 1'b0;
       copy_retry_write_q <= 1'b0;
+      copy_soft_write_q <= 1'b0;
       copy_seq_waddr_q <= '0;
       copy_retry_waddr_q <= '0;
     end else begin
@@ -415,6 +449,7 @@ module pnf_cfg_chan
       copy_seq_fresh_q <= copy_seq_read;
       copy_seq_held_q <= (copy_seq_held_q || copy_seq_fresh_q) && !copy_seq_write;
       copy_retry_write_q <= copy_retry_read;
+      copy_soft_write_q <= copy_soft_read;
       if (copy_seq_read) begin
         copy_seq_waddr_q <= copy_seq_index_q[SEQ_PC_W-1:0];
       end
@@ -488,7 +523,7 @@ module pnf_cfg_chan
   // retry table read ports, the sequencer always wins
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      retry_ram_re[b] = seq_cfg_retry_req && (seq_cfg_retry_bank == 1'(b));
+      retry_ram_re[b] = seq_retry_lookup && (seq_cfg_retry_bank == 1'(b));
       retry_ram_raddr[b] = {seq_cfg_retry_lun, seq_cfg_retry_step};
     end
 
@@ -497,23 +532,67 @@ module pnf_cfg_chan
       retry_ram_raddr[active_bank] = copy_retry_index_q[RETRY_ADDR_W-1:0];
     end
 
-    if ((state_q == ST_ACCESS) && access_ram_read && !seq_area) begin
+    if ((state_q == ST_ACCESS) && access_ram_read && (area == BANK_AREA_RETRY)) begin
       retry_ram_re[target_bank] = 1'b1;
       retry_ram_raddr[target_bank] = req_word_q[RETRY_ADDR_W-1:0];
     end
   end
 
-  // retry data bank, one clock behind the request
+  // soft table write ports
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      soft_ram_we[b] = 1'b0;
+    end
+    soft_ram_waddr = req_word_q[SOFT_TABLE_ADDR_W-1:0];
+    soft_ram_wdata = req_wdata_q;
+
+    if (state_q == ST_INIT) begin
+      soft_ram_waddr = init_count_q[SOFT_TABLE_ADDR_W-1:0];
+      soft_ram_wdata = '0;
+      for (int b = 0; b < 2; b++) begin
+        soft_ram_we[b] = init_soft_we;
+      end
+    end else if (state_q == ST_COPY) begin
+      soft_ram_waddr = copy_retry_waddr_q[SOFT_TABLE_ADDR_W-1:0];
+      soft_ram_wdata = soft_ram_rdata[active_bank];
+      soft_ram_we[shadow_bank] = copy_soft_write_q;
+    end else if ((state_q == ST_ACCESS) && req_write_q && !access_error) begin
+      soft_ram_we[shadow_bank] = soft_area;
+    end
+  end
+
+  // soft table read ports, the sequencer always wins
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      soft_ram_re[b] = seq_soft_lookup && (seq_cfg_retry_bank == 1'(b));
+      soft_ram_raddr[b] = {seq_cfg_retry_lun, seq_cfg_retry_step[SOFT_ENTRY_W-1:0]};
+    end
+
+    if (copy_soft_read) begin
+      soft_ram_re[active_bank] = 1'b1;
+      soft_ram_raddr[active_bank] = copy_retry_index_q[SOFT_TABLE_ADDR_W-1:0];
+    end
+
+    if ((state_q == ST_ACCESS) && access_ram_read && soft_area) begin
+      soft_ram_re[target_bank] = 1'b1;
+      soft_ram_raddr[target_bank] = req_word_q[SOFT_TABLE_ADDR_W-1:0];
+    end
+  end
+
+  // lookup data bank and table, one clock behind the request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_rdata_bank_q <= 1'b0;
+      retry_rdata_soft_q <= 1'b0;
     end else if (seq_cfg_retry_req) begin
       retry_rdata_bank_q <= seq_cfg_retry_bank;
+      retry_rdata_soft_q <= seq_cfg_retry_soft;
     end
   end
 
   assign cfg_seq_mi_data = seq_ram_rdata;
-  assign cfg_seq_retry_data = retry_ram_rdata[retry_rdata_bank_q];
+  assign cfg_seq_retry_data = retry_rdata_soft_q ? soft_ram_rdata[retry_rdata_bank_q]
+                                                 : retry_ram_rdata[retry_rdata_bank_q];
 
   pnf_ram_1p #(
     .DEPTH(SEQ_RAM_DEPTH),
@@ -539,6 +618,19 @@ module pnf_cfg_chan
       .ram_re   (retry_ram_re[b]),
       .ram_raddr(retry_ram_raddr[b]),
       .ram_rdata(retry_ram_rdata[b])
+    );
+
+    pnf_ram_1r1w #(
+      .DEPTH(SOFT_DEPTH),
+      .WIDTH(32)
+    ) u_soft_ram (
+      .clk      (clk),
+      .ram_we   (soft_ram_we[b]),
+      .ram_waddr(soft_ram_waddr),
+      .ram_wdata(soft_ram_wdata),
+      .ram_re   (soft_ram_re[b]),
+      .ram_raddr(soft_ram_raddr[b]),
+      .ram_rdata(soft_ram_rdata[b])
     );
 
     assign cfg_profile[b] = profile_q[b];

@@ -29,6 +29,7 @@ module pnf_cfg_epoch_chk
   input logic [1:0]         sched_cfg_bank_busy,
   input logic [1:0]         seq_ram_we,
   input logic [1:0]         retry_ram_we,
+  input logic [1:0]         soft_ram_we,
   input logic               seq_cfg_mi_req,
   input logic               seq_cfg_retry_req,
   input logic               table_wait
@@ -126,7 +127,7 @@ module pnf_cfg_epoch_chk
     a_busy_tables :
     assert property (@(posedge clk) disable iff (!rst_n)
       chan_bus_init_done && (sched_cfg_bank_busy[b] || (cfg_epoch[0] == 1'(b)))
-        |-> !seq_ram_we[b] && !retry_ram_we[b])
+        |-> !seq_ram_we[b] && !retry_ram_we[b] && !soft_ram_we[b])
     else $error("table write to bank %0d while busy or active", b);
   end
 
@@ -167,6 +168,7 @@ bind pnf_cfg_chan pnf_cfg_epoch_chk u_epoch_chk (
   .seq_ram_we         ({seq_ram_en && seq_ram_we && seq_ram_addr[SEQ_PC_W],
                         seq_ram_en && seq_ram_we && !seq_ram_addr[SEQ_PC_W]}),
   .retry_ram_we       ({retry_ram_we[1], retry_ram_we[0]}),
+  .soft_ram_we        ({soft_ram_we[1], soft_ram_we[0]}),
   .seq_cfg_mi_req     (seq_cfg_mi_req),
   .seq_cfg_retry_req  (seq_cfg_retry_req),
   .table_wait         ((state_q == ST_ACCESS) && access_ram_wait)

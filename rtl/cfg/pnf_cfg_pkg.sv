@@ -44,6 +44,7 @@ package pnf_cfg_pkg;
   localparam logic [1:0] REG_LUN_LIMITS = 2'd0;
   localparam logic [1:0] REG_LUN_STATUS = 2'd1;
   localparam logic [1:0] REG_LUN_CLEAR = 2'd2;
+  localparam logic [1:0] REG_LUN_SOFT = 2'd3;
 
   localparam pnf_lun_limits_t LUN_LIMITS_RESET = '{
     suspend_limit: 3'd3,
@@ -64,22 +65,25 @@ package pnf_cfg_pkg;
   localparam logic [9:0] BANK_SUSP_BIT = 10'h01B;
   localparam logic [9:0] BANK_RETRY_LEN = 10'h01C;
   localparam logic [9:0] BANK_LDPC_CFG = 10'h01D;
+  localparam logic [9:0] BANK_SOFT_MAG = 10'h01E;
   localparam logic [9:0] BANK_TIMEOUT_FIRST = 10'h020;
   localparam logic [9:0] BANK_ENTRY_FIRST = 10'h040;
   localparam logic [9:0] BANK_SEQ_FIRST = 10'h080;
   localparam logic [9:0] BANK_RETRY_FIRST = 10'h200;
+  localparam logic [9:0] BANK_SOFT_FIRST = 10'h300;
 
   typedef enum logic [2:0] {
     BANK_AREA_PROFILE = 3'd0,
     BANK_AREA_ENTRY   = 3'd1,
     BANK_AREA_SEQ     = 3'd2,
     BANK_AREA_RETRY   = 3'd3,
-    BANK_AREA_NONE    = 3'd4
+    BANK_AREA_SOFT    = 3'd4,
+    BANK_AREA_NONE    = 3'd5
   } pnf_bank_area_e;
 
   function automatic pnf_bank_area_e bank_area(input logic [BANK_WORD_W-1:0] word);
     pnf_bank_area_e area;
-    if (word <= BANK_LDPC_CFG) begin
+    if (word <= BANK_SOFT_MAG) begin
       area = BANK_AREA_PROFILE;
     end else if (word[9:3] == BANK_TIMEOUT_FIRST[9:3]) begin
       area = BANK_AREA_PROFILE;
@@ -89,6 +93,8 @@ package pnf_cfg_pkg;
       area = BANK_AREA_SEQ;
     end else if (word[9:8] == BANK_RETRY_FIRST[9:8]) begin
       area = BANK_AREA_RETRY;
+    end else if (word[9:7] == BANK_SOFT_FIRST[9:7]) begin
+      area = BANK_AREA_SOFT;
     end else begin
       area = BANK_AREA_NONE;
     end
@@ -166,7 +172,13 @@ package pnf_cfg_pkg;
     data[2:0] = settings.hard_mag;
     data[13:8] = settings.hard_iter_limit;
     data[21:16] = settings.soft_iter_limit;
+    data[26:24] = settings.soft_len;
     return data;
+  endfunction
+
+  // a strobe count above the table is stored as the largest one
+  function automatic logic [SOFT_LEN_W-1:0] soft_len_clamp(input logic [SOFT_LEN_W-1:0] value);
+    return (value > SOFT_LEN_W'(SOFT_LEN_MAX)) ? SOFT_LEN_W'(SOFT_LEN_MAX) : value;
   endfunction
 
   function automatic logic [31:0] entry_read(input pnf_entry_t entry);

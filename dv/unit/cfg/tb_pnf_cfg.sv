@@ -30,8 +30,8 @@ module tb_pnf_cfg;
 
   localparam logic [19:0] UNMAPPED [21] = '{
     20'h0000C, 20'h00024, 20'h0005C, 20'h000FC, 20'h00100, 20'h00800, 20'h01014,
-    20'h010FC, 20'h01100, 20'h02000, 20'h0400C, 20'h04800, 20'h08000, 20'h0FFFC,
-    20'h20000, 20'hFFFFC, 20'h10078, 20'h100A0, 20'h10140, 20'h10400, 20'h10C00
+    20'h010FC, 20'h01100, 20'h02000, 20'h04FFC, 20'h04800, 20'h08000, 20'h0FFFC,
+    20'h20000, 20'hFFFFC, 20'h1007C, 20'h100A0, 20'h10140, 20'h10400, 20'h10E00
   };
   // sequence table words of the reset contents that depend on the 128-word format, typed from the
   // specification
@@ -63,12 +63,22 @@ module tb_pnf_cfg;
     if (word == 'h1A) return 32'h0000_1F0F;
     if (word == 'h1B) return 32'h0000_0007;
     if (word == 'h1C) return 32'h0000_000F;
-    if (word == 'h1D) return 32'h003F_3F07;
+    if (word == 'h1D) return 32'h073F_3F07;
+    if (word == 'h1E) return 32'h001F_FFFF;
     if (word >= 'h20 && word < 'h28) return 32'h00FF_FFFF;
     if (word >= 'h40 && word < 'h50) return 32'h8000_017F;
     if (word >= 'h80 && word < 'h100) return 32'hFFFF_FFFF;
     if (word >= 'h200 && word < 'h300) return 32'hFFFF_FFFF;
+    if (word >= 'h300 && word < 'h380) return 32'hFFFF_FFFF;
     return 32'h0;
+  endfunction
+
+  // stored value of an accepted bank write
+  function automatic logic [31:0] bank_stored(int word, logic [31:0] value);
+    logic [31:0] v;
+    v = value & bank_mask(word);
+    if (word == 'h1D && v[26:24] == 3'd7) v[26:24] = 3'd6;
+    return v;
   endfunction
 
   // profile fields as register words
@@ -99,6 +109,7 @@ module tb_pnf_cfg;
     v[2:0] = settings.hard_mag;
     v[13:8] = settings.hard_iter_limit;
     v[21:16] = settings.soft_iter_limit;
+    v[26:24] = settings.soft_len;
     return v;
   endfunction
 
@@ -160,6 +171,7 @@ module tb_pnf_cfg;
   logic [NUM_CH-1:0][SEQ_PC_W-1:0]     seq_cfg_mi_pc;
   logic [NUM_CH-1:0][31:0]             cfg_seq_mi_data;
   logic [NUM_CH-1:0]                   seq_cfg_retry_req;
+  logic [NUM_CH-1:0]                   seq_cfg_retry_soft;
   logic [NUM_CH-1:0]                   seq_cfg_retry_bank;
   logic [NUM_CH-1:0][CLUN_W-1:0]       seq_cfg_retry_lun;
   logic [NUM_CH-1:0][RETRY_STEP_W-1:0] seq_cfg_retry_step;
@@ -170,6 +182,7 @@ module tb_pnf_cfg;
   logic            [NUM_LUNS-1:0]       cfg_lun_clear_failed;
   logic            [NUM_LUNS-1:0]       sched_cfg_lun_failed;
   logic            [NUM_LUNS-1:0][15:0] cmpl_cfg_err_count;
+  logic            [NUM_LUNS-1:0][15:0] cmpl_cfg_soft_count;
 
   pnf_cfg #(
     .NUM_CH(NUM_CH),
@@ -223,6 +236,7 @@ module tb_pnf_cfg;
     .seq_cfg_mi_pc        (seq_cfg_mi_pc),
     .cfg_seq_mi_data      (cfg_seq_mi_data),
     .seq_cfg_retry_req    (seq_cfg_retry_req),
+    .seq_cfg_retry_soft   (seq_cfg_retry_soft),
     .seq_cfg_retry_bank   (seq_cfg_retry_bank),
     .seq_cfg_retry_lun    (seq_cfg_retry_lun),
     .seq_cfg_retry_step   (seq_cfg_retry_step),
@@ -232,7 +246,8 @@ module tb_pnf_cfg;
     .cfg_lun_limits       (cfg_lun_limits),
     .cfg_lun_clear_failed (cfg_lun_clear_failed),
     .sched_cfg_lun_failed (sched_cfg_lun_failed),
-    .cmpl_cfg_err_count   (cmpl_cfg_err_count)
+    .cmpl_cfg_err_count   (cmpl_cfg_err_count),
+    .cmpl_cfg_soft_count  (cmpl_cfg_soft_count)
   );
 
   `include "bench_check.svh"
@@ -262,6 +277,7 @@ module tb_pnf_cfg;
         end
         // hard magnitude 4, hard limit 10, soft limit 40
         bank_model[ch][b]['h1D] = 32'h0028_0A04;
+        bank_model[ch][b]['h1E] = 32'h0005_3977;
         for (int e = 0; e < NUM_ENTRIES; e++) begin
           bank_model[ch][b]['h40 + e] = entry_word(entries[e]);
         end
@@ -372,12 +388,13 @@ module tb_pnf_cfg;
     ok = 1'b1;
     for (int b = 0; b < 2; b++) begin
       for (int w = 0; w < 'h28; w++) begin
-        if (bank_mask(w) != 0 && w != 'h1D &&
+        if (bank_mask(w) != 0 && w != 'h1D && w != 'h1E &&
             profile_word(cfg_ch_profile[ch][b], cfg_ch_retry_len[ch][b], w) != bank_model[ch][b][w]) begin
           ok = 1'b0;
         end
       end
       if (ldpc_word(cfg_ch_ldpc[ch][b]) != bank_model[ch][b]['h1D]) ok = 1'b0;
+      if (32'(cfg_ch_ldpc[ch][b].soft_mag) != bank_model[ch][b]['h1E]) ok = 1'b0;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (entry_word(cfg_ch_entries[ch][b][e]) != bank_model[ch][b]['h40 + e]) ok = 1'b0;
       end
@@ -418,6 +435,7 @@ module tb_pnf_cfg;
   logic [NUM_CH-1:0][31:0] mi_exp_q;
   logic [NUM_CH-1:0] retry_req_q;
   logic [NUM_CH-1:0][31:0] retry_exp_q;
+  int          soft_lookups = 0;
 
   always @(posedge clk) begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -432,8 +450,14 @@ module tb_pnf_cfg;
       mi_req_q[ch] = seq_cfg_mi_req[ch];
       mi_exp_q[ch] = bank_model[ch][seq_cfg_mi_bank[ch]]['h80 + seq_cfg_mi_pc[ch]];
       retry_req_q[ch] = seq_cfg_retry_req[ch];
-      retry_exp_q[ch] = bank_model[ch][seq_cfg_retry_bank[ch]]['h200 + {seq_cfg_retry_lun[ch],
-                                                                         seq_cfg_retry_step[ch]}];
+      if (seq_cfg_retry_soft[ch]) begin
+        soft_lookups++;
+        retry_exp_q[ch] = bank_model[ch][seq_cfg_retry_bank[ch]]['h300 + {seq_cfg_retry_lun[ch],
+                                                                           seq_cfg_retry_step[ch][2:0]}];
+      end else begin
+        retry_exp_q[ch] = bank_model[ch][seq_cfg_retry_bank[ch]]['h200 + {seq_cfg_retry_lun[ch],
+                                                                           seq_cfg_retry_step[ch]}];
+      end
     end
     for (int ch = 0; ch < NUM_CH; ch++) begin
       logic bank;
@@ -447,6 +471,7 @@ module tb_pnf_cfg;
       seq_cfg_retry_bank[ch] <= bank;
       seq_cfg_retry_lun[ch] <= 4'($urandom);
       seq_cfg_retry_step[ch] <= 4'($urandom);
+      seq_cfg_retry_soft[ch] <= 1'($urandom);
     end
   end
 
@@ -501,12 +526,14 @@ module tb_pnf_cfg;
     seq_cfg_retry_bank = '0;
     seq_cfg_retry_lun = '0;
     seq_cfg_retry_step = '0;
+    seq_cfg_retry_soft = '0;
     mi_req_q = '0;
     retry_req_q = '0;
     sched_cfg_bank_busy = '0;
     sched_cfg_sweep_busy = '0;
     sched_cfg_lun_failed = '0;
     for (int l = 0; l < NUM_LUNS; l++) cmpl_cfg_err_count[l] = 16'(l * 3 + 1);
+    for (int l = 0; l < NUM_LUNS; l++) cmpl_cfg_soft_count[l] = 16'(l * 5 + 2);
     for (int ch = 0; ch < NUM_CH; ch++) aborts[ch] = 0;
     for (int l = 0; l < NUM_LUNS; l++) lun_clears[l] = 0;
     model_reset();
@@ -648,6 +675,12 @@ module tb_pnf_cfg;
     expect_write("lun_limits_write", a_lun(100, 0), 32'hFFFF_FFFF, OKAY);
     expect_read("lun_limits_rb", a_lun(100, 0), 32'h0000_0F77);
     check("lun_limits_out", cfg_lun_limits[100] == LIMITS_ONES && cfg_lun_limits[99] == LIMITS_RESET);
+    expect_read("lun77_soft", a_lun(77, 12), 77 * 5 + 2);
+    expect_read("lun0_soft", a_lun(0, 12), 2);
+    cmpl_cfg_soft_count[127] = 16'hFFFF;
+    expect_read("lun127_soft_sat", a_lun(127, 12), 32'h0000_FFFF);
+    expect_write("lun_soft_ro", a_lun(77, 12), 32'h1234, SLVERR);
+    expect_read("lun77_soft_kept", a_lun(77, 12), 77 * 5 + 2);
     expect_read("lun_clear_reads_zero", a_lun(77, 8), 0);
     expect_write("lun_clear_w0", a_lun(77, 8), 0, OKAY);
     settle();
@@ -729,7 +762,7 @@ module tb_pnf_cfg;
         exp = (bank_mask(w) == 0 || active || busy) ? SLVERR : OKAY;
         axi_write(a_bank(ch, active, w), value, resp);
         if (resp != exp) errors++;
-        if (exp == OKAY) bank_model[ch][model_bank(ch, 0)][w] = value & bank_mask(w);
+        if (exp == OKAY) bank_model[ch][model_bank(ch, 0)][w] = bank_stored(w, value);
       end
       sched_cfg_bank_busy[ch] = 2'b00;
       check($sformatf("ch%0d_bank_writes", ch), errors == 0, $sformatf("%0d wrong responses", errors));
@@ -781,19 +814,89 @@ module tb_pnf_cfg;
     expect_write("after_copy_retry_len", a_bank(3, 0, 'h1C), 9, OKAY);
     bank_model[3][model_bank(3, 0)]['h1C] = 9;
     expect_write("after_copy_ldpc", a_bank(3, 0, 'h1D), 32'hFFEA_C2F3, OKAY);
-    bank_model[3][model_bank(3, 0)]['h1D] = 32'h002A_0203;
-    expect_read("after_copy_ldpc_read", a_bank(3, 0, 'h1D), 32'h002A_0203);
+    bank_model[3][model_bank(3, 0)]['h1D] = 32'h062A_0203;
+    expect_read("after_copy_ldpc_read", a_bank(3, 0, 'h1D), 32'h062A_0203);
     check("ldpc_active_kept", ldpc_word(cfg_ch_ldpc[3][epoch_model[3][0]])
                               == bank_model[3][epoch_model[3][0]]['h1D]);
     expect_write("commit_back", a_ch(3, 12), 1, OKAY);
     epoch_model[3] = epoch_model[3] + 1;
-    check("ldpc_out", ldpc_word(cfg_ch_ldpc[3][epoch_model[3][0]]) == 32'h002A_0203
+    check("ldpc_out", ldpc_word(cfg_ch_ldpc[3][epoch_model[3][0]]) == 32'h062A_0203
+          && cfg_ch_ldpc[3][epoch_model[3][0]].soft_len == 3'd6
           && cfg_ch_ldpc[3][epoch_model[3][0]].hard_mag == 3'd3
           && cfg_ch_ldpc[3][epoch_model[3][0]].hard_iter_limit == 6'd2
           && cfg_ch_ldpc[3][epoch_model[3][0]].soft_iter_limit == 6'd42);
-    expect_read("ldpc_active", a_bank(3, 1, 'h1D), 32'h002A_0203);
+    expect_read("ldpc_active", a_bank(3, 1, 'h1D), 32'h062A_0203);
     expect_read("retry_entry_active", a_bank(3, 1, 'h200 + 5 * 16 + 3), 32'hCAFE_F00D);
     check("retry_len_out", cfg_ch_retry_len[3][0] == 9 && cfg_ch_retry_len[3][1] == bank_model[3][1]['h1C]);
+
+    // soft settings and soft tables on channel 1
+    begin
+      int shadow;
+      int errors;
+      shadow = model_bank(1, 0);
+      for (int v = 0; v < 8; v++) begin
+        expect_write($sformatf("soft_len_%0d", v), a_bank(1, 0, 'h1D), 32'h0028_0A04 | (v << 24), OKAY);
+        expect_read($sformatf("soft_len_%0d_rb", v), a_bank(1, 0, 'h1D),
+                    32'h0028_0A04 | ((v > 6 ? 6 : v) << 24));
+        check($sformatf("soft_len_%0d_out", v), cfg_ch_ldpc[1][shadow].soft_len == 3'(v > 6 ? 6 : v)
+              && cfg_ch_ldpc[1][shadow].hard_mag == 3'd4);
+      end
+      bank_model[1][shadow]['h1D] = 32'h0628_0A04;
+      expect_write("soft_mag_ones", a_bank(1, 0, 'h1E), 32'hFFFF_FFFF, OKAY);
+      expect_read("soft_mag_ones_rb", a_bank(1, 0, 'h1E), 32'h001F_FFFF);
+      expect_write("soft_mag", a_bank(1, 0, 'h1E), 32'hFFE5_3977 ^ 32'h0000_0FFF, OKAY);
+      bank_model[1][shadow]['h1E] = 32'h0005_3688;
+      expect_read("soft_mag_rb", a_bank(1, 0, 'h1E), 32'h0005_3688);
+      check("soft_mag_out", cfg_ch_ldpc[1][shadow].soft_mag[0] == 3'd0
+            && cfg_ch_ldpc[1][shadow].soft_mag[1] == 3'd1 && cfg_ch_ldpc[1][shadow].soft_mag[2] == 3'd2
+            && cfg_ch_ldpc[1][shadow].soft_mag[3] == 3'd3 && cfg_ch_ldpc[1][shadow].soft_mag[6] == 3'd1
+            && cfg_ch_ldpc[1][shadow].hard_iter_limit == 6'd10);
+      expect_read("soft_mag_active_reset", a_bank(1, 1, 'h1E), 32'h0005_3977);
+      expect_read("soft_len_active_reset", a_bank(1, 1, 'h1D), 32'h0028_0A04);
+
+      // every entry of every lun, then the refusals
+      errors = 0;
+      for (int w = 'h300; w < 'h380; w++) begin
+        logic [1:0] resp;
+        bank_model[1][shadow][w] = {8'(w), 8'(w >> 3), 16'(w * 7)};
+        axi_write(a_bank(1, 0, w), bank_model[1][shadow][w], resp);
+        if (resp != OKAY) errors++;
+      end
+      check("soft_table_writes", errors == 0);
+      read_bank_window("ch1_soft_shadow", 1, 0, 1'b1);
+      read_bank_window("ch1_soft_active_untouched", 1, 1, 1'b1);
+      expect_write("soft_entry_active_refused", a_bank(1, 1, 'h300 + 8 * 3 + 2), 32'h1, SLVERR);
+      sched_cfg_bank_busy[1] = epoch_model[1][0] ? 2'b01 : 2'b10;
+      expect_write("soft_entry_busy_refused", a_bank(1, 0, 'h300 + 8 * 3 + 2), 32'h1, SLVERR);
+      expect_write("soft_mag_busy_refused", a_bank(1, 0, 'h1E), 32'h1, SLVERR);
+      expect_write("soft_len_busy_refused", a_bank(1, 0, 'h1D), 32'h0100_0000, SLVERR);
+      expect_write("soft_commit_busy_refused", a_ch(1, 12), 1, SLVERR);
+      sched_cfg_bank_busy[1] = 2'b00;
+      read_bank_window("ch1_soft_after_refusals", 1, 0, 1'b1);
+      expect_write("soft_entry_7", a_bank(1, 0, 'h300 + 8 * 15 + 7), 32'h7777_0007, OKAY);
+      bank_model[1][shadow]['h300 + 8 * 15 + 7] = 32'h7777_0007;
+
+      // commit makes the staged bank the one the lookups and outputs use
+      expect_write("soft_commit", a_ch(1, 12), 1, OKAY);
+      epoch_model[1] = epoch_model[1] + 1;
+      read_bank_window("ch1_soft_active_after_commit", 1, 1, 1'b1);
+      check_bank_outputs("ch1_soft_outputs_after_commit", 1);
+      check("soft_active_out", cfg_ch_ldpc[1][epoch_model[1][0]].soft_len == 3'd6);
+
+      // a lookup with the soft bit answers from the soft table one clock later, as a retry lookup does
+      seq_active_only = 1'b0;
+      seq_shadow_only = 1'b0;
+      seq_req_percent = 100;
+      seq_checks = 0;
+      seq_errors = 0;
+      soft_lookups = 0;
+      seq_drive = 1'b1;
+      repeat (400) @(posedge clk);
+      seq_drive = 1'b0;
+      repeat (2) @(posedge clk);
+      check("soft_lookup_timing", seq_errors == 0 && soft_lookups > 200,
+            $sformatf("%0d errors in %0d checks, %0d soft lookups", seq_errors, seq_checks, soft_lookups));
+    end
 
     // sequencer ports at full load: every request answered after one clock, and a table read
     // still gets the port
