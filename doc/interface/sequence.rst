@@ -136,7 +136,10 @@ carries the four parameter bytes, P1 in bits 7:0. With parameter source 0 the
 feature address and the parameter are the operation's ``feat_addr`` and
 ``feat_param``, and bits 15:8 are ignored. With source 1 the parameter is the
 retry-table entry of the LUN at the operation's ``retry_step``, with source 2
-it is entry 0, and with source 3 it is zero. Sources 1 to 3 take the feature
+it is entry 0, and with source 3 it is zero. For a soft step (an operation with
+``soft_step`` set) source 1 takes the soft entry ``SOFT[lun][retry_step]`` of
+the operation's epoch instead of the retry entry, and source 2 still takes
+retry entry 0. Sources 1 to 3 take the feature
 address from bits 15:8.
 
 ``DELAY`` waits the given number of clocks without holding the bus. A delay of

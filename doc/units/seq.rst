@@ -209,6 +209,14 @@ The tag, buffer and row that the data path latches at the start of a transfer
 come from the transfer's plane, so slot events and the keystream seed follow the
 plane without any change to ``pnf_seq_dp``.
 
+A soft step is a retry read with ``soft_step`` set. Its table lookup for
+parameter source 1 drives ``seq_cfg_retry_soft`` high, so the configuration
+bank answers from the soft table in the same clock as a retry lookup. The data
+path also latches ``soft_step`` and ``strobe0`` (``soft_step`` with
+``retry_step`` 0) at the start of the transfer, and every ``DM_SLOT_LANDED`` of
+the op carries them. Nothing else in the run of a soft step differs from a
+retry step.
+
 Data path
 ---------
 
@@ -276,6 +284,15 @@ way. The event unit sends ``DM_DOUT_ABORT`` with the same status for a read or
 retry read that ends with ``EVT_TIMEOUT`` or ``EVT_RESET_ABORT``. The reset
 operation itself starts only when all affected contexts are free, so its
 event follows theirs.
+
+The scheduler withdraws a read that waits for the soft store when a die reset
+reaches its CE, by sending its soft step 0 with ``withdraw`` set ahead of the
+reset. Such an op is installed like any other but enters ``CTX_DONE`` at once
+with ``EVT_RESET_ABORT`` and status ABORTED_BY_RESET (TIMEOUT when
+``withdraw_timeout`` is set). It is never granted the bus, makes no table
+lookup and lands no slot, and the event unit sends its ``DM_DOUT_ABORT`` with
+the same status as for any aborted read. The reset behind it waits for the
+context to be free as usual.
 
 Suspend and resume
 ------------------

@@ -17,6 +17,7 @@ module pnf_seq
   output logic [SEQ_PC_W-1:0]    seq_cfg_mi_pc,
   input  logic [31:0]            cfg_seq_mi_data,
   output logic                   seq_cfg_retry_req,
+  output logic                   seq_cfg_retry_soft,
   output logic                   seq_cfg_retry_bank,
   output logic [CLUN_W-1:0]      seq_cfg_retry_lun,
   output logic [RETRY_STEP_W-1:0] seq_cfg_retry_step,
@@ -184,6 +185,9 @@ module pnf_seq
         feat_addr: sched_seq_op.feat_addr,
         feat_param: sched_seq_op.feat_param,
         retry_step: sched_seq_op.retry_step,
+        soft_step: sched_seq_op.soft_step,
+        withdraw: sched_seq_op.withdraw,
+        withdraw_timeout: sched_seq_op.withdraw_timeout,
         slot_mask: sched_seq_op.slot_mask,
         pair: accept_pair,
         pair_tag: sched_seq_op.pair_tag,
@@ -323,6 +327,8 @@ module pnf_seq
   pnf_entry_t          follow_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                install_entry_valid;
+  logic                install_withdraw;
+  logic                install_withdraw_timeout;
   logic                install_entry_armed;
   logic [SEQ_PC_W-1:0] install_entry_pc;
 
@@ -330,6 +336,9 @@ module pnf_seq
   assign install_entry_valid = follow_install ? follow_entry.valid : op_entry.valid;
   assign install_entry_armed = !follow_install && (op_q.entry == EP_SUSPEND);
   assign install_entry_pc = follow_install ? follow_entry.pc : op_entry.pc;
+  // a withdrawn soft step ends in the clock it is installed and never asks for the bus
+  assign install_withdraw = follow_install ? follow_q.withdraw : op_q.withdraw;
+  assign install_withdraw_timeout = follow_install ? follow_q.withdraw_timeout : op_q.withdraw_timeout;
 
   // suspend and resume act on the other context of the lun
   logic wb_done;
@@ -383,6 +392,8 @@ module pnf_seq
       .ctx_install_invalid (!install_entry_valid),
       .ctx_install_armed   (install_entry_armed),
       .ctx_install_pc      (install_entry_pc),
+      .ctx_install_withdraw(install_withdraw),
+      .ctx_install_withdraw_timeout(install_withdraw_timeout),
       .ctx_abort_set       (ctx_abort_set[c]),
       .ctx_hold_set        (ctx_hold_set[c]),
       .ctx_park_set        (ctx_park_set[c]),
@@ -540,6 +551,8 @@ module pnf_seq
   logic [31:0]               exec_dp_scram;
   logic [TAG_W-1:0]          exec_dp_tag;
   logic                      exec_dp_buf_id;
+  logic                      exec_dp_soft_step;
+  logic                      exec_dp_strobe0;
   logic [ROW_W-1:0]          exec_dp_row;
   logic                      exec_dp_scramble;
   logic                      exec_dp_stop;
@@ -563,6 +576,7 @@ module pnf_seq
     .seq_cfg_mi_pc       (seq_cfg_mi_pc),
     .cfg_seq_mi_data     (cfg_seq_mi_data),
     .seq_cfg_retry_req   (seq_cfg_retry_req),
+    .seq_cfg_retry_soft  (seq_cfg_retry_soft),
     .seq_cfg_retry_bank  (seq_cfg_retry_bank),
     .seq_cfg_retry_lun   (seq_cfg_retry_lun),
     .seq_cfg_retry_step  (seq_cfg_retry_step),
@@ -596,6 +610,8 @@ module pnf_seq
     .exec_dp_scram       (exec_dp_scram),
     .exec_dp_tag         (exec_dp_tag),
     .exec_dp_buf_id      (exec_dp_buf_id),
+    .exec_dp_soft_step   (exec_dp_soft_step),
+    .exec_dp_strobe0     (exec_dp_strobe0),
     .exec_dp_row         (exec_dp_row),
     .exec_dp_scramble    (exec_dp_scramble),
     .exec_dp_stop        (exec_dp_stop),
@@ -618,6 +634,8 @@ module pnf_seq
     .exec_dp_scram       (exec_dp_scram),
     .exec_dp_tag         (exec_dp_tag),
     .exec_dp_buf_id      (exec_dp_buf_id),
+    .exec_dp_soft_step   (exec_dp_soft_step),
+    .exec_dp_strobe0     (exec_dp_strobe0),
     .exec_dp_row         (exec_dp_row),
     .exec_dp_scramble    (exec_dp_scramble),
     .exec_dp_stop        (exec_dp_stop),

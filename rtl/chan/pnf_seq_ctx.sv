@@ -10,6 +10,8 @@ module pnf_seq_ctx
   input  logic                ctx_install_invalid,
   input  logic                ctx_install_armed,
   input  logic [SEQ_PC_W-1:0] ctx_install_pc,
+  input  logic                ctx_install_withdraw,
+  input  logic                ctx_install_withdraw_timeout,
   input  logic                ctx_abort_set,
   input  logic                ctx_hold_set,
   input  logic                ctx_park_set,
@@ -146,6 +148,11 @@ module pnf_seq_ctx
       state_d = ctx_install_invalid ? CTX_DONE : (ctx_install_armed ? CTX_ARMED : CTX_RUN);
       evt_kind_d = EVT_DONE;
       evt_status_d = ctx_install_invalid ? ST_INVALID : ST_SUCCESS;
+    end
+    if (ctx_install && ctx_install_withdraw) begin
+      state_d = CTX_DONE;
+      evt_kind_d = EVT_RESET_ABORT;
+      evt_status_d = ctx_install_withdraw_timeout ? ST_TIMEOUT : ST_ABORTED_BY_RESET;
     end
   end
 

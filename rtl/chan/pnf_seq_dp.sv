@@ -14,6 +14,8 @@ module pnf_seq_dp
   input  logic [31:0]               exec_dp_scram,
   input  logic [TAG_W-1:0]          exec_dp_tag,
   input  logic                      exec_dp_buf_id,
+  input  logic                      exec_dp_soft_step,
+  input  logic                      exec_dp_strobe0,
   input  logic [ROW_W-1:0]          exec_dp_row,
   input  logic                      exec_dp_scramble,
   input  logic                      exec_dp_stop,
@@ -55,6 +57,8 @@ module pnf_seq_dp
   logic [SLOTS_PER_PAGE-1:0] mask_q;
   logic [TAG_W-1:0]          tag_q;
   logic                      buf_id_q;
+  logic                      soft_step_q;
+  logic                      strobe0_q;
   logic [ROW_W-1:0]          row_q;
   logic                      scramble_q;
 
@@ -64,6 +68,8 @@ module pnf_seq_dp
       mask_q <= '0;
       tag_q <= '0;
       buf_id_q <= 1'b0;
+      soft_step_q <= 1'b0;
+      strobe0_q <= 1'b0;
       row_q <= '0;
       scramble_q <= 1'b0;
     end else if (exec_dp_start) begin
@@ -71,6 +77,8 @@ module pnf_seq_dp
       mask_q <= exec_dp_mask;
       tag_q <= exec_dp_tag;
       buf_id_q <= exec_dp_buf_id;
+      soft_step_q <= exec_dp_soft_step;
+      strobe0_q <= exec_dp_strobe0;
       row_q <= exec_dp_row;
       scramble_q <= exec_dp_scramble;
     end
@@ -279,7 +287,7 @@ module pnf_seq_dp
 
   assign dm_in = land_pending_q
                  ? '{kind: DM_SLOT_LANDED, status: ST_SUCCESS, tag: tag_q, buf_id: buf_id_q, slot: land_slot_q,
-                    soft_step: 1'b0, strobe0: 1'b0}
+                    soft_step: soft_step_q, strobe0: strobe0_q}
                  : evt_dm;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -14,6 +14,7 @@ module pnf_seq_exec
   output logic [SEQ_PC_W-1:0]     seq_cfg_mi_pc,
   input  logic [31:0]             cfg_seq_mi_data,
   output logic                    seq_cfg_retry_req,
+  output logic                    seq_cfg_retry_soft,
   output logic                    seq_cfg_retry_bank,
   output logic [CLUN_W-1:0]       seq_cfg_retry_lun,
   output logic [RETRY_STEP_W-1:0] seq_cfg_retry_step,
@@ -53,6 +54,8 @@ module pnf_seq_exec
   output logic [31:0]               exec_dp_scram,
   output logic [TAG_W-1:0]          exec_dp_tag,
   output logic                      exec_dp_buf_id,
+  output logic                      exec_dp_soft_step,
+  output logic                      exec_dp_strobe0,
   output logic [ROW_W-1:0]          exec_dp_row,
   output logic                      exec_dp_scramble,
   output logic                      exec_dp_stop,
@@ -301,6 +304,7 @@ module pnf_seq_exec
   assign seq_cfg_retry_bank = bank;
   assign seq_cfg_retry_lun = ctx_q[CTX_W-1:1];
   assign seq_cfg_retry_step = (feat_source == FPARAM_RETRY_STEP) ? op_q.retry_step : '0;
+  assign seq_cfg_retry_soft = (feat_source == FPARAM_RETRY_STEP) && op_q.soft_step;
 
   // microinstruction decode
   pnf_exec_state_e  dec_state;
@@ -659,6 +663,8 @@ module pnf_seq_exec
   assign exec_dp_scram = dyn_q.scram;
   assign exec_dp_tag = xfer_second_q ? op_q.pair_tag : op_q.tag;
   assign exec_dp_buf_id = xfer_second_q ? op_q.pair_buf_id : op_q.buf_id;
+  assign exec_dp_soft_step = op_q.soft_step;
+  assign exec_dp_strobe0 = op_q.soft_step && (op_q.retry_step == '0);
   assign exec_dp_row = xfer_second_q ? op_q.pair_row : op_q.row;
   assign exec_dp_scramble = op_q.scramble;
   assign exec_dp_stop = (state_q == X_DATA_STOP) || (state_q == X_DATA_END) || (state_q == X_ABORT);

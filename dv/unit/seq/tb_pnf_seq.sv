@@ -46,6 +46,7 @@ module tb_pnf_seq;
   logic [SEQ_PC_W-1:0]     seq_cfg_mi_pc;
   logic [31:0]             cfg_seq_mi_data;
   logic                    seq_cfg_retry_req;
+  logic                    seq_cfg_retry_soft;
   logic                    seq_cfg_retry_bank;
   logic [CLUN_W-1:0]       seq_cfg_retry_lun;
   logic [RETRY_STEP_W-1:0] seq_cfg_retry_step;
@@ -87,6 +88,7 @@ module tb_pnf_seq;
     .seq_cfg_mi_pc       (seq_cfg_mi_pc),
     .cfg_seq_mi_data     (cfg_seq_mi_data),
     .seq_cfg_retry_req   (seq_cfg_retry_req),
+    .seq_cfg_retry_soft  (seq_cfg_retry_soft),
     .seq_cfg_retry_bank  (seq_cfg_retry_bank),
     .seq_cfg_retry_lun   (seq_cfg_retry_lun),
     .seq_cfg_retry_step  (seq_cfg_retry_step),
@@ -137,7 +139,23 @@ module tb_pnf_seq;
       cfg_seq_mi_data <= mi_table[seq_cfg_mi_bank][seq_cfg_mi_pc];
     end
     if (seq_cfg_retry_req) begin
-      cfg_seq_retry_data <= retry_value(seq_cfg_retry_bank, seq_cfg_retry_lun, seq_cfg_retry_step);
+      cfg_seq_retry_data <= seq_cfg_retry_soft
+                            ? soft_value(seq_cfg_retry_bank, seq_cfg_retry_lun, seq_cfg_retry_step)
+                            : retry_value(seq_cfg_retry_bank, seq_cfg_retry_lun, seq_cfg_retry_step);
+    end
+  end
+
+  function automatic logic [31:0] soft_value(input logic bank, input logic [CLUN_W-1:0] lun,
+                                             input logic [RETRY_STEP_W-1:0] step);
+    return {8'hC3, 7'd0, bank, 4'd0, lun, 4'd0, step};
+  endfunction
+
+  // bus cycles other than idle gaps
+  int unsigned bus_cycles = 0;
+
+  always @(posedge clk) begin
+    if (seq_phy_valid && phy_seq_ready && (seq_phy_cyc.ctype != CYC_IDLE)) begin
+      bus_cycles++;
     end
   end
 
@@ -833,6 +851,21 @@ module tb_pnf_seq;
     return m;
   endfunction
 
+  // landed events of a tag with the soft flags given, against all its landed events
+  function automatic bit landed_flags(input int unsigned tag, input bit soft_step, input bit strobe0);
+    int unsigned landed;
+    landed = 0;
+    foreach (dm_log[i]) begin
+      if ((dm_log[i].tag == TAG_W'(tag)) && (dm_log[i].kind == DM_SLOT_LANDED)) begin
+        landed++;
+        if ((dm_log[i].soft_step !== soft_step) || (dm_log[i].strobe0 !== strobe0)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return landed != 0;
+  endfunction
+
   function automatic int dm_abort_status(input int unsigned tag);
     foreach (dm_log[i]) begin
       if ((dm_log[i].tag == TAG_W'(tag)) && (dm_log[i].kind == DM_DOUT_ABORT)) begin
@@ -1146,6 +1179,60 @@ module tb_pnf_seq;
             "retry read fills only the masked slots");
       check(landed_mask(tag_next) == 32'b0100_0000_1000_0110, "retry read lands only the masked slots");
       check(feature[1][8'h89] == retry_value(1'b0, 4'd2, 4'd3), "retry entry written as feature");
+      check(landed_flags(tag_next, 1'b0, 1'b0), "retry read lands slots without the soft flags");
+      tag_next++;
+    end
+
+    // soft steps 0 and 2: the soft entry as feature, and the flags on every landed slot
+    for (int step = 0; step <= 2; step += 2) begin
+      pnf_seq_op_t op;
+      preload_page(3, row_of(1, 71, 6), 9100 + step);
+      clear_buffer(1);
+      op = make_op(tag_next, EP_RETRY_READ, 1, 1, 71, 6);
+      op.retry_step = RETRY_STEP_W'(step);
+      op.soft_step = 1'b1;
+      op.slot_mask = 16'b1000_0000_0011_0000;
+      op.buf_id = 1'b1;
+      send_op(op);
+      wait_evt(tag_next, evt);
+      check(evt.kind == EVT_DOUT_DONE, $sformatf("soft step %0d finishes", step));
+      check(feature[1][8'h89] == soft_value(1'b0, 4'd3, RETRY_STEP_W'(step)),
+            $sformatf("soft step %0d writes its soft entry as feature", step));
+      check(compare_page(1, 3, row_of(1, 71, 6), 1'b0, 16'b1000_0000_0011_0000) == 0,
+            $sformatf("soft step %0d fills only the failed slots", step));
+      check(landed_mask(tag_next) == 32'b1000_0000_0011_0000,
+            $sformatf("soft step %0d lands only the failed slots", step));
+      check(landed_flags(tag_next, 1'b1, step == 0),
+            $sformatf("soft step %0d lands every slot with soft_step and strobe0 = %0d", step, step == 0));
+      tag_next++;
+    end
+
+    // withdrawn soft step 0: no bus cycle, the abort to both sides at once
+    for (int timeout = 0; timeout < 2; timeout++) begin
+      pnf_seq_op_t op;
+      int unsigned cycles_before;
+      longint unsigned sent_at;
+      repeat (200) @(posedge clk);
+      cycles_before = bus_cycles;
+      op = make_op(tag_next, EP_RETRY_READ, 3, 0, 72, 1);
+      op.retry_step = '0;
+      op.soft_step = 1'b1;
+      op.withdraw = 1'b1;
+      op.withdraw_timeout = 1'(timeout);
+      op.slot_mask = 16'b0000_0000_0000_0101;
+      op.buf_id = 1'b0;
+      sent_at = now;
+      send_op(op);
+      wait_evt(tag_next, evt);
+      check((evt.kind == EVT_RESET_ABORT) && (evt.entry == EP_RETRY_READ)
+            && (evt.status == (timeout ? ST_TIMEOUT : ST_ABORTED_BY_RESET)),
+            timeout ? "withdrawn soft step ends with EVT_RESET_ABORT and TIMEOUT"
+                    : "withdrawn soft step ends with EVT_RESET_ABORT and ABORTED_BY_RESET");
+      check(dm_abort_status(tag_next) == int'(timeout ? ST_TIMEOUT : ST_ABORTED_BY_RESET),
+            "withdrawn soft step aborts its data-out with the same status");
+      check(landed_mask(tag_next) == 0, "withdrawn soft step lands no slot");
+      check(bus_cycles == cycles_before, "withdrawn soft step sends no bus cycle");
+      check(now - sent_at < 40, $sformatf("withdrawn soft step ends at once (%0d clocks)", now - sent_at));
       tag_next++;
     end
 
