@@ -166,7 +166,10 @@ package pnf_cfg_pkg;
     soft_iter_limit: 6'd40
   };
 
+  // the magnitude table reads through a register of its own
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [31:0] ldpc_read(input pnf_ldpc_cfg_t settings);
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [31:0] data;
     data = '0;
     data[2:0] = settings.hard_mag;
