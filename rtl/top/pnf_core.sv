@@ -107,6 +107,7 @@ module pnf_core
   logic             [NUM_CH-1:0][SEQ_PC_W-1:0]   seq_cfg_mi_pc;
   logic             [NUM_CH-1:0][31:0]           cfg_seq_mi_data;
   logic             [NUM_CH-1:0]                 seq_cfg_retry_req;
+  logic             [NUM_CH-1:0]                 seq_cfg_retry_soft;
   logic             [NUM_CH-1:0]                 seq_cfg_retry_bank;
   logic             [NUM_CH-1:0][CLUN_W-1:0]     seq_cfg_retry_lun;
   logic             [NUM_CH-1:0][RETRY_STEP_W-1:0] seq_cfg_retry_step;
@@ -117,6 +118,7 @@ module pnf_core
   logic             [NUM_LUNS-1:0]               cfg_lun_clear_failed;
   logic             [NUM_LUNS-1:0]               sched_cfg_lun_failed;
   logic             [NUM_LUNS-1:0][15:0]         cmpl_cfg_err_count;
+  logic             [NUM_LUNS-1:0][15:0]         cmpl_cfg_soft_count;
 
   // front end
   logic             fe_sched_valid;
@@ -199,6 +201,33 @@ module pnf_core
   logic             cmpl_dmover_ready;
   pnf_done_t        dmover_cmpl_done;
 
+  // soft store
+  logic              [NUM_CH-1:0][BUFS_PER_CH-1:0] sched_soft_req;
+  logic              [NUM_CH-1:0][BUFS_PER_CH-1:0] soft_sched_grant;
+  logic                                            ldpc_soft_comb_valid;
+  logic                                            soft_ldpc_comb_ready;
+  pnf_ldpc_job_t                                   ldpc_soft_comb;
+  logic                                            soft_ldpc_comb_done_valid;
+  logic                                            ldpc_soft_comb_done_ready;
+  pnf_ldpc_result_t                                soft_ldpc_comb_done;
+  logic                                            soft_ldpc_pbuf_valid;
+  logic                                            ldpc_soft_pbuf_ready;
+  logic              [CH_W-1:0]                    soft_ldpc_pbuf_ch;
+  pnf_pbuf_req_t                                   soft_ldpc_pbuf_req;
+  logic                                            ldpc_soft_pbuf_rvalid;
+  logic              [WORD_BITS-1:0]               ldpc_soft_pbuf_rdata;
+  logic                                            rrm_soft_dec_valid;
+  logic                                            soft_rrm_dec_ready;
+  pnf_soft_dec_cmd_t                               rrm_soft_dec;
+  logic                                            soft_ldpc_job_valid;
+  logic                                            ldpc_soft_job_ready;
+  pnf_ldpc_job_t                                   soft_ldpc_job;
+  logic              [NUM_DEC-1:0]                 ldpc_soft_load_valid;
+  logic              [NUM_DEC-1:0]                 soft_ldpc_load_ready;
+  logic              [NUM_DEC-1:0][SLOT_W-1:0]     ldpc_soft_load_slot;
+  logic              [NUM_DEC-1:0]                 soft_ldpc_word_valid;
+  logic              [WORD_BITS-1:0]               soft_ldpc_word;
+
   // page buffer ports, the decoder port shared by both pools
   logic          [NUM_CH-1:0]                bch_arb_valid;
   logic          [NUM_CH-1:0]                arb_bch_ready;
@@ -278,6 +307,7 @@ module pnf_core
     .seq_cfg_mi_pc        (seq_cfg_mi_pc),
     .cfg_seq_mi_data      (cfg_seq_mi_data),
     .seq_cfg_retry_req    (seq_cfg_retry_req),
+    .seq_cfg_retry_soft   (seq_cfg_retry_soft),
     .seq_cfg_retry_bank   (seq_cfg_retry_bank),
     .seq_cfg_retry_lun    (seq_cfg_retry_lun),
     .seq_cfg_retry_step   (seq_cfg_retry_step),
@@ -287,7 +317,8 @@ module pnf_core
     .cfg_lun_limits       (cfg_lun_limits),
     .cfg_lun_clear_failed (cfg_lun_clear_failed),
     .sched_cfg_lun_failed (sched_cfg_lun_failed),
-    .cmpl_cfg_err_count   (cmpl_cfg_err_count)
+    .cmpl_cfg_err_count   (cmpl_cfg_err_count),
+    .cmpl_cfg_soft_count  (cmpl_cfg_soft_count)
   );
 
   pnf_fe #(
@@ -371,7 +402,9 @@ module pnf_core
     .cfg_lun_clear_failed      (cfg_lun_clear_failed),
     .sched_cfg_lun_failed      (sched_cfg_lun_failed),
     .sched_cfg_bank_busy       (sched_cfg_bank_busy),
-    .sched_cfg_sweep_busy      (sched_cfg_sweep_busy)
+    .sched_cfg_sweep_busy      (sched_cfg_sweep_busy),
+    .sched_soft_req            (sched_soft_req),
+    .soft_sched_grant          (soft_sched_grant)
   );
 
   // sequencer events go to the scheduler and the completion unit together
@@ -397,6 +430,7 @@ module pnf_core
       .seq_cfg_mi_pc       (seq_cfg_mi_pc[ch]),
       .cfg_seq_mi_data     (cfg_seq_mi_data[ch]),
       .seq_cfg_retry_req   (seq_cfg_retry_req[ch]),
+      .seq_cfg_retry_soft  (seq_cfg_retry_soft[ch]),
       .seq_cfg_retry_bank  (seq_cfg_retry_bank[ch]),
       .seq_cfg_retry_lun   (seq_cfg_retry_lun[ch]),
       .seq_cfg_retry_step  (seq_cfg_retry_step[ch]),
@@ -572,7 +606,64 @@ module pnf_core
     .pbuf_ldpc_ready         (arb_ldpc_ready),
     .ldpc_pbuf_req           (ldpc_arb_req),
     .pbuf_ldpc_rvalid        (arb_ldpc_rvalid),
-    .pbuf_ldpc_rdata         (arb_ldpc_rdata)
+    .pbuf_ldpc_rdata         (arb_ldpc_rdata),
+    .ldpc_soft_comb_valid     (ldpc_soft_comb_valid),
+    .soft_ldpc_comb_ready     (soft_ldpc_comb_ready),
+    .ldpc_soft_comb           (ldpc_soft_comb),
+    .soft_ldpc_comb_done_valid(soft_ldpc_comb_done_valid),
+    .ldpc_soft_comb_done_ready(ldpc_soft_comb_done_ready),
+    .soft_ldpc_comb_done      (soft_ldpc_comb_done),
+    .soft_ldpc_pbuf_valid     (soft_ldpc_pbuf_valid),
+    .ldpc_soft_pbuf_ready     (ldpc_soft_pbuf_ready),
+    .soft_ldpc_pbuf_ch        (soft_ldpc_pbuf_ch),
+    .soft_ldpc_pbuf_req       (soft_ldpc_pbuf_req),
+    .ldpc_soft_pbuf_rvalid    (ldpc_soft_pbuf_rvalid),
+    .ldpc_soft_pbuf_rdata     (ldpc_soft_pbuf_rdata),
+    .soft_ldpc_job_valid      (soft_ldpc_job_valid),
+    .ldpc_soft_job_ready      (ldpc_soft_job_ready),
+    .soft_ldpc_job            (soft_ldpc_job),
+    .ldpc_soft_load_valid     (ldpc_soft_load_valid),
+    .soft_ldpc_load_ready     (soft_ldpc_load_ready),
+    .ldpc_soft_load_slot      (ldpc_soft_load_slot),
+    .soft_ldpc_word_valid     (soft_ldpc_word_valid),
+    .soft_ldpc_word           (soft_ldpc_word)
+  );
+
+  pnf_ldpc_soft #(
+    .NUM_CH      (NUM_CH),
+    .NUM_DECODERS(NUM_DEC)
+  ) u_ldpc_soft (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .sched_soft_req           (sched_soft_req),
+    .soft_sched_grant         (soft_sched_grant),
+    .rrm_final_fire           (rrm_dmover_final_valid && dmover_rrm_final_ready),
+    .rrm_final                (rrm_dmover_final),
+    .dmover_release_fire      (dmover_sched_release_valid && sched_dmover_release_ready),
+    .dmover_release           (dmover_sched_release),
+    .ldpc_soft_comb_valid     (ldpc_soft_comb_valid),
+    .soft_ldpc_comb_ready     (soft_ldpc_comb_ready),
+    .ldpc_soft_comb           (ldpc_soft_comb),
+    .soft_ldpc_comb_done_valid(soft_ldpc_comb_done_valid),
+    .ldpc_soft_comb_done_ready(ldpc_soft_comb_done_ready),
+    .soft_ldpc_comb_done      (soft_ldpc_comb_done),
+    .soft_ldpc_pbuf_valid     (soft_ldpc_pbuf_valid),
+    .ldpc_soft_pbuf_ready     (ldpc_soft_pbuf_ready),
+    .soft_ldpc_pbuf_ch        (soft_ldpc_pbuf_ch),
+    .soft_ldpc_pbuf_req       (soft_ldpc_pbuf_req),
+    .ldpc_soft_pbuf_rvalid    (ldpc_soft_pbuf_rvalid),
+    .ldpc_soft_pbuf_rdata     (ldpc_soft_pbuf_rdata),
+    .rrm_soft_dec_valid       (rrm_soft_dec_valid),
+    .soft_rrm_dec_ready       (soft_rrm_dec_ready),
+    .rrm_soft_dec             (rrm_soft_dec),
+    .soft_ldpc_job_valid      (soft_ldpc_job_valid),
+    .ldpc_soft_job_ready      (ldpc_soft_job_ready),
+    .soft_ldpc_job            (soft_ldpc_job),
+    .ldpc_soft_load_valid     (ldpc_soft_load_valid),
+    .soft_ldpc_load_ready     (soft_ldpc_load_ready),
+    .ldpc_soft_load_slot      (ldpc_soft_load_slot),
+    .soft_ldpc_word_valid     (soft_ldpc_word_valid),
+    .soft_ldpc_word           (soft_ldpc_word)
   );
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_dec_arb
@@ -614,7 +705,11 @@ module pnf_core
     .rrm_sched_final_valid (rrm_sched_final_valid),
     .sched_rrm_final_ready (sched_rrm_final_ready),
     .rrm_sched_final       (rrm_sched_final),
-    .cfg_ch_retry_len      (cfg_ch_retry_len)
+    .rrm_soft_dec_valid    (rrm_soft_dec_valid),
+    .soft_rrm_dec_ready    (soft_rrm_dec_ready),
+    .rrm_soft_dec          (rrm_soft_dec),
+    .cfg_ch_retry_len      (cfg_ch_retry_len),
+    .cfg_ch_ldpc           (cfg_ch_ldpc)
   );
 
   pnf_cmpl #(
@@ -637,7 +732,8 @@ module pnf_core
     .cmpl_fe_rec_valid (cmpl_fe_rec_valid),
     .fe_cmpl_rec_ready (fe_cmpl_rec_ready),
     .cmpl_fe_rec       (cmpl_fe_rec),
-    .cmpl_cfg_err_count(cmpl_cfg_err_count)
+    .cmpl_cfg_err_count(cmpl_cfg_err_count),
+    .cmpl_cfg_soft_count(cmpl_cfg_soft_count)
   );
 
 endmodule
