@@ -32,6 +32,7 @@ module pnf_cfg_epoch_fv
   input logic [NUM_CH-1:0]                   seq_cfg_mi_bank,
   input logic [NUM_CH-1:0][SEQ_PC_W-1:0]     seq_cfg_mi_pc,
   input logic [NUM_CH-1:0]                   seq_cfg_retry_req,
+  input logic [NUM_CH-1:0]                   seq_cfg_retry_soft,
   input logic [NUM_CH-1:0]                   seq_cfg_retry_bank,
   input logic [NUM_CH-1:0][CLUN_W-1:0]       seq_cfg_retry_lun,
   input logic [NUM_CH-1:0][RETRY_STEP_W-1:0] seq_cfg_retry_step,
@@ -40,7 +41,8 @@ module pnf_cfg_epoch_fv
   input logic [NUM_CH-1:0]      sched_cfg_sweep_busy,
 
   input logic [NUM_LUNS-1:0]       sched_cfg_lun_failed,
-  input logic [NUM_LUNS-1:0][15:0] cmpl_cfg_err_count
+  input logic [NUM_LUNS-1:0][15:0] cmpl_cfg_err_count,
+  input logic [NUM_LUNS-1:0][15:0] cmpl_cfg_soft_count
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -142,6 +144,7 @@ module pnf_cfg_epoch_fv
     .seq_cfg_mi_pc        (seq_cfg_mi_pc),
     .cfg_seq_mi_data      (cfg_seq_mi_data),
     .seq_cfg_retry_req    (seq_cfg_retry_req),
+    .seq_cfg_retry_soft   (seq_cfg_retry_soft),
     .seq_cfg_retry_bank   (seq_cfg_retry_bank),
     .seq_cfg_retry_lun    (seq_cfg_retry_lun),
     .seq_cfg_retry_step   (seq_cfg_retry_step),
@@ -151,7 +154,8 @@ module pnf_cfg_epoch_fv
     .cfg_lun_limits       (cfg_lun_limits),
     .cfg_lun_clear_failed (cfg_lun_clear_failed),
     .sched_cfg_lun_failed (sched_cfg_lun_failed),
-    .cmpl_cfg_err_count   (cmpl_cfg_err_count)
+    .cmpl_cfg_err_count   (cmpl_cfg_err_count),
+    .cmpl_cfg_soft_count  (cmpl_cfg_soft_count)
   );
 
   // write in flight, with its address and data once accepted

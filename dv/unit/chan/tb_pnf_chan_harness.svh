@@ -11,6 +11,7 @@
   logic [SEQ_PC_W-1:0]     seq_cfg_mi_pc;
   logic [31:0]             cfg_seq_mi_data;
   logic                    seq_cfg_retry_req;
+  logic                    seq_cfg_retry_soft;
   logic                    seq_cfg_retry_bank;
   logic [CLUN_W-1:0]       seq_cfg_retry_lun;
   logic [RETRY_STEP_W-1:0] seq_cfg_retry_step;
@@ -71,6 +72,7 @@
     .seq_cfg_mi_pc       (seq_cfg_mi_pc),
     .cfg_seq_mi_data     (cfg_seq_mi_data),
     .seq_cfg_retry_req   (seq_cfg_retry_req),
+    .seq_cfg_retry_soft  (seq_cfg_retry_soft),
     .seq_cfg_retry_bank  (seq_cfg_retry_bank),
     .seq_cfg_retry_lun   (seq_cfg_retry_lun),
     .seq_cfg_retry_step  (seq_cfg_retry_step),
