@@ -66,6 +66,9 @@ rtl/ldpc/pnf_ldpc_dec_fill.sv
 rtl/ldpc/pnf_ldpc_dec_wb.sv
 rtl/ldpc/pnf_ldpc_dec.sv
 rtl/ldpc/pnf_ldpc_dec_pool.sv
+rtl/ldpc/pnf_ldpc_soft_grant.sv
+rtl/ldpc/pnf_ldpc_soft_comb.sv
+rtl/ldpc/pnf_ldpc_soft_load.sv
 rtl/ldpc/pnf_ldpc_soft.sv
 rtl/rrm/pnf_rrm.sv
 rtl/cmpl/pnf_cmpl.sv

@@ -18,4 +18,5 @@ rtl/ldpc/pnf_ldpc_enc_chk.sv
 rtl/bch/pnf_bch_dec_chk.sv
 rtl/ldpc/pnf_ldpc_dec_chk.sv
 rtl/ldpc/pnf_ldpc_dec_pool_chk.sv
+rtl/ldpc/pnf_ldpc_soft_chk.sv
 rtl/top/pnf_soft_core_chk.sv
