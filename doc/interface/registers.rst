@@ -170,23 +170,24 @@ never used.
 
 ``LDPC_CFG`` sets the hard decoding of every LDPC read whose epoch uses the
 bank. The hard magnitude is the channel LLR magnitude of a bit read from the
-page buffer (a written 0 is used as 1 by the decoder and reads back as 0), and the hard iteration limit is the iteration at which a hard job
-stops and fails. Both take effect at the first slot of a read and hold for
-its whole retry loop, because the bank stays busy until the loop ends. The
-soft iteration limit is the limit of every soft decoding job. ``SOFT_LEN`` is
-the number of strobe entries after the center entry, and 0 turns soft recovery
-off for reads of the bank. A write above 6 is stored as 6. ``SOFT_MAG`` holds
-the LLR magnitude given to a bit whose strobe count is c. As for the hard
-magnitude, a magnitude of 0 is used as 1 by the decoder and reads back as 0.
-The soft settings and the soft table of a loop are those of the read's epoch,
-and they too hold for its whole loop. Bits outside the fields of both
-registers read as 0. The hard limit resets to the 99th-percentile iteration count
-at the design load of the LDPC unit document (section "Throughput sizing").
+page buffer (a written 0 is used as 1 by the decoder and reads back as 0), and
+the hard iteration limit is the iteration at which a hard job stops and fails.
+Both take effect at the first slot of a read and hold for its whole retry loop,
+because the bank stays busy until the loop ends. The soft iteration limit is
+the limit of every soft decoding job. ``SOFT_LEN`` is the number of strobe
+entries after the center entry, and 0 turns soft recovery off for reads of the
+bank. A write above 6 is stored as 6. ``SOFT_MAG`` holds the LLR magnitude
+given to a bit whose strobe count is c. As for the hard magnitude, a magnitude
+of 0 is used as 1 by the decoder and reads back as 0. The soft settings and the
+soft table of a loop are those of the read's epoch, and they too hold for its
+whole loop. Bits outside the fields of both registers read as 0. The hard limit
+resets to the 99th-percentile iteration count at the design load of the LDPC
+unit document (section "Throughput sizing").
 
 After reset both banks hold the reset profile, the reset entry table and
 sequence table of the sequence table section, zero in every retry entry and
-soft entry, and ``RETRY_LEN`` 0. The reset profile's phases are given in the PHY interface
-section. Its other fields and ``LDPC_CFG`` reset to these values:
+soft entry, and ``RETRY_LEN`` 0. The reset profile's phases are given in the
+PHY interface section. Its other fields and ``LDPC_CFG`` reset to these values:
 
 =================================  ==============
 field                              reset value
@@ -238,11 +239,11 @@ read or write of ``SEQ``   at most one clock longer than with the sequencer idle
 reset load                 256 clocks, which end before the sequencer starts
 =========================  =========================================================
 
-A copy moves each of the 128 sequence words with a read clock and a write
-clock of the port, and copies the retry tables and soft tables through their
-own ports at the same time. The soft table is copied in step with the first
-128 retry words, so it does not lengthen the copy. It takes 257 clocks with the sequencer idle and at most 513 clocks
-while the sequencer fetches.
+A copy moves each of the 128 sequence words with a read clock and a write clock
+of the port, and copies the retry tables and soft tables through their own
+ports at the same time. The soft table is copied in step with the first 128
+retry words, so it does not lengthen the copy. It takes 257 clocks with the
+sequencer idle and at most 513 clocks while the sequencer fetches.
 
 A transfer that waits for the port holds its response until the access has
 been made and is never refused for waiting. The busy check of a shadow write
@@ -252,7 +253,7 @@ The retry tables keep one RAM per bank with a read port and a write port, and
 so do the soft tables. The sequencer reads a retry entry or a soft entry at
 most every other clock and always gets it one clock after the request. Its
 lookup names the bank, the LUN, the step and the table, and reads ``SOFT``
-instead of ``RETRY`` when the op is a soft step. A slave read of a retry or soft table waits for a clock in
-which the sequencer does not read the same table of the same bank, so it too waits at most one
-clock, and a write never waits. Reads of the profile and the entry table take
-no extra time.
+instead of ``RETRY`` when the op is a soft step. A slave read of a retry or
+soft table waits for a clock in which the sequencer does not read the same
+table of the same bank, so it too waits at most one clock, and a write never
+waits. Reads of the profile and the entry table take no extra time.
