@@ -883,6 +883,14 @@ module tb_pnf_cfg;
       check_bank_outputs("ch1_soft_outputs_after_commit", 1);
       check("soft_active_out", cfg_ch_ldpc[1][epoch_model[1][0]].soft_len == 3'd6);
 
+      // copy brings the soft table and soft settings back into the shadow bank
+      expect_write("soft_shadow_edit", a_bank(1, 0, 'h300 + 8 * 9 + 4), 32'hDEAD_0094, OKAY);
+      expect_write("soft_mag_shadow_edit", a_bank(1, 0, 'h1E), 32'h0000_0001, OKAY);
+      expect_write("soft_copy", a_ch(1, 16), 1, OKAY);
+      for (int w = 0; w < 1024; w++) bank_model[1][model_bank(1, 0)][w] = bank_model[1][model_bank(1, 1)][w];
+      read_bank_window("ch1_soft_shadow_after_copy", 1, 0, 1'b1);
+      check_bank_outputs("ch1_soft_outputs_after_copy", 1);
+
       // a lookup with the soft bit answers from the soft table one clock later, as a retry lookup does
       seq_active_only = 1'b0;
       seq_shadow_only = 1'b0;
