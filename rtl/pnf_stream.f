@@ -63,6 +63,7 @@ rtl/ldpc/pnf_ldpc_dec_core.sv
 rtl/ldpc/pnf_ldpc_dec_store.sv
 rtl/ldpc/pnf_ldpc_dec_rd.sv
 rtl/ldpc/pnf_ldpc_dec_llr.sv
+rtl/ldpc/pnf_ldpc_dec_soft.sv
 rtl/ldpc/pnf_ldpc_dec_fill.sv
 rtl/ldpc/pnf_ldpc_dec_wb.sv
 rtl/ldpc/pnf_ldpc_dec.sv

@@ -18,6 +18,12 @@ module pnf_ldpc_dec
   input  logic                 pbuf_dec_rvalid,
   input  logic [WORD_BITS-1:0] pbuf_dec_rdata,
 
+  output logic                 dec_soft_load_valid,
+  input  logic                 soft_dec_load_ready,
+  output logic [SLOT_W-1:0]    dec_soft_load_slot,
+  input  logic                 soft_dec_word_valid,
+  input  logic [WORD_BITS-1:0] soft_dec_word,
+
   output logic                 dec_pool_result_valid,
   input  logic                 pool_dec_result_ready,
   output pnf_ldpc_result_t     dec_pool_result
@@ -54,6 +60,11 @@ module pnf_ldpc_dec
   pnf_pbuf_req_t             rd_port_req;
   logic                      rd_llr_valid;
   logic [LDPC_LOAD_BITS-1:0] rd_llr_bits;
+  logic                      job_soft;
+  logic                                       hard_fill_valid;
+  logic [LDPC_LOAD_BITS-1:0][LDPC_LLR_W-1:0] hard_fill_llr;
+  logic                                       soft_fill_valid;
+  logic [LDPC_LOAD_BITS-1:0][LDPC_LLR_W-1:0] soft_fill_llr;
   logic                                       llr_fill_valid;
   logic [LDPC_LOAD_BITS-1:0][LDPC_LLR_W-1:0] llr_fill_llr;
   logic                      fill_ctl_done;
@@ -149,11 +160,13 @@ module pnf_ldpc_dec
     end
   end
 
-  // load path: page-buffer words, hard values, columns
+  // load path: page-buffer words or soft-store words, channel values, columns
+  assign job_soft = (pool_dec_job.kind == LDPC_SOFT);
+
   pnf_ldpc_dec_rd u_rd (
     .clk            (clk),
     .rst_n          (rst_n),
-    .ctl_rd_start   (job_take),
+    .ctl_rd_start   (job_take && !job_soft),
     .ctl_rd_ch      (pool_dec_job.ch),
     .ctl_rd_buf     (pool_dec_job.buf_id),
     .ctl_rd_slot    (pool_dec_job.slot),
@@ -173,9 +186,28 @@ module pnf_ldpc_dec
     .rd_llr_valid   (rd_llr_valid),
     .rd_llr_bits    (rd_llr_bits),
     .ctl_llr_mag    (job_q[load_par_q].hard_mag),
-    .llr_fill_valid (llr_fill_valid),
-    .llr_fill_llr   (llr_fill_llr)
+    .llr_fill_valid (hard_fill_valid),
+    .llr_fill_llr   (hard_fill_llr)
   );
+
+  pnf_ldpc_dec_soft u_soft (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctl_soft_start      (job_take && job_soft),
+    .ctl_soft_slot       (pool_dec_job.slot),
+    .ctl_soft_mag        (job_q[load_par_q].soft_mag),
+    .dec_soft_load_valid (dec_soft_load_valid),
+    .soft_dec_load_ready (soft_dec_load_ready),
+    .dec_soft_load_slot  (dec_soft_load_slot),
+    .soft_dec_word_valid (soft_dec_word_valid),
+    .soft_dec_word       (soft_dec_word),
+    .soft_fill_valid     (soft_fill_valid),
+    .soft_fill_llr       (soft_fill_llr)
+  );
+
+  // one load runs at a time, so the two sources never overlap
+  assign llr_fill_valid = hard_fill_valid || soft_fill_valid;
+  assign llr_fill_llr = soft_fill_valid ? soft_fill_llr : hard_fill_llr;
 
   pnf_ldpc_dec_fill u_fill (
     .clk              (clk),
@@ -238,6 +270,7 @@ module pnf_ldpc_dec
     .ctl_wb_buf            (job_q[core_par_q].buf_id),
     .ctl_wb_slot           (job_q[core_par_q].slot),
     .ctl_wb_kind           (job_q[core_par_q].kind),
+    .ctl_wb_soft           (job_q[core_par_q].kind == LDPC_SOFT),
     .ctl_wb_par            (core_par_q),
     .ctl_wb_fail           (done_fail_q),
     .ctl_wb_iterations     (done_iterations_q),

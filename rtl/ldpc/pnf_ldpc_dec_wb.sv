@@ -10,6 +10,7 @@ module pnf_ldpc_dec_wb
   input  logic                   ctl_wb_buf,
   input  logic [SLOT_W-1:0]      ctl_wb_slot,
   input  pnf_ldpc_kind_e         ctl_wb_kind,
+  input  logic                   ctl_wb_soft,
   input  logic                   ctl_wb_par,
   input  logic                   ctl_wb_fail,
   input  logic [LDPC_ITER_W-1:0] ctl_wb_iterations,
@@ -47,6 +48,8 @@ module pnf_ldpc_dec_wb
   logic                  buf_q;
   logic [SLOT_W-1:0]     slot_q;
   logic                  par_q;
+  logic                  soft_q;
+  logic                  soft_fail_q;
   logic [LDPC_COL_W-1:0] col_q;
   logic                  arrive_q;
   logic [LDPC_COL_W-1:0] arrive_col_q;
@@ -139,6 +142,8 @@ module pnf_ldpc_dec_wb
       pcount_valid_q <= 1'b0;
       corrected_q <= '0;
       result_valid_q <= 1'b0;
+      soft_q <= 1'b0;
+      soft_fail_q <= 1'b0;
     end else begin
       arrive_q <= issue;
       pcount_valid_q <= arrive_q && (arrive_col_q < LDPC_COL_W'(LDPC_MSG_COLS));
@@ -149,19 +154,23 @@ module pnf_ldpc_dec_wb
         col_q <= col_q + 1'b1;
       end
       count_q <= count_next;
+      // A soft job writes every word, because the page buffer holds its last strobe by now. On
+      // failure the words carry the input signs, which are the center read.
       if (pop) begin
         word_q <= word_q + 1'b1;
-        out_valid_q <= (word_hard != word_raw);
+        out_valid_q <= soft_q || (word_hard != word_raw);
       end else if (port_wb_ready) begin
         out_valid_q <= 1'b0;
       end
       if (ctl_wb_start) begin
-        active_q <= !ctl_wb_fail;
+        active_q <= !ctl_wb_fail || ctl_wb_soft;
         col_q <= '0;
         word_q <= '0;
         count_q <= '0;
         corrected_q <= '0;
-        result_valid_q <= ctl_wb_fail;
+        result_valid_q <= ctl_wb_fail && !ctl_wb_soft;
+        soft_q <= ctl_wb_soft;
+        soft_fail_q <= ctl_wb_soft && ctl_wb_fail;
       end else if (finish) begin
         active_q <= 1'b0;
         result_valid_q <= 1'b1;
@@ -185,7 +194,7 @@ module pnf_ldpc_dec_wb
       result_q.iterations <= ctl_wb_iterations;
       result_q.corrected <= '0;
     end else if (finish) begin
-      result_q.corrected <= corrected_q;
+      result_q.corrected <= soft_fail_q ? '0 : corrected_q;
     end
     if (issue) begin
       arrive_col_q <= col_q;
@@ -202,7 +211,7 @@ module pnf_ldpc_dec_wb
       out_req_q.we <= 1'b1;
       out_req_q.buf_id <= buf_q;
       out_req_q.addr <= BUF_ADDR_W'(slot_q) * BUF_ADDR_W'(WORDS_PER_SLOT) + BUF_ADDR_W'(word_q);
-      out_req_q.wdata <= word_hard;
+      out_req_q.wdata <= soft_fail_q ? word_raw : word_hard;
     end
   end
 

@@ -31,6 +31,7 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno
   "$root/rtl/ldpc/pnf_ldpc_dec_store.sv" \
   "$root/rtl/ldpc/pnf_ldpc_dec_rd.sv" \
   "$root/rtl/ldpc/pnf_ldpc_dec_llr.sv" \
+  "$root/rtl/ldpc/pnf_ldpc_dec_soft.sv" \
   "$root/rtl/ldpc/pnf_ldpc_dec_fill.sv" \
   "$root/rtl/ldpc/pnf_ldpc_dec_wb.sv" \
   "$root/rtl/ldpc/pnf_ldpc_dec.sv" \

@@ -4,6 +4,7 @@ module tb_pnf_ldpc_dec;
   localparam int unsigned MAX_JOBS = 512;
   localparam int unsigned LOCATIONS = MAX_CH * BUFS_PER_CH * SLOTS_PER_PAGE;
   localparam int unsigned IDLE_LIMIT = 40000;
+  localparam int unsigned KIND_SOFT = 3;
 
   typedef logic [WORD_BITS-1:0] word_t;
 
@@ -22,6 +23,11 @@ module tb_pnf_ldpc_dec;
   logic             result_valid;
   logic             result_ready;
   pnf_ldpc_result_t result;
+  logic              load_valid;
+  logic              load_ready;
+  logic [SLOT_W-1:0] load_slot;
+  logic              word_valid;
+  word_t             store_word;
 
   pnf_ldpc_dec u_dut (
     .clk                   (clk),
@@ -35,6 +41,11 @@ module tb_pnf_ldpc_dec;
     .dec_pbuf_req          (pbuf_req),
     .pbuf_dec_rvalid       (pbuf_rvalid),
     .pbuf_dec_rdata        (pbuf_rdata),
+    .dec_soft_load_valid   (load_valid),
+    .soft_dec_load_ready   (load_ready),
+    .dec_soft_load_slot    (load_slot),
+    .soft_dec_word_valid   (word_valid),
+    .soft_dec_word         (store_word),
     .dec_pool_result_valid (result_valid),
     .pool_dec_result_ready (result_ready),
     .dec_pool_result       (result)
@@ -52,6 +63,7 @@ module tb_pnf_ldpc_dec;
   longint job_written [MAX_JOBS];
   word_t job_in [MAX_JOBS][WORDS_PER_SLOT];
   word_t job_out [MAX_JOBS][WORDS_PER_SLOT];
+  word_t job_store [MAX_JOBS][SOFT_WORDS_PER_SLOT];
 
   // page buffers and the jobs' writes
   word_t mem [MAX_CH][BUFS_PER_CH][BUF_WORDS];
@@ -67,6 +79,14 @@ module tb_pnf_ldpc_dec;
   int    ready_pct;
   int    result_pct;
   int    gap_max;
+
+  // soft store model
+  int    soft_taken[$];
+  int    load_job;
+  int    words_left;
+  int    load_pct;
+  int    word_pct;
+  int    soft_results;
 
   int     passed;
   int     failed;
@@ -95,6 +115,15 @@ module tb_pnf_ldpc_dec;
 
   function automatic int loc_slot(int loc);
     return loc / (MAX_CH * BUFS_PER_CH);
+  endfunction
+
+  function automatic int soft_count();
+    int count;
+    count = 0;
+    for (int index = 0; index < num_jobs; index++) begin
+      count += int'(job_kind[index] == int'(KIND_SOFT));
+    end
+    return count;
   endfunction
 
   task automatic read_vectors();
@@ -155,6 +184,16 @@ module tb_pnf_ldpc_dec;
         end
         job_out[num_jobs][w] = value;
       end
+      if (kind == int'(KIND_SOFT)) begin
+        for (int w = 0; w < int'(SOFT_WORDS_PER_SLOT); w++) begin
+          code = $fscanf(fd, " store %h", value);
+          if (code != 1) begin
+            $display("FAIL vectors: bad store word %0d of job %0d", w, num_jobs);
+            $finish;
+          end
+          job_store[num_jobs][w] = value;
+        end
+      end
       num_jobs++;
     end
     $fclose(fd);
@@ -202,6 +241,9 @@ module tb_pnf_ldpc_dec;
     if (rst_n && job_valid && job_ready) begin
       job_valid <= 1'b0;
       issued <= issued + 1;
+      if (job.kind == LDPC_SOFT) begin
+        soft_taken.push_back(issued);
+      end
     end
     if (gap_left > 0) begin
       gap_left <= gap_left - 1;
@@ -222,10 +264,44 @@ module tb_pnf_ldpc_dec;
       job.buf_id <= 1'(loc_buf(loc));
       job.slot <= SLOT_W'(loc_slot(loc));
       job.kind <= pnf_ldpc_kind_e'(job_kind[index]);
-      job.hard_mag <= LDPC_MAG_W'(job_mag[index]);
       job.iter_limit <= LDPC_ITER_W'(job_limit[index]);
+      job.strobe0 <= 1'($urandom);
+      // the setting of the other kind is random, because a job must not use it
+      if (job_kind[index] == int'(KIND_SOFT)) begin
+        job.hard_mag <= LDPC_MAG_W'($urandom);
+        job.soft_mag <= pnf_soft_mag_t'(job_mag[index]);
+      end else begin
+        job.hard_mag <= LDPC_MAG_W'(job_mag[index]);
+        job.soft_mag <= pnf_soft_mag_t'($urandom);
+      end
       job_valid <= 1'b1;
       gap_left <= (gap_max > 0) ? $urandom_range(gap_max) : 0;
+    end
+  end
+
+  // soft store: a load of the oldest soft job taken, then its words in order
+  always @(posedge clk) begin
+    int index;
+    load_ready <= ($urandom_range(99) < load_pct);
+    word_valid <= 1'b0;
+    if (rst_n && (words_left > 0) && ($urandom_range(99) < word_pct)) begin
+      word_valid <= 1'b1;
+      store_word <= job_store[load_job][int'(SOFT_WORDS_PER_SLOT)-words_left];
+      words_left <= words_left - 1;
+    end
+    if (rst_n && load_valid && load_ready) begin
+      if (words_left != 0 || soft_taken.size() == 0) begin
+        failed++;
+        $display("FAIL soft load of slot %0d with no soft job waiting for it", load_slot);
+      end else begin
+        index = soft_taken.pop_front();
+        load_job <= index;
+        if (load_slot != SLOT_W'(loc_slot(location(index)))) begin
+          failed++;
+          $display("FAIL job %0d: soft load names slot %0d", index, load_slot);
+        end
+        words_left <= SOFT_WORDS_PER_SLOT;
+      end
     end
   end
 
@@ -265,6 +341,9 @@ module tb_pnf_ldpc_dec;
         $display("FAIL job %0d: word %0d holds the wrong data", index, w);
       end
     end
+    if (job_kind[index] == int'(KIND_SOFT)) begin
+      soft_results++;
+    end
     if (ok) begin
       passed++;
     end else begin
@@ -288,10 +367,13 @@ module tb_pnf_ldpc_dec;
     end
   end
 
-  task automatic run_pass(string name, int first, int ready, int result_level, int gap);
+  task automatic run_pass(string name, int first, int ready, int result_level, int gap,
+                         int store_level);
     longint start;
     int     seen;
     start = cycle;
+    load_pct = store_level;
+    word_pct = store_level;
     ready_pct = ready;
     result_pct = result_level;
     gap_max = gap;
@@ -339,6 +421,10 @@ module tb_pnf_ldpc_dec;
     result_pct = 100;
     job_valid = 1'b0;
     gap_left = 0;
+    load_ready = 1'b0;
+    word_valid = 1'b0;
+    words_left = 0;
+    soft_results = 0;
     job = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -359,9 +445,16 @@ module tb_pnf_ldpc_dec;
       job_corrected[num_jobs+index] = job_corrected[index];
       job_errors[num_jobs+index] = job_errors[index];
       job_written[num_jobs+index] = job_written[index];
+      for (int w = 0; w < int'(SOFT_WORDS_PER_SLOT); w++) begin
+        job_store[num_jobs+index][w] = job_store[index][w];
+      end
     end
-    run_pass("back to back", 0, 100, 100, 0);
-    run_pass("back-pressure", num_jobs, 40, 30, 30);
+    run_pass("back to back", 0, 100, 100, 0, 100);
+    run_pass("back-pressure", num_jobs, 40, 30, 30, 50);
+    if (soft_results != 2 * soft_count()) begin
+      failed++;
+      $display("FAIL %0d soft results, expected %0d", soft_results, 2 * soft_count());
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
