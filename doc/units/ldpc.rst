@@ -328,11 +328,11 @@ memory and table follows from it.
 =========================  =========  ==================================================
 port                       direction  meaning
 =========================  =========  ==================================================
-``pool_dec_job_valid``     in         a hard job (``LDPC_FIRST`` or ``LDPC_RETRY``) is
-                                      offered
+``pool_dec_job_valid``     in         a hard job (``LDPC_FIRST`` or ``LDPC_RETRY``) or a
+                                      soft job (``LDPC_SOFT``) is offered
 ``dec_pool_job_ready``     out        a job place is free and no load is running
-``pool_dec_job``           in         channel, buffer, slot, kind, hard magnitude and
-                                      iteration limit
+``pool_dec_job``           in         channel, buffer, slot, kind, hard magnitude, soft
+                                      magnitudes and iteration limit
 ``dec_pbuf_valid``         out        a page-buffer request is offered
 ``pbuf_dec_ready``         in         the page buffer takes the request
 ``dec_pbuf_ch``            out        channel of the request
@@ -341,6 +341,11 @@ port                       direction  meaning
 ``pbuf_dec_rvalid``        in         read data, ``PBUF_RD_LATENCY`` clocks after the read
                                       was taken, in order
 ``pbuf_dec_rdata``         in         256-bit read word
+``dec_soft_load_valid``    out        a soft job asks the soft store for its slot
+``soft_dec_load_ready``    in         the soft store takes the load request
+``dec_soft_load_slot``     out        slot of the load
+``soft_dec_word_valid``    in         a store word of the load is on ``soft_dec_word``
+``soft_dec_word``          in         256-bit store word, shared by the decoders
 ``dec_pool_result_valid``  out        a result is offered, in job order
 ``pool_dec_result_ready``  in         the pool takes the result
 ``dec_pool_result``        out        fail, iterations, corrected message bits, and the
@@ -360,9 +365,9 @@ the channel value of each bit, a 4-bit sign and magnitude with the bit as
 sign and the job's hard magnitude as magnitude. ``pnf_ldpc_dec_fill``
 gathers the values into block columns of 144 and writes each column into the
 channel-value store of the job's place. A load takes the 144 clocks of its
-values and about ten clocks of latency. The fill stage takes 4-bit values
-from any source, so a soft job can feed it from the soft store in place of
-``pnf_ldpc_dec_llr``.
+values and about ten clocks of latency. A soft job reads nothing from the page
+buffer. Its values come from the soft store through ``pnf_ldpc_dec_soft``,
+which feeds the same fill stage in place of ``pnf_ldpc_dec_llr``.
 
 Memories
 ~~~~~~~~
@@ -447,7 +452,7 @@ two clocks. At C = 7 that is 31 clocks, and the waits add about four more.
 Results and write-back
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A failed job posts its result at once and writes nothing. A job that
+A failed hard job posts its result at once and writes nothing. A job that
 succeeds is written back while the next job is decoded. The write-back stage
 reads the decisions and channel values of block columns 0 to 58, one column
 a clock, assembles words 0 to 32 in bit order and writes each word whose
@@ -458,11 +463,42 @@ result is posted when the last write has left the port, so a result never
 comes before its writes. An iteration limit of 0 acts as a limit of 1, as in
 the reference model.
 
+Soft jobs
+~~~~~~~~~
+
 Combine jobs (``LDPC_COMBINE``) never reach a decoder, because the soft store
-carries them out (section Soft store). Soft jobs (``LDPC_SOFT``) are not built.
-A soft job must write every message word, the decided bits on success and the
-signs of its input on failure, which the write-back stage can do by taking
-every word as changed.
+carries them out (section Soft store). A job of kind ``LDPC_SOFT`` decodes a
+slot from the signs and strobe counts that the soft store holds for it. In
+the clock after the job is taken, the decoder raises ``dec_soft_load_valid``
+with the job's slot and holds both until ``soft_dec_load_ready`` is high. The store then sends the 144 words of the slot
+in order on ``soft_dec_word_valid`` and ``soft_dec_word``, at most one a clock
+and with any gaps between them. Word w carries codeword bits 64w to 64w + 63
+in the layout below, so bit j of the word is codeword bit 64w + j.
+
+==================  ==========================================================
+word bits           content
+==================  ==========================================================
+j (0 to 63)         sign of codeword bit 64w + j, the bit of the center read
+64 + 3j to 66 + 3j  strobe count c of codeword bit 64w + j (0 to 7), least
+                    significant bit first
+==================  ==========================================================
+
+``pnf_ldpc_dec_soft`` registers the channel value of each bit with the sign as
+its sign and element c of the job's ``soft_mag`` as its magnitude. A magnitude
+of 0 is taken as 1, as for a hard job. A count of 7 takes element 6, because
+it can only come from more strobes than the table has entries. The values then
+go through the fill stage and are decoded exactly as a hard job's, with the
+job's iteration limit and the algorithm above.
+
+The page buffer holds the last strobe's read of the slot by then, not the
+decoder's input. A soft job therefore writes each of words 0 to 32 of the slot,
+whole, whatever it decided: the decided bits on success and the signs of its
+input (the center read) on failure. Words 33 to 35 are never written. The
+corrected count is the number of message bits whose decided value differs from
+the input sign, and 0 on failure. The result is posted after the 33rd write has
+left the port, so a failing soft job takes write-back time where a failing hard
+job takes none. Hard jobs do not use the soft input, and their timing does not
+depend on it.
 
 Throughput
 ~~~~~~~~~~
@@ -514,19 +550,40 @@ from the model's ``decode``. Each job is compared on fail, iteration count,
 corrected count, echoed fields, the set of words written and every word of
 the slot afterwards. The jobs cover 0 to 36 errors in steps of 4 at hard
 magnitudes 3 to 7, 60, 70 and 80 errors, all-zero and all-one messages,
-iteration limits 0, 1 and 63, and hard magnitudes 0 and 1. They run twice,
-once back to back with the page buffer always ready, and once with random
-back-pressure on the page-buffer port and the result and random gaps between
-jobs. ``ldpc_dec_long`` in ``make test-long`` runs every error count from 0
-to 36 six times and 56 to 82 errors in steps of 2.
+iteration limits 0, 1 and 63, and hard magnitudes 0 and 1.
+
+Twelve soft jobs follow the hard jobs, drawn from a seed of their own so that
+the hard jobs stay the same. Their signs and counts are made as the soft loop
+reads a slot with strobe k at offset k: an error of distance d reads wrong
+below offset d, a marginal bit reads wrong from offset d on, and a distance
+past the last strobe is never counted. The jobs cover 0 to 400 center errors
+with up to 100 marginal bits, 0 to 6 strobes, the reset magnitude table and
+tables with magnitudes of 0, 40 bits with a count of 7, and iteration limits
+0, 1 and 6 to 63. The page buffer holds random words in place of the last
+strobe. The expected outcome comes from the model's ``decode`` on the channel
+values (its ``llr`` jobs), and the testbench's store model sends the words
+after a random wait for the load. Every soft job must write words 0 to 32 and
+leave words 33 to 35 as they were.
+
+The jobs run twice, once back to back with the page buffer and the store always
+ready, and once with random back-pressure on the page-buffer port, the load and
+the result, random gaps between store words and random gaps between jobs.
+``ldpc_dec_long`` in ``make test-long`` runs every error count from 0 to 36
+six times, 56 to 82 errors in steps of 2, and eleven more soft jobs at 40 to
+240 center errors.
 
 The checker asserts, as concurrent properties:
 
-* no job is taken, no result offered and no request made in reset;
-* a job, a result and a page-buffer request are held until taken;
-* a job is a hard job, and a result has at least one iteration and a
-  corrected count of 0 on failure and at most 8,208 on success;
-* a failed job writes nothing, and no job writes more than 33 words;
+* no job is taken, no result offered and no request or load request made in
+  reset;
+* a job, a result, a page-buffer request and a load request are held until
+  taken;
+* a job is never a combine job, and a result has at least one iteration and
+  a corrected count of 0 on failure and at most 8,208 on success;
+* a failed hard job writes nothing, a soft job writes exactly 33 words before
+  its result, and no job writes more than 33 words;
+* no load is requested while words of the last load are owed, and no word
+  arrives that a load does not owe;
 * every write names one of words 0 to 32 of a slot, every address lies in
   the buffer, and read data arrive exactly ``PBUF_RD_LATENCY`` clocks after
   their read.
@@ -548,16 +605,33 @@ port                                 direction  meaning
 ``ldpc_pbuf_*``, ``pbuf_ldpc_*``     out, in    one page-buffer word port per
                                                 channel, through the channel's
                                                 decoder port arbiter
+``ldpc_soft_comb_*``,                out, in    combine jobs to the soft store
+``soft_ldpc_comb_ready``
+``soft_ldpc_comb_done_*``,           in, out    combine results from the soft
+``ldpc_soft_comb_done_ready``                   store
+``soft_ldpc_pbuf_*``,                in, out    page-buffer client of the soft
+``ldpc_soft_pbuf_*``                            store, in the form of a
+                                                decoder's
+``soft_ldpc_job_*``,                 in, out    soft decode jobs from the soft
+``ldpc_soft_job_ready``                         store
+``ldpc_soft_load_*``,                out, in    the decoders' soft input ports,
+``soft_ldpc_load_ready``,                       one bit or slot per decoder and
+``soft_ldpc_word_*``                            one shared word
 ===================================  =========  ===============================
 
 Job order
 ~~~~~~~~~
 
-Jobs are kept in two queues by kind. First-pass jobs (``LDPC_FIRST``) wait in a
-queue of four entries. Recovery jobs (``LDPC_RETRY``, and later the combine
-and soft jobs) wait in a queue of 16 entries. A job is taken from the data
-mover when the queue of its kind has room, so a full recovery queue holds back
-the data mover's LDPC FIFO. Each queue is oldest first.
+Jobs are kept in three queues by kind. First-pass jobs (``LDPC_FIRST``) wait in
+a queue of four entries. Recovery jobs wait in a queue of 16 entries, which
+takes retry jobs (``LDPC_RETRY``) from the data mover and soft decode jobs
+(``LDPC_SOFT``) from the soft store. When both offer a job in the same clock,
+they take turns. Combine jobs (``LDPC_COMBINE``) wait in a queue of 16 entries,
+one page of slots, and go from there to the soft store on
+``ldpc_soft_comb_*``. They never go to a decoder, so a first-pass or retry job
+never waits for a combine job. A job is taken from the data mover when the
+queue of its kind has room, so a full queue holds back the data mover's LDPC
+FIFO. Each queue is oldest first.
 
 A job goes to a decoder whenever one is ready. The oldest first-pass job goes
 first, unless no first-pass job waits or the oldest recovery job has been
@@ -566,21 +640,29 @@ counts the first-pass jobs dispatched after it entered the pool, which also
 counts first-pass jobs that were already waiting when it came. The count can
 only be too high, so no recovery job is ever passed by more than 16 first-pass
 jobs that arrived after it. A recovery queue of k jobs therefore waits at most
-16 + k - 1 dispatches for its last job. Among the ready decoders the pool
-rotates, starting after the one that took the last job.
+16 + k - 1 dispatches for its last job. Soft decode jobs follow the same rule
+as retry jobs. Among the ready decoders the pool rotates, starting after the
+one that took the last job.
 
 Page-buffer ports
 ~~~~~~~~~~~~~~~~~
 
 Each decoder has one page-buffer client and names its channel on
-``dec_pbuf_ch``. For each channel the pool grants one decoder at a time, round
-robin, and a request that was offered and not taken keeps the grant until the
-port takes it. Read data return to the decoder that asked by a record of the
+``dec_pbuf_ch``. The soft store's client (``soft_ldpc_pbuf_*``), which reads the
+slots of combine jobs, is one more client after the decoders. For each
+channel the pool grants one client at a time, round robin, and a request that
+was offered and not taken keeps the grant until the port takes it. Read data return to the decoder that asked by a record of the
 owner of each read, ``PBUF_RD_LATENCY`` clocks deep, so each decoder sees its
 data exactly ``PBUF_RD_LATENCY`` clocks after its request was taken.
 
-Results leave through one output register. When several decoders have a
-result, the pool rotates among them, so results can leave out of job order.
+Results leave through one output register. The soft store's combine results
+(``soft_ldpc_comb_done_*``) are one more source after the decoders. When several
+sources have a result, the pool rotates among them, so results can leave out of
+job order.
+
+The soft input ports of the decoders pass through the pool unchanged. Each
+decoder has its own load request, slot, load ready and word valid, and the
+store word is one bus for all of them.
 
 A decoder must offer its result only after the page buffer has taken the last
 write of the job. The data mover reads a slot for the host through its own
@@ -610,7 +692,12 @@ arrival order, that no recovery job is passed by more than 16 first-pass jobs
 that arrived after it, that a slot has one job in the pool at a time, that every
 write at the pool's page-buffer ports falls into a slot with a job, and that a
 failed hard job (``LDPC_FIRST`` or ``LDPC_RETRY``) has written nothing into its
-slot. ``pnf_dec_port_arb_chk`` asserts that the arbiter serves one pool per
+slot. For the soft store's ports it asserts that no combine job reaches a
+decoder, that combine jobs leave for the store in arrival order and hold until
+taken, that a combine result is of kind ``LDPC_COMBINE`` and holds until taken,
+that a soft decode job is of kind ``LDPC_SOFT``, holds until taken and finds its
+slot without a job, that the recovery queue takes one job a clock, and that the
+store's page-buffer client only reads. ``pnf_dec_port_arb_chk`` asserts that the arbiter serves one pool per
 clock, that the pools take turns while both wait, that requests hold until
 taken and that every read returns to exactly one pool.
 
@@ -631,8 +718,29 @@ mixed and random back-pressure on every port, a burst of 72 first-pass jobs
 with two retry jobs early in it while results are held back for 3,000 clocks
 (the largest pass count must reach exactly 16), and 24 jobs on one channel
 with the page buffer ready one clock in four.
+
+The soft store is a behavioural model in the testbench. It takes combine jobs
+at random, reads each slot through its page-buffer client, compares every word
+with the page buffer and returns the combine result. It serves one load at a
+time, the lowest requesting decoder first, and sends the words of the loaded
+slot at random gaps. Twelve soft decode jobs come from ``soft_vectors.py``,
+made as in the decoder's testbench and checked against the reference model.
+Three more phases follow the hard ones:
+
+* twelve combine jobs that the store does not take, with 16 hard jobs behind
+  them, all of which must finish before any combine job is taken;
+* the twelve soft decode jobs of one owner's buffer at random gaps, beside 24
+  hard and combine jobs on every channel;
+* the pass burst again, with two soft decode jobs in place of the retry jobs,
+  whose largest pass count must reach exactly 16.
+
+At the end every combine job must have come back with fail set, iteration
+and corrected counts of 0 and its slot unchanged, and every soft job must have
+been loaded once and match the model in its result and slot words.
+
 Both geometries passed on seed 1 with the decoder at its default (C = 7),
-146 jobs each, in the ``ldpc_pool`` suite of ``make test``.
+284 jobs each (14 of them soft decode jobs and 16 combine jobs), in the
+``ldpc_pool`` suite of ``make test``.
 
 Soft store
 ----------

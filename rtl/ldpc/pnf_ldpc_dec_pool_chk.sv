@@ -20,6 +20,19 @@ module pnf_ldpc_dec_pool_chk
   input pnf_pbuf_req_t [NUM_CH-1:0] ldpc_pbuf_req,
   input logic          [NUM_CH-1:0] pbuf_ldpc_rvalid,
 
+  input logic             ldpc_soft_comb_valid,
+  input logic             soft_ldpc_comb_ready,
+  input pnf_ldpc_job_t    ldpc_soft_comb,
+  input logic             soft_ldpc_comb_done_valid,
+  input logic             ldpc_soft_comb_done_ready,
+  input pnf_ldpc_result_t soft_ldpc_comb_done,
+  input logic             soft_ldpc_pbuf_valid,
+  input logic             ldpc_soft_pbuf_ready,
+  input pnf_pbuf_req_t    soft_ldpc_pbuf_req,
+  input logic             soft_ldpc_job_valid,
+  input logic             ldpc_soft_job_ready,
+  input pnf_ldpc_job_t    soft_ldpc_job,
+
   input logic [NUM_CH-1:0][PBUF_RD_LATENCY-1:0] track_valid_q,
   input logic [NUM_DECODERS-1:0]                dec_job_valid,
   input logic [NUM_DECODERS-1:0]                dec_job_ready,
@@ -33,6 +46,15 @@ module pnf_ldpc_dec_pool_chk
   typedef logic [$clog2(NUM_SLOTS)-1:0] slot_index_t;
 
   logic              job_fire;
+  logic              job_recovery;
+  logic              soft_job_fire;
+  logic              recovery_fire;
+  pnf_ldpc_job_t     recovery_job;
+  logic              combine_in;
+  logic              combine_out;
+  logic [SEQ_W-1:0]  combine_in_q;
+  logic [SEQ_W-1:0]  combine_out_q;
+  pnf_ldpc_job_t     combine_jobs_q [NUM_SEQ];
   logic              dispatch_fire;
   logic              dispatch_first;
   logic [SEQ_W-1:0]  recovery_in_q;
@@ -61,6 +83,12 @@ module pnf_ldpc_dec_pool_chk
   endfunction
 
   assign job_fire = dmover_ldpc_job_valid && ldpc_dmover_job_ready;
+  assign job_recovery = (dmover_ldpc_job.kind == LDPC_RETRY) || (dmover_ldpc_job.kind == LDPC_SOFT);
+  assign soft_job_fire = soft_ldpc_job_valid && ldpc_soft_job_ready;
+  assign recovery_fire = (job_fire && job_recovery) || soft_job_fire;
+  assign recovery_job = soft_job_fire ? soft_ldpc_job : dmover_ldpc_job;
+  assign combine_in = job_fire && (dmover_ldpc_job.kind == LDPC_COMBINE);
+  assign combine_out = ldpc_soft_comb_valid && soft_ldpc_comb_ready;
   assign dispatch_fire = (dec_job_valid & dec_job_ready) != '0;
   assign dispatch_first = dispatch_fire && (dispatch_job.kind == LDPC_FIRST);
   assign result_fire = ldpc_dmover_result_valid && dmover_ldpc_result_ready;
@@ -88,6 +116,64 @@ module pnf_ldpc_dec_pool_chk
   ));
   a_job_one_decoder :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dec_job_valid));
+  a_job_no_combine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dec_job_valid != '0) |-> (dispatch_job.kind != LDPC_COMBINE));
+
+  // soft decode jobs share the recovery queue with the data mover's retry jobs
+  a_soft_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_ldpc_job_valid && !ldpc_soft_job_ready |=> soft_ldpc_job_valid && $stable(
+    soft_ldpc_job
+  ));
+  a_soft_job_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_ldpc_job_valid |-> (soft_ldpc_job.kind == LDPC_SOFT) && (int'(soft_ldpc_job.ch) < NUM_CH));
+  a_recovery_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(job_fire && job_recovery && soft_job_fire));
+
+  // combine jobs go to the soft store in arrival order, and their results come back
+  a_combine_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_soft_comb_valid && !soft_ldpc_comb_ready |=> ldpc_soft_comb_valid && $stable(
+    ldpc_soft_comb
+  ));
+  a_combine_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    combine_out |-> (combine_in_q != combine_out_q) && (ldpc_soft_comb == combine_jobs_q[combine_out_q]));
+  a_combine_done_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_ldpc_comb_done_valid |-> (soft_ldpc_comb_done.kind == LDPC_COMBINE));
+  a_combine_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_ldpc_comb_done_valid && !ldpc_soft_comb_done_ready |=> soft_ldpc_comb_done_valid && $stable(
+    soft_ldpc_comb_done
+  ));
+
+  // the soft store's page-buffer client only reads
+  a_soft_client_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_ldpc_pbuf_valid |-> !soft_ldpc_pbuf_req.we);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      combine_in_q <= '0;
+      combine_out_q <= '0;
+    end else begin
+      if (combine_in) begin
+        combine_in_q <= combine_in_q + 1'b1;
+      end
+      if (combine_out) begin
+        combine_out_q <= combine_out_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (combine_in) begin
+      combine_jobs_q[combine_in_q] <= dmover_ldpc_job;
+    end
+  end
 
   // results
   a_result_hold :
@@ -107,6 +193,10 @@ module pnf_ldpc_dec_pool_chk
   assert property (@(posedge clk) disable iff (!rst_n) job_fire |-> !slot_live_q[slot_of(
     dmover_ldpc_job.ch, dmover_ldpc_job.buf_id, dmover_ldpc_job.slot
   )]);
+  a_soft_slot_once :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_job_fire |-> !slot_live_q[slot_of(
+    soft_ldpc_job.ch, soft_ldpc_job.buf_id, soft_ldpc_job.slot
+  )]);
 
   // A first-pass job passes a recovery job when it was accepted after it and is dispatched while
   // the recovery job waits. Both classes leave in their own order, which a_class_order checks.
@@ -121,7 +211,7 @@ module pnf_ldpc_dec_pool_chk
         first_seen_q[i] <= '0;
       end
     end else begin
-      if (job_fire && (dmover_ldpc_job.kind != LDPC_FIRST)) begin
+      if (recovery_fire) begin
         recovery_in_q <= recovery_in_q + 1'b1;
         passes_q[recovery_in_q] <= '0;
         first_seen_q[recovery_in_q] <= first_in_q;
@@ -144,8 +234,8 @@ module pnf_ldpc_dec_pool_chk
   end
 
   always_ff @(posedge clk) begin
-    if (job_fire && (dmover_ldpc_job.kind != LDPC_FIRST)) begin
-      recovery_jobs_q[recovery_in_q] <= dmover_ldpc_job;
+    if (recovery_fire) begin
+      recovery_jobs_q[recovery_in_q] <= recovery_job;
     end
     if (job_fire && (dmover_ldpc_job.kind == LDPC_FIRST)) begin
       first_jobs_q[first_in_q] <= dmover_ldpc_job;
@@ -196,6 +286,10 @@ module pnf_ldpc_dec_pool_chk
           <= 1'b1;
         slot_written_q[slot_of(dmover_ldpc_job.ch, dmover_ldpc_job.buf_id, dmover_ldpc_job.slot)]
           <= 1'b0;
+      end
+      if (soft_job_fire) begin
+        slot_live_q[slot_of(soft_ldpc_job.ch, soft_ldpc_job.buf_id, soft_ldpc_job.slot)] <= 1'b1;
+        slot_written_q[slot_of(soft_ldpc_job.ch, soft_ldpc_job.buf_id, soft_ldpc_job.slot)] <= 1'b0;
       end
     end
   end

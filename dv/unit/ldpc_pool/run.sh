@@ -8,11 +8,12 @@ root=$(cd "$here/../../.." && pwd)
 mkdir -p "$build"
 ref="$root/dv/refmodel/pnf_ldpc_ref.py"
 
-# corrected, clean, failing at a low limit, and at the design load
+# corrected, clean, failing at a low limit, at the design load, and soft decode jobs
 python3 "$ref" jobs "$build/jobs_36.txt" --count 24 --errors 36 --magnitude 4 --limit 10 --seed 21 &&
   python3 "$ref" jobs "$build/jobs_0.txt" --count 6 --errors 0 --magnitude 5 --limit 10 --seed 22 &&
   python3 "$ref" jobs "$build/jobs_90.txt" --count 6 --errors 90 --magnitude 3 --limit 4 --seed 23 &&
-  python3 "$ref" jobs "$build/jobs_10.txt" --count 12 --errors 10 --magnitude 7 --limit 63 --seed 24 || {
+  python3 "$ref" jobs "$build/jobs_10.txt" --count 12 --errors 10 --magnitude 7 --limit 63 --seed 24 &&
+  python3 "$here/soft_vectors.py" "$build/soft_vectors.txt" 12 25 || {
   echo "reference model jobs failed"
   echo "0 passed, 1 failed"
   exit 1
@@ -46,7 +47,7 @@ for geometry in "8 4" "4 2"; do
     failed=$((failed + 1))
     continue
   }
-  "$build/$name/tb" +seed=1 +vectors="$build/vectors.txt" \
+  "$build/$name/tb" +seed=1 +vectors="$build/vectors.txt" +soft_vectors="$build/soft_vectors.txt" \
     +verilator+coverage+file+"$build/$name.dat" > "$build/$name.log" 2>&1 || true
   grep -E "^(PASS|FAIL)|^jobs " "$build/$name.log" || true
   count_log "$build/$name.log"
