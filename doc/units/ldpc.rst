@@ -539,6 +539,12 @@ cells and 19,694 flip-flops, and the worst setup slack at 3,125 ps is
 The figures and the macros are in "Synthesis and timing". The size is about
 twice the plan's figure for one decoder.
 
+The soft input stage alone (``syn/syn_unit.sh pnf_ldpc_dec_soft
+rtl/pnf_ring.f``) gives 2,846 cells and 262 flip-flops, with a worst setup
+slack of +1,878 ps from the job's magnitudes to the value register. The whole
+decoder has not been synthesized again since the soft input and the soft
+write-back were added, so the figures above leave them out.
+
 Verification
 ~~~~~~~~~~~~
 
