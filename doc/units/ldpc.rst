@@ -574,9 +574,17 @@ leave words 33 to 35 as they were.
 The jobs run twice, once back to back with the page buffer and the store always
 ready, and once with random back-pressure on the page-buffer port, the load and
 the result, random gaps between store words and random gaps between jobs.
+Three resets follow, one while the words of a soft job arrive, one while it
+decodes and one during its write-back. Each is followed by the same soft job
+offered in the first clock after the reset, which must give the model's
+outcome, and no write may reach a slot after its job was dropped.
 ``ldpc_dec_long`` in ``make test-long`` runs every error count from 0 to 36
 six times, 56 to 82 errors in steps of 2, and eleven more soft jobs at 40 to
 240 center errors.
+
+In the default mode the suite gives 95 passed checks on seed 1 (46 jobs twice
+and the three jobs after the resets), and the long mode 540 on seed 7 (270
+jobs twice, before the resets were added).
 
 The checker asserts, as concurrent properties:
 

@@ -1,7 +1,7 @@
 module tb_pnf_ldpc_dec;
   import pnf_pkg::*;
 
-  localparam int unsigned MAX_JOBS = 512;
+  localparam int unsigned MAX_JOBS = 1024;
   localparam int unsigned LOCATIONS = MAX_CH * BUFS_PER_CH * SLOTS_PER_PAGE;
   localparam int unsigned IDLE_LIMIT = 40000;
   localparam int unsigned KIND_SOFT = 3;
@@ -116,6 +116,73 @@ module tb_pnf_ldpc_dec;
   function automatic int loc_slot(int loc);
     return loc / (MAX_CH * BUFS_PER_CH);
   endfunction
+
+  task automatic copy_job(int from, int to);
+    for (int w = 0; w < int'(WORDS_PER_SLOT); w++) begin
+      job_in[to][w] = job_in[from][w];
+      job_out[to][w] = job_out[from][w];
+    end
+    for (int w = 0; w < int'(SOFT_WORDS_PER_SLOT); w++) begin
+      job_store[to][w] = job_store[from][w];
+    end
+    job_kind[to] = job_kind[from];
+    job_mag[to] = job_mag[from];
+    job_limit[to] = job_limit[from];
+    job_fail[to] = job_fail[from];
+    job_iterations[to] = job_iterations[from];
+    job_corrected[to] = job_corrected[from];
+    job_errors[to] = job_errors[from];
+    job_written[to] = job_written[from];
+  endtask
+
+  // A reset drops the jobs in the decoder. Their slots keep whatever was written, and a later
+  // write into them is reported as a write with no job.
+  task automatic reset_at(string point, int from, ref int next);
+    int     clocks;
+    copy_job(from, next);
+    waiting.push_back(next);
+    next++;
+    clocks = 0;
+    while (clocks < int'(IDLE_LIMIT)) begin
+      @(posedge clk);
+      clocks++;
+      if ((point == "load" && words_left == 70) || (point == "decode" && u_dut.core_ctl_busy)
+          || (point == "write-back" && u_dut.wb_port_valid)) begin
+        break;
+      end
+    end
+    if (clocks == int'(IDLE_LIMIT)) begin
+      failed++;
+      $display("FAIL reset during %s: the point was never reached", point);
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    waiting.delete();
+    soft_taken.delete();
+    job_valid = 1'b0;
+    words_left = 0;
+    for (int loc = 0; loc < int'(LOCATIONS); loc++) begin
+      loc_job[loc] = -1;
+    end
+    repeat (PBUF_RD_LATENCY + 4) @(negedge clk);
+    returned = issued;
+    rst_n = 1'b1;
+
+    // a soft job offered in the first clock after the reset
+    copy_job(from, next);
+    waiting.push_back(next);
+    next++;
+    clocks = 0;
+    while ((waiting.size() != 0 || job_valid || returned < issued) && clocks < int'(IDLE_LIMIT)) begin
+      @(posedge clk);
+      clocks++;
+    end
+    if (clocks == int'(IDLE_LIMIT)) begin
+      failed++;
+      $display("FAIL reset during %s: the job after the reset did not finish", point);
+    end
+    $display("- reset during %s, the next job done %0d clocks after the reset", point, clocks);
+  endtask
 
   function automatic int soft_count();
     int count;
@@ -454,6 +521,33 @@ module tb_pnf_ldpc_dec;
     if (soft_results != 2 * soft_count()) begin
       failed++;
       $display("FAIL %0d soft results, expected %0d", soft_results, 2 * soft_count());
+    end
+
+    // resets in the middle of a soft job
+    begin
+      int from;
+      int next;
+      from = -1;
+      for (int index = num_jobs - 1; index >= 0; index--) begin
+        if (job_kind[index] == int'(KIND_SOFT) && job_fail[index] == 0
+            && job_iterations[index] > 2) begin
+          from = index;
+        end
+      end
+      next = 2 * num_jobs;
+      if (from < 0) begin
+        failed++;
+        $display("FAIL bench: no soft job that succeeds after more than two iterations");
+      end else begin
+        ready_pct = 100;
+        result_pct = 100;
+        gap_max = 0;
+        load_pct = 100;
+        word_pct = 100;
+        reset_at("load", from, next);
+        reset_at("decode", from, next);
+        reset_at("write-back", from, next);
+      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);
