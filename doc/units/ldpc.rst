@@ -583,8 +583,8 @@ six times, 56 to 82 errors in steps of 2, and eleven more soft jobs at 40 to
 240 center errors.
 
 In the default mode the suite gives 95 passed checks on seed 1 (46 jobs twice
-and the three jobs after the resets), and the long mode 540 on seed 7 (270
-jobs twice, before the resets were added).
+and the three jobs after the resets), and the long mode 543 on seed 7 (270
+jobs twice and the three after the resets).
 
 The checker asserts, as concurrent properties:
 
