@@ -739,22 +739,26 @@ with the page buffer and returns the combine result. It serves one load at a
 time, the lowest requesting decoder first, and sends the words of the loaded
 slot at random gaps. Twelve soft decode jobs come from ``soft_vectors.py``,
 made as in the decoder's testbench and checked against the reference model.
-Three more phases follow the hard ones:
+Four more phases follow the hard ones:
 
 * twelve combine jobs that the store does not take, with 16 hard jobs behind
   them, all of which must finish before any combine job is taken;
 * the twelve soft decode jobs of one owner's buffer at random gaps, beside 24
   hard and combine jobs on every channel;
 * the pass burst again, with two soft decode jobs in place of the retry jobs,
-  whose largest pass count must reach exactly 16.
+  whose largest pass count must reach exactly 16;
+* a reset while a soft load, a combine read and hard jobs are in flight,
+  after which a soft decode job, a combine job and a first-pass job offered
+  right after the reset must finish as usual.
 
 At the end every combine job must have come back with fail set, iteration
 and corrected counts of 0 and its slot unchanged, and every soft job must have
 been loaded once and match the model in its result and slot words.
 
-Both geometries passed on seed 1 with the decoder at its default (C = 7),
-284 jobs each (14 of them soft decode jobs and 16 combine jobs), in the
-``ldpc_pool`` suite of ``make test``.
+Both geometries passed the phases before the reset on seed 1 with the decoder
+at its default (C = 7), 284 jobs each (14 of them soft decode jobs and 16
+combine jobs), in the ``ldpc_pool`` suite of ``make test``. The reset phase
+has not yet been run to its end.
 
 Soft store
 ----------

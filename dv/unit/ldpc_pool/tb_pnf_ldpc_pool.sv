@@ -721,6 +721,54 @@ module tb_pnf_ldpc_pool #(
           $sformatf("largest pass count %0d with soft jobs, expected exactly %0d", max_passes,
                     PASS_LIMIT));
 
+    // A reset while soft loads, combine reads and hard jobs are in flight drops every job in the
+    // pool. Jobs offered in the first clock after it must then finish as usual.
+    ready_percent = 70;
+    result_percent = 60;
+    combine_percent = 60;
+    store_percent = 70;
+    soft_owner_ch = 0;
+    soft_owner_buf = 0;
+    fork
+      for (int v = 0; v < 4; v++) issue_soft(v, v);
+      for (int k = 0; k < 6; k++) issue(k % num_vectors, (k % 3 == 0) ? LDPC_COMBINE : LDPC_FIRST, -1);
+    join
+    begin
+      int clocks;
+      clocks = 0;
+      while (!(load_active && combine_active) && clocks < 100000) begin
+        @(posedge clk);
+        clocks++;
+      end
+      check("reset_point", load_active && combine_active,
+            "no soft load and combine read were in flight together");
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (PBUF_RD_LATENCY + 4) @(negedge clk);
+    for (int l = 0; l < LOCATIONS; l++) loc_busy[l] = 1'b0;
+    for (int l = 0; l < SLOTS_PER_PAGE; l++) soft_slot_vector[l] = -1;
+    first_order.delete();
+    recovery_order.delete();
+    recovery_passes.delete();
+    finished = issued;
+    combines_issued = combines_done;
+    soft_issued = soft_checked;
+    loads_served = soft_checked;
+    recovery_issued = dispatched_recovery;
+    rst_n = 1'b1;
+    fork
+      issue_soft(4, 4);
+      begin
+        issue(0, LDPC_COMBINE, -1);
+        issue(1, LDPC_FIRST, -1);
+      end
+    join
+    wait_idle(2000000);
+    check("reset_quiet", misrouted == 0 && store_errors == 0,
+          $sformatf("%0d requests outside a job and %0d store errors around the reset", misrouted,
+                    store_errors));
+
     check("combine_done", combines_done == combines_issued,
           $sformatf("%0d combine jobs issued, %0d came back", combines_issued, combines_done));
     check("soft_done", soft_checked == soft_issued && soft_issued > 0,
