@@ -5,11 +5,17 @@ Job file, one job per line, '#' starts a comment line:
   hard <limit> <magnitude> <slot>     slot: 2,304 hex digits, slot bytes 0 to 1,151 in order
   llr <limit> <llrs>                  llrs: 9,216 hex digits, one 4-bit sign-magnitude LLR per bit,
                                       bit 0 first (8 = -0, f = -7)
+  soft <limit> <magnitudes> <signs> <counts>
+                                      magnitudes: 7 hex digits, the magnitude of strobe count 0 first
+                                      signs: 2,304 hex digits, packed as a slot
+                                      counts: 9,216 hex digits, one strobe count (0 to 6) per bit,
+                                      bit 0 first
 Result file, one line per job:
   <ok|fail> <iterations> <corrected> <words> <slot>
-  words: 9 hex digits, bit w set when slot word w (256 bits) is written, 0 for llr jobs
+  words: 9 hex digits, bit w set when slot word w (256 bits) is written, 0 for llr jobs and
+         1ffffffff (words 0 to 32) for soft jobs
   slot: 2,304 hex digits, the slot after the decoder's writes (hard), or the decided bits on
-        success and the signs of the input on failure (llr)
+        success and the signs of the input on failure (llr and soft)
 Message file for encode, one message per line: 2,052 hex digits (slot bytes 0 to 1,025).
 """
 
@@ -34,6 +40,11 @@ POST_MAX = 63
 CHK_MAX = 15
 LLR_MAX = 7
 ITER_MAX = 63
+SOFT_COUNTS = 7
+SOFT_WORDS = 144
+SOFT_CHUNK = 64
+SOFT_WRITTEN = (1 << DECODED_WORDS) - 1
+DEFAULT_SOFT_MAG = (7, 6, 5, 4, 3, 2, 1)
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "doc" / "units" / "ldpc_table.rst"
@@ -158,6 +169,66 @@ def hard_llrs(bits, magnitude):
     magnitude = max(int(magnitude), 1)
     bits = np.asarray(bits, dtype=np.int64)
     return np.where(bits == 0, magnitude, -magnitude).astype(np.int64)
+
+
+# soft input
+
+def soft_combine(strobes):
+    """Sign and strobe count of every bit from the reads of strobes 0 to SOFT_LEN, one row a strobe."""
+    strobes = np.atleast_2d(np.asarray(strobes, dtype=np.uint8))
+    signs = strobes[0].copy()
+    counts = np.minimum(7, (strobes[1:] != signs).sum(axis=0)).astype(np.int64)
+    return signs, counts
+
+
+def soft_llrs(signs, counts, magnitudes):
+    """Channel LLR (1 - 2 x sign) x magnitude[count] of every bit, a magnitude of 0 taken as 1."""
+    table = np.maximum(1, np.asarray(magnitudes, dtype=np.int64))
+    counts = np.asarray(counts, dtype=np.int64)
+    if table.shape != (SOFT_COUNTS,) or table.max() > LLR_MAX:
+        raise ValueError("a soft magnitude table holds 7 magnitudes of 0 to 7")
+    if counts.min(initial=0) < 0 or counts.max(initial=0) >= SOFT_COUNTS:
+        raise ValueError("strobe count outside 0 to 6")
+    signs = np.asarray(signs, dtype=np.int64)
+    return (1 - 2 * signs) * table[counts]
+
+
+def soft_mag_from_register(value):
+    """Magnitudes of strobe counts 0 to 6 from a SOFT_MAG register value."""
+    return tuple((int(value) >> (3 * c)) & 7 for c in range(SOFT_COUNTS))
+
+
+def store_words(signs, counts):
+    """The 144 soft store words of a slot as integers: sign of chunk bit j in bit j, count in 64 + 3j."""
+    words = []
+    for w in range(SOFT_WORDS):
+        value = 0
+        for j in range(SOFT_CHUNK):
+            bit = w * SOFT_CHUNK + j
+            value |= int(signs[bit]) << j
+            value |= int(counts[bit]) << (SOFT_CHUNK + 3 * j)
+        words.append(value)
+    return words
+
+
+def store_unpack(words):
+    """Signs and counts of a slot from its 144 soft store words."""
+    if len(words) != SOFT_WORDS:
+        raise ValueError(f"{len(words)} soft store words, expected {SOFT_WORDS}")
+    signs = np.zeros(N, dtype=np.uint8)
+    counts = np.zeros(N, dtype=np.int64)
+    for w, value in enumerate(words):
+        value = int(value)
+        for j in range(SOFT_CHUNK):
+            signs[w * SOFT_CHUNK + j] = (value >> j) & 1
+            counts[w * SOFT_CHUNK + j] = (value >> (SOFT_CHUNK + 3 * j)) & 7
+    return signs, counts
+
+
+def soft_outcome(signs, result):
+    """Slot words 0 to 32 that a soft job writes: the decided bits on success, the signs on failure."""
+    bits = result.decided if result.success else np.asarray(signs, dtype=np.uint8)
+    return bits_to_slot(bits)[:DECODED_WORDS * WORD_BYTES]
 
 
 # decoder
@@ -421,6 +492,60 @@ def self_check(code, rng, count=20):
     checks.append(("hard_write", "success writes the changed words among 0 to 32",
                    written_slot[:cut] == decided_slot[:cut] and written_slot[cut:] == slot[cut:] and written == expected))
 
+    # soft input
+    reads = rng.integers(0, 2, size=(7, 64), dtype=np.uint8)
+    signs, counts = soft_combine(reads)
+    checks.append(("soft_combine", "strobe 0 gives the sign, each later strobe that differs adds 1",
+                   np.array_equal(signs, reads[0]) and np.array_equal(counts, (reads[1:] != reads[0]).sum(axis=0))
+                   and soft_combine(np.ones((1, 4), dtype=np.uint8))[1].tolist() == [0, 0, 0, 0]))
+    table = (0, 7, 3, 1, 0, 5, 2)
+    mapped = soft_llrs([0, 1, 0, 1, 0, 1, 0, 1, 1], [0, 0, 1, 1, 2, 3, 4, 5, 6], table)
+    checks.append(("soft_mapping", "(1 - 2 x sign) x magnitude[count], magnitude 0 taken as 1",
+                   mapped.tolist() == [1, -1, 7, -7, 3, -1, 1, -5, -2]
+                   and soft_mag_from_register(0x0005_3977) == DEFAULT_SOFT_MAG))
+    signs = rng.integers(0, 2, size=N, dtype=np.uint8)
+    counts = rng.integers(0, SOFT_COUNTS, size=N)
+    unpacked = store_unpack(store_words(signs, counts))
+    checks.append(("store_words", "store word w holds the signs of bits 64w to 64w + 63 and their counts",
+                   np.array_equal(unpacked[0], signs) and np.array_equal(unpacked[1], counts)
+                   and store_words(np.eye(1, N, 65, dtype=np.uint8)[0], np.eye(1, N, 127, dtype=np.int64)[0] * 5)[1]
+                   == (1 << 1) | (5 << (SOFT_CHUNK + 3 * 63))))
+
+    clean_soft = decode(code, soft_llrs(words[3], np.zeros(N, dtype=np.int64), DEFAULT_SOFT_MAG), 10)
+    checks.append(("soft_clean", "a codeword at count 0 succeeds in one iteration with nothing corrected",
+                   clean_soft.success and clean_soft.iterations == 1 and clean_soft.corrected == 0))
+
+    # errors of low confidence that hard decoding cannot correct
+    soft_rng = np.random.default_rng(5)
+    soft_cases = []
+    for _ in range(4):
+        word, strobe_reads = soft_slot(code, soft_rng, 200, 40, 6, 4)
+        soft_cases.append((word,) + soft_combine(strobe_reads))
+    soft_results = decode_batch(code, np.array([soft_llrs(s, c, DEFAULT_SOFT_MAG) for _, s, c in soft_cases]), 40)
+    hard_results = decode_batch(code, np.array([hard_llrs(s, 4) for _, s, _ in soft_cases]), 40)
+    checks.append(("soft_gain", "200 errors and 40 marginal bits within the strobes decode soft, not hard, in 4 slots",
+                   all(r.success and np.array_equal(r.decided, w) for r, (w, _, _) in zip(soft_results, soft_cases))
+                   and not any(r.success for r in hard_results)))
+    checks.append(("soft_corrected", "corrected count is the message bits whose sign was wrong",
+                   all(r.corrected == int(np.count_nonzero(s[:K] != w[:K]))
+                       for r, (w, s, _) in zip(soft_results, soft_cases))))
+    word, signs, counts = soft_cases[0]
+    success, iterations, decided = decode_scalar(code, soft_llrs(signs, counts, DEFAULT_SOFT_MAG), 40)
+    checks.append(("soft_scalar", "a soft job decodes alike check by check",
+                   success == soft_results[0].success and iterations == soft_results[0].iterations
+                   and decided == list(soft_results[0].decided)))
+
+    wrong = signs.copy()
+    wrong[soft_rng.choice(N, size=600, replace=False)] ^= 1
+    soft_lines = [soft_line(40, DEFAULT_SOFT_MAG, signs, counts), soft_line(3, (0,) * 7, wrong, np.zeros(N, dtype=int))]
+    soft_fields = [line.split() for line in run_jobs(code, soft_lines)]
+    checks.append(("soft_job", "a soft job writes words 0 to 32, the decided bits on success and the signs on failure",
+                   [f[:4] for f in soft_fields] == [["ok", str(soft_results[0].iterations),
+                                                     str(soft_results[0].corrected), "1ffffffff"],
+                                                    ["fail", "3", "0", "1ffffffff"]]
+                   and bytes.fromhex(soft_fields[0][4]) == bits_to_slot(word)
+                   and bytes.fromhex(soft_fields[1][4]) == bits_to_slot(wrong)))
+
     jobs = make_jobs(code, np.random.default_rng(3), 3, 36, 4, 63) + [f"llr 5 {llr_to_hex(cases[2][0])}"]
     lines = run_jobs(code, jobs)
     fields = [line.split() for line in lines]
@@ -520,6 +645,13 @@ def parse_job(line):
         if len(fields[2]) != N:
             raise ValueError("bad llr job")
         return "llr", int(fields[1]), None, llr_from_hex(fields[2])
+    if fields[0] == "soft" and len(fields) == 5:
+        magnitudes = [int(digit, 16) for digit in fields[2]]
+        signs = bytes.fromhex(fields[3])
+        if len(magnitudes) != SOFT_COUNTS or len(signs) != SLOT_BYTES or len(fields[4]) != N:
+            raise ValueError("bad soft job")
+        counts = np.array([int(digit, 16) for digit in fields[4]], dtype=np.int64)
+        return "soft", int(fields[1]), signs, soft_llrs(slot_to_bits(signs), counts, magnitudes)
     raise ValueError(f"cannot parse job: {line[:40]}")
 
 
@@ -528,7 +660,7 @@ def format_result(kind, slot, llrs, result):
         out, written = hard_write(slot, result)
     else:
         bits = result.decided if result.success else (np.asarray(llrs) < 0).astype(np.uint8)
-        out, written = bits_to_slot(bits), 0
+        out, written = bits_to_slot(bits), SOFT_WRITTEN if kind == "soft" else 0
     status = "ok" if result.success else "fail"
     return f"{status} {result.iterations} {result.corrected} {written:09x} {out.hex()}"
 
@@ -556,6 +688,65 @@ def make_jobs(code, rng, count, errors, magnitude, limit):
         word[rng.choice(N, size=errors, replace=False)] ^= 1
         lines.append(f"hard {limit} {magnitude} {bits_to_slot(word).hex()}")
     return lines
+
+
+def soft_line(limit, magnitudes, signs, counts):
+    digits = "".join(f"{int(m):x}" for m in magnitudes)
+    return f"soft {limit} {digits} {bits_to_slot(signs).hex()} {''.join(f'{int(c):x}' for c in counts)}"
+
+
+def soft_slot(code, rng, errors, marginals, strobes, max_distance):
+    """A codeword and its reads at strobes 0 to strobes, with soft errors and marginal bits of random distance.
+
+    An error of distance d reads wrong at offsets below d, a marginal bit reads wrong from offset d on, and
+    strobe k reads at offset k, so every distance above strobes lies beyond every strobe."""
+    word = code.encode(rng.integers(0, 2, size=K, dtype=np.uint8))
+    places = rng.choice(N, size=errors + marginals, replace=False)
+    distances = rng.integers(1, max_distance + 1, size=errors + marginals)
+    offsets = np.arange(strobes + 1)[:, None]
+    wrong = np.zeros((strobes + 1, N), dtype=np.uint8)
+    wrong[:, places[:errors]] = offsets < distances[None, :errors]
+    wrong[:, places[errors:]] = offsets >= distances[None, errors:]
+    return word, word[None, :] ^ wrong
+
+
+def soft_agreement(code, count, seed, magnitudes=DEFAULT_SOFT_MAG, strobes=6, limit=40):
+    """Soft jobs decoded by the model and by the ldpc package's min-sum decoder on the same LLRs."""
+    import scipy.sparse
+    from ldpc import BpDecoder
+
+    rng = np.random.default_rng(seed)
+    reference = BpDecoder(scipy.sparse.csr_matrix(code.dense()), error_rate=0.01, max_iter=limit,
+                          bp_method="minimum_sum", ms_scaling_factor=0.75, schedule="serial",
+                          input_vector_type="received_vector")
+    stats = {"slots": count, "both": 0, "agree": 0, "model": 0, "package": 0, "model_sent": 0, "package_sent": 0,
+             "hard": 0}
+    loads = rng.integers(40, 241, size=count)
+    for start in range(0, count, 64):
+        words, signs_list, llrs = [], [], []
+        for errors in loads[start:start + 64]:
+            word, strobe_reads = soft_slot(code, rng, int(errors), int(errors) // 4, strobes, strobes + 2)
+            signs, counts = soft_combine(strobe_reads)
+            words.append(word)
+            signs_list.append(signs)
+            llrs.append(soft_llrs(signs, counts, magnitudes))
+        results = decode_batch(code, np.array(llrs), limit)
+        hard = decode_batch(code, np.array([hard_llrs(s, 4) for s in signs_list]), limit)
+        for word, signs, channel, result, hard_result in zip(words, signs_list, llrs, results, hard):
+            # the package takes a bit's LLR as log((1 - p) / p) and the received bit as its sign
+            magnitude = np.abs(channel).astype(np.float64)
+            reference.update_channel_probs(1.0 / (1.0 + np.exp(magnitude)))
+            decided = np.asarray(reference.decode(signs.astype(np.uint8)), dtype=np.uint8)
+            package_ok = bool(reference.converge)
+            stats["hard"] += hard_result.success
+            stats["model"] += result.success
+            stats["package"] += package_ok
+            stats["model_sent"] += result.success and np.array_equal(result.decided, word)
+            stats["package_sent"] += package_ok and np.array_equal(decided, word)
+            if result.success and package_ok:
+                stats["both"] += 1
+                stats["agree"] += np.array_equal(result.decided, decided)
+    return stats
 
 
 def report_sizing(code, args):
@@ -611,6 +802,13 @@ def main():
     agree = sub.add_parser("agree", help="compare decoded codewords with the ldpc package")
     agree.add_argument("--slots", type=int, default=1000)
     agree.add_argument("--seed", type=int, default=1)
+    agree.add_argument("--soft", action="store_true", help="soft jobs of six strobes at the reset magnitudes")
+    soft = sub.add_parser("softjobs", help="write soft jobs of random codewords read at strobes 0 to 6")
+    soft.add_argument("out")
+    soft.add_argument("--count", type=int, default=16)
+    soft.add_argument("--errors", type=int, default=120)
+    soft.add_argument("--limit", type=int, default=40)
+    soft.add_argument("--seed", type=int, default=1)
     size = sub.add_parser("sizing", help="iteration counts at the design load and the circulants per clock")
     size.add_argument("--slots", type=int, default=2000)
     size.add_argument("--seed", type=int, default=1)
@@ -634,6 +832,22 @@ def main():
         rng = np.random.default_rng(args.seed)
         lines = make_jobs(code, rng, args.count, args.errors, args.magnitude, args.limit)
         pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
+    elif args.command == "softjobs":
+        rng = np.random.default_rng(args.seed)
+        lines = []
+        for _ in range(args.count):
+            _, strobe_reads = soft_slot(code, rng, args.errors, args.errors // 4, 6, 8)
+            lines.append(soft_line(args.limit, DEFAULT_SOFT_MAG, *soft_combine(strobe_reads)))
+        pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
+    elif args.command == "agree" and args.soft:
+        stats = soft_agreement(code, args.slots, args.seed)
+        rate = stats["agree"] / stats["both"] if stats["both"] else 0.0
+        print(f"soft slots {stats['slots']} (40 to 240 errors and a quarter as many marginal bits, distances 1 to 8, "
+              f"six strobes), hard decodes of the signs {stats['hard']}")
+        print(f"model decodes {stats['model']} ({stats['model_sent']} to the sent word), ldpc package decodes "
+              f"{stats['package']} ({stats['package_sent']} to the sent word)")
+        print(f"both decode {stats['both']}, same codeword {stats['agree']}, agreement {100 * rate:.2f}%")
+        return 0 if stats["both"] and stats["agree"] == stats["both"] else 1
     elif args.command == "agree":
         stats = agreement(code, args.slots, args.seed)
         rate = stats["agree"] / stats["both"] if stats["both"] else 0.0

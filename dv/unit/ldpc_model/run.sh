@@ -29,6 +29,7 @@ step() {
 
 if [ "$mode" = long ]; then
   step agreement agree --slots 1000 --seed 1
+  step soft_agreement agree --soft --slots 1000 --seed 1
   step sizing sizing --slots 2000 --seed 1
   step magnitudes sizing --slots 600 --seed 9 --loads 36 54 --magnitudes 1 2 3 4 5 6 7
 else
@@ -43,6 +44,7 @@ else
   fi
 
   step agreement agree --slots 100 --seed 2
+  step soft_agreement agree --soft --slots 100 --seed 2
 
   # job file round trip through the command line, as a testbench uses it
   python3 "$model" jobs "$build/jobs.txt" --count 8 --errors 36 --seed 4 > "$build/command_line.log" 2>&1 &&
@@ -51,6 +53,15 @@ else
     pass command_line
   else
     fail command_line
+  fi
+
+  # soft jobs of six strobes, each written as words 0 to 32
+  python3 "$model" softjobs "$build/soft_jobs.txt" --count 8 --errors 40 --seed 4 > "$build/soft_command_line.log" 2>&1 &&
+    python3 "$model" decode "$build/soft_jobs.txt" "$build/soft_results.txt" >> "$build/soft_command_line.log" 2>&1
+  if [ "$(grep -c '^ok [0-9]* [0-9]* 1ffffffff ' "$build/soft_results.txt" 2> /dev/null)" = 8 ]; then
+    pass soft_command_line
+  else
+    fail soft_command_line
   fi
 fi
 
