@@ -244,6 +244,37 @@ times 8 plus the bit within the byte (bit 0 the least significant), and the
 list may reach into the parity bytes, so that a test can place a pattern that
 it has computed, such as another codeword with a few flips.
 
+Soft bits model the threshold voltage of single cells for the multi-strobe
+reads of soft recovery. Each one has a read offset, its distance, at which it
+changes. A soft error reads wrong while the signed offset o is below its
+distance and right from the distance on. A marginal bit reads right below its
+distance and wrong from it on, so only the strobes at or past the distance
+see it. A soft bit is numbered as a codeword bit of the slot, slot byte times 8
+plus 7 minus the bit within the byte, which is the bit order of the LDPC code.
+Soft flips are applied after every other kind of the spec, so a soft bit that
+also lies in ``exact_bits`` or among the stride flips cancels that flip.
+
+===============================================================  =================================================
+spec function                                                    effect
+===============================================================  =================================================
+``add_soft_error(slot, bit, distance)``                          the bit reads wrong while o < distance
+``add_soft_marginal(slot, bit, distance)``                       the bit reads wrong while o >= distance
+``add_soft_random(slot, errors, marginals, min, max, seed)``     that many soft errors, then marginal bits, at
+                                                                 distinct bits of the slot that are not soft yet,
+                                                                 each with a distance drawn from min to max
+                                                                 (both included) by the spec's xorshift on seed
+``soft_flips(slot, offset, bits)``                               the soft bits that read wrong at that offset
+===============================================================  =================================================
+
+Giving a bit that is already soft replaces its distance and kind. The draws of
+``add_soft_random`` are made when it is called, so every read of the page sees
+the same bits. With a soft table whose center entry has P1 = 0 and whose
+strobe k has P1 = k, a soft error of distance d (1 to ``SOFT_LEN``) is right in
+every strobe from k = d on, so its strobe count is ``SOFT_LEN`` - d + 1, and
+an error of distance above ``SOFT_LEN`` is wrong in every strobe and keeps a
+count of 0. A marginal bit of distance d has the same count with a right sign,
+and one of distance 0 or less reads wrong at the center and at every strobe.
+
 With ``log_events`` set, a target appends a ``pnf_nand_event_t`` to
 ``events`` for every array confirm (30h, 10h, D0h and their multi-plane forms),
 every FFh and FAh, and every parameter beat of EFh or D5h. A record holds the

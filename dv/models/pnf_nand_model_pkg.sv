@@ -71,9 +71,81 @@ package pnf_nand_model_pkg;
     int unsigned random_span_bytes = SLOT_BYTES;
     bit [31:0]   random_state = 32'h1;
 
+    // soft bits by codeword bit number (slot byte * 8 + 7 - bit), each with the read offset at which
+    // it changes: an error reads wrong below it, a marginal bit reads wrong from it on
+    int unsigned soft_position [SLOTS_PER_PAGE][$];
+    int          soft_distance [SLOTS_PER_PAGE][$];
+    bit          soft_marginal [SLOTS_PER_PAGE][$];
+
     function new(input int unsigned errors = 0);
       foreach (base[k]) begin
         base[k] = errors;
+      end
+    endfunction
+
+    function void add_soft(input int unsigned slot, input int unsigned position, input int distance,
+                           input bit marginal);
+      if (slot >= SLOTS_PER_PAGE || position >= SLOT_BYTES * 8) begin
+        $fatal(1, "soft bit %0d of slot %0d lies outside the page", position, slot);
+      end
+      foreach (soft_position[slot][i]) begin
+        if (soft_position[slot][i] == position) begin
+          soft_distance[slot][i] = distance;
+          soft_marginal[slot][i] = marginal;
+          return;
+        end
+      end
+      soft_position[slot].push_back(position);
+      soft_distance[slot].push_back(distance);
+      soft_marginal[slot].push_back(marginal);
+    endfunction
+
+    function void add_soft_error(input int unsigned slot, input int unsigned position, input int distance);
+      add_soft(slot, position, distance, 1'b0);
+    endfunction
+
+    function void add_soft_marginal(input int unsigned slot, input int unsigned position, input int distance);
+      add_soft(slot, position, distance, 1'b1);
+    endfunction
+
+    // distinct bits of the slot not yet soft, each with a distance drawn from min to max
+    function void add_soft_random(input int unsigned slot, input int unsigned errors, input int unsigned marginals,
+                                  input int min_distance, input int max_distance, input bit [31:0] seed);
+      bit [31:0]   state;
+      bit          taken [int unsigned];
+      int unsigned added;
+      state = (seed == 0) ? 32'h1 : seed;
+      foreach (soft_position[slot][i]) taken[soft_position[slot][i]] = 1'b1;
+      added = 0;
+      while (added < errors + marginals && taken.num() < SLOT_BYTES * 8) begin
+        int unsigned position;
+        int          distance;
+        state ^= state << 13;
+        state ^= state >> 17;
+        state ^= state << 5;
+        position = state % (SLOT_BYTES * 8);
+        if (taken.exists(position)) continue;
+        taken[position] = 1'b1;
+        state ^= state << 13;
+        state ^= state >> 17;
+        state ^= state << 5;
+        distance = min_distance + int'(state % (max_distance - min_distance + 1));
+        add_soft(slot, position, distance, added >= errors);
+        added++;
+      end
+    endfunction
+
+    function bit soft_wrong(input int unsigned slot, input int unsigned index, input bit [7:0] offset);
+      bit below;
+      below = int'($signed(offset)) < soft_distance[slot][index];
+      return soft_marginal[slot][index] ? !below : below;
+    endfunction
+
+    // codeword bit numbers of the slot that soft bits turn wrong at a read offset
+    function void soft_flips(input int unsigned slot, input bit [7:0] offset, ref int unsigned positions[$]);
+      positions.delete();
+      foreach (soft_position[slot][i]) begin
+        if (soft_wrong(slot, i, offset)) positions.push_back(soft_position[slot][i]);
       end
     endfunction
 
@@ -676,6 +748,14 @@ package pnf_nand_model_pkg;
           int unsigned byte_index;
           byte_index = k * SLOT_BYTES + bits[i] / 8;
           lun[l].page_reg[plane][byte_index / 4][(byte_index % 4) * 8 + bits[i] % 8] ^= 1'b1;
+        end
+
+        // soft bits count from the most significant bit of a byte, as the codeword does
+        spec.soft_flips(k, offset, bits);
+        foreach (bits[i]) begin
+          int unsigned byte_index;
+          byte_index = k * SLOT_BYTES + bits[i] / 8;
+          lun[l].page_reg[plane][byte_index / 4][(byte_index % 4) * 8 + 7 - bits[i] % 8] ^= 1'b1;
         end
       end
     endfunction
