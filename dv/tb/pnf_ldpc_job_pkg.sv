@@ -15,11 +15,18 @@ package pnf_ldpc_job_pkg;
     int unsigned             write_word [$];
     bit [WORD_BITS-1:0]      write_data [$];
     string                   problem;
+
+    // soft decode input, as the store handed it to the decoder
+    bit [WORD_BITS-1:0]      soft_words [SOFT_WORDS_PER_SLOT];
+    int unsigned             soft_loaded;
+    int                      soft_decoder = -1;
   endclass
 
   class pnf_ldpc_jobs;
     static pnf_ldpc_job_record done [$];
     static int unsigned taken;
+    static int unsigned combines;
+    static int unsigned soft_decodes;
     static int unsigned errors;
     static bit bound;
     static int fd;
@@ -51,12 +58,30 @@ package pnf_ldpc_job_pkg;
       string line;
       if (!opened) open();
       done.push_back(record);
+      if (record.job.kind == LDPC_COMBINE) combines++;
+      if (record.job.kind == LDPC_SOFT) soft_decodes++;
       if (fd == 0) return;
-      line = $sformatf("J %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d ", record.number, record.job.ch,
-                       record.job.buf_id, record.job.slot, record.job.kind, record.job.hard_mag,
-                       record.job.iter_limit, record.result.fail, record.result.iterations,
-                       record.result.corrected, record.reads, record.taken_cycle);
-      foreach (record.words[w]) line = {line, $sformatf("%064h", record.words[w])};
+      if (record.job.kind == LDPC_SOFT) begin
+        line = $sformatf("S %0d %0d %0d %0d %0d ", record.number, record.job.ch, record.job.buf_id,
+                         record.job.slot, record.job.kind);
+        for (int c = 0; c < SOFT_NUM_MAG; c++) line = {line, $sformatf("%0h", record.job.soft_mag[c])};
+        line = {line, $sformatf(" %0d %0d %0d %0d %0d %0d ", record.job.iter_limit, record.result.fail,
+                                record.result.iterations, record.result.corrected, record.soft_loaded,
+                                record.taken_cycle)};
+        foreach (record.soft_words[w]) line = {line, $sformatf("%064h", record.soft_words[w])};
+      end else if (record.job.kind == LDPC_COMBINE) begin
+        line = $sformatf("C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d ", record.number, record.job.ch,
+                         record.job.buf_id, record.job.slot, record.job.kind, record.job.strobe0,
+                         record.result.fail, record.result.iterations, record.result.corrected, record.reads,
+                         record.taken_cycle);
+        foreach (record.words[w]) line = {line, $sformatf("%064h", record.words[w])};
+      end else begin
+        line = $sformatf("J %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d ", record.number, record.job.ch,
+                         record.job.buf_id, record.job.slot, record.job.kind, record.job.hard_mag,
+                         record.job.iter_limit, record.result.fail, record.result.iterations,
+                         record.result.corrected, record.reads, record.taken_cycle);
+        foreach (record.words[w]) line = {line, $sformatf("%064h", record.words[w])};
+      end
       line = {line, $sformatf(" %0d", record.write_word.size())};
       foreach (record.write_word[i]) line = {line, $sformatf(" %0d %064h", record.write_word[i], record.write_data[i])};
       if (record.problem != "") line = {line, " ! ", record.problem};
@@ -85,6 +110,13 @@ package pnf_ldpc_job_pkg;
     static function int unsigned count(int ch = -1);
       int unsigned total = 0;
       foreach (done[i]) if (ch < 0 || done[i].job.ch == ch) total++;
+      return total;
+    endfunction
+
+    // finished jobs of one kind, on one channel or on all
+    static function int unsigned count_kind(pnf_ldpc_kind_e kind, int ch = -1);
+      int unsigned total = 0;
+      foreach (done[i]) if (done[i].job.kind == kind && (ch < 0 || done[i].job.ch == ch)) total++;
       return total;
     endfunction
   endclass

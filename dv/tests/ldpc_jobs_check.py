@@ -20,6 +20,21 @@ WORDS is the 36 page-buffer words the job read, each as 64 hex digits, most
 significant first, with no space between words. Each write gives the slot word
 (0 to 35) and the 64 hex digits written.
 
+Combine jobs (kind 2) and soft decode jobs (kind 3) have lines of their own:
+
+    C number ch buf slot kind strobe0 fail iterations corrected reads cycle
+      WORDS writes [word data]... [! problem]
+    S number ch buf slot kind MAGNITUDES limit fail iterations corrected
+      loaded cycle STORE writes [word data]... [! problem]
+
+MAGNITUDES is the job's magnitude table, one hex digit per strobe count, count
+0 first. STORE is the 144 soft store words the decoder loaded, 64 hex digits
+each. A combine job must read the whole slot and end with fail 1, 0
+iterations, 0 corrected and no write. The signs and counts of a soft job's
+input must follow, by the combine rule, from the slot words that the combine
+jobs of its slot read since the last one of strobe 0, and its outcome and
+writes (every word 0 to 32) must equal the model's decode of that input.
+
 PREFIX.ldpc_programs holds one line per programmed LDPC slot, as the NAND
 array holds it after descrambling:
 
@@ -41,6 +56,11 @@ WORD_BYTES = 32
 WORDS = SLOT_BYTES // WORD_BYTES
 MESSAGE_BITS = 8208
 HARD_KINDS = (0, 1)
+COMBINE_KIND = 2
+SOFT_KIND = 3
+STORE_WORDS = 144
+STORE_COUNTS = 7
+SOFT_WRITTEN_WORDS = 33
 
 
 def slot_of_words(text):
@@ -56,8 +76,28 @@ def word_of(data, w):
     return data[WORD_BYTES * w:WORD_BYTES * (w + 1)]
 
 
+def store_of_words(text):
+    if len(text) != 64 * STORE_WORDS:
+        raise ValueError("store input holds %d hex digits, expected %d" % (len(text), 64 * STORE_WORDS))
+    return [int(text[64 * w:64 * (w + 1)], 16) for w in range(STORE_WORDS)]
+
+
+def read_writes(fields, first):
+    count = int(fields[first])
+    if len(fields) != first + 1 + 2 * count:
+        raise ValueError("%d fields after %d writes" % (len(fields), count))
+    writes, twice = {}, None
+    for i in range(count):
+        word = int(fields[first + 1 + 2 * i])
+        if word in writes:
+            twice = twice or "word %d written twice" % word
+        writes[word] = bytes.fromhex(fields[first + 2 + 2 * i])[::-1]
+    return writes, twice
+
+
 def read_jobs(path, report):
-    jobs, bad = [], 0
+    """Hard jobs, combine jobs and soft jobs of a dump, in its order."""
+    jobs, combines, softs, bad = [], [], [], 0
     with open(path) as dump:
         for number, line in enumerate(dump, 1):
             line = line.rstrip("\n")
@@ -66,30 +106,38 @@ def read_jobs(path, report):
             try:
                 head, _, note = line.partition(" ! ")
                 fields = head.split()
-                if fields[0] != "J":
+                if fields[0] == "J":
+                    values = [int(x) for x in fields[1:13]]
+                    loaded = slot_of_words(fields[13])
+                    writes, twice = read_writes(fields, 14)
+                    jobs.append((values, loaded, writes, note or twice))
+                elif fields[0] == "C":
+                    values = [int(x) for x in fields[1:12]]
+                    loaded = slot_of_words(fields[12])
+                    writes, twice = read_writes(fields, 13)
+                    combines.append((values, loaded, writes, note or twice))
+                elif fields[0] == "S":
+                    values = [int(x) for x in fields[1:6]]
+                    magnitudes = [int(digit, 16) for digit in fields[6]]
+                    if len(magnitudes) != STORE_COUNTS:
+                        raise ValueError("%d magnitudes" % len(magnitudes))
+                    values += [int(x) for x in fields[7:13]]
+                    store = store_of_words(fields[13])
+                    writes, twice = read_writes(fields, 14)
+                    softs.append((values, magnitudes, store, writes, note or twice))
+                else:
                     raise ValueError("not a job line")
-                values = [int(x) for x in fields[1:13]]
-                loaded = slot_of_words(fields[13])
-                count = int(fields[14])
-                if len(fields) != 15 + 2 * count:
-                    raise ValueError("%d fields after %d writes" % (len(fields), count))
-                writes = {}
-                for i in range(count):
-                    word = int(fields[15 + 2 * i])
-                    if word in writes:
-                        note = note or "word %d written twice" % word
-                    writes[word] = bytes.fromhex(fields[16 + 2 * i])[::-1]
             except (ValueError, IndexError) as error:
                 report("line %d: unreadable job line (%s)" % (number, error))
                 bad += 1
-                continue
-            jobs.append((values, loaded, writes, note))
-    return jobs, bad
+    return jobs, combines, softs, bad
 
 
 def check_jobs(path, model, report):
-    jobs, bad = read_jobs(path, report)
+    jobs, combines, softs, bad = read_jobs(path, report)
     code = model.Code()
+    bad += check_combines(combines, report)
+    bad += check_softs(softs, combines, model, code, report)
 
     # decode in batches of one magnitude and limit
     expected = [None] * len(jobs)
@@ -137,7 +185,106 @@ def check_jobs(path, model, report):
             report("%s: written words differ from the model's, missing %s, extra %s, wrong data %s"
                    % (where, missing, extra, wrong))
             bad += 1
-    return len(jobs), bad
+    return len(jobs), len(combines), len(softs), bad
+
+
+def check_combines(combines, report):
+    bad = 0
+    for values, loaded, writes, note in combines:
+        job, ch, buf, slot, kind, strobe0, fail, iterations, corrected, reads, cycle = values
+        where = "combine job %d (ch %d buffer %d slot %d strobe0 %d, taken at clock %d)" % (job, ch, buf, slot,
+                                                                                           strobe0, cycle)
+        problem = note
+        if not problem and reads != WORDS:
+            problem = "read %d words of the slot" % reads
+        if not problem and (fail, iterations, corrected) != (1, 0, 0):
+            problem = "result fail %d, %d iterations, %d corrected, not fail 1, 0, 0" % (fail, iterations, corrected)
+        if not problem and writes:
+            problem = "wrote words %s" % sorted(writes)
+        if problem:
+            report("%s: %s" % (where, problem))
+            bad += 1
+    return bad
+
+
+def combined_input(model, combines, ch, buf, slot, before):
+    """Signs and counts that the combine jobs of one slot, up to job number before, leave in the store."""
+    reads = []
+    for values, loaded, writes, note in combines:
+        job, c, b, s, strobe0 = values[:4] + [values[5]]
+        if (c, b, s) != (ch, buf, slot) or job >= before:
+            continue
+        if strobe0:
+            reads = []
+        reads.append(model.slot_to_bits(loaded))
+    if not reads or len(reads) > STORE_COUNTS:
+        return None, "%d combine jobs since strobe 0" % len(reads)
+    return model.soft_combine(np.array(reads)) + (None,)
+
+
+def check_softs(softs, combines, model, code, report):
+    bad = 0
+    problems, inputs = {}, {}
+    for index, (values, magnitudes, store, writes, note) in enumerate(softs):
+        job, ch, buf, slot, kind, limit, fail, iterations, corrected, loaded, cycle = values
+        if note:
+            problems[index] = note
+            continue
+        if loaded != STORE_WORDS:
+            problems[index] = "loaded %d store words" % loaded
+            continue
+        signs, counts = model.store_unpack(store)
+        if counts.max() >= STORE_COUNTS:
+            problems[index] = "a strobe count of 7 in its input"
+            continue
+        want_signs, want_counts, why = combined_input(model, combines, ch, buf, slot, job)
+        if why:
+            problems[index] = "no input to compare with, " + why
+            continue
+        differ = np.flatnonzero((want_signs != signs) | (want_counts != counts))
+        if len(differ):
+            j = int(differ[0])
+            problems[index] = ("%d input bits differ from the combined strobes, first bit %d: sign %d count %d, "
+                               "combined sign %d count %d" % (len(differ), j, signs[j], counts[j], want_signs[j],
+                                                              want_counts[j]))
+            continue
+        inputs[index] = (signs, model.soft_llrs(signs, counts, magnitudes))
+
+    expected = {}
+    groups = {}
+    for index in inputs:
+        groups.setdefault(softs[index][0][5], []).append(index)
+    for limit, members in groups.items():
+        for start in range(0, len(members), 64):
+            part = members[start:start + 64]
+            for i, result in zip(part, model.decode_batch(code, np.array([inputs[i][1] for i in part]), limit)):
+                expected[i] = result
+
+    for index, (values, magnitudes, store, writes, note) in enumerate(softs):
+        job, ch, buf, slot, kind, limit, fail, iterations, corrected, loaded, cycle = values
+        where = "soft job %d (ch %d buffer %d slot %d, taken at clock %d)" % (job, ch, buf, slot, cycle)
+        if index in problems:
+            report("%s: %s" % (where, problems[index]))
+            bad += 1
+            continue
+        want = expected[index]
+        got = (bool(fail), iterations, corrected)
+        model_says = (not want.success, want.iterations, want.corrected)
+        if got != model_says:
+            report("%s: fail %d, %d iterations, %d corrected; the model gives fail %d, %d iterations, %d corrected"
+                   % (where, got[0], got[1], got[2], model_says[0], model_says[1], model_says[2]))
+            bad += 1
+            continue
+        out = model.soft_outcome(inputs[index][0], want)
+        expected_writes = {w: word_of(out, w) for w in range(SOFT_WRITTEN_WORDS)}
+        if writes != expected_writes:
+            missing = sorted(set(expected_writes) - set(writes))
+            extra = sorted(set(writes) - set(expected_writes))
+            wrong = sorted(w for w in set(writes) & set(expected_writes) if writes[w] != expected_writes[w])
+            report("%s: written words differ from the model's, missing %s, extra %s, wrong data %s"
+                   % (where, missing, extra, wrong))
+            bad += 1
+    return bad
 
 
 def check_programs(path, model, report):
@@ -222,13 +369,14 @@ def main():
         if len(reported) <= 20:
             print(text)
 
-    jobs, bad_jobs, slots, bad_slots = 0, 0, 0, 0
+    jobs, combines, softs, bad_jobs, slots, bad_slots = 0, 0, 0, 0, 0, 0
     if os.path.exists(jobs_path):
-        jobs, bad_jobs = check_jobs(jobs_path, model, report)
+        jobs, combines, softs, bad_jobs = check_jobs(jobs_path, model, report)
     if os.path.exists(programs_path):
         slots, bad_slots = check_programs(programs_path, model, report)
-    print("LDPC_JOBS %s: %d decoder jobs checked, %d differ from the model; %d programmed slots checked, %d not codewords"
-          % (label, jobs, bad_jobs, slots, bad_slots))
+    print("LDPC_JOBS %s: %d decoder jobs checked, %d combine jobs, %d soft decode jobs, %d differ from the model; "
+          "%d programmed slots checked, %d not codewords"
+          % (label, jobs, combines, softs, bad_jobs, slots, bad_slots))
     return 1 if bad_jobs or bad_slots else 0
 
 
