@@ -8,7 +8,7 @@ root=$(cd "$here/../../.." && pwd)
 mkdir -p "$build"
 
 files="$root/rtl/common/pnf_pkg.sv $root/rtl/common/pnf_ram_1p.sv $root/rtl/common/pnf_ram_1p_macro.sv
-  $(ls "$root"/rtl/ldpc/pnf_ldpc_soft*.sv)"
+  $(ls "$root"/rtl/ldpc/pnf_ldpc_soft*.sv) $root/dv/models/pnf_nand_model_pkg.sv"
 
 . "$root/dv/unit/count_log.sh"
 passed=0
@@ -20,7 +20,7 @@ for bench in "$here"/tb_*.sv; do
     name=${top#tb_}_${1}ch_${2}dec
     verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
       -j "${PNF_BUILD_JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-      --top-module "$top" -GNUM_CH="$1" -GNUM_DEC="$2" \
+      --top-module "$top" -GNUM_CH="$1" -GNUM_DEC="$2" -I"$root/dv/unit" \
       -Mdir "$build/$name" -o tb $files "$bench" > "$build/$name.build.log" 2>&1 || {
       grep -m 20 "%Error" "$build/$name.build.log"
       echo "FAIL $name: the build failed"
