@@ -137,6 +137,19 @@ outside an open job, a second job on an open slot, a result with no job, or a
 job that did not read each word of its slot exactly once is an error of the
 monitor and fails the test.
 
+The monitor also records combine jobs, which read their slot like a hard job,
+and soft decode jobs. A soft job enters the pool from the soft store rather
+than from the data mover, and reads no page-buffer word. Its record takes the
+job's magnitude table at dispatch and the 144 store words that the decoder
+loading its slot receives. The decoder interfaces are tapped at the pool's
+soft load ports (``ldpc_soft_load_*``, ``soft_ldpc_word_valid`` and
+``soft_ldpc_word``), and a load is matched to the one open soft job on its
+slot. A load with no such job, a store word outside a load and a soft job that
+did not load exactly 144 words are errors of the monitor. These ports are
+inputs with a default of 0, so the monitor runs unchanged on a pool without
+them. Combine jobs and soft jobs go to the dump as lines of their own, with
+the strobe 0 flag of a combine job and the magnitude table of a soft job.
+
 After a test has passed in the simulator, ``dv/run_top.sh`` and
 ``dv/run_stream.sh`` run ``dv/tests/ldpc_jobs_check.py`` on these files
 whenever they exist, and always after an LDPC test. The script decodes every
@@ -144,6 +157,14 @@ job's input with the bit-exact model, at the job's magnitude and iteration
 limit, and requires the same outcome, iteration count and corrected count,
 and on success exactly the writes of slot words 0 to 32 that the model's
 decided slot changes, with the decided data. A failed job must write nothing.
+A combine job must have read its whole slot and must end with fail set, no
+iteration, no correction and no write. The input of a soft job must equal,
+bit for bit, the combine rule applied to the slot words that the combine jobs
+of its channel, buffer and slot read, from the last one of strobe 0 on. Its
+outcome, iteration count and corrected count must equal the model's decode of
+that input with its magnitude table and limit, and it must write each of slot
+words 0 to 32 once, with the model's decided bits on success and the signs on
+failure. The script counts combine and soft jobs in its summary line.
 The tests also write every slot of each programmed LDPC page as the array
 holds it, descrambled, to ``<build>/<test>.ldpc_programs``, and the script
 requires each to be the model's codeword of its message. A mismatch, an
@@ -154,6 +175,43 @@ with the throughput figures. The LDPC
 top-level tests have not yet run on a build with the LDPC pool, which is in
 neither build, so they stop at their first check and are listed as known
 issues.
+
+Soft store data
+~~~~~~~~~~~~~~~
+
+``dv/unit/ldpc_soft/run_data.sh`` (suite ``ldpc_soft_data``) builds
+``tb_pnf_ldpc_soft_data`` around ``pnf_ldpc_soft`` in both geometries (eight
+channels and four decoders, four channels and two decoders). The testbench
+takes the store with one request bit, then for each strobe k reads a page of
+random data through a NAND model LUN at the offset of soft entry k, places the
+slots of the mask into a behavioural page buffer and sends one combine job per
+slot in slot order. Every slot carries soft errors and marginal bits at its
+first and last bits and at word and chunk edges, and random ones with
+distances from -1 to ``SOFT_LEN`` + 2, so that some lie beyond every strobe
+and some never read wrong. The next strobe starts only when every combine
+result of the last one has arrived. The soft decode command then brings one
+soft job per slot, which must come in ascending slot order with the command's
+table and limit, and every decoder loads slots at once. Each of the 144 words
+of every load must equal the sign and count that the NAND spec and the soft
+table give, the center read's bit as the sign and one count for each strobe
+that reads the bit otherwise. The testbench also checks the fields of every
+combine result, 36 page-buffer reads per combine job and none outside the
+owner's buffer, at most one decoder receiving a word in a clock, and that the
+grant falls after the release. The loops are:
+
+===================  =========  ======  ==================================  =====================
+loop                 SOFT_LEN   slots   strobe offsets (P1)                 release
+===================  =========  ======  ==================================  =====================
+``len0``             0          all     0                                   final record
+``len1``             1          0, 2,   0, 1                                buffer release
+                                5, 15
+``len6``             6          all     0 to 6, random back-pressure on     final record
+                                        the page buffer, results and jobs
+``len6_both_ways``   6          all     0, -1, 1, -2, 2, -3, 3              buffer release
+===================  =========  ======  ==================================  =====================
+
+``pnf_ldpc_soft`` is not yet in the ring file list, so the suite cannot build
+and is listed as a known issue.
 
 The NAND model can also flip exactly N bits at fresh random places in every
 slot of every read, over the whole slot of 9,216 bits, from a seeded xorshift
@@ -183,6 +241,10 @@ line                                       meaning
 ``hard <limit> <magnitude> <slot>``        hard job, slot bytes 0 to 1,151 as 2,304 hex digits
 ``llr <limit> <llrs>``                     job on given LLRs, 9,216 hex digits of 4-bit sign and
                                            magnitude (``8`` to ``f`` are -0 to -7), bit 0 first
+``soft <limit> <table> <signs> <counts>``  soft job, the magnitudes of strobe counts 0 to 6 as
+                                           seven hex digits, the signs packed as a slot (2,304
+                                           hex digits) and one strobe count per bit (9,216 hex
+                                           digits, bit 0 first)
 =========================================  ==================================================
 
 ``python3 dv/refmodel/pnf_ldpc_ref.py decode <jobs> <results>`` writes one
@@ -190,9 +252,12 @@ line per job, ``<ok|fail> <iterations> <corrected> <words> <slot>``. The
 words field is 9 hex digits with bit w set when slot word w (256 bits) is
 written. For a hard job the slot is the slot after the decoder's writes. An
 LLR job has no slot of its own, so its words field is 0 and its slot is the
-decided codeword on success and the signs of the input on failure. ``encode`` turns messages (slot bytes 0 to 1,025 as hex, one a
+decided codeword on success and the signs of the input on failure. A soft job
+gives the same slot and the words field ``1ffffffff``, since it writes words 0
+to 32. ``encode`` turns messages (slot bytes 0 to 1,025 as hex, one a
 line) into slots, and ``jobs`` writes hard jobs of random codewords with a
-given number of random bit errors.
+given number of random bit errors. ``softjobs`` writes soft jobs of random
+codewords read at strobes 0 to 6 (see the soft agreement check below).
 
 The ``ldpc_model`` suite runs the model's self-checks (each listed by name in
 its log), 100 slots of the agreement check below and a job file through the
@@ -211,7 +276,13 @@ command line. The self-checks are:
   against single decodes;
 * the outcome rules: a codeword succeeds in one iteration, every success is a
   codeword, 20 slots of 36 errors decode to the sent word, the corrected count,
-  a failure at the limit and the words written.
+  a failure at the limit and the words written;
+* the soft input: the combine rule, the mapping of sign and count to an LLR
+  with a magnitude of 0 taken as 1, the register form of ``SOFT_MAG``, the
+  layout of a soft store word, a clean soft slot, four slots of 200 errors and
+  40 marginal bits that decode soft and fail hard, their corrected counts, a
+  soft job check by check, and the words and data of a soft job that succeeds
+  and of one that fails.
 
 The agreement check decodes slots of 0 to 80 random bit errors (hard
 magnitude 4, limit 63) with the model and with the ``ldpc`` package's
@@ -234,6 +305,29 @@ same codeword                       821
 The agreement rate is therefore 100%, and every decode of either decoder gave
 the sent word. The package decodes more slots because it works in floating
 point without saturation.
+
+The soft agreement check (``agree --soft``) does the same on soft jobs. Each
+slot holds 40 to 240 random soft errors and a quarter as many marginal bits,
+with distances drawn from 1 to 8. Six strobes at offsets 1 to 6 are combined
+by the combine rule, so the errors of distance 7 and 8 lie beyond every strobe
+with a count of 0. The model decodes with the reset magnitudes of
+``SOFT_MAG`` and limit 40. The package is given the signs as the received word
+and, for each bit, the error probability 1 / (1 + e^m) of its magnitude m, so
+that its channel LLR equals the model's. The default suite runs 100 slots
+(seed 2), and ``ldpc_model_long`` measured on 1,000 slots (seed 1):
+
+==================================  ======
+figure                              slots
+==================================  ======
+slots                               1,000
+hard decode of the signs, limit 40  126
+decoded by the model                409
+decoded by the ``ldpc`` package     432
+decoded by both                     409
+same codeword                       409
+==================================  ======
+
+The soft agreement rate is therefore 100%, and every decode gave the sent word.
 
 Suspension
 ----------

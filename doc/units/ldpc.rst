@@ -191,6 +191,10 @@ For a hard job, the channel LLR of a bit b read from the page buffer is
 magnitude of 0 is taken as 1, because with a zero LLR every bit would decide 0
 and the all-zero word would pass every check.
 
+For a soft job, each bit comes from the soft store as a sign s and a strobe
+count c (0 to 6), and its channel LLR is (1 - 2 x s) x m[c], with m the job's
+table of seven magnitudes. A magnitude of 0 is taken as 1 here too.
+
 Iteration
 ~~~~~~~~~
 
@@ -242,6 +246,11 @@ On success of a hard job the decoder writes each of slot words 0 to 32 whose
 decided bits differ from the loaded word, whole, with the decided bits. Word
 32 holds metadata and parity bits, and both are written as decided. Words 33
 to 35 are never written. On failure nothing is written.
+
+A soft job writes every one of slot words 0 to 32, with the decided bits on
+success and with the signs of its input on failure, because the page buffer
+holds the last strobe's read by then. Its corrected count is taken against the
+signs.
 
 Throughput sizing
 -----------------
