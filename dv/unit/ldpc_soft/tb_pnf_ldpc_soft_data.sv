@@ -92,6 +92,7 @@ module tb_pnf_ldpc_soft_data #(
   // expected store contents of every slot
   bit                    expect_sign [SLOTS_PER_PAGE][SLOT_BITS];
   bit [SOFT_COUNT_W-1:0] expect_count [SLOTS_PER_PAGE][SLOT_BITS];
+  word_t                 expect_word [SLOTS_PER_PAGE][SOFT_WORDS_PER_SLOT];
 
   // the owner's page buffer
   word_t mem [NUM_CH][BUFS_PER_CH][BUF_WORDS];
@@ -176,15 +177,6 @@ module tb_pnf_ldpc_soft_data #(
   bit  loaded_slot [SLOTS_PER_PAGE];
   int  most_loading;
 
-  function automatic word_t expected_word(int unsigned slot, int unsigned w);
-    word_t value = '0;
-    for (int j = 0; j < SOFT_CHUNK_BITS; j++) begin
-      value[j] = expect_sign[slot][w*SOFT_CHUNK_BITS+j];
-      value[SOFT_CHUNK_BITS+SOFT_COUNT_W*j+:SOFT_COUNT_W] = expect_count[slot][w*SOFT_CHUNK_BITS+j];
-    end
-    return value;
-  endfunction
-
   always @(posedge clk) begin
     if (rst_n) begin
       automatic int busy = 0;
@@ -200,10 +192,10 @@ module tb_pnf_ldpc_soft_data #(
           $display("  soft input word to decoder %0d outside a load", d);
           continue;
         end
-        if (load_word !== expected_word(loading_slot[d], words_seen[d])) begin
+        if (load_word !== expect_word[loading_slot[d]][words_seen[d]]) begin
           if (bad_words < 10) begin
             $display("  slot %0d store word %0d: seen %064h, expected %064h", loading_slot[d], words_seen[d],
-                     load_word, expected_word(loading_slot[d], words_seen[d]));
+                     load_word, expect_word[loading_slot[d]][words_seen[d]]);
           end
           bad_words++;
         end
@@ -333,25 +325,28 @@ module tb_pnf_ldpc_soft_data #(
         if (count > largest) largest = count;
       end
     end
+    for (int s = 0; s < SLOTS_PER_PAGE; s++) begin
+      for (int j = 0; j < SLOT_BITS; j++) begin
+        int unsigned w = j / SOFT_CHUNK_BITS;
+        int unsigned chunk_bit = j % SOFT_CHUNK_BITS;
+        expect_word[s][w][chunk_bit] = expect_sign[s][j];
+        expect_word[s][w][SOFT_CHUNK_BITS+SOFT_COUNT_W*chunk_bit+:SOFT_COUNT_W] = expect_count[s][j];
+      end
+    end
     $display("  store bits: %0d wrong at count 0, %0d wrong and counted, %0d right and counted, largest count %0d",
              wrong_uncounted, wrong_counted, right_counted, largest);
   endtask
 
   // the page buffer takes the masked slots of the LUN's read at one strobe's offset
   task automatic read_strobe(int unsigned k, bit [SLOTS_PER_PAGE-1:0] mask);
-    page_t reg_data;
     target.lun[0].features[8'h89] = {24'd0, strobe_offset[k]};
     target.array_read(0, 0, 1'b0, 0);
-    reg_data = target.lun[0].page_reg[0];
     for (int s = 0; s < SLOTS_PER_PAGE; s++) begin
       if (!mask[s]) continue;
-      for (int w = 0; w < WORDS_PER_SLOT; w++) begin
-        word_t value;
-        for (int b = 0; b < WORD_BYTES; b++) begin
-          int unsigned byte_index = s * SLOT_BYTES + w * WORD_BYTES + b;
-          value[8*b+:8] = reg_data[byte_index/4][(byte_index%4)*8+:8];
-        end
-        mem[owner_ch][owner_buf][s*WORDS_PER_SLOT+w] = value;
+      for (int i = 0; i < int'(SLOT_BYTES); i++) begin
+        int unsigned byte_index = s * SLOT_BYTES + i;
+        mem[owner_ch][owner_buf][s*WORDS_PER_SLOT+i/WORD_BYTES][8*(i%WORD_BYTES)+:8] =
+            target.lun[0].page_reg[0][byte_index/4][(byte_index%4)*8+:8];
       end
     end
   endtask
