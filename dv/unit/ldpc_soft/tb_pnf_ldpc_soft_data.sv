@@ -83,7 +83,7 @@ module tb_pnf_ldpc_soft_data #(
     .soft_ldpc_word           (load_word)
   );
 
-  // the NAND side: one LUN whose page is read once per strobe
+  // one NAND LUN, read once per strobe
   pnf_nand_target     target;
   pnf_nand_error_spec spec;
   page_t              page;
@@ -209,7 +209,7 @@ module tb_pnf_ldpc_soft_data #(
     end
   end
 
-  // one decoder: takes the next soft job, loads its slot and waits out a decode
+  // decoder model
   bit stop_decoders;
   int running_decoders;
 
@@ -497,7 +497,7 @@ module tb_pnf_ldpc_soft_data #(
     check({label, "_release"}, soft_sched_grant == '0, "the grant stays after the release");
   endtask
 
-  // one soft loop: the store taken, SOFT_LEN + 1 strobes combined, the soft input loaded, released
+  // one soft loop
   task automatic soft_loop(string label, int ch, int buf_index, int unsigned soft_len, bit [SLOTS_PER_PAGE-1:0] mask,
                            pnf_soft_mag_t magnitudes, bit by_final);
     int failed_before = failed;
@@ -518,8 +518,6 @@ module tb_pnf_ldpc_soft_data #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     target = new("soft");
-    target.page_bits = 8;
-    target.block_bits = 12;
     reset_magnitudes = 21'h05_3977;
     clear_ports();
     rst_n = 1'b0;
