@@ -147,7 +147,9 @@ soft load ports (``ldpc_soft_load_*``, ``soft_ldpc_word_valid`` and
 slot. A load with no such job, a store word outside a load and a soft job that
 did not load exactly 144 words are errors of the monitor. These ports are
 inputs with a default of 0, so the monitor runs unchanged on a pool without
-them. Combine jobs and soft jobs go to the dump as lines of their own, with
+them. The pool does not have them yet and the bind leaves them open, so no
+soft decode job of a top-level test is checked against the model until the
+bind connects them. Combine jobs and soft jobs go to the dump as lines of their own, with
 the strobe 0 flag of a combine job and the magnitude table of a soft job.
 
 After a test has passed in the simulator, ``dv/run_top.sh`` and
