@@ -716,7 +716,7 @@ module pnf_seq
       tag: evt_tag,
       buf_id: evt_buf_id,
       slot: '0,
-      soft_step: 1'b0,
+      soft_step: ctx_op_q[evt_pick_q].soft_step,
       strobe0: 1'b0
   };
 
