@@ -60,6 +60,18 @@ suite=(
   "ldpc_retry 43 500000"
   "ldpc_throughput 44 400000"
   "ldpc_erased_load 45 1500000"
+  "soft_recover 50 1000000"
+  "soft_partial 51 1000000"
+  "soft_commit 52 1000000"
+  "soft_reset_step 53 800000"
+  "soft_timeout_step 54 800000"
+  "soft_three_channels 55 1500000"
+  "soft_len 56 1200000"
+  "soft_pair 57 1200000"
+  "soft_offline 58 1000000"
+  "soft_ld1 59 1000000"
+  "soft_ld2 60 2000000"
+  "soft_ld3 61 2000000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -72,6 +84,7 @@ long=(
   "commit_cost_long 9 1500000"
   "pairs_throughput 13 1500000"
   "commit_cost_programs 16 3000000"
+  "soft_latency 62 2000000"
 )
 
 [ "$mode" = long ] && suite=("${long[@]}")
@@ -108,6 +121,12 @@ if grep -q "pnf_ldpc_dec_pool" "$root/rtl/top/pnf_core.sv"; then
   if [ -e "$root/dv/tb/pnf_ldpc_job_bind.sv" ]; then
     ldpc+=("$root/dv/tb/pnf_ldpc_job_mon.sv" "$root/dv/tb/pnf_ldpc_job_bind.sv")
   fi
+fi
+
+# the soft tests need the NAND model's soft bits, and fail without them
+soft=()
+if grep -q "function void add_soft_error" "$root/dv/models/pnf_nand_model_pkg.sv"; then
+  soft=(+define+PNF_SOFT_MODEL)
 fi
 
 # the build is skipped when its sources and options match the last good build, so that CI can
@@ -148,6 +167,7 @@ else
     "$root/dv/tests/pnf_top_regs_pkg.sv" \
     "$root/dv/tb/pnf_ldpc_job_pkg.sv" \
     "${ldpc[@]}" \
+    "${soft[@]}" \
     "$root/dv/models/pnf_axi_mem_model.sv" \
     "$root/dv/models/pnf_axil_master.sv" \
     "$root/dv/models/pnf_phy_model.sv" \
@@ -184,6 +204,10 @@ run_one() {
   # a build with unit netlists runs slower, so PNF_TIME_SCALE multiplies the limit
   limit=$((limit * ${PNF_TIME_SCALE:-1}))
   local dump="${log%.log}"
+  if [ "${name#soft_}" != "$name" ] && [ "$soft_cases" != ok ]; then
+    echo "FAIL $label (seed $seed), the soft patterns differ from the bit-exact model, see $build/soft_cases.log"
+    return
+  fi
   rm -f "$dump.ldpc_jobs" "$dump.ldpc_programs" "$dump.ldpc_check"
   timeout "$limit" "$build/obj/tb_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
@@ -205,7 +229,14 @@ run_one() {
   fi
 }
 export -f run_one
-export build mode
+
+# the slot patterns of the soft tests are checked against the bit-exact model first
+soft_cases=ok
+if printf '%s\n' "${selected[@]}" | grep -q "^soft_"; then
+  python3 dv/tests/soft_cases.py > "$build/soft_cases.log" 2>&1 || soft_cases=failed
+  grep "^SOFT_CASE" "$build/soft_cases.log"
+fi
+export build mode soft_cases
 
 # Tests start longest first, by their wall-clock times in the last CI run, so that no long test
 # starts in the last round. Tests not named here start last, in the order of the suite.
@@ -230,7 +261,7 @@ for entry in "${selected[@]}"; do
   read -r name seed _ <<< "$entry"
   log="$build/$name.log"
   [ "$mode" = long ] && log="$build/$name.$seed.log"
-  grep -E "^(THROUGHPUT|TAIL|SUSPEND_LATENCY|COMMIT_COST|OUTSTANDING)" "$log" 2>/dev/null
+  grep -E "^(THROUGHPUT|TAIL|SUSPEND_LATENCY|COMMIT_COST|OUTSTANDING|SOFT_LATENCY)" "$log" 2>/dev/null
   grep -E "^LDPC_JOBS" "${log%.log}.ldpc_check" 2>/dev/null
 done
 

@@ -6,6 +6,9 @@
   static int ldpc_records;
   static bit ldpc_test;
 
+  // reads expected to go through a soft loop to its decode pass, by cid
+  static bit soft_flag [int unsigned];
+
   // an ldpc test stops at once in a build without the ldpc pool, since none of its checks can run
   static task ldpc_require();
     ldpc_test = 1'b1;
@@ -46,15 +49,18 @@
   // info of a decoded read: t_level, and the largest ldpc iteration count of its last pass
   static function void check_read_info(pnf_expect expect_entry, pnf_cqe_t cqe, string where);
     int unsigned iterations = cqe.info[13:8];
+    bit soft_expected = soft_flag.exists(cqe.cid) && soft_flag[cqe.cid];
     if (!(cqe.status inside {ST_SUCCESS, ST_UNCORRECTABLE})) return;
     if (expect_entry.ldpc_first_job >= 0) begin
       expect_entry.ldpc_iterations = pnf_ldpc_job_pkg::pnf_ldpc_jobs::last_pass_iterations(expect_entry.desc.ch,
                                                                                           expect_entry.ldpc_first_job);
     end
+    soft_flag.delete(cqe.cid);
     checks++;
-    if (cqe.info[3:0] != expect_entry.desc.t_level || cqe.info[7:4] != 0 || cqe.info[31:14] != 0) begin
-      fail($sformatf("%s: info %08h, expected t_level %0d in bits 3:0 and zero outside bits 13:8", where, cqe.info,
-                     expect_entry.desc.t_level));
+    if (cqe.info[3:0] != expect_entry.desc.t_level || cqe.info[7:4] != 0 || cqe.info[15:14] != 0 ||
+        cqe.info[31:17] != 0 || cqe.info[16] != soft_expected) begin
+      fail($sformatf("%s: info %08h, expected t_level %0d in bits 3:0, soft flag %0d in bit 16 and zero outside bits 13:8",
+                     where, cqe.info, expect_entry.desc.t_level, soft_expected));
     end
     if (!is_ldpc(expect_entry.desc.t_level)) begin
       if (iterations != 0) fail($sformatf("%s: info %08h gives %0d ldpc iterations for a BCH read", where, cqe.info,

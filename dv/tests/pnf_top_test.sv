@@ -59,6 +59,20 @@ module pnf_top_test;
 `include "test_ldpc_retry.svh"
 `include "test_ldpc_throughput.svh"
 `include "test_ldpc_erased_load.svh"
+`include "soft_env.svh"
+`include "test_soft_recover.svh"
+`include "test_soft_partial.svh"
+`include "test_soft_commit.svh"
+`include "test_soft_reset_step.svh"
+`include "test_soft_timeout_step.svh"
+`include "test_soft_three_channels.svh"
+`include "test_soft_len.svh"
+`include "test_soft_pair.svh"
+`include "test_soft_offline.svh"
+`include "test_soft_ld1.svh"
+`include "test_soft_ld2.svh"
+`include "test_soft_ld3.svh"
+`include "test_soft_latency.svh"
 
     static function void watchdog_expired();
       activity_summary();
@@ -130,6 +144,19 @@ module pnf_top_test;
         "ldpc_retry": test_ldpc_retry();
         "ldpc_throughput": test_ldpc_throughput();
         "ldpc_erased_load": test_ldpc_erased_load();
+        "soft_recover": test_soft_recover();
+        "soft_partial": test_soft_partial();
+        "soft_commit": test_soft_commit();
+        "soft_reset_step": test_soft_reset_step();
+        "soft_timeout_step": test_soft_timeout_step();
+        "soft_three_channels": test_soft_three_channels();
+        "soft_len": test_soft_len();
+        "soft_pair": test_soft_pair();
+        "soft_offline": test_soft_offline();
+        "soft_ld1": test_soft_ld1();
+        "soft_ld2": test_soft_ld2();
+        "soft_ld3": test_soft_ld3();
+        "soft_latency": test_soft_latency();
         default: begin
           fail($sformatf("no test named %s", test_name));
         end
