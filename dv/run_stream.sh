@@ -32,6 +32,7 @@ suite=(
   "stream_status 34 600000"
   "stream_abort_owed 35 200000"
   "stream_ldpc_main_path 36 600000"
+  "stream_soft 38 1200000"
 )
 
 # long measurements, run by make test-long and never in CI
@@ -73,6 +74,12 @@ if grep -q "pnf_ldpc_dec_pool" "$root/rtl/top/pnf_core.sv"; then
   fi
 fi
 
+# the soft test needs the NAND model's soft bits, and fails without them
+soft=()
+if grep -q "function void add_soft_error" "$root/dv/models/pnf_nand_model_pkg.sv"; then
+  soft=(+define+PNF_SOFT_MODEL)
+fi
+
 # the build is skipped when its sources and options match the last good build
 stamp=$( (
   echo "$rtl_f ${PNF_COVERAGE:-} ${PNF_OPT_FAST:-}"
@@ -98,6 +105,7 @@ else
     "$root/dv/tests/pnf_top_regs_pkg.sv" \
     "$root/dv/tb/pnf_ldpc_job_pkg.sv" \
     "${ldpc[@]}" \
+    "${soft[@]}" \
     "$root/dv/models/pnf_axil_master.sv" \
     "$root/dv/models/pnf_phy_model.sv" \
     "$root/dv/tb/pnf_stream_cover.sv" \
@@ -121,6 +129,10 @@ run_one() {
   [ "$mode" = long ] && limit=$((watchdog / 200))
   # a build with unit netlists runs slower, so PNF_TIME_SCALE multiplies the limit
   local dump="$build/$name"
+  if [ "${name#stream_soft}" != "$name" ] && [ "$soft_cases" != ok ]; then
+    echo "FAIL $name (seed $seed), the soft patterns differ from the bit-exact model, see $build/soft_cases.log"
+    return
+  fi
   rm -f "$dump.ldpc_jobs" "$dump.ldpc_programs" "$dump.ldpc_check"
   timeout $((limit * ${PNF_TIME_SCALE:-1})) "$build/obj/tb_stream_top" +TEST="$name" +WATCHDOG="$watchdog" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
@@ -141,7 +153,14 @@ run_one() {
   fi
 }
 export -f run_one
-export build mode
+
+# the slot patterns of the soft test are checked against the bit-exact model first
+soft_cases=ok
+if printf '%s\n' "${selected[@]}" | grep -q "^stream_soft"; then
+  python3 dv/tests/soft_cases.py > "$build/soft_cases.log" 2>&1 || soft_cases=failed
+  grep "^SOFT_CASE" "$build/soft_cases.log"
+fi
+export build mode soft_cases
 
 results=$(printf '%s\n' "${selected[@]}" | xargs -P 8 -L 1 bash -c 'run_one $0 $1 $2')
 echo "$results" | sort

@@ -714,6 +714,8 @@ module pnf_stream_test;
 `include "ldpc_env.svh"
 `include "test_stream_ldpc_main_path.svh"
 `include "test_stream_ldpc_throughput.svh"
+`include "soft_patterns.svh"
+`include "test_stream_soft.svh"
 
   static task run();
     failures = 0;
@@ -771,6 +773,7 @@ module pnf_stream_test;
       "stream_abort_owed": test_stream_abort_owed();
       "stream_ldpc_main_path": test_stream_ldpc_main_path();
       "stream_ldpc_throughput": test_stream_ldpc_throughput();
+      "stream_soft": test_stream_soft();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish_test();

@@ -59,6 +59,7 @@ module pnf_top_test;
 `include "test_ldpc_retry.svh"
 `include "test_ldpc_throughput.svh"
 `include "test_ldpc_erased_load.svh"
+`include "soft_patterns.svh"
 `include "soft_env.svh"
 `include "test_soft_recover.svh"
 `include "test_soft_partial.svh"

@@ -3,7 +3,7 @@
 
 Every pattern must fail hard decoding at the reset hard settings, at the center read and at every
 retry offset (negative, so each retry read equals the center read), and its soft decode must end
-as the tests expect. The patterns are built as in soft_env.svh. The check runs on the all-zero
+as the tests expect. The patterns are built as in soft_patterns.svh. The check runs on the all-zero
 codeword, which min-sum decodes exactly as any other codeword under the same error pattern.
 """
 
