@@ -4,10 +4,10 @@ Design review
 The architecture was given, with the requirements, to reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second reading of the plan against the requirements
-added the cases R-1 to R-6, and a review of the revisions made for timing
-closure added CR-1 to CR-5. Faults that tests, checkers, the Murphi models and
-the gate-level check found later, and that changed the design, are listed as
-L-1 to L-14 in the same form. Each row gives the case, its severity, the fix
+added the cases R-1 to R-6. A review of the revisions made for timing closure
+added CR-1 to CR-5, and a review of the LDPC plan added the LD rows. Faults that
+tests, checkers, the Murphi models and the gate-level check found later, and
+that changed the design, are listed as L-1 to L-14 in the same form. Each row gives the case, its severity, the fix
 that is now part of the design, and the test or run that covers it. Every test
 named here is in its suite's list and drives the row's case, unless the row
 says what it leaves out.
@@ -401,3 +401,45 @@ says what it leaves out.
      - ``SWEEP_BUSY`` is registered from the marked entries alone.
      - ``sched`` suite, ``sweep_offline_clear``; ``top`` suite, ``abort``
        (``SWEEP_BUSY`` clears with the channel offline)
+   * - LD-1
+     - After seven soft steps the page buffer holds the last strobe's read of
+       a slot. The soft decode succeeds and writes only the words that differ
+       from its own input (the center read), so the other words reach the
+       host as strobe data with status SUCCESS.
+     - high
+     - A soft job writes every message word of its slot (words 0 to 32): the
+       decided bits on success and the signs of its input (the center read)
+       on failure.
+     - ``top`` suite: ``soft_ld1`` (strobe-only flips in every word of every
+       slot at every strobe, every word of the page compared, every soft job
+       required to write words 0 to 32), ``soft_partial`` (a failed slot's
+       written words compared with the center read)
+   * - LD-2
+     - Read A on LUN 2 waits for the store holding LUN 2, read C on LUN 3
+       fails and its target-scope loop waits for LUN 2, and A, once granted
+       the store, waits for LUN 3, so both hang with every later store
+       request. In a pair whose halves both fail, the first half's restore
+       released the LUN before the second half's soft steps.
+     - high
+     - The recovery keeps its buffer, LUN and, for target scope, CE from its
+       first step to the end of its restore, and takes the CE's recovery
+       grant before it asks for the store. The LUN of a pair stays held until
+       the second half's restore has ended, and each half asks for the store
+       on its own.
+     - ``top`` suite, ``soft_ld2`` (two reads on CE mates failing at once
+       with target-scope entries while channel 0 owns the store, and a read
+       pair with both halves going soft; the cycle watchdog is the check)
+   * - LD-3
+     - A RESET_LUN, or the FFh after a busy timeout, reaches a read waiting
+       for the store. The die reset ended only active and parked operations,
+       so the read stayed queued on a reset die, or ended with its request
+       left in the queue and the store later granted to a dead context and
+       never released.
+     - high
+     - The reset ends the waiting read with ABORTED_BY_RESET or TIMEOUT and
+       withdraws its request, and the restore is owed if a retry step of the
+       read ran. Requests are one bit per recovery context with an age order,
+       so a grant goes only to a live request.
+     - ``top`` suite, ``soft_ld3`` (RESET_LUN of the CE mate, then an erase
+       timeout of the CE mate, each reaching a read that waits while channel
+       0 owns the store, followed by soft recoveries on two channels)

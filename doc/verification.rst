@@ -113,7 +113,8 @@ When ``pnf_core`` has the LDPC pool (the test scripts then define
 ``PNF_LDPC``),
 ``info`` of every read that completes SUCCESS or UNCORRECTABLE must hold its
 ``t_level`` in bits 3:0, zero in bits 13:8 for BCH, and for LDPC the largest
-iteration count of the last decode pass, nonzero. A read of a clean LDPC page
+iteration count of the last decode pass, nonzero. Bit 16 must be set only for a
+read that a test expects to go through its soft loop. A read of a clean LDPC page
 must give 1, since a codeword costs one iteration. For a read that runs alone
 on its channel the tests take the expected count from the decoder jobs that
 the job monitor saw, which are checked against the bit-exact model themselves.
@@ -222,6 +223,55 @@ for every page of a LUN). The tests use N = 36, the design load. An erased
 page reads as FFh in every byte. Block rows 2, 3, 4 and 6 of the LDPC base
 matrix have odd degree, so the all-ones word is not a codeword, and the tests
 expect an unscrambled erased page read with LDPC to fail in every slot.
+
+Soft recovery reads
+~~~~~~~~~~~~~~~~~~~
+
+The soft tests load each LUN's retry table with entry 0 at FEh and entry k at
+F0h x k, so that every retry offset is negative, and its soft table with
+``P1`` = k at entry k. The NAND model's soft bits (``add_soft_error``,
+``add_soft_marginal``) then make every retry read equal the center read, and a
+soft error of distance d reads right at every strobe k >= d. The slot patterns
+are built by a formula shared by ``dv/tests/soft_patterns.svh`` and
+``dv/tests/soft_cases.py``. Error i of slot s sits at codeword bit
+(577 s + 61 i) mod 9,216.
+
+======================  =======================================================
+pattern                 bits
+======================  =======================================================
+recover                 120 errors at distances 1, 2 and 3 in turn
+fail                    400 errors at distance 9, beyond every strobe
+marginal                the recover errors, and two strobe-only flips of
+                        distance 1 in each of the slot's 36 words
+near                    120 errors at distance 1
+======================  =======================================================
+
+Before the first soft test of a run, the scripts run ``soft_cases.py``, which
+decodes all 16 slots of each pattern with the bit-exact model on the all-zero
+codeword. Every pattern must fail hard decoding at the reset settings
+(magnitude 4, limit 10). The soft decode, at the soft limit of 40, must
+succeed in every slot for recover, marginal and near at ``SOFT_LEN`` 6 with
+the reset magnitudes and for near at ``SOFT_LEN`` 1 with a magnitude of 1 for
+a count of 1 (``SOFT_MAG`` 0005_394Fh), and fail in every slot for fail. A
+pattern that ends otherwise fails every soft test of the run. The run prints
+one ``SOFT_CASE`` line per check.
+
+The reference model keeps a page with soft bits clean, and the test gives the
+read's outcome itself: ``retry_steps`` equal to the bank's ``RETRY_LEN``,
+``fail_map`` the slots of pattern fail, SUCCESS or UNCORRECTABLE to match, and
+the soft flag in ``info`` bit 16. ``max_corrected`` and the iteration count in
+``info`` are left to the job check. Data of the decoded slots are compared with
+the programmed page as for any read. The tests also require, from the NAND
+model's event log, the read-offset writes of the loop in order (retry entries,
+the center entry, the strobes, then entry 0) in the read's epoch, the LUN left
+at entry 0, every soft job of the read writing message words 0 to 32, a failed
+slot's words equal to its center read, and ``LUN_SOFT`` of every LUN equal to
+the reads that completed SUCCESS through a soft loop. ``info`` bit 16 of every
+other read must be 0.
+
+The soft tests need the NAND model's soft bits. The test scripts define
+``PNF_SOFT_MODEL`` when the model has them, and without it every soft test
+fails at its start.
 
 LDPC reference model
 --------------------
@@ -770,8 +820,12 @@ test can run at several seeds.
 12 with 60 commands per channel, ``suspend_latency`` (seed 21), which runs the
 latency rounds of ``suspend`` on all eight channels at once, eight rounds each,
 with the reset profile on channels 0 to 3 and the slow profile on channels 4
-to 7, and ``commit_cost_long``, ``pairs_throughput`` and
-``commit_cost_programs``, which are described after the cover points.
+to 7, ``commit_cost_long``, ``pairs_throughput`` and
+``commit_cost_programs``, which are described after the cover points, and
+``soft_latency`` (seed 62). It runs one soft loop of six strobes over 16
+recover slots with no retry step at tR 4,000 clocks on channel 0 and prints
+``SOFT_LATENCY``, the clocks from the center entry's offset write to the
+completion and from the submission. It has no target.
 
 .. code-block:: text
 
@@ -1575,6 +1629,99 @@ to 7, and ``commit_cost_long``, ``pairs_throughput`` and
        printed and held to the same targets. The soft loop of the plan is not
        built, so it is not run.
      - failing LDPC jobs beside sustained first-pass jobs
+   * - ``soft_recover``
+     - 50
+     - Channel 2 commits two retry steps and ``SOFT_LEN`` 6. A scrambled page
+       with the recover pattern in all 16 slots must complete SUCCESS after
+       both retry steps and the soft loop, with its data, the soft flag and
+       ``LUN_SOFT`` 1. The page then reads clean, and an unscrambled page
+       with four recover slots goes through a second loop.
+     - soft recovery of a page whose every slot fails
+   * - ``soft_partial``
+     - 51
+     - Channel 3, one retry step, ``SOFT_LEN`` 6. A page with four recover
+       slots and three fail slots, and a page with one fail slot, must
+       complete UNCORRECTABLE with exactly the fail slots in ``fail_map``.
+       The good slots' data are compared, and each failed slot's soft job
+       must write the slot's center read into words 0 to 32.
+     - a soft loop in which slots still fail
+   * - ``soft_commit``
+     - 52
+     - Channel 4 holds a second bank with the strobes at 11h to 16h. A
+       COMMIT lands after soft step 2's offset write. The loop must finish
+       with the old strobes in the old epoch, ``SHADOW_BUSY`` must be set,
+       and shadow writes of ``SOFT``, ``SOFT_MAG`` and ``LDPC_CFG`` must be
+       refused until the restore has ended and change nothing. A second
+       soft read then runs with the new strobes in the new epoch.
+     - soft table commit during soft step 2
+   * - ``soft_reset_step``
+     - 53
+     - Channel 5. RESET_LUN after soft step 3's offset write ends the read
+       with ABORTED_BY_RESET and no soft flag. Entry 0 must be written after
+       the FFh and be the LUN's offset, the page must then read clean, and a
+       later soft loop on CE 1 must recover its page.
+     - die reset during a soft step
+   * - ``soft_timeout_step``
+     - 54
+     - Channel 6 commits a read timeout of 30,000 clocks. The array read of
+       soft step 2 never ends, so the read completes TIMEOUT after five array
+       reads. The restore, the clean read and the later soft loop are
+       checked as in ``soft_reset_step``.
+     - busy timeout during a soft step
+   * - ``soft_three_channels``
+     - 55
+     - Channels 1 to 3 submit a read with eight recover slots together,
+       while each channel also reads a clean LDPC page and programs one on CE
+       1. Every command must complete correctly, and in the NAND logs each
+       loop's center write must come after the last strobe write of the loop
+       before it.
+     - three channels asking for the store at once
+   * - ``soft_len``
+     - 56
+     - Channel 7. ``SOFT_MAG`` and ``SOFT_LEN`` must read their reset values,
+       and a ``SOFT_LEN`` of 7 must read back as 6. With ``SOFT_LEN`` 0 two
+       recover slots complete UNCORRECTABLE after two retry steps with no
+       soft write. With ``SOFT_LEN`` 1 and ``SOFT_MAG`` 0005_394Fh two near
+       slots, and with ``SOFT_LEN`` 6 two recover slots, complete SUCCESS.
+     - ``SOFT_LEN`` 0, 1 and 6
+   * - ``soft_pair``
+     - 57
+     - Channel 0. A read pair queued behind an erase has two recover slots in
+       one half, first plane 0 and then plane 1. Both halves must complete
+       SUCCESS, the soft flag only on the half that went soft.
+     - a read pair with one half going soft
+   * - ``soft_offline``
+     - 58
+     - Channel 5 is taken offline after soft step 1's offset write, with
+       reads queued behind the loop on its LUN and on CE 1. The loop must run
+       to its end (SUCCESS, soft flag, every offset write and entry 0), the
+       read queued on the LUN completes ABORTED, and after the channel is
+       back the page reads clean.
+     - offline during a soft loop
+   * - ``soft_ld1``
+     - 59
+     - Design-review case LD-1. All 16 slots of a page carry the marginal
+       pattern, so every strobe differs from the center read in every word.
+       The read must complete SUCCESS with every word of the page compared,
+       and every soft job must write words 0 to 32.
+     - soft jobs write every message word
+   * - ``soft_ld2``
+     - 60
+     - Design-review case LD-2. Channel 0 owns the store with a 16-slot loop
+       at tR 8,000 clocks. Meanwhile two reads on the LUNs of one CE of
+       channel 1 fail at once with target-scope retry entries, and a read
+       pair on channel 2 has both halves going soft. Every command must
+       complete SUCCESS with the soft flag, within the cycle watchdog.
+     - no hang between store waits and CE holds
+   * - ``soft_ld3``
+     - 61
+     - Design-review case LD-3. While channel 0 owns the store, a read of
+       channel 1 (LUN-scope retry entries) that has finished its retry step
+       is reached by RESET_LUN of its CE mate, and then a second such read by
+       the erase timeout (20,000 clocks) of its CE mate. The reads must end
+       ABORTED_BY_RESET and TIMEOUT with entry 0 restored, the erase TIMEOUT,
+       and later soft loops on channels 2 and 1 must recover their pages.
+     - die reset and timeout of a read waiting for the store
 
 Cover points
 ------------
@@ -1960,6 +2107,13 @@ test                         seed  what it does
                                    the time from a page's last data-out beat to its last beat on
                                    ``m_rdata`` must stay under 1,000 clocks for every page whose
                                    data-out ended in that window
+``stream_soft``              38    Channel 1 with one retry step and ``SOFT_LEN`` 6, with 40%
+                                   back-pressure on ``m_rdata`` and ``m_cmpl`` and traffic on the
+                                   other channels. A page with eight recover slots completes
+                                   SUCCESS with the soft flag, and a page with four recover slots
+                                   and one fail slot UNCORRECTABLE with that slot in ``fail_map``.
+                                   Both loops must leave the LUN at entry 0, and ``LUN_SOFT``
+                                   counts only the first
 ===========================  ====  ================================================================
 
 The stream build's top-level tests do not run a die reset during data-out
