@@ -161,7 +161,7 @@
     end
     soft_error_set(kind, slot, wrong, marginal);
     foreach (wrong[j]) begin
-      int unsigned b = soft_model_bit(j);
+      int unsigned b = soft_slot_bit(j);
       words[b / WORD_BITS][b % WORD_BITS] ^= 1'b1;
     end
   endfunction

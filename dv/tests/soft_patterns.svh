@@ -49,8 +49,8 @@
     return word * WORD_BITS + (slot * 37 + m * 101 + 13) % WORD_BITS;
   endfunction
 
-  // codeword bit j is bit 7 - j mod 8 of slot byte j / 8
-  static function int unsigned soft_model_bit(int unsigned j);
+  // the soft bits are given by codeword bit, and codeword bit j is bit 7 - j mod 8 of slot byte j / 8
+  static function int unsigned soft_slot_bit(int unsigned j);
     return (j / 8) * 8 + 7 - j % 8;
   endfunction
 
@@ -78,9 +78,9 @@
       bit marginal [int unsigned];
       soft_error_set(kinds[k], k, wrong, marginal);
       for (int unsigned n = 0; n < soft_errors(kinds[k]); n++) begin
-        spec.add_soft_error(k, soft_model_bit(soft_error_bit(k, n)), soft_distance(kinds[k], n));
+        spec.add_soft_error(k, soft_error_bit(k, n), soft_distance(kinds[k], n));
       end
-      foreach (marginal[j]) spec.add_soft_marginal(k, soft_model_bit(j), 1);
+      foreach (marginal[j]) spec.add_soft_marginal(k, j, 1);
     end
 `endif
     `PNF_TB.targets[desc.ch][desc.ce].set_errors(desc.lun, row_of(desc.lun, desc.block, desc.page), spec);

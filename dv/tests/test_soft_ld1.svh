@@ -12,7 +12,7 @@
       bit marginal [int unsigned];
       bit [WORDS_PER_SLOT-1:0] words = '0;
       soft_error_set(SOFT_MARGINAL, k, wrong, marginal);
-      foreach (marginal[j]) words[soft_model_bit(j) / WORD_BITS] = 1'b1;
+      foreach (marginal[j]) words[soft_slot_bit(j) / WORD_BITS] = 1'b1;
       check(&words, $sformatf("slot %0d has strobe-only flips in words %09h, expected every word", k, words));
     end
 
