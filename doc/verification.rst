@@ -273,6 +273,10 @@ The soft tests need the NAND model's soft bits. The test scripts define
 ``PNF_SOFT_MODEL`` when the model has them, and without it every soft test
 fails at its start.
 
+``soft_cases.py`` ends all five checks as required. The soft tests have not
+yet run on a build with the soft recovery RTL and the NAND model's soft bits,
+and are listed as known issues until they do.
+
 LDPC reference model
 --------------------
 
