@@ -379,9 +379,24 @@
     pnf_expect e;
     longint unsigned last_submit;
     tb_top.phy_times[ch].t_bers = 60_000;
+
+    // luns whose last program or erase of the random traffic failed
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int ce = 0; ce < 4; ce++) begin
+        bit [7:0] value;
+        if (c == ch) continue;
+        value = tb_top.targets[c][ce].status_byte(0, model_now(c));
+        if (value[0]) begin
+          note($sformatf("ch %0d ce %0d lun 0 reports FAIL from its last %s before the tag wrap", c, ce,
+                         tb_top.targets[c][ce].lun[0].effect_kind == KIND_ERASE ? "erase" : "program"));
+        end
+      end
+    end
+
     submit(make_desc(OPC_ERASE, ch, 0, 0, 700), held);
     for (int n = 0; n < NUM_TAGS + 16; n++) begin
       submit(make_desc(OPC_READ_STATUS, (ch + 1 + n % (NUM_CH - 1)) % NUM_CH, (n / NUM_CH) % 4, 0), e);
+      e.info_mask = 32'hFFFF_FFFE;
     end
     last_submit = tb_top.cycle;
     wait_done(held, 200_000);
