@@ -20,6 +20,7 @@
     longint unsigned parked_from[$];
     longint unsigned parked_to[$];
     bit              mate_busy_at_ready[$];
+    bit              rb_ready_before_read[$];
     int unsigned     suspensions;
     bit              stop;
   endclass
@@ -168,6 +169,7 @@
     longint unsigned ends = die.ops_done[KIND_ERASE] + die.ops_done[KIND_PROGRAM];
     longint unsigned readies = die.ops_done[KIND_SUSPEND];
     bit was_suspended = die.suspended;
+    bit watching_rb = 1'b0;
     while (!w.stop) begin
       @(posedge tb_top.clk);
       if (die.suspended != was_suspended) begin
@@ -182,12 +184,18 @@
       if (die.ops_done[KIND_SUSPEND] != readies) begin
         readies = die.ops_done[KIND_SUSPEND];
         w.mate_busy_at_ready.push_back(mate.kind != KIND_IDLE);
+        w.rb_ready_before_read.push_back(1'b0);
+        watching_rb = 1'b1;
       end
       if (die.read_started_at != last_read) begin
         last_read = die.read_started_at;
         w.reads.push_back('{at: last_read, row: die.read_started_row,
                            suspension: die.suspended ? w.suspensions : 0});
+        watching_rb = 1'b0;
       end
+      // A busy time that the CE mate starts inside its t_wb gap is not on R/B# yet, so R/B# can show the
+      // end of the suspension and the ready poll is not needed.
+      if (watching_rb && tb_top.phy_rb_n[w.ch][w.ce]) w.rb_ready_before_read[$] = 1'b1;
       if (die.ops_done[KIND_ERASE] + die.ops_done[KIND_PROGRAM] != ends) begin
         ends = die.ops_done[KIND_ERASE] + die.ops_done[KIND_PROGRAM];
         w.op_ends.push_back(model_now(w.ch));
@@ -564,6 +572,7 @@
     bus_log log = new();
     int unsigned mate_busy_rounds = 0;
     int unsigned polled_rounds = 0;
+    int unsigned rb_ready_rounds = 0;
     int unsigned streamed_rounds = 0;
     longint unsigned worst = 0;
     int unsigned streamers = 3;
@@ -635,7 +644,9 @@
             $sformatf("%s round %0d: 00h %0d clocks after the suspend busy ended", what, r, latency));
       if (latency > worst) worst = latency;
       if (w.mate_busy_at_ready[$]) mate_busy_rounds++;
-      check_hold(log, 0, 0, die.suspend_ready_at, w.mate_busy_at_ready[$], $sformatf("%s round %0d", what, r), polled);
+      if (w.mate_busy_at_ready[$] && w.rb_ready_before_read[$]) rb_ready_rounds++;
+      check_hold(log, 0, 0, die.suspend_ready_at, w.mate_busy_at_ready[$] && !w.rb_ready_before_read[$],
+                 $sformatf("%s round %0d", what, r), polled);
       if (polled) polled_rounds++;
       foreach (log.cycles[i]) begin
         if (log.cycles[i].kind == CYC_DOUT && log.cycles[i].ce != 0) begin
@@ -648,8 +659,8 @@
     latency_stop[ch] = 1'b1;
     log.stop = 1'b1;
     w.stop = 1'b1;
-    note($sformatf("%s: worst %0d clocks over %0d rounds, ce mate busy at %0d ready ends, ready polled in %0d, other ces streaming in %0d",
-                   what, worst, rounds, mate_busy_rounds, polled_rounds, streamed_rounds));
+    note($sformatf("%s: worst %0d clocks over %0d rounds, ce mate busy at %0d ready ends, r/b# high before the 00h in %0d of them, ready polled in %0d, other ces streaming in %0d",
+                   what, worst, rounds, mate_busy_rounds, rb_ready_rounds, polled_rounds, streamed_rounds));
     check(mate_busy_rounds * 2 >= rounds, $sformatf("%s: ce mate busy at only %0d of %0d rounds", what, mate_busy_rounds, rounds));
     check(streamed_rounds == rounds, $sformatf("%s: other ces streamed in only %0d of %0d rounds", what, streamed_rounds, rounds));
     if (!latency_rounds.exists(profile_name)) begin
