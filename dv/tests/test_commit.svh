@@ -1,5 +1,6 @@
   localparam int unsigned CM_CH = 3;
   localparam int unsigned CM_WINDOW = 2;
+  localparam int unsigned CM_READ_TIMEOUT = 30_000;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   static bit commit_traffic_stop;
@@ -142,6 +143,7 @@
     longint unsigned checked_before;
     longint unsigned reads_before;
     longint unsigned old_epoch_cycles;
+    longint unsigned resets_before;
 
     hold_reset();
     set_nand_times(2000, 2000, 10_000);
@@ -250,6 +252,7 @@
     reg_expect(shadow_reg(CM_CH, BANK_T_RR), 8, 32'hFFFF, "shadow T_RR after a copy");
     reg_expect(shadow_reg(CM_CH, phase_reg(CYC_DOUT, 0)), phase_value(slow, CYC_DOUT, 0), 32'h3FFF,
                "shadow PHASE[3][0] after a copy");
+    reg_write(shadow_reg(CM_CH, BANK_TIMEOUT + 4 * TO_READ), CM_READ_TIMEOUT);
     phy_set_profile(CM_CH, 2, slow);
     reg_write(ch_reg(CM_CH, CH_COMMIT), 1);
     reg_expect(ch_reg(CM_CH, CH_STATUS), 2, 32'hFF, "CH_STATUS.EPOCH after the second commit");
@@ -262,6 +265,26 @@
     check(beats == PAGE_BEATS && dout_clocks == 2 * PAGE_BEATS,
           $sformatf("read under epoch 2: %0d beats in %0d clocks, expected %0d in %0d", beats, dout_clocks,
                     PAGE_BEATS, 2 * PAGE_BEATS));
+
+    // The scheduler sends this die reset itself, so it must take the epoch of this channel while
+    // channel 0 stays in epoch 0.
+    old_epoch_cycles = phy_checked(CM_CH, 0);
+    checked_before = phy_checked(CM_CH, 2);
+    resets_before = tb_top.targets[CM_CH][0].lun[0].ops_done[KIND_RESET];
+    tb_top.targets[CM_CH][0].hang_next(0, KIND_READ);
+    submit(desc, e);
+    e.status_mask = '0;
+    e.allow(ST_TIMEOUT);
+    e.resolve_at_completion = 1'b0;
+    wait_done(e, 200_000);
+    submit(desc, e);
+    wait_done(e);
+    check(tb_top.targets[CM_CH][0].lun[0].ops_done[KIND_RESET] > resets_before,
+          "no die reset reached the LUN after the busy timeout");
+    check(phy_checked(CM_CH, 0) == old_epoch_cycles,
+          $sformatf("die reset after the busy timeout: %0d bus cycles under epoch 0 and %0d under epoch 2, expected none under epoch 0",
+                    phy_checked(CM_CH, 0) - old_epoch_cycles, phy_checked(CM_CH, 2) - checked_before));
+    hit("commit_timeout_reset");
 
     commit_stop_traffic();
     check_ring_idle();
