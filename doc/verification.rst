@@ -441,7 +441,13 @@ the confirming 78h status read of its LUN directly, its five address cycles
 and 30h must follow the 00h, and when the CE mate was busy at the end of the
 suspend busy time, the 78h poll that found the LUN ready must come directly
 before the confirming status read. A cycle of any other operation in between
-fails the round.
+fails the round. The poll is required only while R/B# stays low from the end
+of the suspend busy time to the read's 00h. A busy time that the CE mate
+starts inside its ``t_wb`` gap is not on R/B# yet, so R/B# can show LUN 0
+ready and the sequencer rightly sends no poll. The rounds take the mate's
+busy state from the NAND model and R/B# from the pins, as
+``suspend_retry_mate`` does, and the per-channel note gives the number of
+rounds in which R/B# rose before the 00h with the mate busy.
 
 Sequence table
 --------------
@@ -874,8 +880,15 @@ completion and from the submission. It has no target.
        RESET_LUN while the CE mate programs with reads queued behind it, a
        read offset moved by SET_FEATURE, forty queued commands when the
        channel goes offline, and error responses on a program's data and on a
-       read's data writes. At the end ``ERR_COUNT`` of every LUN. The
-       suspend and resume programs are loaded on every channel and half of
+       read's data writes. Last, an erase is held on channel 7 for 60,000
+       clocks while 272 READ_STATUS commands pass through LUN 0 of CEs 0 to
+       3 of the other channels, so that the tag pool wraps with a tag held.
+       Every READ_STATUS compares the status byte without its FAIL bit,
+       because the random traffic fails programs and erases and a LUN
+       reports FAIL until its next array operation. Those of the random
+       phase leave out RDY as well, since their LUNs may be busy. The test
+       notes each LUN that reports FAIL when the tag-wrap phase starts. At
+       the end ``ERR_COUNT`` of every LUN. The suspend and resume programs are loaded on every channel and half of
        the LUNs get random suspend limits. Each random erase is followed, once
        its LUN is busy with it, by a read to another block of the LUN (the
        last page programmed there, or a page of the random initial array), so
@@ -970,9 +983,14 @@ completion and from the submission. It has no target.
        because it is dispatched as a new command of epoch 1.
        The shadow bank then takes a write and a copy, and a second commit runs
        the copied profile in bank 0. A program under the new profile is
-       checked in the array and read back.
+       checked in the array and read back. The second commit also shortens
+       the read timeout to 30,000 clocks. A read of CE 0 that hangs in the
+       NAND model must then complete TIMEOUT, and the die reset that the
+       scheduler sends after the timeout must reach the LUN with no bus cycle
+       of channel 3 under epoch 0, since channel 0 is still in epoch 0 and
+       channel 3 in epoch 2. The page is read again afterwards.
      - corner case of a profile commit during data-out, commit refused and
-       accepted
+       accepted, epoch of the die reset after a busy timeout
    * - ``commit_tables``
      - 8
      - Same traffic. On channel 3 a sequence-table commit changes the
