@@ -342,8 +342,10 @@ Weaknesses
        fetch before the channels.
    * - runs of ``make test-long`` and ``make planted``
      - ``make test-long`` ran on the tree of release 1.0 except
-       ``bch_dec_long`` (the decoder's long mode), which was not run because
-       it compiles with four jobs beside nine galois processes. Every other
+       ``bch_dec_long`` (the decoder's long mode), which compiles with four
+       jobs beside nine galois processes and was later run alone
+       (``scripts/run_suites.py --list dv/suites_long.txt --only
+       bch_dec_long``) and passed. Every other
        test passed except ``random`` at seeds 8 and 11 (below), and the
        figures are in the README. The results of ``make planted`` are in the
        section "Planted test bugs" of the verification plan. Of its 26 rows,

@@ -66,6 +66,7 @@ Since release 1.0:
 |---|---|
 | R/B# of every new busy time dropped at a seeded clock anywhere inside the tWB gap, in every test | the whole `top` (38 tests) and `stream_tests` (14) suites passed with it; the `suspend_retry_mate` failure of the stricter model was the test's own check, which took the CE mate's busy state from the NAND model instead of R/B#; no RTL changed |
 | `make planted` | 19 of the 26 rows run: 18 caught, three of them after a stronger test, and `epoch_per_channel` missed; 7 rows not run for time (known issues) |
+| `make test-long`, `bch_dec_long` alone | passed, 424 checks: the decoder pool in the ring and the stream geometry, 176 cases against galois in each (48 at t = 72, 16 at each other level), random traffic with a reset under 11 and 6 jobs in flight, and the throughput pass |
 | `make test-long` | every long test but `bch_dec_long` run; `random` fails at seeds 8 and 11 on a status byte with the FAIL bit, which its tag-wrap phase does not mask (known issues); `stream_commit_cost_long` run for the first time, 0.00% lost |
 | `make pnr`, the channel as its parts | `pnf_phy_if` passed; `pnf_seq_ce2` and `pnf_pbuf` passed global routing, and their detailed routing was stopped by the out-of-memory handler (misses, known issues) |
 | LDPC, unit and top level | every decoder job of the LDPC unit and top-level tests matches the bit-exact model; the sustained-read targets of the LDPC plan are missed (59.7% against 90%) |
@@ -259,7 +260,7 @@ the plan's throughput.
 | program throughput at the top level, 16 programs on one LUN, tPROG 8,000 clocks, at 320 MHz | none set | 363.5 MB/s single-plane, 504.1 MB/s in plane pairs | `make test-long` (`pairs_throughput`) |
 | buffer release tail at 90% load on eight channels | 1,000 clocks | 803 clocks | `make test` (`dmover` suite, `+throughput`) |
 | host write capacity of the data mover | 0.95 beats per clock | 0.998 | `make test` (`dmover` suite, `+capacity`) |
-| decoder against galois, 0 to t+8 errors | same correction or failure | same in all 66 cases of every level (12 at t = 72, 9 at t = 8 and t = 40, 6 at each other level), t + 1 and t + 8 errors among them; the `long` mode was not run | `make test` (`bch_dec` suite) |
+| decoder against galois, 0 to t+8 errors | same correction or failure | same in all 66 cases of every level (12 at t = 72, 9 at t = 8 and t = 40, 6 at each other level), t + 1 and t + 8 errors among them; in the long mode the same in all 176 cases (48 at t = 72, 16 at each other level) of both the ring and the stream geometry, of which galois and the decoder fail the same 87 | `make test` (`bch_dec` suite), `make test-long` (`bch_dec_long`) |
 | encoder against galois | same parity | every t | `make test` (`bch_enc` suite) |
 | LDPC encoder, parity of 12 LDPC slots in both encoder slots beside BCH jobs | H c = 0 over GF(2) and the parity of a systematic solve in galois | same parity | `make test` (`ldpc_enc` suite) |
 | LDPC decoder against the bit-exact model, 0 to 80 errors, limits 0 to 63, back-pressure | same outcome, iterations, corrections and written words on every job | 34 jobs twice, every one the same; 494 checks in the long mode | `make test` (`ldpc_dec` suite), `make test-long` (`ldpc_dec_long`) |
