@@ -356,12 +356,13 @@ Weaknesses
        the pass was cut short.
    * - epoch of the automatic die reset
      - The die reset that the scheduler sends after a busy timeout takes
-       its channel's epoch when it is dispatched, and no test has a busy
-       timeout on a channel whose epoch differs from that of channel 0. The
-       planted fault that gives every channel the epoch of channel 0
-       (``epoch_per_channel``) is therefore missed. ``commit`` checks the
-       epoch of a RESET_LUN after a commit, but a RESET_LUN from the host
-       takes its epoch at the pick like any command.
+       its channel's epoch when it is dispatched. The planted fault that
+       gives every channel the epoch of channel 0 (``epoch_per_channel``)
+       was missed twice, because no test had a busy timeout on a channel
+       whose epoch differs from that of channel 0. ``commit`` now ends with
+       one on channel 3 in epoch 2 and checks that the die reset puts no bus
+       cycle under epoch 0. It passes on the product, but the row has not
+       been run with that check, so the catch is not shown.
    * - ``random`` at seeds 8 and 11 in ``make test-long``
      - The test fails at seed 8 on ten READ_STATUS completions of channel 1,
        CE 0, LUN 0 in its tag-wrap phase, and at seed 11 on nine of channel 6,

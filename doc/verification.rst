@@ -564,14 +564,16 @@ With ``ccache`` installed the script sets ``OBJCACHE=ccache`` as ``.ci/run``
 does. ``--jobs 2`` gives each build one compile job, and
 ``scripts/planted.py ID...`` runs chosen rows.
 
-The results below are those of the last run of each row on the tree of
-release 1.0, with the checks added to ``stream_random``, ``commit``,
-``pairs`` and ``throughput_latency`` for the missed rows (see below). The rows
-ran two at a time, each with two compile jobs, on the eight-core machine beside
-other work at load averages of 11 to 25. A row took 4 to 32 minutes of
-wall-clock time, its build included. The compiler cache served 44% of the
-compilations of the pass, most files of some rows and next to none of
-others.
+The results below are those of the last run of each row. Most rows last ran
+on the tree of release 1.0, with the checks added to ``stream_random``,
+``commit``, ``pairs`` and ``throughput_latency`` for the missed rows (see
+below). The rows ran two at a time, each with two compile jobs, on the
+eight-core machine beside other work at load averages of 11 to 25. A row took
+4 to 32 minutes of wall-clock time, its build included. The compiler cache
+served 44% of the compilations of the pass, most files of some rows and next
+to none of others. ``retry_entry`` last ran on the present tree, with the
+LDPC units in the chip, in 35 minutes with one compile job at load averages
+of 17 to 27.
 
 .. list-table::
    :header-rows: 1
@@ -585,7 +587,7 @@ others.
      - ``recovery``
      - the reference model's retry entry 1 differs from the one loaded; the
        feature-write check
-     - not run, see below
+     - caught, ``two slots recover at step 3 (ch 0 ce 0 lun 0 t 72): feature write 0 sets offset 10 in epoch 1, expected 11 in epoch 1``
    * - ``galois_decision``
      - ``ecc_levels``
      - galois's first decision past t is turned around; the ``fail_map``
@@ -637,7 +639,8 @@ the feature breaks where a host would see it.
    * - ``epoch_per_channel``
      - ``commit``
      - every channel's scheduler takes the epoch of channel 0
-     - missed twice, ``commit`` passed, see below
+     - missed twice before the busy-timeout check of ``commit``, not run
+       since, see below
    * - ``retry_table_end``
      - ``recovery``
      - a read retries once past the end of its retry table
@@ -697,7 +700,7 @@ the feature breaks where a host would see it.
    * - ``tag_return``
      - ``random``
      - a returned tag is written to the free list as the slot's own index
-     - not run in this pass, caught in an earlier run (``cid 257 carries tag 0, expected 3 from the tag pool order``)
+     - stopped in its build in the last pass, caught in an earlier run (``cid 257 carries tag 0, expected 3 from the tag pool order``)
 
 Stream rows
 ~~~~~~~~~~~
@@ -749,11 +752,15 @@ second run ``commit`` was given a RESET_LUN to channel 3 after the old bank has
 drained, with a check that none of its bus cycles carries epoch 0
 (``RESET_LUN after the drain: N bus cycles under epoch 0``). That check passes
 on the product, but a RESET_LUN from the host is dispatched like any command
-and takes its epoch at the pick, so it did not reach the fault either. A busy
-timeout on channel 3 after its commit, whose automatic die reset must run
-under epoch 1, would reach it, and no test has it yet. The row's pattern names
-the read check, so ``scripts/planted.py`` reports the row as missed even once
-such a check fails.
+and takes its epoch at the pick, so it did not reach the fault either.
+``commit`` now ends with a busy timeout on channel 3, which does reach it. The
+second commit also shortens the read timeout, a read of CE 0 then hangs in the
+NAND model, and the die reset that the scheduler sends after the timeout must
+put no bus cycle of channel 3 under epoch 0, while channel 3 is in epoch 2
+and channel 0 in epoch 0 (``die reset after the busy timeout: N bus cycles
+under epoch 0``). The row now names that check. ``commit`` passes with it on
+the product (seed 7, 264,687 clocks, with one TIMEOUT completion on channel
+3). The row has not been run with the new check.
 
 ``plane_pairs`` passed ``pairs``. The fault clears only the plane 0
 candidates of the partner query. In every pair of the test the plane 0 command
@@ -775,10 +782,13 @@ second run of the row failed on the AXI memory model's burst check
 (``AXI memory saw 3 protocol errors``).
 
 ``retry_entry``, ``galois_decision``, ``epoch_flip``, ``commit_profile``,
-``suspend_limit``, ``block_hazard`` and ``tag_return`` were not run in this
+``suspend_limit``, ``block_hazard`` and ``tag_return`` were not run in that
 pass, which ran the rows that had never run and the second runs of the missed
-rows first and was then cut short. ``block_hazard`` was stopped in its build.
-No result of the four test bugs is recorded from an earlier run.
+rows first and was then cut short. Of them only ``retry_entry`` has run since,
+and it was caught. ``tag_return`` was started and stopped in its build, so
+that its build slot could run the seeds of ``random`` and ``suspend``. The
+other five have not run, and no result of ``galois_decision``,
+``epoch_flip`` or ``commit_profile`` is recorded from an earlier run.
 
 The ``read_bypass`` and ``block_hazard`` rows failed in an earlier run on the
 bound assertion ``a_head_oldest`` of ``pnf_sched_order_chk`` (chain head
