@@ -349,11 +349,13 @@ Weaknesses
        test passed except ``random`` at seeds 8 and 11 (below), and the
        figures are in the README. The results of ``make planted`` are in the
        section "Planted test bugs" of the verification plan. Of its 26 rows,
-       19 ran in the last pass, 18 of them caught and ``epoch_per_channel``
-       missed (below). ``retry_entry``, ``galois_decision``, ``epoch_flip``,
+       19 ran in the first pass, 18 of them caught and ``epoch_per_channel``
+       missed (below). Of the seven rows that pass left out, ``retry_entry``
+       has since run and was caught. ``galois_decision``, ``epoch_flip``,
        ``commit_profile``, ``suspend_limit``, ``block_hazard`` and
-       ``tag_return`` were not run, because each row builds a whole chip and
-       the pass was cut short.
+       ``tag_return`` have not run on the present tree, because each row
+       builds a whole chip and the machine was loaded, and ``tag_return``
+       was stopped in its build.
    * - epoch of the automatic die reset
      - The die reset that the scheduler sends after a busy timeout takes
        its channel's epoch when it is dispatched. The planted fault that
