@@ -363,8 +363,9 @@ Weaknesses
        was missed twice, because no test had a busy timeout on a channel
        whose epoch differs from that of channel 0. ``commit`` now ends with
        one on channel 3 in epoch 2 and checks that the die reset puts no bus
-       cycle under epoch 0. It passes on the product, but the row has not
-       been run with that check, so the catch is not shown.
+       cycle under epoch 0. It passes on the product, but the row's run with
+       that check ended in its build, where Verilator was stopped by the
+       out-of-memory handler, so the catch is not shown.
    * - ``random`` at seeds 8 and 11 in ``make test-long``
      - The test fails at seed 8 on ten READ_STATUS completions of channel 1,
        CE 0, LUN 0 in its tag-wrap phase, and at seed 11 on nine of channel 6,

@@ -627,7 +627,7 @@ the feature breaks where a host would see it.
    * - ``suspend_limit``
      - ``suspend``
      - a LUN takes one suspension more than its suspend limit
-     - not run in this pass, caught in an earlier run (``ch 3 suspend limit 2: read 2 (row 100a02) ran in suspension 3, expected 0``)
+     - not run in the last two passes, caught in an earlier run (``ch 3 suspend limit 2: read 2 (row 100a02) ran in suspension 3, expected 0``)
    * - ``read_bypass``
      - ``main_path``
      - every command of a LUN is chained behind the one before it, whatever its block
@@ -639,8 +639,8 @@ the feature breaks where a host would see it.
    * - ``epoch_per_channel``
      - ``commit``
      - every channel's scheduler takes the epoch of channel 0
-     - missed twice before the busy-timeout check of ``commit``, not run
-       since, see below
+     - missed twice before the busy-timeout check of ``commit``; the third
+       run's build was stopped by the out-of-memory handler, see below
    * - ``retry_table_end``
      - ``recovery``
      - a read retries once past the end of its retry table
@@ -760,7 +760,9 @@ put no bus cycle of channel 3 under epoch 0, while channel 3 is in epoch 2
 and channel 0 in epoch 0 (``die reset after the busy timeout: N bus cycles
 under epoch 0``). The row now names that check. ``commit`` passes with it on
 the product (seed 7, 264,687 clocks, with one TIMEOUT completion on channel
-3). The row has not been run with the new check.
+3). The row's third run, with the new check, ended in its build, where
+Verilator was stopped by the machine's out-of-memory handler (signal 9)
+beside other work, so the catch is not shown.
 
 ``plane_pairs`` passed ``pairs``. The fault clears only the plane 0
 candidates of the partner query. In every pair of the test the plane 0 command
@@ -786,8 +788,9 @@ second run of the row failed on the AXI memory model's burst check
 pass, which ran the rows that had never run and the second runs of the missed
 rows first and was then cut short. Of them only ``retry_entry`` has run since,
 and it was caught. ``tag_return`` was started and stopped in its build, so
-that its build slot could run the seeds of ``random`` and ``suspend``. The
-other five have not run, and no result of ``galois_decision``,
+that its build slot could run the seeds of ``random`` and ``suspend``, and
+``suspend_limit`` was stopped while it waited for a build slot, for time. The
+other four have not run, and no result of ``galois_decision``,
 ``epoch_flip`` or ``commit_profile`` is recorded from an earlier run.
 
 The ``read_bypass`` and ``block_hazard`` rows failed in an earlier run on the
