@@ -224,19 +224,6 @@ Weaknesses
        pool, and the LDPC encoder's page-buffer read and write sequence
        repeats about 60 lines of the BCH encoder core. One shared client
        router and one shared slot sequencer would serve both codes.
-   * - ready poll check of ``suspend`` and ``suspend_latency``
-     - The PHY model drops R/B# for a new busy time at a clock of the
-       ``t_wb`` gap picked under the test's seed. The bus hold check of
-       these two tests still takes the CE mate's busy state at the end of the
-       suspend busy time from the NAND model and then requires a 78h ready
-       poll. If the mate has started a busy time less than ``t_wb`` clocks
-       before that end, R/B# can show LUN 0 ready with no poll, which the
-       specification allows, and the check fails although the design is
-       right. ``suspend_retry_mate`` met this case and now requires the poll
-       only while R/B# stays low until the read's 00h. With the new model
-       ``suspend`` passed with seed 7, and ``suspend_latency`` passed once
-       with its seed and rounds of ``make test-long`` (seed 21, eight
-       rounds), run alone. Other seeds can still meet the case.
    * - shared decode event stage
      - The data mover takes one sequencer event per clock for all channels and
        queues landed slots in a BCH and an LDPC FIFO of 16 entries each. When
@@ -346,7 +333,8 @@ Weaknesses
        jobs beside nine galois processes and was later run alone
        (``scripts/run_suites.py --list dv/suites_long.txt --only
        bch_dec_long``) and passed. Every other
-       test passed except ``random`` at seeds 8 and 11 (below), and the
+       test passed except ``random`` at seeds 8 and 11 (below), which pass
+       on the present tree with the FAIL mask of the tag-wrap phase, and the
        figures are in the README. The results of ``make planted`` are in the
        section "Planted test bugs" of the verification plan. Of its 26 rows,
        19 ran in the first pass, 18 of them caught and ``epoch_per_channel``
@@ -366,16 +354,21 @@ Weaknesses
        cycle under epoch 0. It passes on the product, but the row's run with
        that check ended in its build, where Verilator was stopped by the
        out-of-memory handler, so the catch is not shown.
-   * - ``random`` at seeds 8 and 11 in ``make test-long``
-     - The test fails at seed 8 on ten READ_STATUS completions of channel 1,
-       CE 0, LUN 0 in its tag-wrap phase, and at seed 11 on nine of channel 6,
-       CE 3, LUN 0, which read C1h where the test expects C0h. C1h carries
-       the FAIL bit that a LUN reports after a failed program or erase. The
-       random phase fails
-       programs and erases on random LUNs and masks the FAIL bit of its own
-       status reads for that reason, and the tag-wrap phase does not mask
-       it. Which failed operation set the bit was not traced. Seed 3 of
-       ``make test`` passes, as do seeds 9 and 12 of ``make test-long``.
+   * - ``random`` seeds not yet run with the FAIL mask
+     - On the tree of release 1.0 the test failed at seed 8 on ten
+       READ_STATUS completions of channel 1, CE 0, LUN 0 in its tag-wrap
+       phase, and at seed 11 on nine of channel 6, CE 3, LUN 0, which read
+       C1h where the test expected C0h. C1h carries the FAIL bit, which the
+       NAND model keeps after a failed program or erase until the LUN's next
+       array operation, and the phase sends only status reads to those LUNs.
+       The random phase fails programs and erases on random LUNs, so the
+       tag-wrap phase now masks the FAIL bit as the random phase does, and
+       notes each LUN that reports FAIL when it starts. On the present tree
+       seeds 3, 8, 9, 11 and 12 pass, but no LUN reported FAIL at the start
+       of the phase in any of them, because the random sequence has changed
+       since release 1.0, so the failed operation behind the old failures
+       was not traced and the mask has not been exercised. Seeds 1, 2, 4 to
+       7 and 10 were started and stopped unfinished for time.
    * - simulation cost
      - The chip runs at about 1,400 to 2,000 clocks per CPU second in
        Verilator with traffic on every channel, and a profile shows no single
