@@ -901,8 +901,9 @@ completion and from the submission. It has no target.
        reports FAIL until its next array operation. Those of the random
        phase leave out RDY as well, since their LUNs may be busy. The test
        notes each LUN that reports FAIL when the tag-wrap phase starts. At
-       the end ``ERR_COUNT`` of every LUN. The suspend and resume programs are loaded on every channel and half of
-       the LUNs get random suspend limits. Each random erase is followed, once
+       the end ``ERR_COUNT`` of every LUN. The suspend and resume programs
+       are loaded on every channel and half of the LUNs get random suspend
+       limits. Each random erase is followed, once
        its LUN is busy with it, by a read to another block of the LUN (the
        last page programmed there, or a page of the random initial array), so
        random reads suspend erases and programs, and the run fails if none was
