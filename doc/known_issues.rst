@@ -334,14 +334,15 @@ Weaknesses
        (``scripts/run_suites.py --list dv/suites_long.txt --only
        bch_dec_long``) and passed. Every other
        test passed except ``random`` at seeds 8 and 11 (below), which pass
-       on the present tree with the FAIL mask of the tag-wrap phase, and the
+       with the FAIL mask of the tag-wrap phase on the tree with the LDPC
+       hard-decision units, before the soft recovery work, and the
        figures are in the README. The results of ``make planted`` are in the
        section "Planted test bugs" of the verification plan. Of its 26 rows,
        19 ran in the first pass, 18 of them caught and ``epoch_per_channel``
        missed (below). Of the seven rows that pass left out, ``retry_entry``
        has since run and was caught. ``galois_decision``, ``epoch_flip``,
        ``commit_profile``, ``suspend_limit``, ``block_hazard`` and
-       ``tag_return`` have not run on the present tree, because each row
+       ``tag_return`` have not run since, because each row
        builds a whole chip and the machine was loaded, and ``tag_return``
        was stopped in its build.
    * - epoch of the automatic die reset
@@ -363,7 +364,8 @@ Weaknesses
        array operation, and the phase sends only status reads to those LUNs.
        The random phase fails programs and erases on random LUNs, so the
        tag-wrap phase now masks the FAIL bit as the random phase does, and
-       notes each LUN that reports FAIL when it starts. On the present tree
+       notes each LUN that reports FAIL when it starts. On the tree with the
+       LDPC hard-decision units, before the soft recovery work,
        seeds 3, 8, 9, 11 and 12 pass, but no LUN reported FAIL at the start
        of the phase in any of them, because the random sequence has changed
        since release 1.0, so the failed operation behind the old failures

@@ -571,8 +571,8 @@ below). The rows ran two at a time, each with two compile jobs, on the
 eight-core machine beside other work at load averages of 11 to 25. A row took
 4 to 32 minutes of wall-clock time, its build included. The compiler cache
 served 44% of the compilations of the pass, most files of some rows and next
-to none of others. ``retry_entry`` last ran on the present tree, with the
-LDPC units in the chip, and took 28 minutes from its start with one compile
+to none of others. ``retry_entry`` last ran on the tree with the LDPC
+hard-decision units, before the soft recovery work, and took 28 minutes from its start with one compile
 job at load averages of 17 to 22, the wait for a build slot included.
 
 .. list-table::
