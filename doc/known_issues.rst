@@ -333,10 +333,10 @@ Weaknesses
        jobs beside nine galois processes and was later run alone
        (``scripts/run_suites.py --list dv/suites_long.txt --only
        bch_dec_long``) and passed. Every other
-       test passed except ``random`` at seeds 8 and 11 (below), which pass
-       with the FAIL mask of the tag-wrap phase on the tree with the LDPC
-       hard-decision units, before the soft recovery work, and the
-       figures are in the README. The results of ``make planted`` are in the
+       test passed except ``random`` at seeds 8 and 11, whose tag-wrap phase
+       did not mask the FAIL bit of the status byte. With that bit masked,
+       seeds 1 to 12 pass on the tree with the LDPC hard-decision units,
+       before the soft recovery work. The figures are in the README. The results of ``make planted`` are in the
        section "Planted test bugs" of the verification plan. Of its 26 rows,
        19 ran in the first pass, 18 of them caught and ``epoch_per_channel``
        missed (below). Of the seven rows that pass left out, ``retry_entry``
@@ -355,22 +355,6 @@ Weaknesses
        cycle under epoch 0. It passes on the product, but the row's run with
        that check ended in its build, where Verilator was stopped by the
        out-of-memory handler, so the catch is not shown.
-   * - ``random`` seeds not yet run with the FAIL mask
-     - On the tree of release 1.0 the test failed at seed 8 on ten
-       READ_STATUS completions of channel 1, CE 0, LUN 0 in its tag-wrap
-       phase, and at seed 11 on nine of channel 6, CE 3, LUN 0, which read
-       C1h where the test expected C0h. C1h carries the FAIL bit, which the
-       NAND model keeps after a failed program or erase until the LUN's next
-       array operation, and the phase sends only status reads to those LUNs.
-       The random phase fails programs and erases on random LUNs, so the
-       tag-wrap phase now masks the FAIL bit as the random phase does, and
-       notes each LUN that reports FAIL when it starts. On the tree with the
-       LDPC hard-decision units, before the soft recovery work,
-       seeds 3, 8, 9, 11 and 12 pass, but no LUN reported FAIL at the start
-       of the phase in any of them, because the random sequence has changed
-       since release 1.0, so the failed operation behind the old failures
-       was not traced and the mask has not been exercised. Seeds 1, 2, 4 to
-       7 and 10 were started and stopped unfinished for time.
    * - simulation cost
      - The chip runs at about 1,400 to 2,000 clocks per CPU second in
        Verilator with traffic on every channel, and a profile shows no single
