@@ -38,7 +38,6 @@ module pnf_cmpl
   localparam int unsigned NUM_SRC = SRC_SEQ + NUM_CH;
   localparam int unsigned SRC_W = $clog2(NUM_SRC);
   localparam int unsigned COUNT_W = TAG_W + 1;
-  localparam int unsigned INFO_SOFT_BIT = 16;
 
   typedef struct packed {
     logic [3:0]  status;

@@ -84,6 +84,7 @@ package pnf_pkg;
   localparam int unsigned SOFT_CHUNK_BITS = 64;
   localparam int unsigned SOFT_WORDS_PER_SLOT = LDPC_N / SOFT_CHUNK_BITS;
   localparam int unsigned SOFT_ADDR_W = 12;
+  localparam int unsigned INFO_SOFT_BIT = 16;
 
   // host memory
   localparam int unsigned HADDR_W = 64;

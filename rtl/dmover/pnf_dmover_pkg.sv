@@ -89,7 +89,6 @@ package pnf_dmover_pkg;
 
   // completion info of a read: level in 3:0, largest LDPC iteration count of the last pass in 13:8,
   // soft flag in 16
-  localparam int unsigned INFO_SOFT_BIT = 16;
 
   function automatic logic [31:0] read_info(input logic [T_LEVEL_W-1:0] t_level,
                                             input logic [LDPC_ITER_W-1:0] iterations,

@@ -278,13 +278,14 @@ module pnf_fe
 
   // completion entries
   // A read's info always carries its level, whichever unit completed it, and the decoder's
-  // iteration count from the data mover.
+  // iteration count and soft flag from the data mover.
   always_comb begin
     cqe_info = cmpl_fe_rec.info;
     if (read_table_q[cmpl_fe_rec.tag]) begin
       cqe_info = '0;
       cqe_info[T_LEVEL_W-1:0] = level_table_q[cmpl_fe_rec.tag];
       cqe_info[8+:LDPC_ITER_W] = cmpl_fe_rec.info[8+:LDPC_ITER_W];
+      cqe_info[INFO_SOFT_BIT] = cmpl_fe_rec.info[INFO_SOFT_BIT];
     end
   end
 
