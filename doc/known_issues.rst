@@ -140,15 +140,16 @@ Sign-off runs not finished
        ``pnf_phy_if``. ``pnf_chan`` holds no logic of its own and is laid
        out as its sequencer at two CEs (``pnf_seq_ce2``), its PHY interface
        and its page buffers (``pnf_pbuf``, with the six RAM macros).
-       ``pnf_seq_ce2`` and ``pnf_pbuf`` passed global routing. Both detailed
-       routings of ``pnf_seq_ce2`` were stopped by the out-of-memory handler
-       beside other builds (at 8.5 GB and 11.9 GB). So were all three
-       detailed routings of ``pnf_pbuf`` (the first at 12.8 GB, the third at
-       14.2 GB), and its second ended with the process that ran it, each
-       after a second iteration that left 699 violations. Both are misses.
-       Their best figures are those after global routing, with
-       estimated parasitics at the slow corner: setup +604 ps and hold
-       +38.1 ps for ``pnf_seq_ce2``, setup +874 ps and hold +20.4 ps for
+       ``pnf_seq_ce2`` passed in its third detailed routing, after the
+       first two were stopped by the out-of-memory handler beside other
+       builds (at 8.5 GB and 11.9 GB); it was laid out from the sequencer's
+       RTL before the soft steps were added. ``pnf_pbuf`` passed global
+       routing, but all three of its detailed routings were stopped by the
+       out-of-memory handler beside other builds (the first at 12.8 GB, the
+       third at 14.2 GB) or ended with the process that ran it, each after
+       a second iteration that left 699 violations. It is a miss, and its
+       best figure is that after global routing, with estimated parasitics
+       at the slow corner: setup +874 ps and hold +20.4 ps for
        ``pnf_pbuf``. The ring and stream tops are not
        laid out at any size. The figures are in "Synthesis and timing".
 

@@ -2245,6 +2245,11 @@ assignments wait over 200 clocks, while ``a_landed_known`` of
 ``pnf_dmover_chk`` checks that no landed slot meets a buffer without its tag.
 At the top level, ``die_reset`` submits a die reset during a restore and
 ``pair_faults`` sends reads against the end of an erase pair.
+``pnf_soft_core_chk``, bound to ``pnf_core`` in both builds, checks that no
+slot of a soft step lands while the combine job of the same slot from the step
+before has not returned its result, so that a combine never reads a slot that
+the next step's data-out is writing, and that no combine result comes for a
+slot that has not landed.
 
 ``dv/mutants.csv`` holds 34 one-line RTL faults drawn with ``shuf`` from the
 units' files (``dv/mutant_units.txt``). The first draw gave 30 rows across the

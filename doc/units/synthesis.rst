@@ -1415,7 +1415,15 @@ routing and with 2 or 3 from detailed routing on, with at most two other
 layouts beside it, except ``pnf_dmover_ch1``, which ran alone with
 ``NUM_CORES=6`` beside test builds. Its detailed router peaked at 14.5 GB.
 ``pnf_phy_if`` ran with ``NUM_CORES=2`` through the whole flow, beside one
-other layout and test builds.
+other layout and test builds. ``pnf_seq_ce2`` (its third detailed routing,
+resumed from its global routing with the same inputs) and ``pnf_ldpc_enc``
+ran side by side with ``NUM_CORES=2`` beside test builds, with the test
+builds made the out-of-memory handler's first choice. Their detailed routers
+peaked at 11.8 GB and 9.0 GB.
+The sequencer was laid out from its RTL before the soft steps were added
+(the soft-table lookup, the soft flags of landed slots and withdrawn ops), so
+its figures do not cover those changes. The LDPC encoder has not changed
+since its layout.
 
 ========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 unit                      cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time (min),
@@ -1438,6 +1446,8 @@ unit                      cells   area        util.   setup WC  hold WC   setup 
 ``pnf_rrm``               7,439   966         43.1    764       55.7      1,029     36.2      0           25,855     14, 10
 ``pnf_sched_lun``         2,431   272         50.0    769       57.1      1,030     42.8      0           6,844      5, 2
 ``pnf_phy_if``            3,566   444         46.6    1,464     40.1      1,830     40.9      0           11,186     7, 5
+``pnf_seq_ce2``           38,774  4,939       42.7    635       68.7      974       35.6      0           173,427    127, 122
+``pnf_ldpc_enc``          25,706  3,636       40.4    1,386     68.2      1,756     31.0      0           155,710    144, 118
 ========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 
 Their recovery and removal slack, which the setup and hold figures above
@@ -1464,6 +1474,8 @@ unit                      recovery WC    removal WC     recovery BC    removal B
 ``pnf_rrm``               1,439          55.7           1,812          53.1
 ``pnf_sched_lun``         1,867          61.0           2,029          51.9
 ``pnf_phy_if``            1,981          66.5           2,094          55.3
+``pnf_seq_ce2``           1,371          68.7           1,776          69.7
+``pnf_ldpc_enc``          1,938          75.8           2,064          53.9
 ========================  =============  =============  =============  =============
 
 The clock tree step's hold repair and the detailed router went as follows.
@@ -1490,6 +1502,8 @@ unit                      hold endpoints  hold buffers  router violations after 
 ``pnf_rrm``               0               0             1,792, 149, 84, 8, 8, 0
 ``pnf_sched_lun``         0               0             411, 62, 21, 0
 ``pnf_phy_if``            0               0             583, 88, 36, 0
+``pnf_seq_ce2``           0               0             9,699, 1,050, 601, 8, 1, 1, 0
+``pnf_ldpc_enc``          0               0             10,364, 1,897, 1,576, 52, 6, 6, 0
 ========================  ==============  ============  ==================================================
 
 Runs not finished
@@ -1506,11 +1520,10 @@ on M6 and M4), with the macros placed by the flow's macro placer. The layers
 were used to 18.5% and 10.9% on average, so the congestion was local and did
 not ease with utilization.
 
-Of the parts, ``pnf_phy_if`` passed (see the tables above).
-``pnf_seq_ce2`` passed global routing, but both of its detailed routings were
-stopped by the out-of-memory handler (see "Layout" above), the second after
-a first iteration that left 9,699 violations. It is a miss, and its best
-figure is that of global routing in the table below. ``pnf_pbuf`` passed
+Of the parts, ``pnf_phy_if`` and ``pnf_seq_ce2`` passed (see the tables
+above). The first two detailed routings of ``pnf_seq_ce2`` were stopped by
+the out-of-memory handler (see "Layout" above), and the third passed.
+``pnf_pbuf`` passed
 global routing as well, and its first detailed routing was stopped in the
 same way after a first iteration that left 3,698 violations. Its second,
 resumed from its global routing with the same inputs, left 3,698 and then
@@ -1531,7 +1544,6 @@ unit                      util.   instances   setup (ps)  hold (ps)
                           (%)
 ========================  ======  ==========  ==========  ==========
 ``pnf_chan_ce2``          40      56,048      610         1.3
-``pnf_seq_ce2``           40      40,370      604         38.1
 ``pnf_pbuf``              40      13,674      874         20.4
 ========================  ======  ==========  ==========  ==========
 

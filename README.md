@@ -70,7 +70,8 @@ Since release 1.0:
 | `make test-long`, `bch_dec_long` alone | passed, 424 checks: the decoder pool in the ring and the stream geometry, 176 cases against galois in each (48 at t = 72, 16 at each other level), random traffic with a reset under 11 and 6 jobs in flight, and the throughput pass |
 | `make test-long` | every long test but `bch_dec_long` run; `random` fails at seeds 8 and 11 on a status byte with the FAIL bit, which its tag-wrap phase does not mask (known issues); `stream_commit_cost_long` run for the first time, 0.00% lost |
 | `dv/run_top.sh --long` (`random` at seeds 8, 9, 11 and 12, `suspend_latency`) and `dv/run_top.sh` (`random`, `suspend`, `commit`), after the FAIL mask of the tag-wrap phase, the R/B# rule of the ready poll and the busy-timeout check of `commit`, on the tree before the soft recovery work | all 8 passed: `random` at seeds 3, 8, 9, 11 and 12, `suspend` (seed 7), `suspend_latency` (seed 21, 32 rounds per profile, worst 403 clocks with the reset profile and 191 with the slow one) and `commit` (seed 7), of which `random` at seeds 3, 8 and 9, `suspend` and `commit` ran past the wall-clock limits of `dv/run_top.sh` on the loaded machine, had those limits lifted, and are judged from their logs by the script's rule; then `random` at seeds 1, 2, 4 to 7 and 10, `suspend` at seeds 1 and 2 and `suspend_latency` at seed 22 (8 rounds, worst 403 and 191 clocks) passed on the same build, run with the script's plusargs, so `random` passes at seeds 1 to 12; at seed 4 a LUN whose last program failed reports FAIL through the tag-wrap phase, which the mask now allows; no round of `suspend` or `suspend_latency` met R/B# rising before the 00h with the CE mate busy |
-| `make pnr`, the channel as its parts | `pnf_phy_if` passed; `pnf_seq_ce2` and `pnf_pbuf` passed global routing, and their detailed routing was stopped by the out-of-memory handler (misses, known issues) |
+| `make pnr`, the channel as its parts | `pnf_phy_if` passed; `pnf_seq_ce2` passed in its third detailed routing (setup +635 ps and hold +68.7 ps slow, setup +974 ps and hold +35.6 ps fast), laid out from the sequencer before its soft steps; `pnf_pbuf` passed global routing, and its detailed routing was stopped by the out-of-memory handler (miss, known issues) |
+| `make pnr UNIT=pnf_ldpc_enc` | passed: 25,706 cells, setup +1,386 ps and hold +68.2 ps slow, setup +1,756 ps and hold +31.0 ps fast |
 | LDPC, unit and top level | every decoder job of the LDPC unit and top-level tests matches the bit-exact model; the sustained-read targets of the LDPC plan are missed (59.7% against 90%) |
 | `make synth`, `make synth-stream` | not run again since release 1.0, so neither includes the LDPC units |
 
