@@ -63,9 +63,13 @@ Features not built
 
 Every feature of the feature list in the README is built and exercised by a
 top-level test. Of the LDPC work, the code, the encoders, the hard-decision
-decoder pool and their integration are built. Soft-decision recovery from
-multi-strobe reads (the soft store, the soft loop and its registers) is not
-built. The sign-off runs below are not finished.
+decoder pool, soft-decision recovery from multi-strobe reads (the soft store,
+the soft loop, its registers and the soft decode jobs) and their integration
+are built in both builds. The closure runs of soft-decision recovery (whole-chip
+synthesis with the LDPC units, layout of the decoder and the soft store,
+gate-level checks, mutants of the new units and the coverage points of the soft
+loop) are not done, so release 1.1 is not taken. The sign-off runs below are
+not finished.
 
 Sign-off runs not finished
 --------------------------
@@ -211,6 +215,24 @@ Weaknesses
 
    * - item
      - reason
+   * - reset descriptor swept after a withdraw
+     - A read that waits for the soft store is withdrawn when a die reset
+       becomes pending on its CE. If an abort or offline then sweeps the
+       reset descriptor after the withdrawn step has been loaded, the read
+       still ends ABORTED_BY_RESET although no reset runs (section "Soft
+       recovery" of the scheduler document). No test reaches this order.
+   * - recovery context after an aborted soft loop
+     - ``pnf_rrm`` has no abort input. A soft loop whose read was stopped by
+       a reset or a timeout leaves its context marked, and the mark is
+       cleared by the buffer's next first-pass page result, which the data
+       mover counts as pass 0. The store itself is released at the buffer's
+       release. This relies on the data mover's pass count and is checked
+       only by the unit benches of the two units.
+   * - soft decoder size
+     - The decoder's synthesis figure (614,423 cells) is from before its
+       soft input stage and soft write-back were added. The soft input stage
+       alone synthesizes to 2,846 cells. The whole decoder was not
+       synthesized again.
    * - small LDPC hard magnitudes
      - A hard magnitude of 0 is taken as 1 by the decoder, because with zero
        LLRs the all-zero word would pass every check and overwrite the slot.
