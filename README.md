@@ -5,8 +5,8 @@ SystemVerilog. Each channel has eight chip enables of two LUNs and a 32-bit
 per clock interface to its PHY. Up to 256 commands are in flight, scheduled per
 LUN, run by a microcoded channel sequencer and protected by a BCH code over
 GF(2^14) that corrects 8 to 72 bits per 1 KiB codeword, or by a quasi-cyclic
-LDPC code of the same slot size with hard-decision decoding, chosen per
-command.
+LDPC code of the same slot size with hard-decision decoding and
+soft-decision recovery from multi-strobe reads, chosen per command.
 Timing profiles, sequence tables and read-retry tables are held in two banks per
 channel, so one channel's configuration can change at a command boundary while
 the other channels carry traffic.
@@ -23,8 +23,9 @@ the other channels carry traffic.
                      |          +-----^-----+     +-----+-----+  +-+--+--+--+
                      |                |                 |          |  |  |
                      |          +-----+-----+           |    enc pool |  rrm
-                     |          |   cmpl    |<-- events-+    dec pool |
-                     |          +-----------+           |             |
+                     |          |   cmpl    |<-- events-+    dec pools|
+                     |          +-----------+           |   soft store|
+                     |                                  |             |
                      |              +-------------------v-------------v----+
                      +------------->|  channel x8: seq, phy_if, page bufs  |
                                     +------------------+-------------------+
@@ -40,10 +41,12 @@ ports.
 
 Release 1.0 holds every feature of the requirements, each exercised by a
 top-level test, and no known issue of it is a data corruption or a hang. This
-tree is release 1.0 with its follow-ups and the first part of the LDPC work
-(the code, its encoders and the hard-decision decoder pool in both builds).
-Soft-decision recovery is not built, so release 1.1 is not taken. The release
-1.0 runs were:
+tree is release 1.0 with its follow-ups and the LDPC work in both builds: the
+code, its encoders, the hard-decision decoder pool and soft-decision recovery
+from multi-strobe reads. The LDPC closure runs (whole-chip synthesis with the
+LDPC units, layout of the decoder and the soft store, gate-level checks,
+mutants of the new units and the soft loop's cover points) are not done, so
+release 1.1 is not taken. The release 1.0 runs were:
 
 | run | result |
 |---|---|
@@ -74,6 +77,10 @@ Since release 1.0:
 | `make pnr UNIT=pnf_ldpc_enc` | passed: 25,706 cells, setup +1,386 ps and hold +68.2 ps slow, setup +1,756 ps and hold +31.0 ps fast |
 | LDPC, unit and top level | every decoder job of the LDPC unit and top-level tests matches the bit-exact model; the sustained-read targets of the LDPC plan are missed (59.7% against 90%) |
 | `make synth`, `make synth-stream` | not run again since release 1.0, so neither includes the LDPC units |
+| soft-decision recovery, ring build (`dv/run_top.sh` with the twelve `soft_` tests, `recovery` and `die_reset`) | all 14 passed without coverage; 154 soft decode jobs and 924 combine jobs checked against the bit-exact model, none differ |
+| soft-decision recovery, unit level | `ldpc_soft` 146 passed (grant bench and data bench against the NAND model's soft bits), `ldpc_dec` 95 (543 long), `ldpc_pool` 46, `rrm` 49,945 checks, `dmover` 3,092,693, `sched` 78 runs, `seq` 170, `cfg` 351, `chan` 75, `fe` 111, `ldpc_model` 33 |
+| `make formal`, the soft store's grant (`ldpc_soft_grant`) | proved at four contexts (abc pdr) with its cover task |
+| soft loop latency, six strobes, 16 failed slots, tR = 4,000 clocks (`soft_latency`) | 67,822 clocks from the center feature write to the completion, 77,103 from the submission; no target |
 
 ## Layout
 
@@ -173,6 +180,12 @@ Built and tested at unit level:
   decoder matched bit for bit against the model (`ldpc_dec` suite), and the
   decoder pool with first-pass jobs ahead of retry jobs and a bound of 16
   passes (`ldpc_pool` suite)
+- soft-decision recovery: per-LUN soft tables of a center and up to six strobe
+  entries, `SOFT_LEN` and `SOFT_MAG` in both banks, the soft loop after the
+  retry loop of an LDPC read, the soft store of 16 slots with its age-ordered
+  grant (proved in `make formal`), the combine of each strobe into sign and
+  count, and soft decode jobs that write every message word (`ldpc_soft`,
+  `rrm`, `dmover`, `sched`, `seq`, `cfg`, `ldpc_dec` and `ldpc_pool` suites)
 
 End to end on the ring build, with the NAND, PHY and AXI memory models and the
 reference model (`top` suite): register reset values and access rules,
@@ -236,6 +249,19 @@ decodes at step 3 (`ldpc_retry`), and in the stream build the main path
 and are listed as failing in `dv/known_issues.txt`, because the decoders miss
 the plan's throughput.
 
+Soft-decision recovery end to end, with the job monitor checking every
+combine and soft decode job against the bit-exact model and the NAND model's
+soft errors and strobe-only flips: a page whose every slot fails hard decoding
+and every retry step and is recovered (`soft_recover`), a loop with slots that
+still fail (`soft_partial`), a commit during soft step 2 (`soft_commit`), a die
+reset and a busy timeout during a soft step (`soft_reset_step`,
+`soft_timeout_step`), three channels asking for the store at once beside
+reads and programs (`soft_three_channels`), `SOFT_LEN` 0, 1 and 6
+(`soft_len`), a read pair with one half going soft (`soft_pair`), an offline
+during a loop (`soft_offline`), and the design-review rows LD-1 to LD-3
+(`soft_ld1`, `soft_ld2`, `soft_ld3`). In the stream build `stream_soft` runs a
+soft recovery with back-pressure on the read-data and completion streams.
+
 ## Measured results
 
 | measurement | target | result | measured by |
@@ -270,6 +296,7 @@ the plan's throughput.
 | LDPC decoder jobs of the top-level tests against the bit-exact model | every job the same | 1,152 (`ldpc_main_path`), 208 (`ldpc_mixed`), 208 (`ldpc_wrong_code`), 122 (`ldpc_retry`), 3,072 (`ldpc_throughput`), 384 (`stream_ldpc_main_path`) and 3,840 (`stream_ldpc_throughput`) jobs, none differ | `make test` (`top` and `stream_tests` suites) |
 | bit-exact model against the `ldpc` package's min-sum decoder (serial schedule, scale 0.75), 1,000 slots of 0 to 80 errors | same codeword where both decode | 821 decoded by the model and 881 by the package, all 821 the same | `make test-long` (`ldpc_model_long`) |
 | LDPC iterations at the design load (36 errors in every slot, hard magnitude 4), 2,000 slots | none set (sets the decoder width and the hard limit) | mean 6.76, 99th percentile 10, 1 of 2,000 failed at limit 63 | `make test-long` (`ldpc_model_long`) |
+| soft loop latency, six strobes, 16 failed slots, tR = 4,000 clocks | none set | 67,822 clocks (212 us) from the center step's feature write to the completion, 77,103 clocks from the submission | `make test-long` (`top_long`, `soft_latency`) |
 | LDPC decoder time per slot at the design load | 144 clocks on average (LDPC plan) | about 234 clocks (35 clocks per iteration at seven circulants per clock), missed | `make test` (`ldpc_dec` suite, back-to-back pass) |
 | data bus busy, ring build, sustained LDPC reads at the design load, all eight channels | 90% on every channel (LDPC plan) | 59.7% on the lowest channel, release tail 4,657 clocks against 1,000, missed | `make test` (`top` suite, `ldpc_throughput`) |
 | same on seven channels while channel 0 reads an erased page through its whole retry table (LD-4) | 90% (LDPC plan) | 62.2% on the lowest channel, missed | `make test` (`top` suite, `ldpc_erased_load`) |
@@ -284,7 +311,7 @@ the plan's throughput.
 | same size with suspension, pairs, busy timeouts, die resets, failed LUNs, retry steps and restores: a command goes to the sequencer once and only after its commit, a tag retires once and within 5 clocks of its end, and an eligible head is passed over by at most 3 commits | proved at a small size | bounded, 20 clocks | `make formal` (`sched_wide bounded`) |
 | same, to 25 clocks, past the end of a restore | proved at a small size | bounded, 25 clocks, 676 s of CPU time and 3,063 s of wall-clock time on a loaded machine | `make formal-long` (`sched_wide deep`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
-| layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 17 of the 19 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` and `pnf_dmover` at one channel, the encoder pool and decoder stages at lower t, the channel's PHY interface), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +621 ps and worst hold +22.3 ps (slow), worst hold +3.9 ps (fast), worst removal of `rst_n` +22.3 ps (slow); `pnf_sched` worst between flip-flops +1,474 ps against +331 ps at full size in `make synth`; `pnf_seq_ce2` and `pnf_pbuf` (the channel's sequencer and page buffers) not ended (see the known issues) | `make pnr UNIT=...` |
+| layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 19 of the 20 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` and `pnf_dmover` at one channel, the encoder pool and decoder stages at lower t, the channel's PHY interface and its sequencer at two CEs, the LDPC encoder), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +621 ps and worst hold +22.3 ps (slow), worst hold +3.9 ps (fast), worst removal of `rst_n` +22.3 ps (slow); `pnf_sched` worst between flip-flops +1,474 ps against +331 ps at full size in `make synth`; `pnf_pbuf` (the channel's page buffers) not ended (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | 20 of 20 units of both builds (ring scheduler and decoder pools at reduced size) | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
 | `smoke` with `pnf_bch_enc_pool` as a netlist | pass | pass | `make gls GLS_TOP_UNITS=pnf_bch_enc_pool` |
@@ -309,18 +336,20 @@ document (`doc/units`).
 ## Known issues
 
 Every feature of the feature list is built and tested at the top level, and
-no known issue is a data corruption or a hang. Of the LDPC work, soft-decision
-recovery is not built, the decoders miss the LDPC plan's throughput (about
-234 clocks per slot against 144, so sustained LDPC reads keep the data buses
-near 60% busy against 90%) and are twice the plan's size, `make elab` reads
-the decoder core as a black box, and the LDPC units have no layout, gate-level
-check or mutants yet. `make pnr` has passed 17 of
-the 19 units, parts and reduced sizes of `syn/pnr/units.txt`. `pnf_chan` is
-laid out as its three parts, of which the sequencer at two CEs and the page
-buffers passed global routing, but their detailed routing was stopped by the
-out-of-memory handler beside other builds, twice for the sequencer and
-twice of three runs for the page buffer (misses; best figures after global routing: setup
-+604 ps and hold +38.1 ps, setup +874 ps and hold +20.4 ps). The ring and stream
+no known issue is a data corruption or a hang. Of the LDPC work, the closure
+runs of soft-decision recovery are not done, the decoders miss the LDPC plan's
+throughput (about 234 clocks per slot against 144, so sustained LDPC reads
+keep the data buses near 60% busy against 90%) and are twice the plan's size,
+`make elab` reads the decoder core as a black box, and the LDPC units have no
+gate-level check or mutants yet; the LDPC encoder is laid out, the decoder
+and the soft store are not. `.ci/run` takes over an hour against 45 minutes,
+most of it in the top-level tests, which simulate the four decoders.
+`make pnr` has passed 19 of the 20 units, parts and reduced sizes of
+`syn/pnr/units.txt`. `pnf_chan` is laid out as its three parts, of which the
+page buffers passed global routing, but their detailed routing was stopped
+by the out-of-memory handler beside other builds in all three runs (miss;
+best figure after global routing: setup +874 ps and hold +20.4 ps). The ring
+and stream
 tops are not laid out. The decoder pool has run top-level tests as a netlist
 with one decoder only, and the ring build's scheduler and decoder pool were
 checked from X at reduced sizes. The Verible layout check keeps the
