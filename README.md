@@ -78,6 +78,7 @@ Since release 1.0:
 | LDPC, unit and top level | every decoder job of the LDPC unit and top-level tests matches the bit-exact model; the sustained-read targets of the LDPC plan are missed (59.7% against 90%) |
 | `make synth`, `make synth-stream` | not run again since release 1.0, so neither includes the LDPC units |
 | soft-decision recovery, ring build (`dv/run_top.sh` with the twelve `soft_` tests, `recovery` and `die_reset`) | all 14 passed without coverage; 154 soft decode jobs and 924 combine jobs checked against the bit-exact model, none differ |
+| soft-decision recovery, stream build (`dv/run_stream.sh` with `stream_soft` and `stream_ldpc_main_path`) | both passed without coverage; 13 soft decode jobs and 91 combine jobs checked against the bit-exact model, none differ |
 | soft-decision recovery, unit level | `ldpc_soft` 146 passed (grant bench and data bench against the NAND model's soft bits), `ldpc_dec` 95 (543 long), `ldpc_pool` 46, `rrm` 49,945 checks, `dmover` 3,092,693, `sched` 78 runs, `seq` 170, `cfg` 351, `chan` 75, `fe` 111, `ldpc_model` 33 |
 | `make formal`, the soft store's grant (`ldpc_soft_grant`) | proved at four contexts (abc pdr) with its cover task |
 | soft loop latency, six strobes, 16 failed slots, tR = 4,000 clocks (`soft_latency`) | 67,822 clocks from the center feature write to the completion, 77,103 from the submission; no target |
