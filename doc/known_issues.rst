@@ -247,6 +247,9 @@ Weaknesses
        pool, and the LDPC encoder's page-buffer read and write sequence
        repeats about 60 lines of the BCH encoder core. One shared client
        router and one shared slot sequencer would serve both codes.
+       The soft store's combine engine keeps its own page-buffer read queue
+       (credits, pointers and count), about 25 lines in the form of the
+       decoder's slot reader ``pnf_ldpc_dec_rd``.
    * - shared decode event stage
      - The data mover takes one sequencer event per clock for all channels and
        queues landed slots in a BCH and an LDPC FIFO of 16 entries each. When
