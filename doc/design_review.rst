@@ -443,3 +443,17 @@ says what it leaves out.
      - ``top`` suite, ``soft_ld3`` (RESET_LUN of the CE mate, then an erase
        timeout of the CE mate, each reaching a read that waits while channel
        0 owns the store, followed by soft recoveries on two channels)
+   * - LD-4
+     - A failing LDPC job runs to its iteration limit, about four times the
+       decoder time of a BCH slot, so a read of an erased page or with the
+       wrong code adds a backlog of thousands of clocks per pass, and after a
+       whole retry table every channel's data bus falls far below its target.
+     - medium
+     - First-pass jobs go ahead of retry-step, combine and soft jobs, a
+       recovery job is passed by at most 16 first-pass jobs, and the hard
+       iteration limit resets to the 99th-percentile count that sized the
+       pool.
+     - ``ldpc_pool`` suite (priority and pass limit); ``top`` suite,
+       ``ldpc_erased_load`` (seven channels of sustained reads while channel
+       0 reads an erased page through its whole retry table), listed as
+       failing for the missed throughput target of the LDPC plan
