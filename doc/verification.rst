@@ -2263,8 +2263,10 @@ the old and the new text, and the suite that must catch it. ``make mutants``
 applies each fault to a copy of the tree and runs that suite there. A failing
 test or an assertion that stops the simulation is a kill. A copy that does not
 build, or a run that reaches its wall-clock limit, is reported as such and
-fails the target. In the last run of each suite every row was killed and none
-is waived. The four ``stream`` rows were killed by ``make mutants
+fails the target. In the last run of each suite every row was killed but M26,
+which is waived as equivalent: it clears the error of an unmapped word in a
+LUN's register block, and since ``LUN_SOFT`` took offset 0Ch every one of the
+four words is a register, so the arm it changes is never reached. The four ``stream`` rows were killed by ``make mutants
 MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler cache.
 
 A row may also name, in its ``tests`` column, tests of its suite that killed

@@ -290,13 +290,14 @@ module tb_pnf_fe #(
     end
   end
 
-  // a read's info is its level and the iteration field of the record, other commands' the record's
+  // a read's info is its level and the record's iteration field and soft flag, other commands' the record's
   function automatic logic [31:0] expected_info(int t, pnf_cmpl_rec_t r);
     logic [31:0] info;
     if (tag_desc[t].opcode != 8'h01) return r.info;
     info = '0;
     info[3:0] = tag_desc[t].t_level;
     info[13:8] = r.info[13:8];
+    info[INFO_SOFT_BIT] = r.info[INFO_SOFT_BIT];
     return info;
   endfunction
 
