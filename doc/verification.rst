@@ -273,9 +273,10 @@ The soft tests need the NAND model's soft bits. The test scripts define
 ``PNF_SOFT_MODEL`` when the model has them, and without it every soft test
 fails at its start.
 
-``soft_cases.py`` ends all five checks as required. The soft tests have not
-yet run on a build with the soft recovery RTL and the NAND model's soft bits,
-and are listed as known issues until they do.
+``soft_cases.py`` ends all five checks as required. Every soft test of both
+builds has passed on the present tree (``dv/run_top.sh`` and
+``dv/run_stream.sh`` without coverage), with every combine and soft decode
+job equal to the model, and none is listed as a known issue.
 
 LDPC reference model
 --------------------
