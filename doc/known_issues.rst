@@ -365,22 +365,12 @@ Weaknesses
        before the soft recovery work. The figures are in the README. The results of ``make planted`` are in the
        section "Planted test bugs" of the verification plan. Of its 26 rows,
        19 ran in the first pass, 18 of them caught and ``epoch_per_channel``
-       missed (below). Of the seven rows that pass left out, ``retry_entry``
-       has since run and was caught. ``galois_decision``, ``epoch_flip``,
-       ``commit_profile``, ``suspend_limit``, ``block_hazard`` and
-       ``tag_return`` have not run since, because each row
-       builds a whole chip and the machine was loaded, and ``tag_return``
-       was stopped in its build.
-   * - epoch of the automatic die reset
-     - The die reset that the scheduler sends after a busy timeout takes
-       its channel's epoch when it is dispatched. The planted fault that
-       gives every channel the epoch of channel 0 (``epoch_per_channel``)
-       was missed twice, because no test had a busy timeout on a channel
-       whose epoch differs from that of channel 0. ``commit`` now ends with
-       one on channel 3 in epoch 2 and checks that the die reset puts no bus
-       cycle under epoch 0. It passes on the product, but the row's run with
-       that check ended in its build, where Verilator was stopped by the
-       out-of-memory handler, so the catch is not shown.
+       missed. Since then ``retry_entry`` was caught, and
+       ``epoch_per_channel`` was caught by the busy-timeout check added to
+       ``commit``. ``tag_return``, ``suspend_limit``, ``galois_decision``,
+       ``epoch_flip``, ``commit_profile`` and ``block_hazard`` have not run
+       since, because each row builds a whole chip and the machine was
+       loaded.
    * - simulation cost
      - The chip runs at about 1,400 to 2,000 clocks per CPU second in
        Verilator with traffic on every channel, and a profile shows no single

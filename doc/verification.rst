@@ -575,6 +575,10 @@ served 44% of the compilations of the pass, most files of some rows and next
 to none of others. ``retry_entry`` last ran on the tree with the LDPC
 hard-decision units, before the soft recovery work, and took 28 minutes from its start with one compile
 job at load averages of 17 to 22, the wait for a build slot included.
+The rows run after it ran one at a time with two compile jobs on the tree
+with the soft recovery work, at the lowest scheduling priority beside CI runs
+at load averages of 21 to 42. ``epoch_per_channel`` took 17 minutes, its
+build included.
 
 .. list-table::
    :header-rows: 1
@@ -640,8 +644,7 @@ the feature breaks where a host would see it.
    * - ``epoch_per_channel``
      - ``commit``
      - every channel's scheduler takes the epoch of channel 0
-     - missed twice before the busy-timeout check of ``commit``; the third
-       run's build was stopped by the out-of-memory handler, see below
+     - missed twice, then caught with the stronger test, ``die reset after the busy timeout: 1 bus cycles under epoch 0 and 32314 under epoch 2, expected none under epoch 0``
    * - ``retry_table_end``
      - ``recovery``
      - a read retries once past the end of its retry table
@@ -763,7 +766,9 @@ under epoch 0``). The row now names that check. ``commit`` passes with it on
 the product (seed 7, 264,687 clocks, with one TIMEOUT completion on channel
 3). The row's third run, with the new check, ended in its build, where
 Verilator was stopped by the machine's out-of-memory handler (signal 9)
-beside other work, so the catch is not shown.
+beside other work. The fourth run failed on the new check at clock 217,677.
+The PHY model also flagged the command cycle of that die reset on channel 3,
+whose phase counts came from the epoch 0 profile.
 
 ``plane_pairs`` passed ``pairs``. The fault clears only the plane 0
 candidates of the partner query. In every pair of the test the plane 0 command
