@@ -577,8 +577,8 @@ hard-decision units, before the soft recovery work, and took 28 minutes from its
 job at load averages of 17 to 22, the wait for a build slot included.
 The rows run after it ran one at a time with two compile jobs on the tree
 with the soft recovery work, at the lowest scheduling priority beside CI runs
-at load averages of 21 to 42. ``epoch_per_channel`` took 17 minutes, its
-build included.
+at load averages of 21 to 42. ``epoch_per_channel`` and ``tag_return`` took
+17 minutes each, the build included.
 
 .. list-table::
    :header-rows: 1
@@ -704,7 +704,7 @@ the feature breaks where a host would see it.
    * - ``tag_return``
      - ``random``
      - a returned tag is written to the free list as the slot's own index
-     - stopped in its build in the last pass, caught in an earlier run (``cid 257 carries tag 0, expected 3 from the tag pool order``)
+     - caught, ``cid 257 carries tag 0, expected 3 from the tag pool order``, then assertion ``a_alloc_free_tag`` of ``pnf_fe_chk``
 
 Stream rows
 ~~~~~~~~~~~
@@ -792,12 +792,11 @@ second run of the row failed on the AXI memory model's burst check
 ``retry_entry``, ``galois_decision``, ``epoch_flip``, ``commit_profile``,
 ``suspend_limit``, ``block_hazard`` and ``tag_return`` were not run in that
 pass, which ran the rows that had never run and the second runs of the missed
-rows first and was then cut short. Of them only ``retry_entry`` has run since,
-and it was caught. ``tag_return`` was started and stopped in its build, so
-that its build slot could run the seeds of ``random`` and ``suspend``, and
-``suspend_limit`` was stopped while it waited for a build slot, for time. The
-other four have not run, and no result of ``galois_decision``,
-``epoch_flip`` or ``commit_profile`` is recorded from an earlier run.
+rows first and was then cut short. Of them ``retry_entry`` and
+``tag_return`` have run since, and both were caught. ``suspend_limit``,
+``galois_decision``, ``epoch_flip``, ``commit_profile`` and ``block_hazard``
+have not run since, and no result of ``galois_decision``, ``epoch_flip`` or
+``commit_profile`` is recorded from an earlier run.
 
 The ``read_bypass`` and ``block_hazard`` rows failed in an earlier run on the
 bound assertion ``a_head_oldest`` of ``pnf_sched_order_chk`` (chain head
