@@ -365,9 +365,9 @@ Weaknesses
        before the soft recovery work. The figures are in the README. The results of ``make planted`` are in the
        section "Planted test bugs" of the verification plan. Of its 26 rows,
        19 ran in the first pass, 18 of them caught and ``epoch_per_channel``
-       missed. Since then ``retry_entry`` and ``tag_return`` were caught,
-       and ``epoch_per_channel`` was caught by the busy-timeout check added
-       to ``commit``. ``suspend_limit``, ``galois_decision``,
+       missed. Since then ``retry_entry``, ``tag_return`` and
+       ``suspend_limit`` were caught, and ``epoch_per_channel`` was caught
+       by the busy-timeout check added to ``commit``. ``galois_decision``,
        ``epoch_flip``, ``commit_profile`` and ``block_hazard`` have not run
        since, because each row builds a whole chip and the machine was
        loaded.

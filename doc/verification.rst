@@ -577,8 +577,8 @@ hard-decision units, before the soft recovery work, and took 28 minutes from its
 job at load averages of 17 to 22, the wait for a build slot included.
 The rows run after it ran one at a time with two compile jobs on the tree
 with the soft recovery work, at the lowest scheduling priority beside CI runs
-at load averages of 21 to 42. ``epoch_per_channel`` and ``tag_return`` took
-17 minutes each, the build included.
+at load averages of 16 to 42. ``epoch_per_channel`` and ``tag_return`` took
+17 minutes each and ``suspend_limit`` 11 minutes, the build included.
 
 .. list-table::
    :header-rows: 1
@@ -632,7 +632,7 @@ the feature breaks where a host would see it.
    * - ``suspend_limit``
      - ``suspend``
      - a LUN takes one suspension more than its suspend limit
-     - not run in the last two passes, caught in an earlier run (``ch 3 suspend limit 2: read 2 (row 100a02) ran in suspension 3, expected 0``)
+     - caught, ``ch 3 suspend limit 2: read 2 (row 100a02) ran in suspension 3, expected 0``
    * - ``read_bypass``
      - ``main_path``
      - every command of a LUN is chained behind the one before it, whatever its block
@@ -792,8 +792,8 @@ second run of the row failed on the AXI memory model's burst check
 ``retry_entry``, ``galois_decision``, ``epoch_flip``, ``commit_profile``,
 ``suspend_limit``, ``block_hazard`` and ``tag_return`` were not run in that
 pass, which ran the rows that had never run and the second runs of the missed
-rows first and was then cut short. Of them ``retry_entry`` and
-``tag_return`` have run since, and both were caught. ``suspend_limit``,
+rows first and was then cut short. Of them ``retry_entry``, ``tag_return``
+and ``suspend_limit`` have run since, and all three were caught.
 ``galois_decision``, ``epoch_flip``, ``commit_profile`` and ``block_hazard``
 have not run since, and no result of ``galois_decision``, ``epoch_flip`` or
 ``commit_profile`` is recorded from an earlier run.
