@@ -578,7 +578,8 @@ job at load averages of 17 to 22, the wait for a build slot included.
 The rows run after it ran one at a time with two compile jobs on the tree
 with the soft recovery work, at the lowest scheduling priority beside CI runs
 at load averages of 16 to 42. ``epoch_per_channel`` and ``tag_return`` took
-17 minutes each and ``suspend_limit`` 11 minutes, the build included.
+17 minutes each, ``suspend_limit`` 11 minutes and ``epoch_flip`` 12 minutes,
+the build included.
 
 .. list-table::
    :header-rows: 1
@@ -602,7 +603,7 @@ at load averages of 16 to 42. ``epoch_per_channel`` and ``tag_return`` took
      - ``commit``
      - channel 6's PHY model sees bit 0 of the epoch inverted in data-out
        cycles after clock 40,000; the NAND model's epoch check
-     - not run, see below
+     - caught, ``ch6.ce5: data output on lun 1 carries epoch 1, its op started in epoch 0``
    * - ``commit_profile``
      - ``commit``
      - the PHY model is given the old profile for epoch 1; its phase-count
@@ -792,11 +793,11 @@ second run of the row failed on the AXI memory model's burst check
 ``retry_entry``, ``galois_decision``, ``epoch_flip``, ``commit_profile``,
 ``suspend_limit``, ``block_hazard`` and ``tag_return`` were not run in that
 pass, which ran the rows that had never run and the second runs of the missed
-rows first and was then cut short. Of them ``retry_entry``, ``tag_return``
-and ``suspend_limit`` have run since, and all three were caught.
-``galois_decision``, ``epoch_flip``, ``commit_profile`` and ``block_hazard``
-have not run since, and no result of ``galois_decision``, ``epoch_flip`` or
-``commit_profile`` is recorded from an earlier run.
+rows first and was then cut short. Of them ``retry_entry``, ``tag_return``,
+``suspend_limit`` and ``epoch_flip`` have run since, and all four were caught.
+``galois_decision``, ``commit_profile`` and ``block_hazard`` have not run
+since, and no result of ``galois_decision`` or ``commit_profile`` is recorded
+from an earlier run.
 
 The ``read_bypass`` and ``block_hazard`` rows failed in an earlier run on the
 bound assertion ``a_head_oldest`` of ``pnf_sched_order_chk`` (chain head
