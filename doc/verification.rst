@@ -578,8 +578,11 @@ job at load averages of 17 to 22, the wait for a build slot included.
 The rows run after it ran one at a time with two compile jobs on the tree
 with the soft recovery work, at the lowest scheduling priority beside CI runs
 at load averages of 16 to 42. ``epoch_per_channel`` and ``tag_return`` took
-17 minutes each, ``suspend_limit`` 11 minutes and ``epoch_flip`` 12 minutes,
-the build included.
+17 minutes each, ``suspend_limit`` 11 minutes, ``epoch_flip`` 12 minutes and
+``galois_decision`` 8 minutes, the build included. The first run of
+``galois_decision`` had no galois in its Python, so ``ecc_levels`` stopped on
+its own check that galois gave no decisions, which is not a catch. The row
+was run again with galois installed.
 
 .. list-table::
    :header-rows: 1
@@ -598,7 +601,7 @@ the build included.
      - ``ecc_levels``
      - galois's first decision past t is turned around; the ``fail_map``
        check
-     - not run, see below
+     - caught, ``cid 55 opcode 1 ch 0 ce 0 lun 0 block 51 page 0: fail_map 0222, expected 0220``
    * - ``epoch_flip``
      - ``commit``
      - channel 6's PHY model sees bit 0 of the epoch inverted in data-out
@@ -794,10 +797,9 @@ second run of the row failed on the AXI memory model's burst check
 ``suspend_limit``, ``block_hazard`` and ``tag_return`` were not run in that
 pass, which ran the rows that had never run and the second runs of the missed
 rows first and was then cut short. Of them ``retry_entry``, ``tag_return``,
-``suspend_limit`` and ``epoch_flip`` have run since, and all four were caught.
-``galois_decision``, ``commit_profile`` and ``block_hazard`` have not run
-since, and no result of ``galois_decision`` or ``commit_profile`` is recorded
-from an earlier run.
+``suspend_limit``, ``epoch_flip`` and ``galois_decision`` have run since, and
+all five were caught. ``commit_profile`` and ``block_hazard`` have not run
+since, and no result of ``commit_profile`` is recorded from an earlier run.
 
 The ``read_bypass`` and ``block_hazard`` rows failed in an earlier run on the
 bound assertion ``a_head_oldest`` of ``pnf_sched_order_chk`` (chain head
