@@ -369,8 +369,8 @@ Weaknesses
        ``suspend_limit``, ``epoch_flip`` and ``galois_decision`` were
        caught, and ``epoch_per_channel`` was caught by the busy-timeout
        check added to ``commit``. ``commit_profile`` and ``block_hazard``
-       have not run since, because each row builds a whole chip and the machine was
-       loaded.
+       have not run since, for time, because each row builds a whole chip
+       on a loaded machine.
    * - simulation cost
      - The chip runs at about 1,400 to 2,000 clocks per CPU second in
        Verilator with traffic on every channel, and a profile shows no single

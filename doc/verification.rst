@@ -798,7 +798,8 @@ second run of the row failed on the AXI memory model's burst check
 pass, which ran the rows that had never run and the second runs of the missed
 rows first and was then cut short. Of them ``retry_entry``, ``tag_return``,
 ``suspend_limit``, ``epoch_flip`` and ``galois_decision`` have run since, and
-all five were caught. ``commit_profile`` and ``block_hazard`` have not run
+all five were caught. ``commit_profile`` was started after them and stopped
+in its build, for time, and ``block_hazard`` was not started. Neither has run
 since, and no result of ``commit_profile`` is recorded from an earlier run.
 
 The ``read_bypass`` and ``block_hazard`` rows failed in an earlier run on the
