@@ -366,10 +366,10 @@ Weaknesses
        section "Planted test bugs" of the verification plan. Of its 26 rows,
        19 ran in the first pass, 18 of them caught and ``epoch_per_channel``
        missed. Since then ``retry_entry``, ``tag_return``,
-       ``suspend_limit``, ``epoch_flip`` and ``galois_decision`` were
-       caught, and ``epoch_per_channel`` was caught by the busy-timeout
-       check added to ``commit``. ``commit_profile`` and ``block_hazard``
-       have not run since, for time, because each row builds a whole chip
+       ``suspend_limit``, ``epoch_flip``, ``galois_decision`` and
+       ``commit_profile`` were caught, and ``epoch_per_channel`` was caught
+       by the busy-timeout check added to ``commit``. ``block_hazard`` has
+       not run since, for time, because each row builds a whole chip
        on a loaded machine.
    * - simulation cost
      - The chip runs at about 1,400 to 2,000 clocks per CPU second in

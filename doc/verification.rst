@@ -579,7 +579,8 @@ The rows run after it ran one at a time with two compile jobs on the tree
 with the soft recovery work, at the lowest scheduling priority beside CI runs
 at load averages of 16 to 42. ``epoch_per_channel`` and ``tag_return`` took
 17 minutes each, ``suspend_limit`` 11 minutes, ``epoch_flip`` 12 minutes and
-``galois_decision`` 8 minutes, the build included. The first run of
+``galois_decision`` 8 minutes and ``commit_profile`` 12 minutes, the build
+included. The first run of
 ``galois_decision`` had no galois in its Python, so ``ecc_levels`` stopped on
 its own check that galois gave no decisions, which is not a catch. The row
 was run again with galois installed.
@@ -611,7 +612,7 @@ was run again with galois installed.
      - ``commit``
      - the PHY model is given the old profile for epoch 1; its phase-count
        check
-     - not run, see below
+     - caught, ``ch3 phy at 24045: CYC_CMD cycle epoch 1 phase 0 ran 6 clocks, profile gives 4``
    * - ``commit_stall``
      - ``commit_cost``
      - host writes stall for 2,000 clocks after each commit; the 1% loss
@@ -798,9 +799,8 @@ second run of the row failed on the AXI memory model's burst check
 pass, which ran the rows that had never run and the second runs of the missed
 rows first and was then cut short. Of them ``retry_entry``, ``tag_return``,
 ``suspend_limit``, ``epoch_flip`` and ``galois_decision`` have run since, and
-all five were caught. ``commit_profile`` was started after them and stopped
-in its build, for time, and ``block_hazard`` was not started. Neither has run
-since, and no result of ``commit_profile`` is recorded from an earlier run.
+all five were caught, as was ``commit_profile``. ``block_hazard`` was
+started after them and stopped in its build, for time, so it has not run again.
 
 The ``read_bypass`` and ``block_hazard`` rows failed in an earlier run on the
 bound assertion ``a_head_oldest`` of ``pnf_sched_order_chk`` (chain head

@@ -69,7 +69,7 @@ Since release 1.0:
 |---|---|
 | R/B# of every new busy time dropped at a seeded clock anywhere inside the tWB gap, in every test | the whole `top` (38 tests) and `stream_tests` (14) suites passed with it; the `suspend_retry_mate` failure of the stricter model was the test's own check, which took the CE mate's busy state from the NAND model instead of R/B#; no RTL changed |
 | `make planted` | 19 of the 26 rows run: 18 caught, three of them after a stronger test, and `epoch_per_channel` missed; 7 rows not run for time (known issues) |
-| `make planted`, rows left out (`scripts/planted.py ID`) | `retry_entry` caught on the tree with the LDPC hard-decision units; `epoch_per_channel` caught on the tree with the soft recovery work by the busy-timeout check of `commit` (`die reset after the busy timeout: 1 bus cycles under epoch 0`); `tag_return` caught on the same tree by the tag-order check of `random` and then `a_alloc_free_tag`; `suspend_limit` caught on the same tree (`ch 3 suspend limit 2: read 2 (row 100a02) ran in suspension 3, expected 0`); `epoch_flip` caught on the same tree by the NAND model's epoch check of `commit`; `galois_decision` caught on the same tree by the `fail_map` check of `ecc_levels`; `commit_profile` stopped in its build and `block_hazard` not run, for time (known issues) |
+| `make planted`, rows left out (`scripts/planted.py ID`) | `retry_entry` caught on the tree with the LDPC hard-decision units; `epoch_per_channel` caught on the tree with the soft recovery work by the busy-timeout check of `commit` (`die reset after the busy timeout: 1 bus cycles under epoch 0`); `tag_return` caught on the same tree by the tag-order check of `random` and then `a_alloc_free_tag`; `suspend_limit` caught on the same tree (`ch 3 suspend limit 2: read 2 (row 100a02) ran in suspension 3, expected 0`); `epoch_flip` caught on the same tree by the NAND model's epoch check of `commit`; `galois_decision` caught on the same tree by the `fail_map` check of `ecc_levels`; `commit_profile` caught on the same tree by the PHY model's phase-count check of `commit`; `block_hazard` stopped in its build, for time (known issues) |
 | `make test-long`, `bch_dec_long` alone | passed, 424 checks: the decoder pool in the ring and the stream geometry, 176 cases against galois in each (48 at t = 72, 16 at each other level), random traffic with a reset under 11 and 6 jobs in flight, and the throughput pass |
 | `make test-long` | every long test but `bch_dec_long` run; `random` fails at seeds 8 and 11 on a status byte with the FAIL bit, which its tag-wrap phase does not mask (known issues); `stream_commit_cost_long` run for the first time, 0.00% lost |
 | `dv/run_top.sh --long` (`random` at seeds 8, 9, 11 and 12, `suspend_latency`) and `dv/run_top.sh` (`random`, `suspend`, `commit`), after the FAIL mask of the tag-wrap phase, the R/B# rule of the ready poll and the busy-timeout check of `commit`, on the tree before the soft recovery work | all 8 passed: `random` at seeds 3, 8, 9, 11 and 12, `suspend` (seed 7), `suspend_latency` (seed 21, 32 rounds per profile, worst 403 clocks with the reset profile and 191 with the slow one) and `commit` (seed 7), of which `random` at seeds 3, 8 and 9, `suspend` and `commit` ran past the wall-clock limits of `dv/run_top.sh` on the loaded machine, had those limits lifted, and are judged from their logs by the script's rule; then `random` at seeds 1, 2, 4 to 7 and 10, `suspend` at seeds 1 and 2 and `suspend_latency` at seed 22 (8 rounds, worst 403 and 191 clocks) passed on the same build, run with the script's plusargs, so `random` passes at seeds 1 to 12; at seed 4 a LUN whose last program failed reports FAIL through the tag-wrap phase, which the mask now allows; no round of `suspend` or `suspend_latency` met R/B# rising before the 00h with the CE mate busy |
