@@ -577,10 +577,10 @@ hard-decision units, before the soft recovery work, and took 28 minutes from its
 job at load averages of 17 to 22, the wait for a build slot included.
 The rows run after it ran one at a time with two compile jobs on the tree
 with the soft recovery work, at the lowest scheduling priority beside CI runs
-at load averages of 16 to 42. ``epoch_per_channel`` and ``tag_return`` took
-17 minutes each, ``suspend_limit`` 11 minutes, ``epoch_flip`` 12 minutes and
-``galois_decision`` 8 minutes and ``commit_profile`` 12 minutes, the build
-included. The first run of
+at load averages of 10 to 42. ``epoch_per_channel`` and ``tag_return`` took
+17 minutes each, ``suspend_limit`` 11 minutes, ``epoch_flip`` and
+``commit_profile`` 12 minutes each and ``galois_decision`` 8 minutes, the
+build included. The first run of
 ``galois_decision`` had no galois in its Python, so ``ecc_levels`` stopped on
 its own check that galois gave no decisions, which is not a catch. The row
 was run again with galois installed.
