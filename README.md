@@ -82,7 +82,7 @@ Since release 1.0:
 | soft-decision recovery, unit level | `ldpc_soft` 146 passed (grant bench and data bench against the NAND model's soft bits), `ldpc_dec` 95 (543 long), `ldpc_pool` 46, `rrm` 49,945 checks, `dmover` 3,092,693, `sched` 78 runs, `seq` 170, `cfg` 351, `chan` 75, `fe` 111, `ldpc_model` 33 |
 | `make formal`, the soft store's grant (`ldpc_soft_grant`) | proved at four contexts (abc pdr) with its cover task |
 | soft loop latency, six strobes, 16 failed slots, tR = 4,000 clocks (`soft_latency`) | 67,822 clocks from the center feature write to the completion, 77,103 from the submission; no target |
-| `.ci/run` on the tree with soft recovery, before the last bench fix below | lint, elab and formal (14 tasks) passed; the unit step ended with 4 failures in the `fe` bench, whose reference of a read's `info` left out the soft flag that the front end now passes (bench fixed, `fe` then 111 passed); mutants 29 killed, 4 not run behind the `fe` failure (then all 4 killed by `scripts/mutants.py run`), and M26 survived, now waived as equivalent because every LUN register word is mapped; the chip step had passed every test it had ended, the soft tests of both builds among them, when the run was stopped before its end, so its coverage step did not run |
+| `.ci/run` on the tree with soft recovery, before the last bench fix below | lint, elab and formal (14 tasks) passed; the unit step ended with 4 failures in the `fe` bench, whose reference of a read's `info` left out the soft flag that the front end now passes (bench fixed, `fe` then 111 passed); mutants 29 killed, 4 not run behind the `fe` failure (then all 4 killed by `scripts/mutants.py run`), and M26 survived, now waived as equivalent because every LUN register word is mapped; the chip step had passed every test it had ended but the listed `stream_ldpc_throughput` (the stream suite whole, `stream_soft` among them, and 37 of the ring tests) when the run was stopped before its end; the ring build's soft tests, which start last, had not started, and the coverage step did not run |
 
 ## Layout
 
