@@ -45,9 +45,10 @@ are low, WE# and RE# are high and ``phy_dq_oe`` is low.
 After ``rst_n`` rises the block initializes itself in this order:
 
 1. The configuration bank loads the reset contents into both banks of every
-   channel (258 clocks). ``s_axil_awready``, ``s_axil_wready`` and
-   ``s_axil_arready`` stay low until this has finished, and the ring interface
-   fetches nothing.
+   channel. ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` stay
+   low until this has finished and are first high in the 258th clock after
+   ``rst_n`` rises, counting the first clock with ``rst_n`` high as the first.
+   The ring interface fetches nothing before then.
 2. Each channel runs the reset program (FFh, then a wait for ready) on every
    enabled CE. A channel takes no command before this has finished, and
    commands for it wait in the scheduler.
@@ -295,7 +296,9 @@ dword   bits    field               meaning
 0       30:28   reserved            0
 0       31      ``phase``           phase bit of the completion ring
 1       7:0     ``retry_steps``     read-retry steps used by a read, soft
-                                    steps not counted
+                                    steps not counted (k for a read stopped
+                                    by a die reset or busy timeout inside
+                                    retry step k)
 1       15:8    ``max_corrected``   largest corrected bit count of any slot,
                                     at most 127 (an LDPC slot's count
                                     saturates there)
@@ -612,6 +615,8 @@ that CE are queued or running                  and complete as usual; a command 
 busy timeout of a read's retry step            the read completes TIMEOUT; one automatic die reset follows; entry
                                                0 of the read's epoch is then written before the LUN takes new
                                                work
+busy timeout of the restore of retry entry 0   the restore ends; one automatic die reset of the CE follows;
+                                               entry 0 is not written again
 COMMIT while a read's restore of entry 0 is    the restore writes entry 0 of the read's epoch; that bank stays
 owed or under way                              busy, so COPY, shadow writes and a further COMMIT respond SLVERR,
                                                until the restore has ended

@@ -82,7 +82,8 @@ For every ``CYC_DOUT`` and every ``CYC_STAT`` cycle the PHY returns exactly one
 32-bit word on ``phy_dq_in``, with ``phy_dq_in_valid`` high for one clock, in
 cycle order. The word may come at any fixed or varying latency of at least one
 clock after the cycle's last clock, and the testbench PHY uses four. A word
-with no cycle to answer is an error.
+with no cycle to answer is an error. The PHY must be reset together with the
+block, and it returns no word for a cycle sent before ``rst_n`` fell.
 
 ============================  ==========================================================
 cycle                         word

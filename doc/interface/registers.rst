@@ -26,6 +26,10 @@ A transfer completes with SLVERR, and changes nothing, in these cases:
   ``SQ_TAIL`` write;
 * a ring size outside 2 to 32,768, or a doorbell value not below the ring size.
 
+In the stream build the LUN registers of CEs 4 to 7, and the ``RETRY`` and
+``SOFT`` words of those CEs, are decoded like those of the CEs that exist, with
+the same access rules, and have no effect.
+
 The slave handles one transfer at a time. When a read and a write wait
 together, they are served alternately. A write has taken effect when its
 response is given, and a ``CH_COPY`` write is answered only when the copy has
@@ -216,8 +220,8 @@ field                              reset value
 ``TIMEOUT[7]`` status              10,000
 =================================  ==============
 
-Loading them ends 258 clocks after ``rst_n``
-rises, and until then the slave accepts no address and no data.
+The slave accepts no address and no data until they have loaded, and the
+first clock in which it can is given under "Clock and reset".
 
 Table ports
 ~~~~~~~~~~~

@@ -146,10 +146,11 @@ starts again with a new packet on every stream.
 Registers and errors
 ~~~~~~~~~~~~~~~~~~~~
 
-The ring registers keep their addresses in the stream build and have no
-effect. ``SQ_HEAD`` and ``CQ_TAIL`` read 0, and the ``SQ_ERROR`` and
-``CQ_ERROR`` bits of ``GLOBAL_STATUS`` stay 0. The streams have no error
-response, so no command completes HOST_ERROR.
+The ring registers keep their addresses in the stream build. They are stored,
+read back and refused as in the ring build and have no other effect.
+``SQ_HEAD`` and ``CQ_TAIL`` read 0, and the ``SQ_ERROR`` and ``CQ_ERROR`` bits
+of ``GLOBAL_STATUS`` stay 0. The streams have no error response, so no command
+completes HOST_ERROR.
 
 Where stream transfers meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
