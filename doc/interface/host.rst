@@ -55,8 +55,9 @@ burst has been taken and every earlier entry has been passed, at one entry per
 clock. An entry behind ``CQ_TAIL`` is therefore always in host memory, while an
 entry ahead of it may already be in memory with the current phase.
 
-The ring is full when the slot after the last entry taken is the head. The
-block then takes no entry until a ``CQ_HEAD`` write releases a slot. Completed
+The block keeps one slot free, so the ring holds at most ``CQ_SIZE`` - 1
+entries that software has not released. With that many it takes no entry
+until a ``CQ_HEAD`` write releases a slot. Completed
 commands keep their tags meanwhile, so intake stops once no tag is free, and
 nothing is lost.
 
