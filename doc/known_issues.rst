@@ -134,15 +134,16 @@ Sign-off runs not finished
    * - layout (``make pnr``)
      - Partly run. With the present constraints, which count every port delay
        from the clock at one flip-flop of the unit, ``make pnr`` has passed
-       17 of the 19 entries of ``syn/pnr/units.txt``: ``pnf_sched`` at one
+       19 of the 20 entries of ``syn/pnr/units.txt``: ``pnf_sched`` at one
        channel of two CEs and 16 tags, ``pnf_dmover`` at one channel
        (``pnf_dmover_ch1``), ``pnf_fe``, ``pnf_bch_enc_pool_t32``,
        ``pnf_ring_if``, ``pnf_bch_dec_bm_t16``, ``pnf_bch_dec_syn`` (at 25%),
        ``pnf_cmpl`` (at 25%), ``pnf_bch_dec_chien_t8``, ``pnf_cfg_ch1``,
        ``pnf_axi_master``, ``pnf_stream_if``, ``pnf_bch_dec_fix``,
-       ``pnf_sched_event``, ``pnf_rrm``, ``pnf_sched_lun`` and
-       ``pnf_phy_if``. ``pnf_chan`` holds no logic of its own and is laid
-       out as its sequencer at two CEs (``pnf_seq_ce2``), its PHY interface
+       ``pnf_sched_event``, ``pnf_rrm``, ``pnf_sched_lun``, ``pnf_phy_if``,
+       ``pnf_ldpc_enc`` and ``pnf_seq_ce2``. ``pnf_chan`` holds no logic of
+       its own and is laid out as its sequencer at two CEs
+       (``pnf_seq_ce2``), its PHY interface
        and its page buffers (``pnf_pbuf``, with the six RAM macros).
        ``pnf_seq_ce2`` passed in its third detailed routing, after the
        first two were stopped by the out-of-memory handler beside other

@@ -322,7 +322,7 @@ soft recovery with back-pressure on the read-data and completion streams.
 | `stream_retry_swap` and `stream_all_features` (pages with injected errors, retry loops) with `pnf_bch_dec_pool` as a netlist at one decoder instead of two, stream build ports (321,386 cells) | pass | pass | `make gls` (`stream_dec`) |
 | scheduler pick order | no tag passes a waiting entry twice | 49,393 states, no error | `make model` (`pipe_fair` run) |
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
-| one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed, none waived | `make mutants` |
+| one-line RTL mutants caught by their unit suites | 30, at most two waived | 33 of 34 killed, M26 waived as equivalent | `make mutants` |
 | RTL line and branch coverage, every suite | 90% of lines and branches | 99.3% of lines (5,187 of 5,225), 98.8% of branches (2,188 of 2,215), LDPC units 97.5% and 98.6%, every SVA cover point hit | `make coverage` |
 | `.ci/run` on a clean clone with an empty `HOME`, eight-core machine: lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage | half an hour (aim), 45 minutes (limit) | 4,292 s wall-clock and 30,176 s of CPU time with a layout beside it for its first 15 minutes, missed; 4,101,643 checks passed (63 chip tests, 12 formal tasks, 34 mutants), the coverage report failed only on the `ldpc_model` suite, which leaves no coverage file and is now passed over by name; the three LDPC throughput tests failed as listed. Release 1.0's tree took 2,399 s | `.ci/run` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth` |
