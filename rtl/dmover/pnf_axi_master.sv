@@ -64,7 +64,7 @@ module pnf_axi_master
   localparam int unsigned SLOT_CNT_W = $clog2(HMEM_MAX_OUTSTANDING + 1);
   localparam int unsigned RESERVED_SLOTS = 4;
   localparam int unsigned RBUF_DEPTH = 4;
-  localparam int unsigned BBUF_DEPTH = HMEM_MAX_OUTSTANDING;
+  localparam int unsigned BBUF_DEPTH = HMEM_MAX_OUTSTANDING - RESERVED_SLOTS * (NUM_CLIENTS - 1);
   localparam int unsigned ADDR_FIFO_DEPTH = 2;
   localparam int unsigned WOUT_DEPTH = 2;
   localparam logic [2:0] AXI_SIZE_32B = 3'd5;
@@ -126,10 +126,22 @@ module pnf_axi_master
   // response buffers
   logic [CLIENT_W-1:0]    r_client;
   logic [CLIENT_W-1:0]    b_client;
+  logic [NUM_CLIENTS-1:0] rbuf_push_valid;
   logic [NUM_CLIENTS-1:0] rbuf_push_ready;
   logic [NUM_CLIENTS-1:0] bbuf_push_ready;
   pnf_hmem_rdata_t        r_beat;
   pnf_hmem_wresp_t        b_beat;
+  logic                   r_take;
+  logic                   r_direct;
+
+  pnf_hmem_rdata_t [NUM_CLIENTS-1:0] rbuf_push_data;
+
+  // read spill register
+  logic                spill_valid_q;
+  logic [CLIENT_W-1:0] spill_client_q;
+  pnf_hmem_rdata_t     spill_beat_q;
+  logic                spill_load;
+  logic                spill_drain;
 
   // credits
   // A client may take a slot while the slots left over exceed what the other
@@ -297,14 +309,18 @@ module pnf_axi_master
   assign m_axi_wstrb = wout_pop_data.strb;
   assign m_axi_wlast = wout_pop_data.last;
 
-  // read data and write responses by id
-  // The ready follows the buffer of the client named by the id, so a client
-  // that stalls its responses never blocks the other one. The id is undefined
-  // while its valid is low, so the ready is held high then to keep it known.
+  // read data by id
+  // The ready comes from flops only, so a beat is taken before its id is known.
+  // A beat whose client buffer is full waits in the spill register, and the R
+  // channel stops only while the spill is held. A stalled client therefore
+  // blocks the other one only once the slave sends it another beat.
   assign r_client = m_axi_rid[AXI_ID_W-1 -: CLIENT_W];
-  assign b_client = m_axi_bid[AXI_ID_W-1 -: CLIENT_W];
-  assign m_axi_rready = open_q && (!m_axi_rvalid || rbuf_push_ready[r_client]);
-  assign m_axi_bready = open_q && (!m_axi_bvalid || bbuf_push_ready[b_client]);
+  assign spill_drain = spill_valid_q && rbuf_push_ready[spill_client_q];
+  assign m_axi_rready = open_q && (!spill_valid_q || spill_drain);
+  assign r_take = m_axi_rvalid && m_axi_rready;
+  assign r_direct = r_take && rbuf_push_ready[r_client] &&
+                    !(spill_drain && (spill_client_q == r_client));
+  assign spill_load = r_take && !r_direct;
 
   assign r_beat = '{
     data: m_axi_rdata,
@@ -312,6 +328,42 @@ module pnf_axi_master
     resp: m_axi_rresp,
     id: m_axi_rid[HMEM_ID_W-1:0]
   };
+
+  // the spill goes ahead of a new beat of the same client
+  always_comb begin
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      rbuf_push_valid[c] = (spill_drain && (spill_client_q == CLIENT_W'(c))) ||
+                           (r_direct && (r_client == CLIENT_W'(c)));
+      rbuf_push_data[c] = (spill_valid_q && (spill_client_q == CLIENT_W'(c))) ? spill_beat_q :
+                          r_beat;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_valid_q <= 1'b0;
+      spill_client_q <= '0;
+    end else if (spill_load) begin
+      spill_valid_q <= 1'b1;
+      spill_client_q <= r_client;
+    end else if (spill_drain) begin
+      spill_valid_q <= 1'b0;
+    end
+  end
+
+  // spill data, not reset
+  always_ff @(posedge clk) begin
+    if (spill_load) begin
+      spill_beat_q <= r_beat;
+    end
+  end
+
+  // write responses
+  // A client never has more responses waiting than slots, and its buffer holds
+  // every slot it can take, so bready needs no look at the id.
+  assign b_client = m_axi_bid[AXI_ID_W-1 -: CLIENT_W];
+  assign m_axi_bready = open_q;
+
   assign b_beat = '{
     resp: m_axi_bresp,
     id: m_axi_bid[HMEM_ID_W-1:0]
@@ -324,9 +376,9 @@ module pnf_axi_master
     ) u_rbuf (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(m_axi_rvalid && m_axi_rready && (r_client == CLIENT_W'(c))),
+      .push_valid(rbuf_push_valid[c]),
       .push_ready(rbuf_push_ready[c]),
-      .push_data (r_beat),
+      .push_data (rbuf_push_data[c]),
       .pop_valid (hmem_client_r_valid[c]),
       .pop_ready (client_hmem_r_ready[c]),
       .pop_data  (hmem_client_r[c])

@@ -1,7 +1,8 @@
 module pnf_axi_master_chk
   import pnf_pkg::*;
 #(
-  parameter int unsigned NUM_CLIENTS = 2
+  parameter int unsigned NUM_CLIENTS = 2,
+  localparam int unsigned CLIENT_W = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1
 ) (
   input logic clk,
   // reset also gates the assertions, which lint reads as a synchronous use
@@ -40,7 +41,23 @@ module pnf_axi_master_chk
   input logic [HADDR_W-1:0]    m_axi_araddr,
   input logic [AXI_LEN_W-1:0]  m_axi_arlen,
 
-  input logic [$clog2(HMEM_MAX_OUTSTANDING + 1)+1:0] slots_total
+  input logic                  m_axi_rvalid,
+  input logic                  m_axi_rready,
+  input logic                  m_axi_bvalid,
+  input logic                  m_axi_bready,
+
+  input logic [$clog2(HMEM_MAX_OUTSTANDING + 1)+1:0] slots_total,
+
+  input logic [CLIENT_W-1:0]    r_client,
+  input logic [CLIENT_W-1:0]    b_client,
+  input logic [NUM_CLIENTS-1:0] rbuf_push_valid,
+  input logic [NUM_CLIENTS-1:0] rbuf_push_ready,
+  input logic [NUM_CLIENTS-1:0] bbuf_push_ready,
+  input logic                   r_direct,
+  input logic                   spill_valid_q,
+  input logic [CLIENT_W-1:0]    spill_client_q,
+  input pnf_hmem_rdata_t        spill_beat_q,
+  input logic                   spill_drain
 );
 
   localparam int unsigned BEATS_PER_4K = 4096 / WORD_BYTES;
@@ -119,6 +136,28 @@ module pnf_axi_master_chk
     |=> m_axi_wvalid && $stable(
     {m_axi_wdata, m_axi_wlast}
   ));
+
+  // responses into the client buffers
+  a_r_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_rvalid && m_axi_rready |-> !spill_valid_q || spill_drain);
+  a_rbuf_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (rbuf_push_valid & ~rbuf_push_ready) == '0);
+  a_r_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spill_valid_q && r_direct |-> r_client != spill_client_q);
+  a_b_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_bvalid && m_axi_bready |-> bbuf_push_ready[b_client]);
+  a_spill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spill_valid_q && !spill_drain
+    |=> spill_valid_q && $stable(
+    {spill_client_q, spill_beat_q}
+  ));
+  a_spill_stops_r :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spill_valid_q && !spill_drain |-> !m_axi_rready);
 
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(slots_total) <= HMEM_MAX_OUTSTANDING);

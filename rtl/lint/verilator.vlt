@@ -21,6 +21,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dmover/pnf_dmover.sv" -match "*'b_buf'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dmover/pnf_dmover.sv" -match "*'ram_rbuf_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dmover/pnf_dmover_rd.sv" -match "*'head_ch'*"
 
+// the write response buffers of the AXI master cannot fill, so only its bound checker reads their ready
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dmover/pnf_axi_master.sv" -match "*'bbuf_push_ready'*"
+
 // the ring build has no stream interface to read the stream address fields
 lint_off -rule UNUSEDPARAM -file "*pnf_dmover_pkg.sv" -match "*'STREAM_*"
 
