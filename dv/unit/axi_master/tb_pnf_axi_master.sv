@@ -8,6 +8,12 @@ module tb_pnf_axi_master;
   localparam logic [63:0] WRITE_BASE = 64'h0000_0002_0000_0000;
   localparam logic [63:0] CLIENT_STRIDE = 64'h0000_0000_1000_0000;
   localparam int unsigned ERROR_BIT = 20;
+  localparam int unsigned RBUF_DEPTH = 4;
+  localparam int unsigned R_STALL_START = 9500;
+  localparam int unsigned R_STALL_LEN = 1000;
+  localparam int unsigned R_STALL_LEAD = 50;
+  localparam int unsigned R_WAIT_LIMIT = 16;
+  localparam int unsigned DRAIN_START = 20000;
 
   typedef struct {
     logic [63:0] addr;
@@ -73,6 +79,22 @@ module tb_pnf_axi_master;
   logic [WORD_BITS-1:0]  m_axi_rdata;
   logic [1:0]            m_axi_rresp;
   logic                  m_axi_rlast;
+
+  // the slave model drives these, and the probe overrides them between clock edges
+  logic                slave_rvalid;
+  logic [AXI_ID_W-1:0] slave_rid;
+  logic                slave_bvalid;
+  logic [AXI_ID_W-1:0] slave_bid;
+  logic                probe_on;
+  logic                probe_rvalid;
+  logic [AXI_ID_W-1:0] probe_rid;
+  logic                probe_bvalid;
+  logic [AXI_ID_W-1:0] probe_bid;
+
+  assign m_axi_rvalid = probe_on ? probe_rvalid : slave_rvalid;
+  assign m_axi_rid = probe_on ? probe_rid : slave_rid;
+  assign m_axi_bvalid = probe_on ? probe_bvalid : slave_bvalid;
+  assign m_axi_bid = probe_on ? probe_bid : slave_bid;
 
   int unsigned passed;
   int unsigned failed;
@@ -199,6 +221,23 @@ module tb_pnf_axi_master;
   int unsigned stall_start;
   int unsigned stall_len;
   int unsigned ring_writes_in_stall;
+
+  // read stall of client 1 and the drain phase
+  int unsigned r1_taken;
+  int unsigned r1_popped;
+  int unsigned ring_beats_in_r_stall;
+  int unsigned r_wait;
+  int unsigned r_wait_max;
+  int unsigned drain_beats;
+  int unsigned drain_waits;
+  logic        r1_full_seen;
+
+  // responses taken from the slave, checked at the client port one clock later
+  logic [NUM_CLIENTS-1:0] r_next_due;
+  logic [NUM_CLIENTS-1:0] b_next_due;
+  logic [255:0]           r_next_data;
+  logic [HMEM_ID_W-1:0]   b_next_id;
+
   int unsigned ready_percent;
   logic        saw_read_error;
   logic        saw_write_error;
@@ -210,6 +249,23 @@ module tb_pnf_axi_master;
     forever #5 clk = ~clk;
   end
 
+  function automatic logic r_stalled(input int c);
+    return (c == 1) && (cycle >= R_STALL_START) && (cycle < R_STALL_START + R_STALL_LEN);
+  endfunction
+
+  function automatic logic r_stall_near();
+    return (cycle + R_STALL_LEAD >= R_STALL_START) && (cycle < R_STALL_START + R_STALL_LEN);
+  endfunction
+
+  // beats of client 1 inside the master, counting those of this clock edge
+  function automatic int unsigned client1_held();
+    int unsigned taken;
+    int unsigned popped;
+    taken = r1_taken + ((m_axi_rvalid && m_axi_rready && m_axi_rid[AXI_ID_W-1]) ? 1 : 0);
+    popped = r1_popped + ((hmem_client_r_valid[1] && client_hmem_r_ready[1]) ? 1 : 0);
+    return taken - popped;
+  endfunction
+
   function automatic logic [1:0] slave_resp(input logic [63:0] addr);
     return addr[ERROR_BIT] ? 2'b10 : 2'b00;
   endfunction
@@ -220,8 +276,8 @@ module tb_pnf_axi_master;
       m_axi_arready <= 1'b0;
       m_axi_awready <= 1'b0;
       m_axi_wready <= 1'b0;
-      m_axi_rvalid <= 1'b0;
-      m_axi_bvalid <= 1'b0;
+      slave_rvalid <= 1'b0;
+      slave_bvalid <= 1'b0;
     end else begin
       // address handshakes
       if (m_axi_arvalid && m_axi_arready) begin
@@ -275,7 +331,7 @@ module tb_pnf_axi_master;
 
       // read data, any id with a burst may go next
       if (!m_axi_rvalid || m_axi_rready) begin
-        m_axi_rvalid <= 1'b0;
+        slave_rvalid <= 1'b0;
         if (m_axi_rvalid) begin
           for (int i = 0; i < slave_reads.size(); i++) begin
             if (slave_reads[i].id == m_axi_rid) begin
@@ -288,31 +344,44 @@ module tb_pnf_axi_master;
             end
           end
         end
+        // Around the read stall of client 1 its beats are sent only while its
+        // buffer has room, so it fills without a beat left waiting on the bus.
         if (slave_reads.size() != 0 && $urandom_range(99) < ready_percent) begin
           int pick;
+          int candidates [$];
           logic [AXI_ID_W-1:0] pick_id;
-          pick = $urandom_range(slave_reads.size() - 1);
-          pick_id = slave_reads[pick].id;
-          // oldest burst of that id
+          logic client1_open;
+          client1_open = !r_stall_near() || (client1_held() < RBUF_DEPTH);
+          candidates.delete();
           for (int i = 0; i < slave_reads.size(); i++) begin
-            if (slave_reads[i].id == pick_id) begin
-              pick = i;
-              break;
+            if (client1_open || !slave_reads[i].id[AXI_ID_W-1]) begin
+              candidates.push_back(i);
             end
           end
-          m_axi_rvalid <= 1'b1;
-          m_axi_rid <= slave_reads[pick].id;
-          m_axi_rdata <= memory.exists((slave_reads[pick].addr >> 5) + 64'(slave_reads[pick].beat))
-                         ? memory[(slave_reads[pick].addr >> 5) + 64'(slave_reads[pick].beat)]
-                         : pattern((slave_reads[pick].addr >> 5) + 64'(slave_reads[pick].beat));
-          m_axi_rresp <= slave_resp(slave_reads[pick].addr);
-          m_axi_rlast <= (slave_reads[pick].beat == slave_reads[pick].len);
+          if (candidates.size() != 0) begin
+            pick = candidates[$urandom_range(candidates.size() - 1)];
+            pick_id = slave_reads[pick].id;
+            // oldest burst of that id
+            for (int i = 0; i < slave_reads.size(); i++) begin
+              if (slave_reads[i].id == pick_id) begin
+                pick = i;
+                break;
+              end
+            end
+            slave_rvalid <= 1'b1;
+            slave_rid <= slave_reads[pick].id;
+            m_axi_rdata <= memory.exists((slave_reads[pick].addr >> 5) + 64'(slave_reads[pick].beat))
+                           ? memory[(slave_reads[pick].addr >> 5) + 64'(slave_reads[pick].beat)]
+                           : pattern((slave_reads[pick].addr >> 5) + 64'(slave_reads[pick].beat));
+            m_axi_rresp <= slave_resp(slave_reads[pick].addr);
+            m_axi_rlast <= (slave_reads[pick].beat == slave_reads[pick].len);
+          end
         end
       end
 
       // write responses, any id may go next
       if (!m_axi_bvalid || m_axi_bready) begin
-        m_axi_bvalid <= 1'b0;
+        slave_bvalid <= 1'b0;
         if (m_axi_bvalid) begin
           outstanding_axi--;
         end
@@ -326,8 +395,8 @@ module tb_pnf_axi_master;
             end
           end
           if (slave_bq[pick].due <= cycle) begin
-            m_axi_bvalid <= 1'b1;
-            m_axi_bid <= slave_bq[pick].id;
+            slave_bvalid <= 1'b1;
+            slave_bid <= slave_bq[pick].id;
             m_axi_bresp <= slave_bq[pick].resp;
             slave_bq.delete(pick);
           end
@@ -384,7 +453,7 @@ module tb_pnf_axi_master;
             end
           end
         end
-        client_hmem_r_ready[c] <= ($urandom_range(99) < 80);
+        client_hmem_r_ready[c] <= (($urandom_range(99) < 80) && !r_stalled(c)) || (cycle >= DRAIN_START);
 
         // write responses
         if (hmem_client_b_valid[c] && client_hmem_b_ready[c]) begin
@@ -495,6 +564,101 @@ module tb_pnf_axi_master;
     cycle <= cycle + 1;
   end
 
+  // read stall, drain phase and response latency
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r1_taken <= 0;
+      r1_popped <= 0;
+      r_wait <= 0;
+      r_next_due <= '0;
+      b_next_due <= '0;
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid[AXI_ID_W-1]) begin
+        r1_taken <= r1_taken + 1;
+      end
+      if (hmem_client_r_valid[1] && client_hmem_r_ready[1]) begin
+        r1_popped <= r1_popped + 1;
+      end
+
+      if (r_stalled(1)) begin
+        if (r1_taken - r1_popped == RBUF_DEPTH) begin
+          r1_full_seen <= 1'b1;
+        end
+        if (r1_full_seen && hmem_client_r_valid[0] && client_hmem_r_ready[0]) begin
+          ring_beats_in_r_stall <= ring_beats_in_r_stall + 1;
+        end
+        if (m_axi_rvalid && !m_axi_rready) begin
+          r_wait <= r_wait + 1;
+          if (r_wait + 1 > r_wait_max) begin
+            r_wait_max <= r_wait + 1;
+          end
+        end else begin
+          r_wait <= 0;
+        end
+      end
+
+      if (cycle >= DRAIN_START + 10) begin
+        if (m_axi_rvalid && m_axi_rready) begin
+          drain_beats <= drain_beats + 1;
+        end
+        if (m_axi_rvalid && !m_axi_rready) begin
+          drain_waits <= drain_waits + 1;
+        end
+      end
+
+      // a response taken while its client buffer is empty reaches the client in the next clock
+      for (int c = 0; c < NUM_CLIENTS; c++) begin
+        if (r_next_due[c]) begin
+          check(hmem_client_r_valid[c] && hmem_client_r[c].data == r_next_data,
+                $sformatf("client %0d read beat offered in the clock after it was taken", c));
+        end
+        if (b_next_due[c]) begin
+          check(hmem_client_b_valid[c] && hmem_client_b[c].id == b_next_id,
+                $sformatf("client %0d write response offered in the clock after it was taken", c));
+        end
+      end
+      r_next_due <= '0;
+      b_next_due <= '0;
+      if (m_axi_rvalid && m_axi_rready && !hmem_client_r_valid[m_axi_rid[AXI_ID_W-1]]) begin
+        r_next_due[m_axi_rid[AXI_ID_W-1]] <= 1'b1;
+        r_next_data <= m_axi_rdata;
+      end
+      if (m_axi_bvalid && m_axi_bready && !hmem_client_b_valid[m_axi_bid[AXI_ID_W-1]]) begin
+        b_next_due[m_axi_bid[AXI_ID_W-1]] <= 1'b1;
+        b_next_id <= m_axi_bid[HMEM_ID_W-1:0];
+      end
+    end
+  end
+
+  // The slave's valid and id change between clock edges here and are restored
+  // before the next edge. The readies must not follow them.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      logic rready_before;
+      logic bready_before;
+      logic steady;
+      rready_before = m_axi_rready;
+      bready_before = m_axi_bready;
+      steady = 1'b1;
+      for (int pattern_index = 0; pattern_index < 3; pattern_index++) begin
+        probe_rvalid = (pattern_index == 0) ? !slave_rvalid : 1'b1;
+        probe_bvalid = (pattern_index == 0) ? !slave_bvalid : 1'b1;
+        probe_rid = {pattern_index == 2, ~slave_rid[AXI_ID_W-2:0]};
+        probe_bid = {pattern_index == 2, ~slave_bid[AXI_ID_W-2:0]};
+        probe_on = 1'b1;
+        #1;
+        steady &= (m_axi_rready == rready_before) && (m_axi_bready == bready_before);
+      end
+      probe_on = 1'b0;
+      #1;
+      steady &= (m_axi_rready == rready_before) && (m_axi_bready == bready_before);
+      // a reset asserted at this edge clears the readies through their flops
+      if (rst_n) begin
+        check(steady, "rready and bready hold while rvalid, rid, bvalid and bid change between edges");
+      end
+    end
+  end
+
   task automatic check_closed(input string when);
     check((hmem_client_ar_ready == '0) && (hmem_client_aw_ready == '0) && (hmem_client_w_ready == '0)
           && !m_axi_rready && !m_axi_bready, {"every ready low ", when});
@@ -558,6 +722,12 @@ module tb_pnf_axi_master;
     outstanding_axi = 0;
     outstanding_max = 0;
     ring_writes_in_stall = 0;
+    ring_beats_in_r_stall = 0;
+    r_wait_max = 0;
+    r1_full_seen = 1'b0;
+    drain_beats = 0;
+    drain_waits = 0;
+    probe_on = 1'b0;
     saw_read_error = 1'b0;
     saw_write_error = 1'b0;
     release_now = 1'b0;
@@ -607,8 +777,18 @@ module tb_pnf_axi_master;
     check(outstanding_max == HMEM_MAX_OUTSTANDING,
           $sformatf("outstanding bursts peak %0d", outstanding_max));
     check(ring_writes_in_stall > 0, "ring client writes complete while the other client stalls its responses");
+    check(r1_full_seen, "client 1 buffer full during its read stall");
+    check(ring_beats_in_r_stall > 0,
+          "ring client read beats arrive while client 1 stalls with a full buffer");
+    check(r_wait_max <= R_WAIT_LIMIT,
+          $sformatf("longest R channel wait during the read stall %0d clocks", r_wait_max));
+    check(drain_beats > 1000 && drain_waits == 0,
+          $sformatf("R channel never waits while the clients drain (%0d beats, %0d waits)",
+                    drain_beats, drain_waits));
     check(saw_read_error && saw_write_error, "error responses seen");
     $display("outstanding peak %0d, ring write responses during stall %0d", outstanding_max, ring_writes_in_stall);
+    $display("ring read beats during read stall %0d, longest R wait %0d, drain phase %0d beats %0d waits",
+             ring_beats_in_r_stall, r_wait_max, drain_beats, drain_waits);
     if (failed == 0) begin
       $display("PASS tb_pnf_axi_master seed %0d", seed);
     end else begin
