@@ -7,7 +7,7 @@ show with a failing case. A second reading of the plan against the requirements
 added the cases R-1 to R-6. A review of the revisions made for timing closure
 added CR-1 to CR-5, and a review of the LDPC plan added the LD rows. Faults that
 tests, checkers, the Murphi models and the gate-level check found later, and
-that changed the design, are listed as L-1 to L-14 in the same form. Each row gives the case, its severity, the fix
+that changed the design, are listed as L-1 to L-15 in the same form. Each row gives the case, its severity, the fix
 that is now part of the design, and the test or run that covers it. Every test
 named here is in its suite's list and drives the row's case, unless the row
 says what it leaves out.
@@ -390,7 +390,8 @@ says what it leaves out.
        ``pnf_rrm`` followed the page's channel and buffer, while their valid
        was low, so the netlists left reset with those outputs unknown.
      - medium
-     - Each ready is held high while its valid is low.
+     - ``pnf_rrm`` holds its ready high while the valid is low. The readies
+       of ``pnf_axi_master`` come from reset flip-flops only (L-15).
      - ``make gls``, reset check of ``pnf_axi_master``, and of ``pnf_rrm`` in
        both builds
    * - L-14
@@ -401,6 +402,20 @@ says what it leaves out.
      - ``SWEEP_BUSY`` is registered from the marked entries alone.
      - ``sched`` suite, ``sweep_offline_clear``; ``top`` suite, ``abort``
        (``SWEEP_BUSY`` clears with the channel offline)
+   * - L-15
+     - Unit timing. ``m_axi_rready`` was decoded from ``m_axi_rvalid`` and
+       the client bit of ``m_axi_rid``, and ``m_axi_bready`` from
+       ``m_axi_bvalid`` and ``m_axi_bid``, a combinational path from input
+       to output that the AXI protocol does not allow. A read beat for a
+       client with a full buffer dropped ``m_axi_rready`` in the same clock.
+     - medium
+     - A one-beat spill register takes a read beat whose client buffer is
+       full, and ``m_axi_rready`` is high while the spill is free or drains.
+       ``m_axi_bready`` is high whenever the port is open, because the
+       response buffers hold every slot a client can take.
+     - ``axi_master`` suite (inputs changed between clock edges, a stalled
+       client with a full buffer, a drain phase without R waits);
+       ``syn/syn_unit.sh pnf_axi_master`` (no input-to-output path)
    * - LD-1
      - After seven soft steps the page buffer holds the last strobe's read of
        a slot. The soft decode succeeds and writes only the words that differ

@@ -366,23 +366,43 @@ Responses
 ~~~~~~~~~
 
 Read beats and write responses are routed by the client bit of the ID into a
-buffer per client. ``rready`` and ``bready`` follow the buffer of the client the
-ID names.
+buffer per client. ``m_axi_rready`` and ``m_axi_bready`` depend on flip-flops
+only, and no input of ``pnf_axi_master`` reaches any of its outputs in the same
+clock.
 
-===========  ======================  ============================================
-buffer       depth                   behaviour under client back-pressure
-===========  ======================  ============================================
-read data    4 beats per client      A client that holds ``r_ready`` low for more
-                                     than four beats stalls the R channel, and
-                                     the other client's read data waits too.
-write resp.  32 per client           Never full, so ``bready`` stays high and a
-                                     stalled client blocks no one.
-===========  ======================  ============================================
+``m_axi_bready`` is high whenever the port is open. Every write response
+waiting in a client's buffer holds one of the client's slots, and the buffer
+has an entry for every slot that one client can hold. A response therefore
+always finds room.
+
+``m_axi_rready`` is high while a one-beat spill register is empty or is being
+emptied into its client's buffer. A taken beat goes straight into its client's
+buffer when that has room and the spill holds no beat of the same client, and
+into the spill otherwise. The R channel therefore takes one beat per clock
+while the clients take their data.
+
+================  =============================  ====================================
+buffer            depth                          behaviour under client back-pressure
+================  =============================  ====================================
+read data         4 beats per client, and one    A client that holds ``r_ready`` low
+                  shared spill beat              fills its buffer and then the spill.
+                                                 The next beat that the slave sends
+                                                 to it stalls the R channel, and the
+                                                 other client's read data waits too.
+                                                 Beats of the other client pass
+                                                 until then.
+write resp.       28 per client (32 less the     Never full, so ``m_axi_bready``
+                  other client's reserve)        stays high and a stalled client
+                                                 blocks no one.
+================  =============================  ====================================
 
 The read data limit is inherent, because an AXI slave must hold a beat it has
 presented. Both clients take read data within a few clocks. The data mover
 stalls only while a page buffer port is busy, and the ring interface always
 accepts.
+
+A read beat or write response taken in clock c while its client buffer is
+empty is offered to the client in clock c + 1.
 
 Read recovery
 -------------
@@ -462,7 +482,14 @@ testbench          what it covers
                    A reset in mid-traffic is followed by requests offered in
                    the first clock after it. One client stalls its write
                    responses for 3,000 clocks while the other must keep
-                   completing writes.
+                   completing writes, and its read data for 1,000 clocks,
+                   in which the other client's read beats must keep arriving
+                   once the stalled client's buffer is full. In every clock
+                   the bench changes ``m_axi_rvalid``, ``m_axi_rid``,
+                   ``m_axi_bvalid`` and ``m_axi_bid`` between the edges, and
+                   ``m_axi_rready`` and ``m_axi_bready`` must not move. While
+                   both clients take every beat, the R channel must never
+                   wait.
 ``dmover``         Eight ``pnf_pbuf`` channels with a sequencer model, decoder
                    and encoder models and an hmem model with reordering, errors
                    and back-pressure. 160 random reads and programs per seed,

@@ -218,12 +218,12 @@ decoder.
      - 936
      - in2reg: ``hmem_dmover_aw_ready`` to ``u_wr.g_stream[1].head[17]``
    * - ``pnf_axi_master``
-     - 17,554
-     - 3,571
-     - 2,537
-     - 2,312
-     - 1,105
-     - in2out: ``m_axi_rid[5]`` to ``m_axi_rready``
+     - 19,393
+     - 3,779
+     - 2,751
+     - 2,327
+     - 1,714
+     - in2reg: ``client_hmem_ar_valid[1]`` to ``u_aw_fifo.count_q[0]``
    * - ``pnf_bch_enc_pool``
      - 125,013
      - 9,775
@@ -252,6 +252,11 @@ decoder.
      - 1,859
      - 1,214
      - reg2out: ``rr_next_q[2]`` to ``cmpl_seq_evt_ready[5]``
+
+The ``pnf_axi_master`` row was taken by ``syn/syn_unit.sh`` alone on the
+present RTL, at the parameters of the ring build, and the unit has no path
+from an input to an output. ``make synth`` has not been run since, so the
+ring build table below still gives the unit as its last run found it.
 
 The arrays that became macros are listed below. Every other array is built
 from flip-flops. In ``pnf_cfg`` the 16 retry tables and the eight sequence
@@ -416,10 +421,12 @@ between flops inside the scheduler, from the event register
 slack is 1,674 ps (``m_axi_bid[5]`` to a write-response counter of
 ``pnf_axi_master``), to the outputs 1,833 ps (``m_axi_wdata[245]``) and from
 input to output 1,105 ps (``m_axi_rid[5]`` to ``m_axi_rready``). The worst
-hold slack is 35 ps. Every unit netlist and the top were synthesized again
-on the present RTL, with the scheduler's commit and retire stages in modules
-of their own. The units were synthesized by three ``syn/syn_top.sh`` runs
-side by side in one build folder (the decoder, the scheduler with its parts,
+hold slack is 35 ps. These figures and the ``pnf_axi_master`` row were taken
+before the readies of that unit moved onto flip-flops, and the present unit
+has no path from an input to an output. Every other unit netlist and the top
+were synthesized again on the present RTL, with the scheduler's commit and
+retire stages in modules of their own. The units were synthesized by three
+``syn/syn_top.sh`` runs side by side in one build folder (the decoder, the scheduler with its parts,
 and the other units one after another), and ``syn/syn_top.sh`` on
 ``pnf_ring_top`` with ``SYN_REUSE=1`` then kept them, synthesized the top and
 timed the whole. On an eight-core machine beside test builds the decoder took
@@ -740,10 +747,10 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - ring
      - ``pnf_axi_master``
      -
-     - 16,983
+     - 18,854
      - 7 + 22
      - pass
-     - 5
+     - 2
      - 0.2
    * - ring
      - ``pnf_bch_enc_pool``
@@ -855,9 +862,10 @@ payload field while its valid was low: ``m_axi_rready`` and ``m_axi_bready``
 of ``pnf_axi_master`` followed ``m_axi_rid`` and ``m_axi_bid``, and
 ``rrm_dmover_page_ready`` of ``pnf_rrm`` followed the channel and buffer of
 ``dmover_rrm_page`` in the stream build. Neither came from a flip-flop.
-Both readies are now held high while their valid is low, which made both
-units pass. At the ring build's size the ready of ``pnf_rrm`` had come out
-known before the change, because the netlist's selection there resolves when
+``pnf_rrm`` now holds its ready high while the valid is low, which made it
+pass. ``m_axi_rready`` and ``m_axi_bready`` now depend on reset flip-flops
+only, and the table gives the present ``pnf_axi_master``. At the ring build's
+size the ready of ``pnf_rrm`` had come out known before the change, because the netlist's selection there resolves when
 every context is idle.
 In the stream interface ``host_fe_cqe_ready`` is the host's
 ``m_cmpl_tready`` gated by a reset flip-flop, so that input is held at 1 in
