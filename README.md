@@ -269,7 +269,7 @@ soft recovery with back-pressure on the read-data and completion streams.
 | measurement | target | result | measured by |
 |---|---|---|---|
 | data bus busy, ring build, sustained reads, all eight channels, four LUNs per channel on separate CEs, tR 4,000 clocks, 16 KiB pages | 90% on every channel | 96.0% on every channel | `make test` (`top` suite, `throughput`) |
-| buffer release tail at the top level, every page of the window | 1,000 clocks | 511 to 550 clocks | `make test` (`top` suite, `throughput`) |
+| buffer release tail at the top level, every page of the window | 1,000 clocks | 512 to 551 clocks | `make test` (`top` suite, `throughput`) |
 | data bus busy, ring build, sustained reads as above with 300 clocks of host memory latency on reads and writes and 5% back-pressure on every AXI channel | 90% on every channel | 93.5% on the lowest channel | `make test` (`top` suite, `throughput_latency`) |
 | completions posted per 1,000 clocks, ring interface alone, 300 clocks of write latency | none set | 97 (3 with the earlier writer of one entry at a time) | `make test` (`fe` suite, `tb_pnf_ring_if`) |
 | data bus busy, stream build, same traffic on all four channels | 90% on every channel | 96.0% on every channel | `make test` (`stream_tests` suite, `stream_throughput`) |
