@@ -96,8 +96,8 @@ in the same clock it stays set. ``irq`` is high while the status is set and
 
 An entry is counted in the clock in which ``CQ_TAIL`` passes it. In clocks,
 let the write response of a burst be taken in clock c while every earlier
-entry has already been passed. Its entries are then counted in clocks c + 1,
-c + 2 and so on, one per clock. With a threshold of 1 the status reads as set
+entry has already been passed. Its entries are then counted in clocks c + 2,
+c + 3 and so on, one per clock. With a threshold of 1 the status reads as set
 from the clock after an entry is counted. If the first counted entry is
 counted in clock n and the timer sets the status, it reads as set from clock
 n + ``IRQ_TIMER`` + 1.
