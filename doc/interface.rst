@@ -37,7 +37,8 @@ Clock and reset
 
 The block has one clock, ``clk``, with a target of 320 MHz, and one
 asynchronous active-low reset, ``rst_n``, which must be released synchronously
-to ``clk``. There is no other clock or reset domain. Every output is driven
+to ``clk``. There is no other clock or reset domain. No output depends on an
+input in the same clock, in either build. Every output is driven
 from a flop or a fixed value while ``rst_n`` is low: ready and valid outputs
 are low, ``irq`` is low, every PHY chip enable is high (deasserted), CLE and ALE
 are low, WE# and RE# are high and ``phy_dq_oe`` is low.
