@@ -148,6 +148,7 @@ module pnf_dmover_buf
   logic [NERR_W-1:0]         max_corr_q;
   logic [LDPC_ITER_W-1:0]    pass_iter_q;
   logic [LDPC_ITER_W-1:0]    last_iter_q;
+  logic                      pass_combine_q;
   logic                      final_q;
   logic [SLOTS_PER_PAGE-1:0] final_fail_q;
   logic [RETRY_STEP_W:0]     final_steps_q;
@@ -530,6 +531,7 @@ module pnf_dmover_buf
       max_corr_q <= '0;
       pass_iter_q <= '0;
       last_iter_q <= '0;
+      pass_combine_q <= 1'b0;
       final_q <= 1'b0;
       final_fail_q <= '0;
       final_steps_q <= '0;
@@ -548,6 +550,7 @@ module pnf_dmover_buf
         max_corr_q <= '0;
         pass_iter_q <= '0;
         last_iter_q <= '0;
+        pass_combine_q <= 1'b0;
         final_q <= 1'b0;
         final_fail_q <= '0;
         final_steps_q <= '0;
@@ -573,7 +576,14 @@ module pnf_dmover_buf
           expect_q <= fail_q;
           got_q <= '0;
           pass_iter_q <= '0;
-          last_iter_q <= pass_iter_q;
+          pass_combine_q <= 1'b0;
+          // a soft step only combines its slots, so the decode pass before it keeps its count
+          if (!pass_combine_q) begin
+            last_iter_q <= pass_iter_q;
+          end
+        end
+        if (landed && evt_soft) begin
+          pass_combine_q <= 1'b1;
         end
         if (final_load) begin
           final_q <= 1'b1;

@@ -749,25 +749,44 @@ module tb_pnf_dmover;
     return (pass == 0) ? 16'hffff : fail_map_at(c, pass - 1);
   endfunction
 
-  function automatic logic [31:0] expected_info(input cmd_t c, input int unsigned pass, input int b);
-    logic [31:0] info;
-    logic [15:0] slots;
+  function automatic int unsigned most_iterations(input cmd_t c, input logic [15:0] slots,
+                                                  input int unsigned pass);
     int unsigned most;
-    info = '0;
-    info[3:0] = c.t_level;
     most = 0;
-    slots = pass_slots(c, pass);
-    if (buf_soft_k[b] >= 0) begin
-      slots = buf_soft_mask[b];
-      info[16] = 1'b1;
-    end
     for (int s = 0; s < 16; s++) begin
       if (slots[s] && ldpc_iterations(c, s, pass) > most) begin
         most = ldpc_iterations(c, s, pass);
       end
     end
+    return most;
+  endfunction
+
+  function automatic logic [31:0] expected_info(input cmd_t c, input int unsigned pass, input int b);
+    logic [31:0] info;
+    logic [15:0] slots;
+    info = '0;
+    info[3:0] = c.t_level;
+    slots = pass_slots(c, pass);
+    if (buf_soft_k[b] >= 0) begin
+      slots = buf_soft_mask[b];
+      info[16] = 1'b1;
+    end
     if (c.t_level == ECC_LDPC) begin
-      info[13:8] = 6'(most);
+      info[13:8] = 6'(most_iterations(c, slots, pass));
+    end
+    return info;
+  endfunction
+
+  // A stopped read reports its last complete decode pass. Soft steps only combine, so inside a soft
+  // loop that is the pass before the loop, and a read stopped in its first pass has none.
+  function automatic logic [31:0] expected_stop_info(input cmd_t c, input int b);
+    logic [31:0] info;
+    int unsigned pass;
+    info = '0;
+    info[3:0] = c.t_level;
+    if (c.t_level == ECC_LDPC && (buf_soft_k[b] >= 0 || c.abort_pass != 0)) begin
+      pass = (buf_soft_k[b] >= 0) ? buf_soft_base[b] : c.abort_pass - 1;
+      info[13:8] = 6'(most_iterations(c, pass_slots(c, pass), pass));
     end
     return info;
   endfunction
@@ -1262,6 +1281,8 @@ module tb_pnf_dmover;
             check(done.retry_steps == 8'(steps) && done.fail_map == '0,
                   $sformatf("tag %0d aborted read steps %0d, expected %0d", c.tag, done.retry_steps, steps));
             check(!done.info[16], $sformatf("tag %0d aborted read without the soft flag", c.tag));
+            check(done.info == expected_stop_info(c, b), $sformatf("tag %0d aborted read info %h, expected %h",
+                  c.tag, done.info, expected_stop_info(c, b)));
           end else begin
             expected = c.host_error ? ST_HOST_ERROR : c.sg_bad ? ST_INVALID
                      : (fail != 0) ? ST_UNCORRECTABLE : ST_SUCCESS;
@@ -1874,6 +1895,46 @@ module tb_pnf_dmover;
     run_plan(200000, "reads stopped in a retry pass");
   endtask
 
+  // LDPC reads with two slots that never decode, two retry steps and a soft loop of three strobes,
+  // stopped in retry step 2, in each soft step or not at all, each followed by a clean read
+  task automatic run_soft_stop_case();
+    int unsigned aborts_before;
+    ready_percent = 70;
+    mem_latency = 30;
+    land_interval = 2;
+    dec_latency_min = 20;
+    dec_latency_max = 200;
+    aborts_before = soft_aborts;
+    for (int k = 0; k < 6; k++) begin
+      cmd_t c;
+      c = new_cmd(1'b0, k % 2 == 1, 1'b0);
+      c.t_level = ECC_LDPC;
+      for (int s = 0; s < 16; s++) begin
+        c.fail_until[s] = 0;
+      end
+      c.fail_until[4] = NEVER;
+      c.fail_until[13] = NEVER;
+      c.retry_len = 2;
+      c.soft_len = 3;
+      if (k < 5) begin
+        c.abort_pass = 2 + k;
+        c.abort_after = k % 2;
+      end
+      add_cmd(2 * k + 1, c);
+
+      c = new_cmd(1'b0, 1'b0, 1'b0);
+      c.t_level = ECC_LDPC;
+      for (int s = 0; s < 16; s++) begin
+        c.fail_until[s] = (s == 4) ? 1 : 0;
+      end
+      c.retry_len = 2;
+      add_cmd(2 * k + 1, c);
+    end
+    run_plan(200000, "reads stopped in a soft loop");
+    check(soft_aborts - aborts_before == 4, $sformatf("%0d reads stopped in a soft step, expected 4",
+          soft_aborts - aborts_before));
+  endtask
+
   // Every buffer stages a program while the encoder takes no job, so the
   // block must hold all 16 slots of both programs of every channel.
   task automatic run_staging_burst_case();
@@ -2000,6 +2061,7 @@ module tb_pnf_dmover;
     end else if ($test$plusargs("directed")) begin
       run_host_error_case();
       run_abort_case();
+      run_soft_stop_case();
       run_backpressure_case();
       run_staging_burst_case();
     end else if ($test$plusargs("decoder_stall")) begin
