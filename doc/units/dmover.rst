@@ -195,10 +195,16 @@ field              value
 ``lun_valid``      1
 ``glun``           ``{ch, lun}``
 ``info``           ``t_level`` in bits 3:0, in bits 13:8 the largest LDPC
-                   iteration count of the slots decoded in the last pass (0 for
-                   BCH, and the soft decode pass after a soft loop), and in
-                   bit 16 ``soft_done`` of the final record
+                   iteration count of the slots decoded in the last complete
+                   decode pass (0 for BCH), and in bit 16 ``soft_done`` of the
+                   final record
 =================  ============================================================
+
+The iteration count of a pass is recorded when its page result is sent. The
+page result of a soft step leaves the recorded count as it was, because the
+step's slots were combined and not decoded. A read stopped inside its soft loop
+therefore reports the pass before the loop, and a read whose loop ends reports
+the soft decode pass.
 
 The release (``dmover_sched_release``) is offered only after the completion
 unit has accepted the done record. By then no page buffer read, decoder job,
@@ -481,8 +487,10 @@ testbench          what it covers
                    passes 1 and 2 followed by a new read of the same buffer, and
                    programs staged with 12% memory ready and 400 clocks read
                    latency, each followed by another program in the same
-                   buffer. Last, all 16 buffers stage a program while the
-                   encoder takes no job, and the block must hold all 256
+                   buffer. LDPC reads with two retry steps and a soft loop
+                   of three strobes are stopped in retry step 2, in each soft
+                   step or not at all. Last, all 16 buffers stage a program
+                   while the encoder takes no job, and the block must hold all 256
                    encoder jobs at once. The decoder stall run is a random
                    run in which the decoders take no job for 3,000 of every
                    5,000 clocks, so the 16-entry decoder queue fills and holds
@@ -511,7 +519,8 @@ testbench          what it covers
                    of every done record. One read in five is stopped by a die
                    reset in a retry or soft pass, some before any slot of the
                    pass has landed, and must report the retry steps before its
-                   soft loop.
+                   soft loop. In every run the ``info`` of a stopped read must
+                   give the iteration count of its last complete decode pass.
 ``rrm``            3,000 reads over 16 buffers with random fail maps, retry
                    table lengths that change under traffic and random ready on
                    all three outputs. Every retry, restore and final is checked
