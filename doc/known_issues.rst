@@ -234,6 +234,17 @@ Weaknesses
        soft input stage and soft write-back were added. The soft input stage
        alone synthesizes to 2,846 cells. The whole decoder was not
        synthesized again.
+   * - soft tables in flip-flops
+     - Each channel's soft tables (``SOFT[lun][k]``, one of 128 x 32 bits
+       per bank) are ``pnf_ram_1r1w`` arrays of exactly 4,096 bits, and
+       synthesis and the layout flow make macros only of larger arrays, so
+       the tables are built from flip-flops (65,536 in the ring build). They
+       took the configuration bank from about 96,000 to about 443,000 cells
+       in the ring build and to 58,156 cells at one channel, past the 40,000
+       cells at which a unit is laid out whole. Held in a RAM above that size,
+       as the retry tables are, they would become macros and most of the
+       growth would go (section "Configuration bank" of "Synthesis and
+       timing").
    * - small LDPC hard magnitudes
      - A hard magnitude of 0 is taken as 1 by the decoder, because with zero
        LLRs the all-zero word would pass every check and overwrite the slot.

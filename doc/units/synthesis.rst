@@ -118,17 +118,24 @@ recovery and removal checks are left to layout.
 Results
 -------
 
-The table gives every unit of the ring build at the default parameters of
-the ring build (eight channels of eight CEs, four decoders, two encoders), as
-synthesized by ``make synth``. Cells and area count standard cells only. The
-reg-to-reg column is the worst slack between two flip-flops or macros of the
-unit, and the worst-slack column covers the path groups reg2reg, in2reg,
-reg2out and in2out, so the port budget enters it. The five ``pnf_sched_*``
-rows are parts of ``pnf_sched``, whose row sums them over their instances
-(one table, 128 LUNs, eight channels, one pick pipeline and one event stage)
-with its own 33,254 cells. ``pnf_chan`` contains the sequencer, the PHY
-interface and the page buffers, and ``pnf_bch_dec`` the four stages of one
-decoder.
+The table gives the units of the ring build at its default parameters (eight
+channels of eight CEs, four decoders, two encoders), as synthesized by
+``make synth``. Cells and area count standard cells only. The reg-to-reg
+column is the worst slack between two flip-flops or macros of the unit, and the
+worst-slack column covers the path groups reg2reg, in2reg, reg2out and in2out,
+so the port budget enters it. The five ``pnf_sched_*`` rows are parts of
+``pnf_sched``, whose row sums them over their instances (one table, 128 LUNs,
+eight channels, one pick pipeline and one event stage) with its own 33,254
+cells. ``pnf_chan`` contains the sequencer, the PHY interface and the page
+buffers, and ``pnf_bch_dec`` the four stages of one decoder.
+
+The table was made at commit 84bd92b, before the LDPC units joined the build.
+``pnf_cfg``, ``pnf_sched`` with ``pnf_sched_lun``, ``pnf_sched_chan`` and
+``pnf_sched_event``, ``pnf_chan``, ``pnf_dmover``, ``pnf_fe``, ``pnf_cmpl``,
+``pnf_rrm``, ``pnf_bch_enc_pool`` and ``pnf_axi_master`` have changed since.
+The ``pnf_axi_master`` row is from a later run (see below), and the rows of
+``pnf_ring_if``, ``pnf_bch_dec``, ``pnf_sched_table`` and ``pnf_sched_pick``
+hold for the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -258,9 +265,15 @@ present RTL, at the parameters of the ring build, and the unit has no path
 from an input to an output. ``make synth`` has not been run since, so the
 ring build table below still gives the unit as its last run found it.
 
-The arrays that became macros are listed below. Every other array is built
-from flip-flops. In ``pnf_cfg`` the 16 retry tables and the eight sequence
-tables are macros. Both banks of a channel's sequence table sit in one
+``syn/syn_unit.sh pnf_cfg rtl/pnf_ring.f`` on the present RTL gives
+``pnf_cfg`` 442,998 cells and 81,500 flip-flops at the ring build's
+parameters, against the 96,186 cells of the table. Nearly all of the growth
+is in the soft tables (see "Configuration bank" below).
+
+The arrays that became macros in the run of the table are listed below.
+Every other array is built from flip-flops. In ``pnf_cfg`` the 16 retry
+tables and the eight sequence tables are macros, and the 16 soft tables
+added since are not. Both banks of a channel's sequence table sit in one
 256 x 32 ``pnf_ram_1p``, which the layout flow builds from one
 ``fakeram7_256x32``.
 
@@ -311,10 +324,32 @@ flip-flops to the pool.
 Configuration bank
 ~~~~~~~~~~~~~~~~~~
 
-Most of ``pnf_cfg`` is eight copies of ``pnf_cfg_chan``. The breakdown below
-was taken from Yosys's generic synthesis (``synth -noabc``) of one
+Most of ``pnf_cfg`` is eight copies of ``pnf_cfg_chan``. On the present RTL,
+``syn/syn_unit.sh pnf_cfg rtl/pnf_ring.f`` gives 442,998 cells and 81,500
+flip-flops at the ring build's parameters, against 96,186 cells and 14,812
+flip-flops at commit 84bd92b (see Results). Nearly all of the growth is the
+soft tables (``SOFT[lun][k]``). Each channel holds one table of 128 x 32 bits
+per bank, eight entries for each of its 16 LUNs, in a ``pnf_ram_1r1w``. At
+exactly 4,096 bits the table does not pass the limit above which synthesis
+makes a macro, so the 16 tables are built from 65,536 flip-flops with their
+write decoders and read multiplexers. The banked ``LDPC_CFG`` and
+``SOFT_MAG`` settings add 624 flip-flops and the tables' read registers 512,
+which with two control flip-flops per channel make up the 66,688 added.
+
+The layout flow makes macros above the same limit. Its own synthesis of the
+unit gave 58,156 cells at one channel (``NUM_CH=1``) and 58,863 at one channel
+of two CEs (``NUM_CH=1 NUM_CE=2``). A table has 16 LUNs whatever ``NUM_CE``
+is, because ``LUNS_PER_CH`` follows ``MAX_CE``, so the growth does not shrink
+with ``NUM_CE``. Held in a RAM above the limit, as the retry tables are, the
+soft tables would become macros and their flip-flops, decoders and
+multiplexers would leave the unit.
+
+The breakdown below is older than the sequence tables' RAM and the soft
+tables. It was taken from Yosys's generic synthesis (``synth -noabc``) of one
 ``pnf_cfg_chan`` and of ``pnf_cfg`` with its hierarchy kept, so it counts
-generic gates, before mapping to ASAP7 cells.
+generic gates, before mapping to ASAP7 cells. Its first row was made at
+commit 3a7cac5 and the others at commit ef9822c, which made the change
+described below.
 
 =====================================  ==============  =============
 part                                   generic cells   of which mux
@@ -336,23 +371,26 @@ process from its own flops or from the other bank's, which removes both
 multiplexers and leaves about three per bit: the copy source, the write data
 and the read path. The behaviour at the ports and registers is unchanged and
 the ``cfg`` suite passes unchanged. On ASAP7 the unit went from 286,133 cells
-and 39,185 um^2 to 262,104 cells and 36,942 um^2, with the same 47,564
-flip-flops.
+and 39,185 um^2 (made at commit 3a7cac5) to 262,104 cells and 36,942 um^2
+(made at commit ef9822c), with the same 47,564 flip-flops.
 
 The breakdown above was taken while the sequence tables were still flop
 arrays of 64 words. They now sit in one 256 x 32 macro per channel, which
-took the unit to 96,186 cells and 14,812 flip-flops. What remains is needed
-by the register map and the ports. The profiles and entry tables leave the
-unit as flops because its ports carry both banks of every channel, and the
-LUN registers need 128-to-1 read multiplexers for the limits, error counts
-and failed flags.
+took the unit to 96,186 cells and 14,812 flip-flops (made at commit 84bd92b).
+Apart from the soft tables, what remains is needed by the register map and
+the ports. The profiles and entry tables leave the unit as flops because its
+ports carry both banks of every channel, and the LUN registers need 128-to-1
+read multiplexers for the limits, error counts, soft counts and failed flags.
 
 LDPC decoder
 ~~~~~~~~~~~~
 
-``pnf_ldpc_dec`` is not yet instantiated in either top, so ``make synth``
-leaves it out. It was synthesized alone by ``syn/syn_unit.sh pnf_ldpc_dec
-rtl/pnf_ring.f`` at its default of seven circulants per clock.
+``pnf_ldpc_dec`` was synthesized alone by ``syn/syn_unit.sh pnf_ldpc_dec
+rtl/pnf_ring.f`` at its default of seven circulants per clock, made at commit
+656b834. The decoder has since gained its soft input stage and soft
+write-back, and was not synthesized again, so the figures below predate
+them. At that commit neither top instantiated the decoder. Both now hold it
+in ``pnf_ldpc_dec_pool``, and ``make synth`` has not been run since.
 
 .. list-table::
    :header-rows: 1
@@ -382,17 +420,20 @@ The unit is about twice the 300,000 cells that the plan expects of one LDPC
 decoder. By count, its fourteen rotators (one into check order and one back
 per lane) hold 112,896 two-input multiplexers, and most of the rest is the
 arithmetic of the 1,008 edges of an issue clock and the 144 check-node trees.
-An earlier version kept the decision arrays of the two job places apart, each
-small enough to be built from flip-flops, and came to 739,357 cells and 45,199
-flip-flops with the same slack.
+An earlier version (commit 6f9c010) kept the decision arrays of the two job
+places apart, each small enough to be built from flip-flops, and came to
+739,357 cells and 45,199 flip-flops with the same slack.
 
 Ring build
 ~~~~~~~~~~
 
 ``make synth`` synthesizes the ring build from the unit netlists of the table
-above. The top level holds the logic outside the listed units. Nearly all of
-it is the decoder pool's own logic, which is synthesized with the four
-decoders as black boxes.
+above. The top level holds the logic outside the listed units. The table below
+was made at commit 84bd92b, when nearly all of the top level was the decoder
+pool's own logic, synthesized with the four decoders as black boxes. Like the
+units named under Results, the top level has changed since. It now also holds
+the LDPC decoder pool, the soft store (``pnf_ldpc_soft``) and a decoder port
+arbiter per channel.
 
 ======================  =========  ==========  ===========  ==============
 part                    instances  cells each  flip-flops   area (um^2)
@@ -413,31 +454,31 @@ top level                       1      49,933          116           5,032
 total                               2,942,038      287,632         417,130
 ======================  =========  ==========  ===========  ==============
 
-The top netlist was timed together with every unit netlist, the
-scheduler's included, and no endpoint fails. The worst setup slack is 331 ps,
-between flops inside the scheduler, from the event register
-(``u_core.u_sched`` ``u_event/ev_q[47]``) to a channel's bank count
+The top netlist was timed together with every unit netlist, the scheduler's
+included, and no endpoint failed. The worst setup slack was 331 ps, between
+flops inside the scheduler, from the event register (``u_core.u_sched``
+``u_event/ev_q[47]``) to a channel's bank count
 (``g_ch[0].u_chan/bank_count_q[9]``), 29 stages. From the inputs the worst
-slack is 1,674 ps (``m_axi_bid[5]`` to a write-response counter of
+slack was 1,674 ps (``m_axi_bid[5]`` to a write-response counter of
 ``pnf_axi_master``), to the outputs 1,833 ps (``m_axi_wdata[245]``) and from
 input to output 1,105 ps (``m_axi_rid[5]`` to ``m_axi_rready``). The worst
-hold slack is 35 ps. These figures and the ``pnf_axi_master`` row were taken
+hold slack was 35 ps. These figures and the ``pnf_axi_master`` row were taken
 before the readies of that unit moved onto flip-flops, and the present unit
 has no path from an input to an output. Every other unit netlist and the top
-were synthesized again on the present RTL, with the scheduler's commit and
-retire stages in modules of their own. The units were synthesized by three
-``syn/syn_top.sh`` runs side by side in one build folder (the decoder, the scheduler with its parts,
-and the other units one after another), and ``syn/syn_top.sh`` on
-``pnf_ring_top`` with ``SYN_REUSE=1`` then kept them, synthesized the top and
-timed the whole. On an eight-core machine beside test builds the decoder took
-1,166 s, the longest of the units, and the whole took 40 minutes of
-wall-clock time. Every unit gave the same cells and slack
-as in the run before the scheduler's split, except ``pnf_sched``, which has
-33,254 cells of its own instead of 33,451, and 595.5 ps from its inputs
-instead of 612.8 ps. The difference comes from the mapping of the flattened
-logic. A Yosys equivalence check of the flattened scheduler before and after
-the split, at one channel and 16 tags, matched all 40,204 signals. It was run
-once by hand and is not kept as a script.
+were synthesized again on the RTL of commit 84bd92b, with the scheduler's
+commit and retire stages in modules of their own. The units were synthesized
+by three ``syn/syn_top.sh`` runs side by side in one build folder (the
+decoder, the scheduler with its parts, and the other units one after another),
+and ``syn/syn_top.sh`` on ``pnf_ring_top`` with ``SYN_REUSE=1`` then kept
+them, synthesized the top and timed the whole. On an eight-core machine beside
+test builds the decoder took 1,166 s, the longest of the units, and the whole
+took 40 minutes of wall-clock time. Every unit gave the same cells and slack
+as in the run before the scheduler's split, made at commit 293078e, except
+``pnf_sched``, which had 33,254 cells of its own instead of 33,451, and
+595.5 ps from its inputs instead of 612.8 ps. The difference comes from the
+mapping of the flattened logic. A Yosys equivalence check of the flattened scheduler
+before and after the split, at one channel and 16 tags, matched all 40,204
+signals. It was run once by hand and is not kept as a script.
 
 Stream build
 ~~~~~~~~~~~~
@@ -446,6 +487,13 @@ Stream build
 CEs, two decoders) in the same way, with every unit at the stream top's
 parameters. ``pnf_bch_dec`` and ``pnf_sched_chan`` have no parameters and
 are synthesized again with the same result as in the ring build.
+
+The table below was made at commit 293078e, before the scheduler's commit and
+retire stages moved into modules of their own and before the LDPC units
+joined the build. ``pnf_bch_enc_pool``, ``pnf_sched``, ``pnf_dmover``,
+``pnf_chan``, ``pnf_cfg``, ``pnf_fe``, ``pnf_cmpl``, ``pnf_rrm`` and the top
+level have changed since. The rows of ``pnf_bch_dec``
+and ``pnf_stream_if`` hold for the present RTL.
 
 ======================  =========  ==========  ===========  ==============
 part                    instances  cells each  flip-flops   area (um^2)
@@ -466,11 +514,11 @@ total                               1,473,461      139,815         208,924
 ======================  =========  ==========  ===========  ==============
 
 The top netlist was timed together with every unit netlist, and no endpoint
-fails. The worst setup slack is 1,177 ps, on the scheduler's path from the
+failed. The worst setup slack was 1,177 ps, on the scheduler's path from the
 event register (``u_core.u_sched`` ``u_event/ev_q[58]``) to a channel's bank
 count, 38 stages. The scheduler alone, with the input budget of 938 ps on its
-ports from ``pnf_cfg``, has 558 ps from ``cfg_lun_limits`` to a table
-entry's phase. The worst hold slack is 35 ps. The unit netlists other than
+ports from ``pnf_cfg``, had 558 ps from ``cfg_lun_limits`` to a table
+entry's phase. The worst hold slack was 35 ps. The unit netlists other than
 ``pnf_sched`` come from one run of ``make synth-stream``, and ``pnf_sched``
 and the timing of the whole were run again with ``SYN_REUSE=1`` after the
 retry loop's hold was made to follow the scope of its entries.
@@ -482,12 +530,13 @@ The scheduler now copies the picked LUN's flags one stage before the commit,
 writes its commits and retires a clock after the decision and registers
 ``cfg_ch_epoch``, as the die scheduler's unit document describes under Commit
 and Stages.
-It meets 3,125 ps with the port budgets of ``syn/pnf.sdc`` at the ring
-build's eight channels of eight CEs. The figures below are those of
-``make synth``, where the parts were synthesized alone, the scheduler with
-them as black boxes, and all of them timed together
+At commit 84bd92b it met 3,125 ps with the port budgets of ``syn/pnf.sdc`` at
+the ring build's eight channels of eight CEs. The figures below are those of
+``make synth`` at that commit, where the parts were synthesized alone, the
+scheduler with them as black boxes, and all of them timed together
 (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched`` runs the
-scheduler alone in the same way).
+scheduler alone in the same way). ``pnf_sched``, ``pnf_sched_lun``,
+``pnf_sched_chan`` and ``pnf_sched_event`` have changed since.
 
 =====================  =========  ==========  ==========  ==========  ==========  ==========
 part                   instances  cells each  flip-flops  area        setup       hold
@@ -503,7 +552,7 @@ part                   instances  cells each  flip-flops  area        setup     
 
 The ``pnf_sched`` row sums its parts over their instances with its own 33,254
 cells. A part's slack is its own timing with the port budget, and the
-scheduler's row is the slack of the whole. No endpoint fails.
+scheduler's row is the slack of the whole. No endpoint failed.
 
 ==========  ==========  ======================================================================
 group       slack (ps)  worst path
@@ -518,22 +567,25 @@ in2out      none        no path runs from an input to an output
 ==========  ==========  ======================================================================
 
 Two earlier versions, which decided the commit from the LUN flags of the
-commit clock, failed by 918 ps and 831 ps between flops, on paths from the
-event register through the LUN flags' event bypass and the 128-to-1 selection
-of the committing LUN. The first run of the present RTL failed by 188 ps from ``cfg_lun_limits`` with
-the input budget (128 endpoints). The path went through a LUN's
-``want_resume``, its channel's direct and staged requests and the choice of
-the one staged dispatch among the channels, and then broadcast the chosen
-channel's staged record to all 128 LUNs (fanout 129, 1,100 ps of buffering)
-into their own-op fields. Each LUN now takes the staged record of its own
-channel, and the choice reaches it only as its one-bit hit. Alone with the
-port budgets, the scheduler then gave 385 ps between flops and 674 ps from
-its inputs. Making the retry loop's hold follow the scope of its entries
-added a per-CE scope register and the LUN's conditions ahead of the copy
-stage, which took the figures to those above.
+commit clock, failed by 918 ps and 831 ps between flops (made at commits
+c453359 and bfc26d8), on paths from the event register through the LUN flags'
+event bypass and the 128-to-1 selection of the committing LUN. A first version
+of the present pipeline, which was not committed, failed by 188 ps from
+``cfg_lun_limits`` with the input budget (128 endpoints). The path went
+through a LUN's ``want_resume``, its channel's direct and staged requests and
+the choice of the one staged dispatch among the channels, and then broadcast
+the chosen channel's staged record to all 128 LUNs (fanout 129, 1,100 ps of
+buffering) into their own-op fields. Each LUN now takes the staged record of
+its own channel, and the choice reaches it only as its one-bit hit. Alone with
+the port budgets, the scheduler then gave 385 ps between flops and 674 ps from
+its inputs (made at commit 2b066e8). Making the retry loop's hold follow the
+scope of its entries added a per-CE scope register and the LUN's conditions
+ahead of the copy stage, which took the figures to those above.
 
-Outside the scheduler no unit has a negative setup slack at 3,125 ps. The
-tightest reg-to-reg paths of the other units are these:
+In the runs of commits c453359 and 84bd92b no unit outside the scheduler had a
+negative setup slack at 3,125 ps. The tightest reg-to-reg paths of the other
+units below were made at commit c453359, and the reg-to-reg column under
+Results gives their slack at commit 84bd92b.
 
 ==================  ==========  ====================================================
 unit                slack (ps)  path
@@ -549,10 +601,11 @@ unit                slack (ps)  path
                                 register (``u_chien.info_q``), 31 cells
 ==================  ==========  ====================================================
 
-The hold slack at the slow corner is at least 15 ps in every unit timed alone
-(``pnf_fe`` and ``pnf_sched``), and 35 ps in the ring build, from
-``phy_rb_n`` with its 50 ps minimum input delay to the sequencer's ready
-flop. The fast corner has not been timed.
+At commit c453359 the hold slack at the slow corner was at least 15 ps in
+every unit timed alone (``pnf_fe`` and ``pnf_sched``), and 35 ps in the ring
+build, from ``phy_rb_n`` with its 50 ps minimum input delay to the
+sequencer's ready flop. At commit 84bd92b it was 15 ps in ``pnf_sched`` and
+35 ps in the ring build. The fast corner has not been timed.
 
 RAM macros for layout
 ---------------------

@@ -51,17 +51,17 @@ release 1.1 is not taken. The release 1.0 runs were:
 | run | result |
 |---|---|
 | `.ci/run` (lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage) | passed: 2,399 s, 3,810,860 checks, 58 chip tests, 12 formal tasks, 34 mutants, 99.6% of lines and 99.1% of branches |
-| `make synth`, whole ring build at full size | 2.94 million cells, setup +331 ps and hold +35 ps at 320 MHz, no failing endpoint |
+| `make synth`, whole ring build at full size | 2.94 million cells, setup +331 ps and hold +35 ps at 320 MHz, no failing endpoint, made at commit 84bd92b |
 | `make pnr` | 16 of the 17 units and reduced sizes of `syn/pnr/units.txt` routed with no violation and no negative slack at either corner; `pnf_chan` not laid out (miss) |
 | `make gls` | 20 of 20 unit netlists leave reset with every control output known; every unit of the stream build, and the ring build's host units and encoder pool, pass top-level tests as netlists |
 
-The stream build's synthesis (`make synth-stream`) is from before the
-scheduler's commit and retire stages moved into modules of their own, a move
-that changed no logic. `make test-long`, `make formal-long` and `make model`
-were not run again for the release, and their figures are from earlier runs
-on the present tests and models. The misses, the sizes at which each layout
-and netlist run was made, and what was not run are listed under Known issues
-below and in the known issues document.
+The stream build's synthesis (`make synth-stream`) was made at commit 293078e,
+before the scheduler's commit and retire stages moved into modules of their
+own, a move that changed no logic. `make test-long`, `make formal-long` and
+`make model` were not run again for the release, and their figures are from
+earlier runs on the present tests and models. The misses, the sizes at which
+each layout and netlist run was made, and what was not run are listed under
+Known issues below and in the known issues document.
 
 Since release 1.0:
 
@@ -76,7 +76,7 @@ Since release 1.0:
 | `make pnr`, the channel as its parts | `pnf_phy_if` passed; `pnf_seq_ce2` passed in its third detailed routing (setup +635 ps and hold +68.7 ps slow, setup +974 ps and hold +35.6 ps fast), laid out from the sequencer before its soft steps; `pnf_pbuf` passed global routing, and its detailed routing was stopped by the out-of-memory handler (miss, known issues) |
 | `make pnr UNIT=pnf_ldpc_enc` | passed: 25,706 cells, setup +1,386 ps and hold +68.2 ps slow, setup +1,756 ps and hold +31.0 ps fast |
 | LDPC, unit and top level | every decoder job of the LDPC unit and top-level tests matches the bit-exact model; the sustained-read targets of the LDPC plan are missed (59.7% against 90%) |
-| `make synth`, `make synth-stream` | not run again since release 1.0, so neither includes the LDPC units |
+| `make synth`, `make synth-stream` | not run again since release 1.0, so neither includes the LDPC units, and the configuration bank, the scheduler, the channel, the data mover and most other units have changed since |
 | soft-decision recovery, ring build (`dv/run_top.sh` with the twelve `soft_` tests, `recovery` and `die_reset`) | all 14 passed without coverage; 154 soft decode jobs and 924 combine jobs checked against the bit-exact model, none differ |
 | soft-decision recovery, stream build (`dv/run_stream.sh` with `stream_soft` and `stream_ldpc_main_path`) | both passed without coverage; 13 soft decode jobs and 91 combine jobs checked against the bit-exact model, none differ |
 | soft-decision recovery, unit level | `ldpc_soft` 146 passed (grant bench and data bench against the NAND model's soft bits), `ldpc_dec` 95 (543 long), `ldpc_pool` 46, `rrm` 49,945 checks, `dmover` 3,092,693, `sched` 78 runs, `seq` 170, `cfg` 351, `chan` 75, `fe` 111, `ldpc_model` 33 |
@@ -303,8 +303,9 @@ soft recovery with back-pressure on the read-data and completion streams.
 | data bus busy, ring build, sustained LDPC reads at the design load, all eight channels | 90% on every channel (LDPC plan) | 59.7% on the lowest channel, release tail 4,657 clocks against 1,000, missed | `make test` (`top` suite, `ldpc_throughput`) |
 | same on seven channels while channel 0 reads an erased page through its whole retry table (LD-4) | 90% (LDPC plan) | 62.2% on the lowest channel, missed | `make test` (`top` suite, `ldpc_erased_load`) |
 | data bus busy, stream build, sustained LDPC reads at the design load | 90% (LDPC plan) | 59.5% on the lowest channel, missed | `make test` (`stream_tests` suite, `stream_ldpc_throughput`) |
-| LDPC decoder, synthesis before placement at 320 MHz | 0 ps or more | 614,423 cells, 19,694 flip-flops, setup +1,280 ps, hold +55 ps | `syn/syn_unit.sh pnf_ldpc_dec rtl/pnf_ring.f` |
+| LDPC decoder, synthesis before placement at 320 MHz | 0 ps or more | 614,423 cells, 19,694 flip-flops, setup +1,280 ps, hold +55 ps, made at commit 656b834, before the decoder's soft input stage and soft write-back | `syn/syn_unit.sh pnf_ldpc_dec rtl/pnf_ring.f` |
 | encoder pool with its LDPC encoders, same conditions | 0 ps or more | 171,075 cells, setup +1,337 ps | `syn/syn_unit.sh pnf_bch_enc_pool rtl/pnf_ring.f` |
+| configuration bank at the ring build's size, same conditions | none set | 442,998 cells and 81,500 flip-flops, 65,536 of them in the soft tables, which at 4,096 bits each are built from flip-flops instead of macros (known issues) | `syn/syn_unit.sh pnf_cfg rtl/pnf_ring.f` |
 | per-block order, table contents and eligible counts of the scheduler's command table, one channel, four tags, two LUNs, two blocks | proved at a small size | unbounded, k-induction (k = 3) | `make formal` (`sched_table prove`) |
 | whole scheduler, one channel, one CE, four tags, no suspension, pairs, recovery or resets: a command goes to the sequencer once and only after its commit | proved at a small size | unbounded, abc pdr | `make formal` (`sched_whole dispatch`) |
 | same size: a tag retires once and within 5 clocks of its end | proved at a small size | unbounded, k-induction (k = 8) | `make formal` (`sched_whole retire`) |
@@ -325,15 +326,17 @@ soft recovery with back-pressure on the read-data and completion streams.
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 33 of 34 killed, M26 waived as equivalent | `make mutants` |
 | RTL line and branch coverage, every suite | 90% of lines and branches | 99.3% of lines (5,187 of 5,225), 98.8% of branches (2,188 of 2,215), LDPC units 97.5% and 98.6%, every SVA cover point hit | `make coverage` |
 | `.ci/run` on a clean clone with an empty `HOME`, eight-core machine: lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage | half an hour (aim), 45 minutes (limit) | 4,292 s wall-clock and 30,176 s of CPU time with a layout beside it for its first 15 minutes, missed; 4,101,643 checks passed (63 chip tests, 12 formal tasks, 34 mutants), the coverage report failed only on the `ldpc_model` suite, which leaves no coverage file and is now passed over by name; the three LDPC throughput tests failed as listed. Release 1.0's tree took 2,399 s | `.ci/run` |
-| setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth` |
-| setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +596 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts) |
-| hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth` |
-| standard cells of the ring build | none set | 2.94 million cells, 287,632 flip-flops, 417,130 um² | `make synth` |
-| setup and hold slack, stream build, same conditions | 0 ps or more | +1,177 ps setup, +35 ps hold; no endpoint fails | `make synth-stream` |
-| standard cells of the stream build | none set | 1.47 million cells, 139,815 flip-flops, 208,924 um² | `make synth-stream` |
+| setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth`, made at commit 84bd92b |
+| setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +596 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts), made at commit 84bd92b |
+| hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth`, made at commit 84bd92b |
+| standard cells of the ring build | none set | 2.94 million cells, 287,632 flip-flops, 417,130 um² | `make synth`, made at commit 84bd92b |
+| setup and hold slack, stream build, same conditions | 0 ps or more | +1,177 ps setup, +35 ps hold; no endpoint fails | `make synth-stream`, made at commit 293078e |
+| standard cells of the stream build | none set | 1.47 million cells, 139,815 flip-flops, 208,924 um² | `make synth-stream`, made at commit 293078e |
 
-Synthesis and layout results per unit are given in the synthesis and timing
-document (`doc/units`).
+The `make synth` and `make synth-stream` rows were made before the LDPC units
+joined either build, and most units have changed since. The section
+"Results" of "Synthesis and timing" names them, and that document gives the
+synthesis and layout results per unit.
 
 ## Known issues
 
