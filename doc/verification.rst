@@ -32,6 +32,18 @@ A write to host memory becomes visible only when its write response is sent.
 A completion entry that is posted before the data it reports therefore fails
 the data comparison whenever the response latencies reorder the two.
 
+Every input of the block passes through ``pnf_port_skew`` on its way from the
+models. When a test sets ``port_skew``, the block sees each input from the
+falling edge on instead of the rising edge. The value at the next rising edge
+is the same, so the block behaves as before, but an output that follows an
+input within the clock then changes half a clock after the edge. ``tb_top``
+watches every output of the block and counts, by name, each change that falls
+neither at a rising edge nor in reset. The AMBA AXI protocol specification
+(section "Handshake process") allows no combinational path between the input
+and output signals of an interface, and the tests that set ``port_skew``
+require the count to be zero. ``tb_stream_top`` holds the stream build's
+ports to the same rule.
+
 The test program (``pnf_top_test``) acts as the host. It writes descriptors
 into a submission ring, rings the doorbell, polls the completion ring by phase
 bit and returns the slots through ``CQ_HEAD``. Each command identifier is
@@ -1603,6 +1615,19 @@ completion and from the submission. It has no target.
        ``t_wb`` gaps, the LUN pairs four more. In its first run the closest
        gaps were 12 clocks over ``T_RR`` and 76 clocks over ``T_WB``.
      - ``t_wb`` and ``t_rr`` against a committed profile
+   * - ``port_timing``
+     - 32
+     - With ``port_skew`` set, three rounds of a program and its read-back on
+       both CEs of every channel, one LDPC page in three and BCH at every
+       other t, SG lists of one to eight entries and direct buffers. The
+       memory model answers reads at once and reorders responses between IDs,
+       so a program's staging competes with its own encoder jobs for the page
+       buffer while the ring interface fetches descriptors. Read beats and
+       write responses must have been taken for both clients (the top bit of
+       the ID), the block must have held off at least one read beat, and no
+       output may change away from a rising edge. The test prints the beats
+       and responses taken and held off per client.
+     - ready of the host port decoded from the ID in the same clock
    * - ``ldpc_main_path``
      - 40
      - On every channel one LUN's block is erased and four pages are
@@ -2159,6 +2184,15 @@ test                         seed  what it does
                                    and one fail slot UNCORRECTABLE with that slot in ``fail_map``.
                                    Both loops must leave the LUN at entry 0, and ``LUN_SOFT``
                                    counts only the first
+``stream_port_timing``       40    With ``port_skew`` set, three rounds of a program and its
+                                   read-back on every CE of every channel, one LDPC page in three,
+                                   with gaps of 20% on ``s_cmd`` and ``s_wdata`` and 40%
+                                   back-pressure on ``m_rdata`` and ``m_cmpl``, then 300 READ_ID
+                                   descriptors behind erases of 30,000 clocks, so that every tag is
+                                   held. Each stream must have been held off at least once, and no
+                                   output may change away from a rising edge, so no ready follows
+                                   its valid or data and no valid or data follows its ready within
+                                   a clock
 ===========================  ====  ================================================================
 
 The stream build's top-level tests do not run a die reset during data-out

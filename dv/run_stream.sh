@@ -33,6 +33,7 @@ suite=(
   "stream_abort_owed 35 200000"
   "stream_ldpc_main_path 36 600000"
   "stream_soft 38 1200000"
+  "stream_port_timing 40 600000"
 )
 
 # long measurements, run by make test-long and never in CI
@@ -109,6 +110,7 @@ else
     "$root/dv/models/pnf_axil_master.sv" \
     "$root/dv/models/pnf_phy_model.sv" \
     "$root/dv/tb/pnf_stream_cover.sv" \
+    "$root/dv/tb/pnf_port_skew.sv" \
     "$root/dv/tests/pnf_stream_test.sv" \
     "$root/dv/tb/tb_stream_top.sv" > "$log" 2>&1
   if [ $? -ne 0 ]; then

@@ -54,6 +54,7 @@ suite=(
   "lun_failed 29 250000"
   "erase_block_read 30 200000"
   "trr_twb 31 150000"
+  "port_timing 32 300000"
   "ldpc_main_path 40 600000"
   "ldpc_mixed 41 500000"
   "ldpc_wrong_code 42 500000"
@@ -171,6 +172,7 @@ else
     "$root/dv/models/pnf_axi_mem_model.sv" \
     "$root/dv/models/pnf_axil_master.sv" \
     "$root/dv/models/pnf_phy_model.sv" \
+    "$root/dv/tb/pnf_port_skew.sv" \
     "${covers[@]}" \
     "$root/dv/tests/pnf_top_test.sv" \
     "$root/dv/tb/tb_top.sv" > "$log" 2>&1

@@ -69,6 +69,30 @@ module tb_stream_top;
   logic          [NUM_CH-1:0][1:0]         phy_phase;
   logic          [NUM_CH-1:0]              phy_phase_start;
 
+  // top inputs as the top sees them, half a clock late while port_skew is set
+  logic                           dut_s_axil_awvalid;
+  logic [AXIL_ADDR_W-1:0]         dut_s_axil_awaddr;
+  logic [2:0]                     dut_s_axil_awprot;
+  logic                           dut_s_axil_wvalid;
+  logic [31:0]                    dut_s_axil_wdata;
+  logic [3:0]                     dut_s_axil_wstrb;
+  logic                           dut_s_axil_bready;
+  logic                           dut_s_axil_arvalid;
+  logic [AXIL_ADDR_W-1:0]         dut_s_axil_araddr;
+  logic [2:0]                     dut_s_axil_arprot;
+  logic                           dut_s_axil_rready;
+  logic                           dut_s_cmd_tvalid;
+  logic [$bits(pnf_desc_t)-1:0]   dut_s_cmd_tdata;
+  logic                           dut_s_wdata_tvalid;
+  logic [WORD_BITS-1:0]           dut_s_wdata_tdata;
+  logic                           dut_s_wdata_tlast;
+  logic                           dut_m_rdata_tready;
+  logic                           dut_m_cmpl_tready;
+  logic [NUM_CH-1:0][DQ_W-1:0]    dut_phy_dq_in;
+  logic [NUM_CH-1:0]              dut_phy_dq_in_valid;
+  logic [NUM_CH-1:0][NUM_CE-1:0]  dut_phy_rb_n;
+  bit                             port_skew = 1'b0;
+
   // clock, cycle count and watchdog
   initial begin
     clk = 1'b0;
@@ -94,39 +118,39 @@ module tb_stream_top;
   ) u_dut (
     .clk              (clk),
     .rst_n            (rst_n),
-    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_awvalid   (dut_s_axil_awvalid),
     .s_axil_awready   (s_axil_awready),
-    .s_axil_awaddr    (s_axil_awaddr),
-    .s_axil_awprot    (s_axil_awprot),
-    .s_axil_wvalid    (s_axil_wvalid),
+    .s_axil_awaddr    (dut_s_axil_awaddr),
+    .s_axil_awprot    (dut_s_axil_awprot),
+    .s_axil_wvalid    (dut_s_axil_wvalid),
     .s_axil_wready    (s_axil_wready),
-    .s_axil_wdata     (s_axil_wdata),
-    .s_axil_wstrb     (s_axil_wstrb),
+    .s_axil_wdata     (dut_s_axil_wdata),
+    .s_axil_wstrb     (dut_s_axil_wstrb),
     .s_axil_bvalid    (s_axil_bvalid),
-    .s_axil_bready    (s_axil_bready),
+    .s_axil_bready    (dut_s_axil_bready),
     .s_axil_bresp     (s_axil_bresp),
-    .s_axil_arvalid   (s_axil_arvalid),
+    .s_axil_arvalid   (dut_s_axil_arvalid),
     .s_axil_arready   (s_axil_arready),
-    .s_axil_araddr    (s_axil_araddr),
-    .s_axil_arprot    (s_axil_arprot),
+    .s_axil_araddr    (dut_s_axil_araddr),
+    .s_axil_arprot    (dut_s_axil_arprot),
     .s_axil_rvalid    (s_axil_rvalid),
-    .s_axil_rready    (s_axil_rready),
+    .s_axil_rready    (dut_s_axil_rready),
     .s_axil_rdata     (s_axil_rdata),
     .s_axil_rresp     (s_axil_rresp),
-    .s_cmd_tvalid     (s_cmd_tvalid),
+    .s_cmd_tvalid     (dut_s_cmd_tvalid),
     .s_cmd_tready     (s_cmd_tready),
-    .s_cmd_tdata      (s_cmd_tdata),
-    .s_wdata_tvalid   (s_wdata_tvalid),
+    .s_cmd_tdata      (dut_s_cmd_tdata),
+    .s_wdata_tvalid   (dut_s_wdata_tvalid),
     .s_wdata_tready   (s_wdata_tready),
-    .s_wdata_tdata    (s_wdata_tdata),
-    .s_wdata_tlast    (s_wdata_tlast),
+    .s_wdata_tdata    (dut_s_wdata_tdata),
+    .s_wdata_tlast    (dut_s_wdata_tlast),
     .m_rdata_tvalid   (m_rdata_tvalid),
-    .m_rdata_tready   (m_rdata_tready),
+    .m_rdata_tready   (dut_m_rdata_tready),
     .m_rdata_tdata    (m_rdata_tdata),
     .m_rdata_tuser    (m_rdata_tuser),
     .m_rdata_tlast    (m_rdata_tlast),
     .m_cmpl_tvalid    (m_cmpl_tvalid),
-    .m_cmpl_tready    (m_cmpl_tready),
+    .m_cmpl_tready    (dut_m_cmpl_tready),
     .m_cmpl_tdata     (m_cmpl_tdata),
     .irq              (irq),
     .phy_ce_n         (phy_ce_n),
@@ -138,14 +162,101 @@ module tb_stream_top;
     .phy_dq_oe        (phy_dq_oe),
     .phy_dq_out       (phy_dq_out),
     .phy_dq_out_valid (phy_dq_out_valid),
-    .phy_dq_in        (phy_dq_in),
-    .phy_dq_in_valid  (phy_dq_in_valid),
-    .phy_rb_n         (phy_rb_n),
+    .phy_dq_in        (dut_phy_dq_in),
+    .phy_dq_in_valid  (dut_phy_dq_in_valid),
+    .phy_rb_n         (dut_phy_rb_n),
     .phy_epoch        (phy_epoch),
     .phy_cyc_type     (phy_cyc_type),
     .phy_phase        (phy_phase),
     .phy_phase_start  (phy_phase_start)
   );
+
+  // model and host outputs to the top inputs
+  pnf_port_skew #(
+    .WIDTH($bits({s_axil_awvalid, s_axil_awaddr, s_axil_awprot, s_axil_wvalid, s_axil_wdata, s_axil_wstrb,
+                   s_axil_bready, s_axil_arvalid, s_axil_araddr, s_axil_arprot, s_axil_rready}))
+  ) u_skew_axil (
+    .clk    (clk),
+    .enable (port_skew),
+    .model  ({s_axil_awvalid, s_axil_awaddr, s_axil_awprot, s_axil_wvalid, s_axil_wdata, s_axil_wstrb,
+              s_axil_bready, s_axil_arvalid, s_axil_araddr, s_axil_arprot, s_axil_rready}),
+    .dut    ({dut_s_axil_awvalid, dut_s_axil_awaddr, dut_s_axil_awprot, dut_s_axil_wvalid, dut_s_axil_wdata,
+              dut_s_axil_wstrb, dut_s_axil_bready, dut_s_axil_arvalid, dut_s_axil_araddr, dut_s_axil_arprot,
+              dut_s_axil_rready})
+  );
+
+  pnf_port_skew #(
+    .WIDTH($bits({s_cmd_tvalid, s_cmd_tdata, s_wdata_tvalid, s_wdata_tdata, s_wdata_tlast, m_rdata_tready,
+                   m_cmpl_tready}))
+  ) u_skew_stream (
+    .clk    (clk),
+    .enable (port_skew),
+    .model  ({s_cmd_tvalid, s_cmd_tdata, s_wdata_tvalid, s_wdata_tdata, s_wdata_tlast, m_rdata_tready,
+              m_cmpl_tready}),
+    .dut    ({dut_s_cmd_tvalid, dut_s_cmd_tdata, dut_s_wdata_tvalid, dut_s_wdata_tdata, dut_s_wdata_tlast,
+              dut_m_rdata_tready, dut_m_cmpl_tready})
+  );
+
+  pnf_port_skew #(
+    .WIDTH($bits({phy_dq_in, phy_dq_in_valid, phy_rb_n}))
+  ) u_skew_phy (
+    .clk    (clk),
+    .enable (port_skew),
+    .model  ({phy_dq_in, phy_dq_in_valid, phy_rb_n}),
+    .dut    ({dut_phy_dq_in, dut_phy_dq_in_valid, dut_phy_rb_n})
+  );
+
+  // Every top output must change at a rising clock edge. While port_skew is set, a change at any
+  // other time is counted, except in reset and in the instant the reset changes.
+  realtime last_rise = 0;
+  realtime reset_change = 0;
+  int unsigned port_timing_errors = 0;
+  int unsigned port_timing_moves [string];
+
+  always @(posedge clk) last_rise = $realtime;
+  always @(rst_n) reset_change = $realtime;
+
+  function automatic void output_moved(string name);
+    realtime now = $realtime;
+    if (!port_skew || !rst_n || now == reset_change || now == last_rise || now == last_rise + 2 * CLOCK_HALF) return;
+    if (!port_timing_moves.exists(name)) begin
+      port_timing_moves[name] = 0;
+      $display("FAIL: [%0d] %s changed half a clock after the rising edge, when the inputs did", cycle, name);
+    end
+    port_timing_moves[name]++;
+    port_timing_errors++;
+  endfunction
+
+  always @(s_axil_awready) output_moved("s_axil_awready");
+  always @(s_axil_wready) output_moved("s_axil_wready");
+  always @(s_axil_bvalid) output_moved("s_axil_bvalid");
+  always @(s_axil_bresp) output_moved("s_axil_bresp");
+  always @(s_axil_arready) output_moved("s_axil_arready");
+  always @(s_axil_rvalid) output_moved("s_axil_rvalid");
+  always @(s_axil_rdata) output_moved("s_axil_rdata");
+  always @(s_axil_rresp) output_moved("s_axil_rresp");
+  always @(s_cmd_tready) output_moved("s_cmd_tready");
+  always @(s_wdata_tready) output_moved("s_wdata_tready");
+  always @(m_rdata_tvalid) output_moved("m_rdata_tvalid");
+  always @(m_rdata_tdata) output_moved("m_rdata_tdata");
+  always @(m_rdata_tuser) output_moved("m_rdata_tuser");
+  always @(m_rdata_tlast) output_moved("m_rdata_tlast");
+  always @(m_cmpl_tvalid) output_moved("m_cmpl_tvalid");
+  always @(m_cmpl_tdata) output_moved("m_cmpl_tdata");
+  always @(irq) output_moved("irq");
+  always @(phy_ce_n) output_moved("phy_ce_n");
+  always @(phy_cle) output_moved("phy_cle");
+  always @(phy_ale) output_moved("phy_ale");
+  always @(phy_we_n) output_moved("phy_we_n");
+  always @(phy_re_n) output_moved("phy_re_n");
+  always @(phy_wp_n) output_moved("phy_wp_n");
+  always @(phy_dq_oe) output_moved("phy_dq_oe");
+  always @(phy_dq_out) output_moved("phy_dq_out");
+  always @(phy_dq_out_valid) output_moved("phy_dq_out_valid");
+  always @(phy_epoch) output_moved("phy_epoch");
+  always @(phy_cyc_type) output_moved("phy_cyc_type");
+  always @(phy_phase) output_moved("phy_phase");
+  always @(phy_phase_start) output_moved("phy_phase_start");
 
   pnf_axil_master #(
     .ADDR_W (AXIL_ADDR_W)

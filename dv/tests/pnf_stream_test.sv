@@ -716,6 +716,7 @@ module pnf_stream_test;
 `include "test_stream_ldpc_throughput.svh"
 `include "soft_patterns.svh"
 `include "test_stream_soft.svh"
+`include "test_stream_port_timing.svh"
 
   static task run();
     failures = 0;
@@ -774,6 +775,7 @@ module pnf_stream_test;
       "stream_ldpc_main_path": test_stream_ldpc_main_path();
       "stream_ldpc_throughput": test_stream_ldpc_throughput();
       "stream_soft": test_stream_soft();
+      "stream_port_timing": test_stream_port_timing();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish_test();

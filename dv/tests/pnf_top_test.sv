@@ -53,6 +53,7 @@ module pnf_top_test;
 `include "test_lun_failed.svh"
 `include "test_erase_block_read.svh"
 `include "test_trr_twb.svh"
+`include "test_port_timing.svh"
 `include "test_ldpc_main_path.svh"
 `include "test_ldpc_mixed.svh"
 `include "test_ldpc_wrong_code.svh"
@@ -139,6 +140,7 @@ module pnf_top_test;
         "lun_failed": test_lun_failed();
         "erase_block_read": test_erase_block_read();
         "trr_twb": test_trr_twb();
+        "port_timing": test_port_timing();
         "ldpc_main_path": test_ldpc_main_path();
         "ldpc_mixed": test_ldpc_mixed();
         "ldpc_wrong_code": test_ldpc_wrong_code();

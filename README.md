@@ -264,6 +264,10 @@ during a loop (`soft_offline`), and the design-review rows LD-1 to LD-3
 (`soft_ld1`, `soft_ld2`, `soft_ld3`). In the stream build `stream_soft` runs a
 soft recovery with back-pressure on the read-data and completion streams.
 
+Port timing: with every input presented half a clock late, no output of
+either top may change away from the rising clock edge, so that no ready or
+valid follows an input within the clock (`port_timing`, `stream_port_timing`).
+
 ## Measured results
 
 | measurement | target | result | measured by |
