@@ -1792,6 +1792,22 @@ completion and from the submission. It has no target.
        ABORTED_BY_RESET and TIMEOUT with entry 0 restored, the erase TIMEOUT,
        and later soft loops on channels 2 and 1 must recover their pages.
      - die reset and timeout of a read waiting for the store
+   * - ``soft_stop_info``
+     - 63
+     - Channels 0 to 5 each commit ``RETRY_LEN`` 2, ``LDPC_CFG`` 0328_0A04h
+       (hard magnitude 4, hard limit 10, ``SOFT_LEN`` 3) and a read timeout
+       of 30,000 clocks where the case needs it. A read with recover slots 0
+       and 7, which fail every hard pass at 10 iterations, is stopped after
+       the offset write of its step: by RESET_LUN in soft step 1 and in soft
+       step 2, by a busy timeout in soft step 1 and in soft step 2, and, as
+       controls, by RESET_LUN in retry step 2 and a timeout in soft step 0.
+       Each completion must give its status, no soft flag, ``retry_steps`` 2
+       for a stop inside the soft loop, and in ``info`` bits 13:8 the largest
+       iteration count of the read's last complete decode pass, taken from the
+       jobs that the job monitor saw, which must be 10. The restore and a
+       clean read follow as in ``soft_reset_step``. ``retry_steps`` of a read
+       stopped in its retry loop is not specified and only printed.
+     - the iteration count of a read stopped in its soft loop
 
 Cover points
 ------------
@@ -2184,6 +2200,9 @@ test                         seed  what it does
                                    and one fail slot UNCORRECTABLE with that slot in ``fail_map``.
                                    Both loops must leave the LUN at entry 0, and ``LUN_SOFT``
                                    counts only the first
+``stream_soft_stop_info``    39    The cases of ``soft_stop_info`` on the four channels, with the
+                                   same bank, slots and checks. After each stop the LUN must be back
+                                   at entry 0 and the page must read clean
 ``stream_port_timing``       40    With ``port_skew`` set, three rounds of a program and its
                                    read-back on every CE of every channel, one LDPC page in three,
                                    with gaps of 20% on ``s_cmd`` and ``s_wdata`` and 40%

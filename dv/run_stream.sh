@@ -33,6 +33,7 @@ suite=(
   "stream_abort_owed 35 200000"
   "stream_ldpc_main_path 36 600000"
   "stream_soft 38 1200000"
+  "stream_soft_stop_info 39 1200000"
   "stream_port_timing 40 600000"
 )
 

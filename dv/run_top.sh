@@ -73,6 +73,7 @@ suite=(
   "soft_ld1 59 1000000"
   "soft_ld2 60 2000000"
   "soft_ld3 61 2000000"
+  "soft_stop_info 63 1200000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -88,6 +88,10 @@ module pnf_stream_test;
 
   static pnf_pending_cqe_t judge_queue[$];
 
+  // completion entries in the order judged, kept while a test asks for them
+  static bit cqe_record;
+  static pnf_cqe_t cqe_log[$];
+
   // stream checks
   static int unsigned reset_violations;
   static int unsigned hold_violations;
@@ -157,6 +161,8 @@ module pnf_stream_test;
     page_sent_cycle.delete();
     capture.delete();
     judge_queue.delete();
+    cqe_record = 1'b0;
+    cqe_log.delete();
   endtask
 
   static task hold_reset(int unsigned count = 20);
@@ -449,6 +455,7 @@ module pnf_stream_test;
       return;
     end
     expect_entry = ref_model.by_cid[cqe.cid];
+    if (cqe_record) cqe_log.push_back(cqe);
     where = $sformatf("cid %0d opcode %0d ch %0d ce %0d lun %0d block %0d page %0d", cqe.cid, expect_entry.desc.opcode,
                       expect_entry.desc.ch, expect_entry.desc.ce, expect_entry.desc.lun, expect_entry.desc.block,
                       expect_entry.desc.page);
@@ -551,6 +558,12 @@ module pnf_stream_test;
         fail($sformatf("%s: fail_map %04h, expected %04h", where, cqe.fail_map, expect_entry.fail_map[15:0]));
       end
     end
+  endfunction
+
+  static function pnf_cqe_t completion_of(int unsigned cid);
+    for (int i = cqe_log.size() - 1; i >= 0; i--) if (cqe_log[i].cid == cid) return cqe_log[i];
+    fail($sformatf("no completion entry recorded for cid %0d", cid));
+    return '0;
   endfunction
 
   // stream rules seen at the ports
@@ -716,6 +729,8 @@ module pnf_stream_test;
 `include "test_stream_ldpc_throughput.svh"
 `include "soft_patterns.svh"
 `include "test_stream_soft.svh"
+`include "soft_stop_env.svh"
+`include "test_stream_soft_stop_info.svh"
 `include "test_stream_port_timing.svh"
 
   static task run();
@@ -775,6 +790,7 @@ module pnf_stream_test;
       "stream_ldpc_main_path": test_stream_ldpc_main_path();
       "stream_ldpc_throughput": test_stream_ldpc_throughput();
       "stream_soft": test_stream_soft();
+      "stream_soft_stop_info": test_stream_soft_stop_info();
       "stream_port_timing": test_stream_port_timing();
       default: fail($sformatf("no test named %s", test_name));
     endcase

@@ -62,11 +62,13 @@ module pnf_top_test;
 `include "test_ldpc_erased_load.svh"
 `include "soft_patterns.svh"
 `include "soft_env.svh"
+`include "soft_stop_env.svh"
 `include "test_soft_recover.svh"
 `include "test_soft_partial.svh"
 `include "test_soft_commit.svh"
 `include "test_soft_reset_step.svh"
 `include "test_soft_timeout_step.svh"
+`include "test_soft_stop_info.svh"
 `include "test_soft_three_channels.svh"
 `include "test_soft_len.svh"
 `include "test_soft_pair.svh"
@@ -152,6 +154,7 @@ module pnf_top_test;
         "soft_commit": test_soft_commit();
         "soft_reset_step": test_soft_reset_step();
         "soft_timeout_step": test_soft_timeout_step();
+        "soft_stop_info": test_soft_stop_info();
         "soft_three_channels": test_soft_three_channels();
         "soft_len": test_soft_len();
         "soft_pair": test_soft_pair();

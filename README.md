@@ -263,6 +263,9 @@ reads and programs (`soft_three_channels`), `SOFT_LEN` 0, 1 and 6
 during a loop (`soft_offline`), and the design-review rows LD-1 to LD-3
 (`soft_ld1`, `soft_ld2`, `soft_ld3`). In the stream build `stream_soft` runs a
 soft recovery with back-pressure on the read-data and completion streams.
+Reads stopped by a die reset or a busy timeout in a retry or soft step must
+report the iteration count of their last complete decode pass
+(`soft_stop_info`, `stream_soft_stop_info`).
 
 Port timing: with every input presented half a clock late, no output of
 either top may change away from the rising clock edge, so that no ready or
