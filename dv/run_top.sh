@@ -54,6 +54,7 @@ suite=(
   "lun_failed 29 250000"
   "erase_block_read 30 200000"
   "trr_twb 31 150000"
+  "port_timing 32 300000"
   "ldpc_main_path 40 600000"
   "ldpc_mixed 41 500000"
   "ldpc_wrong_code 42 500000"
@@ -72,6 +73,7 @@ suite=(
   "soft_ld1 59 1000000"
   "soft_ld2 60 2000000"
   "soft_ld3 61 2000000"
+  "soft_stop_info 63 1200000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -171,6 +173,7 @@ else
     "$root/dv/models/pnf_axi_mem_model.sv" \
     "$root/dv/models/pnf_axil_master.sv" \
     "$root/dv/models/pnf_phy_model.sv" \
+    "$root/dv/tb/pnf_port_skew.sv" \
     "${covers[@]}" \
     "$root/dv/tests/pnf_top_test.sv" \
     "$root/dv/tb/tb_top.sv" > "$log" 2>&1
