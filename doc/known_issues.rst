@@ -39,6 +39,16 @@ section "Gate-level checks" of "Synthesis and timing".
        runs at the stream build's size (four channels of four CEs) and the
        decoder pool with one decoder. Logic that exists only at the full
        sizes is not checked.
+   * - reset check of the ring build's ``pnf_cfg``
+     - Its netlist (451,365 cells, 65,536 of its 81,500 flip-flops in the
+       sixteen soft tables of 4,096 bits, which stay flip-flop arrays) ran
+       out of the 3.8 GB limit in the Icarus compile. The stream build's
+       ``pnf_cfg`` (four channels) passed.
+   * - reset check of the LDPC units
+     - ``pnf_ldpc_dec_pool``, ``pnf_dec_port_arb`` and ``pnf_ldpc_soft``
+       have no list in ``syn/gls`` and have not been checked.
+       ``pnf_dmover``, ``pnf_axi_master``, both interfaces and the decoder
+       pools were last checked on a tree from before the LDPC work.
    * - top-level tests with netlists
      - Every unit of the stream build has been a netlist in passing
        top-level runs: ``pnf_sched`` in seven stream tests

@@ -670,13 +670,14 @@ checked output as X from the first sample.
 
 Every unit was checked over 16 clocks. The checked column counts the
 outputs under ``check`` and those under ``payload``, and the time is the
-Icarus compile and run. The scheduler of the ring build (about 420,000
-cells) would pass the memory limit at its full size, judging by its run at
-299,050 cells, so it runs at the stream build's size (four channels of four
-CEs). That is the stream build's
-own scheduler netlist, which therefore has no row of its own. The decoder
-pool runs with one decoder in both builds, because the ring build's four
-decoders (1.3 million cells) passed 11 GB in the Icarus compile.
+Icarus compile and run. The tree column gives the commit that a row ran on.
+Rows marked earlier ran on a tree from before the LDPC work and have not been
+run again since. The scheduler of the ring build (about 420,000 cells) would
+pass the memory limit at its full size, judging by its run at 299,050 cells,
+so it runs at the stream build's size (four channels of four CEs). That is
+the stream build's own scheduler netlist, which therefore has no row of its
+own. The decoder pool runs with one decoder in both builds, because the ring
+build's four decoders (1.3 million cells) passed 11 GB in the Icarus compile.
 
 .. list-table::
    :header-rows: 1
@@ -689,22 +690,25 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - result
      - time (s)
      - memory (GB)
+     - tree
    * - ring
      - ``pnf_cfg``
      -
-     - 106,798
-     - 21 + 5
-     - pass
-     - 24
-     - 1.4
+     - 451,365
+     -
+     - fail, compile past 3.8 GB
+     - 38
+     - 3.8
+     - 94ad8bb
    * - ring
      - ``pnf_fe``
      -
-     - 34,333
+     - 41,183
      - 10 + 4
      - pass
-     - 13
-     - 0.4
+     - 9
+     - 0.5
+     - 94ad8bb
    * - ring
      - ``pnf_ring_if``
      -
@@ -713,22 +717,25 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - pass
      - 9
      - 0.3
+     - earlier
    * - ring
      - ``pnf_sched``
      - four channels of four CEs
-     - 297,428
-     - 12 + 3
+     - 299,440
+     - 13 + 3
      - pass
-     - 74
+     - 69
      - 3.4
+     - 94ad8bb
    * - ring
      - ``pnf_chan``
      -
-     - 83,477
-     - 24 + 11
+     - 83,359
+     - 24 + 12
      - pass
-     - 15
+     - 21
      - 1.1
+     - 94ad8bb
    * - ring
      - ``pnf_dmover``
      -
@@ -737,6 +744,7 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - pass
      - 28
      - 2.1
+     - earlier
    * - ring
      - ``pnf_axi_master``
      -
@@ -745,14 +753,16 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - pass
      - 5
      - 0.2
+     - earlier
    * - ring
      - ``pnf_bch_enc_pool``
      -
-     - 125,573
+     - 175,004
      - 3 + 2
      - pass
-     - 18
-     - 1.4
+     - 30
+     - 1.9
+     - 94ad8bb
    * - ring
      - ``pnf_bch_dec_pool``
      - one decoder
@@ -761,38 +771,43 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - pass
      - 151
      - 3.5
+     - earlier
    * - ring
      - ``pnf_rrm``
      -
-     - 5,222
-     - 4 + 3
+     - 9,162
+     - 5 + 4
      - pass
-     - 3
+     - 2
      - 0.1
+     - 94ad8bb
    * - ring
      - ``pnf_cmpl``
      -
-     - 25,030
-     - 6 + 1
+     - 35,444
+     - 7 + 1
      - pass
-     - 8
-     - 0.3
+     - 7
+     - 0.5
+     - 94ad8bb
    * - stream
      - ``pnf_cfg``
      -
-     - 53,859
-     - 21 + 5
+     - 225,780
+     - 22 + 5
      - pass
-     - 26
-     - 0.7
+     - 47
+     - 2.4
+     - 94ad8bb
    * - stream
      - ``pnf_fe``
      -
-     - 34,253
+     - 40,999
      - 10 + 4
      - pass
-     - 12
-     - 0.4
+     - 10
+     - 0.5
+     - 94ad8bb
    * - stream
      - ``pnf_stream_if``
      -
@@ -801,14 +816,16 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - pass
      - 7
      - 0.2
+     - earlier
    * - stream
      - ``pnf_chan``
      -
-     - 54,493
-     - 24 + 11
+     - 54,514
+     - 24 + 12
      - pass
-     - 20
+     - 13
      - 0.7
+     - 94ad8bb
    * - stream
      - ``pnf_dmover``
      -
@@ -817,14 +834,16 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - pass
      - 36
      - 1.1
+     - earlier
    * - stream
      - ``pnf_bch_enc_pool``
      -
-     - 120,817
+     - 171,731
      - 3 + 2
      - pass
-     - 39
-     - 1.3
+     - 38
+     - 1.8
+     - 94ad8bb
    * - stream
      - ``pnf_bch_dec_pool``
      - one decoder
@@ -833,22 +852,53 @@ decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - pass
      - 96
      - 3.4
+     - earlier
    * - stream
      - ``pnf_rrm``
      -
-     - 2,758
-     - 4 + 3
+     - 4,693
+     - 5 + 4
      - pass
      - 1
      - 0.1
+     - 94ad8bb
    * - stream
      - ``pnf_cmpl``
      -
-     - 18,495
-     - 6 + 1
+     - 23,555
+     - 7 + 1
      - pass
-     - 5
-     - 0.2
+     - 4
+     - 0.3
+     - 94ad8bb
+
+The ring build's ``pnf_cfg`` fails because its netlist no longer fits the
+memory limit, not because of an unknown output. It holds 81,500 flip-flops,
+65,536 of them in the sixteen soft tables (one per channel and bank, 128
+words of 32 bits). A soft table holds exactly 4,096 bits, so it stays a
+flip-flop array under the macro rule of ``make synth`` (more than 4,096 bits). The
+Icarus compile stopped at the 3.8 GB limit after 38 s with an allocation
+failure. The stream build's ``pnf_cfg``, the same RTL at four channels,
+passed.
+
+Each unit of a 94ad8bb row was synthesized afresh (the scheduler with its
+parts), one unit at a time on a machine shared with layout runs. Synthesis
+took from 5 s (``pnf_rrm`` of the stream build) to 291 s (the scheduler with
+its parts), and a whole unit from 7 s to 361 s. The soft loop's outputs are
+classified in the lists: ``rrm_soft_dec`` is a payload under
+``rrm_soft_dec_valid``, and ``cmpl_cfg_soft_count`` and ``sched_soft_req``
+are checked. ``cfg_ch_ldpc`` is held at 0 in ``pnf_rrm`` like the other
+configuration inputs. In ``pnf_sched`` the soft store's grant
+(``soft_sched_grant``) is held at 0, because the store drives it from a reset
+flip-flop and raises it only on a request. No check of these units found an
+unknown output.
+
+The LDPC units of both builds (``pnf_ldpc_dec_pool``, ``pnf_dec_port_arb``
+and ``pnf_ldpc_soft``) have no list in ``syn/gls`` and have not been
+checked, so ``make gls`` over every unit cannot pass. ``pnf_ring_if`` and
+``pnf_stream_if`` keep their ports, but the package types they carry have
+gained LDPC and soft fields since their rows were run. ``pnf_dmover``,
+``pnf_axi_master`` and the decoder pools were not run again.
 
 Two outputs were unknown after reset because a ready was selected by a
 payload field while its valid was low: ``m_axi_rready`` and ``m_axi_bready``
@@ -863,28 +913,9 @@ In the stream interface ``host_fe_cqe_ready`` is the host's
 ``m_cmpl_tready`` gated by a reset flip-flop, so that input is held at 1 in
 its list.
 
-After ``T_LIMIT`` was added to the encoder, the ring build's encoder pool was
-checked again at its full size and passed with the same 125,573 cells (217 s,
-1.4 GB, on a loaded machine). ``pnf_rrm`` was checked again after the
-script's netlist step was shared with the top-level runs and passed with the
-same 5,222 cells. After ``T_LIMIT`` was added to the decoder's stages, the
-decoder pool was checked again with one decoder in both builds and passed
-with the same cell counts (327,888 cells in 151 s and 321,385 cells in 96 s,
-3.5 and 3.4 GB). Its decoder part took 43 minutes to synthesize on the
-loaded machine. Every unit of the stream build, the scheduler included,
-and ``pnf_ring_if``, ``pnf_fe``, ``pnf_axi_master``, ``pnf_rrm`` and
-``pnf_cmpl`` of the ring build, were checked again on the present RTL, that
-of the ``stream_main`` run below, and the table gives those figures. Both
-interfaces have gained a tag return to the front end since their first
-check, so ``ring_fe_free_tag`` and ``host_fe_free_tag`` are payloads under
-``ring_fe_free_valid`` and ``host_fe_free_valid`` in their lists. The
-ring build's ``pnf_cfg``, ``pnf_chan``, ``pnf_dmover`` and
-``pnf_bch_enc_pool`` were then checked on the present RTL as well, and
-passed. ``pnf_cfg`` has
-fewer cells than at its first check because its sequence tables have since
-moved into RAM macros. The scheduler was checked again after its commit and
-retire stages moved into modules of their own, and the table gives that
-run.
+Both interfaces have a tag return to the front end, so ``ring_fe_free_tag``
+and ``host_fe_free_tag`` are payloads under ``ring_fe_free_valid`` and
+``host_fe_free_valid`` in their lists.
 
 Top-level tests with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
