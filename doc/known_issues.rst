@@ -60,9 +60,12 @@ section "Gate-level checks" of "Synthesis and timing".
        ``pnf_axi_master`` and ``pnf_bch_enc_pool`` have been netlists in
        passing runs; the ring build's ``pnf_cfg``, ``pnf_sched``,
        ``pnf_chan`` and ``pnf_dmover`` only at the stream build's size, as
-       the two builds share their RTL. The encoder pool has passed ``smoke``
-       only as a netlist in the ring build, which gives it no job; in the
-       stream build it encoded the pages of ``stream_main_path``. The ring
+       the two builds share their RTL. Only ``ring_enc``, the encoder pool
+       with its LDPC encoders in ``smoke``, ``main_path`` and
+       ``ldpc_main_path``, has been made since the LDPC work. Every other
+       run is from a tree before it, so the units that the LDPC work changed
+       (``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe``, ``pnf_cfg``, ``pnf_chan`` and
+       ``pnf_sched``) have not been netlists in a top-level run since. The ring
        build's decoder pool (four decoders) has not been a netlist in a
        top-level run. The bound checkers of a
        unit that is a netlist, and those bound into modules inside it, are

@@ -972,7 +972,12 @@ Runs
 
 The table gives every top-level run with netlists that has finished. The
 units not named are RTL, with their checkers. The clock and the tests'
-watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``.
+watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``. The tree
+column gives the commit that a run was made on. Runs marked earlier were
+made on a tree from before the LDPC work and have not been made again since,
+so ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe``, ``pnf_cfg``, ``pnf_chan`` and
+``pnf_sched`` have not been netlists in a top-level run since the LDPC work
+changed them.
 
 .. list-table::
    :header-rows: 1
@@ -985,6 +990,7 @@ watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``.
      - result
      - clocks
      - checks
+     - tree
    * - ``ring_host``
      - ring
      - ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe``,
@@ -995,14 +1001,16 @@ watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``.
      - pass
      - below
      - below
+     - earlier
    * - ``ring_enc``
      - ring
      - ``pnf_bch_enc_pool``
-     - 125,573
-     - ``smoke``
+     - 175,004
+     - ``smoke``, ``main_path``, ``ldpc_main_path``
      - pass
-     - 9,190
-     - 1,087
+     - 12,986, 149,481 and 125,090
+     - 1,097, 197 and 463
+     - f6d5d3e
    * - ``stream_main``
      - stream
      - ``pnf_stream_if``, ``pnf_fe``, ``pnf_rrm``, ``pnf_cmpl``,
@@ -1012,6 +1020,7 @@ watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``.
      - pass
      - 114,573 and 87,789
      - 105 and 26
+     - earlier
    * - ``stream_sched``
      - stream
      - ``pnf_sched`` with its parts
@@ -1020,6 +1029,7 @@ watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``.
      - pass
      - below
      - below
+     - earlier
    * - ``stream_dec``
      - stream
      - ``pnf_bch_dec_pool`` with one decoder
@@ -1028,6 +1038,7 @@ watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``.
      - pass
      - 91,030 and 320,727
      - 142 and 402
+     - earlier
 
 The ``ring_host`` runs used the earlier model, with the C++ compiled at
 ``-O1``, the netlist of ``pnf_rrm`` from before
@@ -1050,21 +1061,35 @@ test           seed  clocks   submitted  completed  checks  time (s)
 The ``reset`` test resets the block under traffic, so not every submitted
 command completes.
 
-The ``ring_enc`` build was made with ``scripts/gls.py --reuse --top
-pnf_bch_enc_pool``, the top-level step of ``make gls
-GLS_TOP_UNITS=pnf_bch_enc_pool``, on a machine with a load average near 28
-on its eight cores. It took 72 minutes. Verilator took 21 minutes (304 s of
-CPU time, 2.1 GB) and wrote 235 MB of C++ in 445 files, whose compilation at
-``-O0`` with two jobs took the other 49 minutes. ``smoke`` then ran in 121 s
-(89 s of CPU time). Note that ``smoke`` submits one read ID and no program,
-so the encoder pool sees reset and idle inputs only.
+The ``ring_enc`` build takes the encoder pool with its two BCH and two LDPC
+encoders as a netlist (175,004 cells), the netlist of its reset check. It was
+made at commit f6d5d3e, whose RTL and scripts are those of 94ad8bb, with
+``scripts/gls.py --reuse --top-memory 8 --runs`` and a file holding the
+``ring_enc`` line of ``syn/gls/top_runs.txt`` as it then was (``smoke``
+only), with two build jobs on a machine shared with layout runs. The run took
+858 s with a peak of 3.3 GB. Verilator took 431 s to elaborate and convert
+the design (3.35 GB) and wrote 351 MB of C++ in 662 files, whose compilation
+at ``-O0`` with two jobs took 285 s, and ``smoke`` ran in 122 s. ``smoke``
+submits read IDs and no program, so the encoder pool sees reset and idle
+inputs only.
 
-``main_path``, which programs four pages on every channel at t = 72 and reads
-them back, was then run on the same build and stopped by the runner's
-wall-clock limit of 1,000 s after 9 minutes of CPU time, so it gave no
-verdict. The runner's limit is now multiplied by ``PNF_TIME_SCALE``, which
-``scripts/gls.py`` sets to 4, and ``main_path`` has not run to its end with a netlist of the
-encoder pool.
+``main_path`` and ``ldpc_main_path`` were then run side by side on the same
+binary through ``dv/run_top.sh``, with the file lists, C++ optimization and
+time scale that ``scripts/gls.py`` had set, so the build was found up to
+date. Both passed with no assertion error:
+
+===================  ====  =======  =========  =========  ======  ========
+test                 seed  clocks   submitted  completed  checks  time (s)
+===================  ====  =======  =========  =========  ======  ========
+``main_path``        2     149,481  99         99         197     1,333
+``ldpc_main_path``   40    125,090  136        136        463     1,087
+===================  ====  =======  =========  =========  ======  ========
+
+``main_path`` programs four pages on every channel at t = 72 through the BCH
+encoders and reads them back. In ``ldpc_main_path`` the netlist's LDPC
+encoders wrote 32 pages, and all 512 programmed slots were codewords of the
+bit-exact model, while the 1,152 decoder jobs of the RTL decoder pool matched
+the model. Both tests are now on the ``ring_enc`` line.
 
 The ``stream_main`` build takes every unit of the stream build except the
 scheduler and the decoder pool as a netlist, at the stream build's own size
@@ -1160,9 +1185,7 @@ An earlier ``stream_host`` build (``pnf_stream_if``, ``pnf_fe``,
 7 minutes (159 s of CPU time, 1.0 GB) and wrote 113 MB of C++ in 177 files,
 whose compilation took 16 minutes. Its ``stream_main_path`` ran for 18
 minutes (10.5 minutes of CPU time) and was stopped before it ended, so that
-run has no result. A second ``main_path`` on the ``ring_enc`` build, without
-the runner's limit, was stopped in the same way after 27 minutes (13 minutes
-of CPU time).
+run has no result.
 
 The scheduler and the decoder pool of the ring build are listed at full
 size (about 420,000 cells, and one module of 312,343 cells for the four

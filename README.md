@@ -315,11 +315,11 @@ soft recovery with back-pressure on the read-data and completion streams.
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
 | layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 19 of the 20 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` and `pnf_dmover` at one channel, the encoder pool and decoder stages at lower t, the channel's PHY interface and its sequencer at two CEs, the LDPC encoder), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +621 ps and worst hold +22.3 ps (slow), worst hold +3.9 ps (fast), worst removal of `rst_n` +22.3 ps (slow); `pnf_sched` worst between flip-flops +1,474 ps against +331 ps at full size in `make synth`; `pnf_pbuf` (the channel's page buffers) not ended (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | at commit 94ad8bb, 12 of the 13 runs of `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_fe`, `pnf_sched` (stream size only), `pnf_bch_enc_pool` and `pnf_chan` in both builds passed; the ring build's `pnf_cfg` (451,365 cells, 65,536 flip-flops in its soft tables) failed, its Icarus compile past the 3.8 GB limit; `pnf_ring_if`, `pnf_stream_if`, `pnf_dmover`, `pnf_axi_master` and the decoder pools passed on a tree from before the LDPC work and were not run again; `pnf_ldpc_dec_pool`, `pnf_dec_port_arb` and `pnf_ldpc_soft` have no check list and were not run | `make gls` |
-| `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass | `make gls` |
-| `smoke` with `pnf_bch_enc_pool` as a netlist | pass | pass | `make gls GLS_TOP_UNITS=pnf_bch_enc_pool` |
-| `stream_main_path` and `stream_review` with `pnf_stream_if`, `pnf_fe`, `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_chan`, `pnf_dmover` and `pnf_bch_enc_pool` of the stream build as netlists (399,132 cells); the ring build's `pnf_cfg`, `pnf_chan` and `pnf_dmover` are the same RTL and have run as netlists at this size only | pass | pass | `make gls` (`stream_main`) |
-| `stream_main_path`, `stream_review`, `stream_random`, `stream_reset`, `stream_all_features`, `stream_retry_swap` and `stream_die_reset` with `pnf_sched` of the stream build as a netlist (297,428 cells); the ring build's scheduler is the same RTL and has run as a netlist at this size only | pass | pass | `make gls` (`stream_sched`) |
-| `stream_retry_swap` and `stream_all_features` (pages with injected errors, retry loops) with `pnf_bch_dec_pool` as a netlist at one decoder instead of two, stream build ports (321,386 cells) | pass | pass | `make gls` (`stream_dec`) |
+| `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass on a tree from before the LDPC work, not run since | `make gls` (`ring_host`) |
+| `smoke`, `main_path` and `ldpc_main_path` with `pnf_bch_enc_pool` (two BCH and two LDPC encoders, 175,004 cells) as a netlist | pass | at commit f6d5d3e, pass: 12,986, 149,481 and 125,090 clocks, all 512 LDPC slots programmed through the netlist are codewords of the bit-exact model | `make gls` (`ring_enc`) |
+| `stream_main_path` and `stream_review` with `pnf_stream_if`, `pnf_fe`, `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_chan`, `pnf_dmover` and `pnf_bch_enc_pool` of the stream build as netlists (399,132 cells); the ring build's `pnf_cfg`, `pnf_chan` and `pnf_dmover` are the same RTL and have run as netlists at this size only | pass | pass on a tree from before the LDPC work, not run since | `make gls` (`stream_main`) |
+| `stream_main_path`, `stream_review`, `stream_random`, `stream_reset`, `stream_all_features`, `stream_retry_swap` and `stream_die_reset` with `pnf_sched` of the stream build as a netlist (297,428 cells); the ring build's scheduler is the same RTL and has run as a netlist at this size only | pass | pass on a tree from before the LDPC work, not run since | `make gls` (`stream_sched`) |
+| `stream_retry_swap` and `stream_all_features` (pages with injected errors, retry loops) with `pnf_bch_dec_pool` as a netlist at one decoder instead of two, stream build ports (321,386 cells) | pass | pass on a tree from before the LDPC work, not run since | `make gls` (`stream_dec`) |
 | scheduler pick order | no tag passes a waiting entry twice | 49,393 states, no error | `make model` (`pipe_fair` run) |
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 34 of 34 killed, none waived | `make mutants` |
