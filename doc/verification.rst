@@ -1802,11 +1802,11 @@ completion and from the submission. It has no target.
        step 2, by a busy timeout in soft step 1 and in soft step 2, and, as
        controls, by RESET_LUN in retry step 2 and a timeout in soft step 0.
        Each completion must give its status, no soft flag, ``retry_steps`` 2
-       for a stop inside the soft loop, and in ``info`` bits 13:8 the largest
-       iteration count of the read's last complete decode pass, taken from the
-       jobs that the job monitor saw, which must be 10. The restore and a
-       clean read follow as in ``soft_reset_step``. ``retry_steps`` of a read
-       stopped in its retry loop is not specified and only printed.
+       (the steps before the soft loop, or the retry step that was stopped),
+       and in ``info`` bits 13:8 the largest iteration count of the read's
+       last complete decode pass, taken from the jobs that the job monitor
+       saw, which must be 10. The restore and a clean read follow as in
+       ``soft_reset_step``.
      - the iteration count of a read stopped in its soft loop
 
 Cover points

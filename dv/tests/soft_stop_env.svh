@@ -67,9 +67,8 @@
     return largest;
   endfunction
 
-  // The completion of a stopped read: its status, the retry steps before a soft loop, no soft flag,
-  // and in bits 13:8 the iteration count of the last complete decode pass. The spec leaves
-  // retry_steps of a read stopped inside its retry loop open, so it is only printed.
+  // The completion of a stopped read: its status, the retry steps before a soft loop or the step it
+  // was stopped in, no soft flag, and in bits 13:8 the iteration count of the last complete decode pass.
   static function void ssi_check(ssi_case_t c, int unsigned ch, int unsigned first, pnf_cqe_t cqe, string what);
     pnf_status_e status = c.by_reset ? ST_ABORTED_BY_RESET : ST_TIMEOUT;
     string stop = "timeout";
@@ -86,6 +85,9 @@
     if (c.in_soft) begin
       check(cqe.retry_steps == SSI_RETRY_LEN, $sformatf("%s: retry_steps %0d, expected the %0d steps before the loop",
                                                         what, cqe.retry_steps, SSI_RETRY_LEN));
+    end else begin
+      check(cqe.retry_steps == c.step, $sformatf("%s: retry_steps %0d, expected %0d for the step it was stopped in",
+                                                 what, cqe.retry_steps, c.step));
     end
     check(cqe.info[3:0] == ECC_LDPC && cqe.info[7:4] == 0 && cqe.info[15:14] == 0 && cqe.info[31:17] == 0,
           $sformatf("%s: info %08h, expected t_level %0d in bits 3:0 and zero outside bits 16 and 13:8", what,
