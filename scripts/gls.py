@@ -44,6 +44,7 @@ TOP_TESTS = {"ring": ["smoke"], "stream": ["stream_main_path"]}
 # units that need more than about 4 GB in Icarus at their build's size run smaller
 REDUCED = {
     ("ring", "pnf_sched"): ["NUM_CH=4", "NUM_CE=4"],
+    ("ring", "pnf_cfg"): ["NUM_CH=4"],
     ("ring", "pnf_bch_dec_pool"): ["NUM_DECODERS=1"],
     ("stream", "pnf_bch_dec_pool"): ["NUM_CH=4", "NUM_DECODERS=1"],
 }
