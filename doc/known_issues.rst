@@ -35,19 +35,18 @@ section "Gate-level checks" of "Synthesis and timing".
      - The ring build's decoder pool (four decoders, 1.3 million cells)
        passed 11 GB in the Icarus compile before it was stopped, and the
        ring build's ``pnf_sched`` (about 420,000 cells) would pass the 3.8 GB
-       limit, judging by 3.3 GB at 299,050 cells. The scheduler therefore
-       runs at the stream build's size (four channels of four CEs) and the
+       limit, judging by 3.3 GB at 299,050 cells. The ring build's
+       ``pnf_cfg`` at full size (451,365 cells, 65,536 of its 81,500
+       flip-flops in the sixteen soft tables of 4,096 bits, which stay
+       flip-flop arrays) ran out of the 3.8 GB limit in the Icarus compile.
+       The scheduler therefore runs at the stream build's size (four
+       channels of four CEs), the ring build's ``pnf_cfg`` at four channels
+       of eight CEs (225,971 cells, passed at commit 8a602bf) and the
        decoder pool with one decoder. Logic that exists only at the full
        sizes is not checked.
-   * - reset check of the ring build's ``pnf_cfg``
-     - Its netlist (451,365 cells, 65,536 of its 81,500 flip-flops in the
-       sixteen soft tables of 4,096 bits, which stay flip-flop arrays) ran
-       out of the 3.8 GB limit in the Icarus compile. The stream build's
-       ``pnf_cfg`` (four channels) passed.
    * - reset check of the LDPC units
      - ``pnf_ldpc_dec_pool``, ``pnf_dec_port_arb`` and ``pnf_ldpc_soft``
-       have no list in ``syn/gls`` and have not been checked.
-       ``pnf_dmover``, ``pnf_axi_master``, both interfaces and the decoder
+       have no list in ``syn/gls`` and have not been checked. The decoder
        pools were last checked on a tree from before the LDPC work.
    * - top-level tests with netlists
      - Every unit of the stream build has been a netlist in passing

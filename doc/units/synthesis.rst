@@ -707,7 +707,9 @@ after reset, except ``cfg_init_done``, which is held high so that the readies
 it gates are checked too. Readies and payloads from other units are left at
 X, because the protocols allow any value while no transfer is offered. In
 ``pnf_cfg`` the status inputs from other units are held at 0 and
-``seq_cfg_init_done`` at 1. The list of the unit in ``syn/gls`` (``pnf_fe.txt`` and so on) sets the inputs
+``seq_cfg_init_done`` at 1. In ``pnf_dmover`` the LDPC settings
+(``cfg_ch_ldpc``) are held at ``LDPC_CFG_RESET``, the value that ``pnf_cfg``
+loads into every bank in reset. The list of the unit in ``syn/gls`` (``pnf_fe.txt`` and so on) sets the inputs
 and classifies every output with these rules:
 
 ==========================  ================================================
@@ -738,6 +740,9 @@ so it runs at the stream build's size (four channels of four CEs). That is
 the stream build's own scheduler netlist, which therefore has no row of its
 own. The decoder pool runs with one decoder in both builds, because the ring
 build's four decoders (1.3 million cells) passed 11 GB in the Icarus compile.
+The ring build's ``pnf_cfg`` runs at four channels of its eight CEs, because
+its sixteen soft tables of flip-flops took the Icarus compile past the limit
+at full size.
 
 .. list-table::
    :header-rows: 1
@@ -761,6 +766,15 @@ build's four decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 3.8
      - 94ad8bb
    * - ring
+     - ``pnf_cfg``
+     - four channels
+     - 225,971
+     - 22 + 5
+     - pass
+     - 34
+     - 2.4
+     - 8a602bf
+   * - ring
      - ``pnf_fe``
      -
      - 41,183
@@ -775,9 +789,9 @@ build's four decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 26,817
      - 10 + 5
      - pass
-     - 9
+     - 4
      - 0.3
-     - earlier
+     - 8a602bf
    * - ring
      - ``pnf_sched``
      - four channels of four CEs
@@ -799,12 +813,12 @@ build's four decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - ring
      - ``pnf_dmover``
      -
-     - 194,258
-     - 18 + 11
+     - 197,193
+     - 20 + 12
      - pass
-     - 28
-     - 2.1
-     - earlier
+     - 39
+     - 2.2
+     - 5dd46e7
    * - ring
      - ``pnf_axi_master``
      -
@@ -813,7 +827,7 @@ build's four decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - pass
      - 2
      - 0.2
-     - earlier
+     - 5dd46e7
    * - ring
      - ``pnf_bch_enc_pool``
      -
@@ -874,9 +888,9 @@ build's four decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 14,790
      - 12 + 8
      - pass
-     - 7
+     - 2
      - 0.2
-     - earlier
+     - 8a602bf
    * - stream
      - ``pnf_chan``
      -
@@ -889,12 +903,12 @@ build's four decoders (1.3 million cells) passed 11 GB in the Icarus compile.
    * - stream
      - ``pnf_dmover``
      -
-     - 99,667
-     - 18 + 11
+     - 101,825
+     - 20 + 12
      - pass
-     - 36
+     - 17
      - 1.1
-     - earlier
+     - 8a602bf
    * - stream
      - ``pnf_bch_enc_pool``
      -
@@ -932,14 +946,14 @@ build's four decoders (1.3 million cells) passed 11 GB in the Icarus compile.
      - 0.3
      - 94ad8bb
 
-The ring build's ``pnf_cfg`` fails because its netlist no longer fits the
-memory limit, not because of an unknown output. It holds 81,500 flip-flops,
+At full size the ring build's ``pnf_cfg`` fails because its netlist no longer
+fits the memory limit, not because of an unknown output. It holds 81,500 flip-flops,
 65,536 of them in the sixteen soft tables (one per channel and bank, 128
 words of 32 bits). A soft table holds exactly 4,096 bits, so it stays a
 flip-flop array under the macro rule of ``make synth`` (more than 4,096 bits). The
 Icarus compile stopped at the 3.8 GB limit after 38 s with an allocation
-failure. The stream build's ``pnf_cfg``, the same RTL at four channels,
-passed.
+failure. At four channels of eight CEs (40,920 flip-flops) it passed, like
+the stream build's ``pnf_cfg`` at four channels of four CEs.
 
 Each unit of a 94ad8bb row was synthesized afresh (the scheduler with its
 parts), one unit at a time on a machine shared with layout runs. Synthesis
@@ -953,12 +967,17 @@ configuration inputs. In ``pnf_sched`` the soft store's grant
 flip-flop and raises it only on a request. No check of these units found an
 unknown output.
 
+The rows of 5dd46e7 and 8a602bf were made the same way, and the two trees
+differ only in the reduced size of ``pnf_cfg``. Synthesis took from 5 s
+(``pnf_stream_if``) to 118 s (``pnf_dmover`` of the ring build). The LDPC job
+of ``pnf_dmover`` (``dmover_ldpc_job``) is a payload under
+``dmover_ldpc_job_valid``, and its valid and ``dmover_ldpc_result_ready`` are
+checked. No check of these units found an unknown output.
+
 The LDPC units of both builds (``pnf_ldpc_dec_pool``, ``pnf_dec_port_arb``
 and ``pnf_ldpc_soft``) have no list in ``syn/gls`` and have not been
-checked, so ``make gls`` over every unit cannot pass. ``pnf_ring_if`` and
-``pnf_stream_if`` keep their ports, but the package types they carry have
-gained LDPC and soft fields since their rows were run. ``pnf_dmover``,
-``pnf_axi_master`` and the decoder pools were not run again.
+checked, so ``make gls`` over every unit cannot pass. The decoder pools
+have not been run since the LDPC work.
 
 Two outputs were unknown after reset because a ready was selected by a
 payload field while its valid was low: ``m_axi_rready`` and ``m_axi_bready``
