@@ -1015,9 +1015,9 @@ macros keep the behavioural model of their wrapper. Nothing of the model is
 committed.
 
 Each cell output is thus one statement, and the encoder pool's 9,775
-flip-flops are three always blocks. The runs of ``ring_host`` below used an
-earlier model, in which Yosys read the Liberty files and flattened every cell
-into generic gates. That model gave each cell its function as a sum of
+flip-flops are three always blocks. The ``ring_host`` runs marked earlier
+below used an older model, in which Yosys read the Liberty files and
+flattened every cell into generic gates. That model gave each cell its function as a sum of
 products of inverters and two-input gates, and each cell pin a wire of its
 own, about seven assignments and seven wires per cell (35,500 of each for the
 5,222 cells of ``pnf_rrm``), and one always block per flip-flop. With it, a
@@ -1055,9 +1055,9 @@ units not named are RTL, with their checkers. The clock and the tests'
 watchdogs are those of ``dv/run_top.sh`` and ``dv/run_stream.sh``. The tree
 column gives the commit that a run was made on. Runs marked earlier were
 made on a tree from before the LDPC work and have not been made again since,
-so ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe``, ``pnf_cfg``, ``pnf_chan`` and
-``pnf_sched`` have not been netlists in a top-level run since the LDPC work
-changed them.
+so ``pnf_cfg``, ``pnf_chan`` and ``pnf_sched`` have not been netlists in a
+top-level run since the LDPC work changed them, and ``pnf_rrm``,
+``pnf_cmpl`` and ``pnf_fe`` only in ``smoke``.
 
 .. list-table::
    :header-rows: 1
@@ -1082,6 +1082,16 @@ changed them.
      - below
      - below
      - earlier
+   * - ``ring_host``
+     - ring
+     - ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe``,
+       ``pnf_axi_master``
+     - 131,460
+     - ``smoke``
+     - pass
+     - 12,986
+     - 1,097
+     - 8a602bf
    * - ``ring_enc``
      - ring
      - ``pnf_bch_enc_pool``
@@ -1120,7 +1130,7 @@ changed them.
      - 142 and 402
      - earlier
 
-The ``ring_host`` runs used the earlier model, with the C++ compiled at
+The ``ring_host`` runs marked earlier used the older model, with the C++ compiled at
 ``-O1``, the netlist of ``pnf_rrm`` from before
 its ready change, and that of ``pnf_ring_if`` from before its tag return. Its ``smoke`` run passed with 7,142 clocks and 831 checks,
 the figures of an RTL build, after a Verilator build of 59 minutes on a
@@ -1140,6 +1150,17 @@ test           seed  clocks   submitted  completed  checks  time (s)
 
 The ``reset`` test resets the block under traffic, so not every submitted
 command completes.
+
+The ``ring_host`` units were then taken again as netlists of the present RTL
+(131,460 cells), synthesized as for the reset check. The run was made with
+``scripts/gls.py --reuse --top-memory 8 --top-build ring --top``, the five
+units and ``--tests smoke``, using two build jobs on a machine shared with
+layout runs. It took 864 s with a peak of 2.8 GB. Verilator took 389 s to
+elaborate and convert the design (2.9 GB) and wrote 295 MB of C++ in 540
+files, whose compilation at ``-O0`` with two jobs took 335 s, and ``smoke``
+ran in 120 s. It passed with no assertion error, 12,986 clocks and 1,097
+checks, as in the ``ring_enc`` run, and its five commands completed. The
+other five tests of the line have not been run on this tree.
 
 The ``ring_enc`` build takes the encoder pool with its two BCH and two LDPC
 encoders as a netlist (175,004 cells), the netlist of its reset check. It was

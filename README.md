@@ -53,7 +53,7 @@ release 1.1 is not taken. The release 1.0 runs were:
 | `.ci/run` (lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage) | passed: 2,399 s, 3,810,860 checks, 58 chip tests, 12 formal tasks, 34 mutants, 99.6% of lines and 99.1% of branches |
 | `make synth`, whole ring build at full size | 2.94 million cells, setup +331 ps and hold +35 ps at 320 MHz, no failing endpoint, made at commit 84bd92b |
 | `make pnr` | 16 of the 17 units and reduced sizes of `syn/pnr/units.txt` routed with no violation and no negative slack at either corner; `pnf_chan` not laid out (miss) |
-| `make gls` | 20 unit netlists leave reset with every control output known, the ring build's `pnf_cfg` and scheduler and both decoder pools at reduced sizes, and the decoder pools on a tree from before the LDPC work; the LDPC units are not checked; every unit of the stream build, and the ring build's host units and encoder pool, have passed top-level tests as netlists, but only the encoder pool since the LDPC work |
+| `make gls` | 20 unit netlists leave reset with every control output known, the ring build's `pnf_cfg` and scheduler and both decoder pools at reduced sizes, and the decoder pools on a tree from before the LDPC work; the LDPC units are not checked; every unit of the stream build, and the ring build's host units and encoder pool, have passed top-level tests as netlists, but since the LDPC work only the encoder pool and, in `smoke` alone, the host units |
 
 The stream build's synthesis (`make synth-stream`) was made at commit 293078e,
 before the scheduler's commit and retire stages moved into modules of their
@@ -323,7 +323,7 @@ valid follows an input within the clock (`port_timing`, `stream_port_timing`).
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
 | layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 19 of the 20 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` and `pnf_dmover` at one channel, the encoder pool and decoder stages at lower t, the channel's PHY interface and its sequencer at two CEs, the LDPC encoder), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +621 ps and worst hold +22.3 ps (slow), worst hold +3.9 ps (fast), worst removal of `rst_n` +22.3 ps (slow); `pnf_sched` worst between flip-flops +1,474 ps against +331 ps at full size in `make synth`; `pnf_pbuf` (the channel's page buffers) not ended (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | at commit 94ad8bb, 12 of the 13 runs of `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_fe`, `pnf_sched` (stream size only), `pnf_bch_enc_pool` and `pnf_chan` in both builds passed; the ring build's `pnf_cfg` (451,365 cells, 65,536 flip-flops in its soft tables) failed, its Icarus compile past the 3.8 GB limit; at commit 5dd46e7 `pnf_dmover` and `pnf_axi_master` of the ring build passed, and at commit 8a602bf `pnf_dmover` of the stream build, `pnf_ring_if`, `pnf_stream_if` and the ring build's `pnf_cfg` at four channels (225,971 cells) passed; the decoder pools passed on a tree from before the LDPC work and were not run again; `pnf_ldpc_dec_pool`, `pnf_dec_port_arb` and `pnf_ldpc_soft` have no check list and were not run | `make gls` |
-| `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | pass on a tree from before the LDPC work, not run since | `make gls` (`ring_host`) |
+| `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | at commit 8a602bf, `smoke` passed (131,460 cells, 12,986 clocks, 1,097 checks); the six tests passed on a tree from before the LDPC work, and the other five were not run since | `make gls` (`ring_host`) |
 | `smoke`, `main_path` and `ldpc_main_path` with `pnf_bch_enc_pool` (two BCH and two LDPC encoders, 175,004 cells) as a netlist | pass | at commit f6d5d3e, pass: 12,986, 149,481 and 125,090 clocks, all 512 LDPC slots programmed through the netlist are codewords of the bit-exact model | `make gls` (`ring_enc`) |
 | `stream_main_path` and `stream_review` with `pnf_stream_if`, `pnf_fe`, `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_chan`, `pnf_dmover` and `pnf_bch_enc_pool` of the stream build as netlists (399,132 cells); the ring build's `pnf_cfg`, `pnf_chan` and `pnf_dmover` are the same RTL and have run as netlists at this size only | pass | pass on a tree from before the LDPC work, not run since | `make gls` (`stream_main`) |
 | `stream_main_path`, `stream_review`, `stream_random`, `stream_reset`, `stream_all_features`, `stream_retry_swap` and `stream_die_reset` with `pnf_sched` of the stream build as a netlist (297,428 cells); the ring build's scheduler is the same RTL and has run as a netlist at this size only | pass | pass on a tree from before the LDPC work, not run since | `make gls` (`stream_sched`) |
