@@ -275,6 +275,10 @@ Weaknesses
        The soft store's combine engine keeps its own page-buffer read queue
        (credits, pointers and count), about 25 lines in the form of the
        decoder's slot reader ``pnf_ldpc_dec_rd``.
+   * - port timing monitor in two testbenches
+     - ``tb_top`` and ``tb_stream_top`` each keep their own copy of the
+       monitor that counts top outputs changing away from the rising edge
+       (about 20 lines). One shared module would serve both.
    * - shared decode event stage
      - The data mover takes one sequencer event per clock for all channels and
        queues landed slots in a BCH and an LDPC FIFO of 16 entries each. When
