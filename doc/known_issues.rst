@@ -146,30 +146,32 @@ Sign-off runs not finished
        nets.
    * - layout (``make pnr``)
      - Partly run. With the present constraints, which count every port delay
-       from the clock at one flip-flop of the unit, ``make pnr`` has passed
-       19 of the 20 entries of ``syn/pnr/units.txt``: ``pnf_sched`` at one
-       channel of two CEs and 16 tags, ``pnf_dmover`` at one channel
-       (``pnf_dmover_ch1``), ``pnf_fe``, ``pnf_bch_enc_pool_t32``,
-       ``pnf_ring_if``, ``pnf_bch_dec_bm_t16``, ``pnf_bch_dec_syn`` (at 25%),
-       ``pnf_cmpl`` (at 25%), ``pnf_bch_dec_chien_t8``, ``pnf_cfg_ch1``,
-       ``pnf_axi_master``, ``pnf_stream_if``, ``pnf_bch_dec_fix``,
-       ``pnf_sched_event``, ``pnf_rrm``, ``pnf_sched_lun``, ``pnf_phy_if``,
-       ``pnf_ldpc_enc`` and ``pnf_seq_ce2``. ``pnf_chan`` holds no logic of
-       its own and is laid out as its sequencer at two CEs
-       (``pnf_seq_ce2``), its PHY interface
-       and its page buffers (``pnf_pbuf``, with the six RAM macros).
-       ``pnf_seq_ce2`` passed in its third detailed routing, after the
-       first two were stopped by the out-of-memory handler beside other
-       builds (at 8.5 GB and 11.9 GB); it was laid out from the sequencer's
-       RTL before the soft steps were added. ``pnf_pbuf`` passed global
-       routing, but all three of its detailed routings were stopped by the
-       out-of-memory handler beside other builds (the first at 12.8 GB, the
-       third at 14.2 GB) or ended with the process that ran it, each after
-       a second iteration that left 699 violations. It is a miss, and its
-       best figure is that after global routing, with estimated parasitics
-       at the slow corner: setup +874 ps and hold +20.4 ps for
-       ``pnf_pbuf``. The ring and stream tops are not
-       laid out at any size. The figures are in "Synthesis and timing".
+       from the clock at one flip-flop of the unit, 19 of the 20 entries of
+       ``syn/pnr/units.txt`` have passed. Of the entries whose RTL changed
+       since their layout, ``pnf_sched_ch1_ce2``, ``pnf_dmover_ch1``,
+       ``pnf_axi_master``, ``pnf_rrm`` and ``pnf_sched_lun`` passed again on
+       the present RTL. ``pnf_fe``, ``pnf_cmpl``, ``pnf_bch_enc_pool_t32``,
+       ``pnf_cfg_ch1`` and ``pnf_seq_ce2`` keep layouts made before later
+       changes to their RTL, at the commits that "Synthesis and timing" gives.
+       ``pnf_cfg_ch1``, ``pnf_seq_ce2`` and ``pnf_cmpl`` passed global routing
+       on the present RTL (setup +593 ps, +633 ps and +939 ps, hold +21.8 ps,
+       +35.3 ps and +33.6 ps, estimated parasitics at the slow corner), and
+       their detailed routings were stopped for memory or time and not run
+       again. ``pnf_cfg_ch1`` now has 58,156 cells, past the 40,000 at which a
+       unit is laid out whole, for its soft tables in flip-flops, and has no
+       smaller size (see the weakness "soft tables in flip-flops"). ``pnf_fe``,
+       ``pnf_cmpl`` and ``pnf_bch_enc_pool_t32`` were not run on the present
+       RTL, for time. ``pnf_chan`` holds no logic of its own and is laid out as
+       its sequencer at two CEs (``pnf_seq_ce2``), its PHY interface and its
+       page buffers (``pnf_pbuf``, with the six RAM macros). ``pnf_pbuf``
+       passed global routing, but all three of its detailed routings were
+       stopped by the out-of-memory handler beside other builds (the first at
+       12.8 GB, the third at 14.2 GB) or ended with the process that ran it,
+       each after a second iteration that left 699 violations. It is a miss,
+       and its best figure is that after global routing, with estimated
+       parasitics at the slow corner: setup +874 ps and hold +20.4 ps. The ring
+       and stream tops are not laid out at any size. The figures are in
+       "Synthesis and timing".
 
 Missed targets
 --------------

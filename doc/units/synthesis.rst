@@ -1348,7 +1348,13 @@ scheduler at its reduced size, 7.0 GB for ``pnf_cfg_ch1`` and 1.9 GB for
 24 GB out of memory, so ``PNR_JOBS`` must be chosen for the memory at
 hand. For the runs below, each unit was first run to global routing, and its
 detailed routing was started only while the routers already running and the
-new one fitted in 21 GB by these figures.
+new one fitted in 21 GB by these figures. In the runs on the present RTL the
+detailed router peaked at 14.3 GB for ``pnf_dmover_ch1``, 10.9 GB for
+``pnf_sched_ch1_ce2``, 7.4 GB for ``pnf_axi_master``, 4.1 GB for ``pnf_rrm``
+and 1.6 GB for ``pnf_sched_lun``. A detailed routing was started only while
+the earlier peaks of the routers running and of the new one fitted in 19 GB,
+or 21 GB for ``pnf_dmover_ch1``, which started beside the last iterations of
+``pnf_axi_master``.
 
 The channel's parts were not held back in this way. The first detailed
 routing of ``pnf_seq_ce2`` was stopped by the out-of-memory handler at
@@ -1425,7 +1431,7 @@ Units
 ~~~~~
 
 A unit under 40,000 cells is laid out whole. The cell counts below are those
-of ``make synth``.
+of ``make synth``, made at commit 84bd92b.
 
 ======================  ==========  ==========================================
 unit                    cells       layout
@@ -1441,7 +1447,7 @@ unit                    cells       layout
 
 Larger units are laid out at reduced sizes or as their parts, where one of
 these is under 40,000 cells. The counts below were taken with
-``syn/syn_unit.sh`` at the given parameters.
+``syn/syn_unit.sh`` at the given parameters, before the LDPC work.
 
 ======================  ======================================  ==========  ===========================
 unit                    laid out as                             cells       macros
@@ -1461,6 +1467,16 @@ unit                    laid out as                             cells       macr
 ``pnf_bch_enc_pool``    ``NUM_ENCODERS=1``, ``T_LIMIT=32``      33,843
 ======================  ======================================  ==========  ===========================
 
+The flow's own synthesis of the present RTL in ``make pnr`` gave 1,699 cells
+for ``pnf_sched_lun``, 10,249 for ``pnf_rrm``, 21,047 for ``pnf_axi_master``,
+40,178 for ``pnf_cmpl``, 31,900 for the scheduler at its reduced size, 37,351
+for the data mover at one channel, 36,008 for the sequencer at two CEs and
+58,156 for ``pnf_cfg`` at one channel. The configuration bank at one channel
+is past 40,000 cells because its soft tables are built from flip-flops (see
+"Configuration bank" above), and it has no smaller size in the flow: at one
+channel of two CEs it gave 58,863 cells, because the tables do not depend on
+``NUM_CE``.
+
 ``pnf_chan`` holds no logic of its own. It contains three instances, the
 sequencer (``pnf_seq``, with the scrambler ``pnf_scram`` inside it), the PHY
 interface (``pnf_phy_if``) and the two page buffers (``pnf_pbuf``), wired
@@ -1479,16 +1495,13 @@ which holds the full-size critical path, was in no layout. The reduced size
 keeps every stage of the scheduler but shortens the selection of a LUN
 (four LUN states instead of 128, and no channel selection) and of a tag
 (16 entries instead of 256) in the copy, commit, retire and pick stages, so
-its paths are shorter than at full size. At full size ``make synth`` gives
-``pnf_sched`` a worst setup slack of +331 ps between flip-flops, from the
-event register to a channel's bank count (29 stages). The reduced size gives
-+1,690 ps on the same kind of path in synthesis (27 stages), and the layout
-+1,474 ps between flip-flops, from a LUN state (``g_lun[1].u_lun.lun_q``) to
-the channel's op register (``g_ch[0].u_chan.sched_seq_op``, 22 cells), and
-+651 ps overall, from ``cfg_lun_limits[0]`` to the same op register (21
-cells). This layout was made from the RTL before the commit and retire stages
-moved into modules of their own, which changed no logic (see "Ring build"
-above).
+its paths are shorter than at full size. At full size ``make synth`` gave
+``pnf_sched`` a worst setup slack of +331 ps between flip-flops at commit
+84bd92b, from the event register to a channel's bank count (29 stages), and
+the reduced size +1,690 ps on the same kind of path in synthesis (27 stages).
+The layout of the present RTL gives +545 ps overall, from the soft store's
+grant (``soft_sched_grant[0]``, an input with the port budget) to a LUN state
+(``g_lun[0].u_lun.lun_q``).
 
 ``T_LIMIT`` is the largest t that an encoder or a decoder stage is built for,
 72 by default. An encoder keeps one division stage and one product stage per
@@ -1565,44 +1578,59 @@ macros of the final layout, including the buffers and hold cells that the
 flow added, and leave out fill, decap and tap cells. Slack is the worst over
 all endpoints of the extracted layout, at the slow (WC) and the fast (BC)
 corner. The run time is the sum of the flow's steps, and the detailed router's
-share is given beside it. Each unit ran with ``NUM_CORES=2`` up to global
+share is given beside it.
+
+The first five rows were laid out from the present RTL: ``pnf_sched_ch1_ce2``,
+``pnf_dmover_ch1``, ``pnf_axi_master``, ``pnf_rrm`` and ``pnf_sched_lun``.
+``pnf_sched_ch1_ce2`` and ``pnf_dmover_ch1`` ran with ``NUM_CORES=3`` and the
+others with 2, up to three layouts side by side beside test builds, with the
+test builds made the out-of-memory handler's first choice. The next nine rows
+are units whose RTL has not changed since their layout, so they hold for the
+present RTL as well. Each of these ran with ``NUM_CORES=2`` up to global
 routing and with 2 or 3 from detailed routing on, with at most two other
-layouts beside it, except ``pnf_dmover_ch1``, which ran alone with
-``NUM_CORES=6`` beside test builds. Its detailed router peaked at 14.5 GB.
-``pnf_phy_if`` ran with ``NUM_CORES=2`` through the whole flow, beside one
-other layout and test builds. ``pnf_seq_ce2`` (its third detailed routing,
-resumed from its global routing with the same inputs) and ``pnf_ldpc_enc``
-ran side by side with ``NUM_CORES=2`` beside test builds, with the test
-builds made the out-of-memory handler's first choice. Their detailed routers
-peaked at 11.8 GB and 9.0 GB.
-The sequencer was laid out from its RTL before the soft steps were added
-(the soft-table lookup, the soft flags of landed slots and withdrawn ops), so
-its figures do not cover those changes. The LDPC encoder has not changed
-since its layout.
+layouts beside it. ``pnf_phy_if`` ran with ``NUM_CORES=2`` through the whole
+flow, and ``pnf_ldpc_enc`` beside one other layout and test builds, with its
+detailed router peaking at 9.0 GB.
+
+The last five rows were laid out from earlier RTL, and the units have changed
+since in the ways listed below. Their figures do not cover those changes. Each
+row's layout was given in the documents at the commit named.
+
+========================  ==========  ===================================================
+unit                      commit      changed since
+========================  ==========  ===================================================
+``pnf_fe``                983c9b2     LDPC level, read info and soft fields
+``pnf_cmpl``              424c3be     LDPC level, read info, per-LUN soft counts
+``pnf_bch_enc_pool_t32``  bfe2352     the LDPC encoder beside each BCH encoder
+``pnf_cfg_ch1``           d94ee67     banked ``LDPC_CFG``, ``SOFT_LEN``, ``SOFT_MAG`` and the
+                                      soft tables
+``pnf_seq_ce2``           5558a69     laid out before the soft steps (soft-table lookup,
+                                      soft flags of landed slots, withdrawn ops)
+========================  ==========  ===================================================
 
 ========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 unit                      cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time (min),
                                   (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       detailed router
 ========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
-``pnf_sched_ch1_ce2``     32,310  4,341       41.9    651       46.6      1,470     28.2      0           157,542    85, 69
-``pnf_fe``                44,168  10,381      41.7    1,006     47.0      1,138     3.9       0           329,778    109, 79
-``pnf_bch_enc_pool_t32``  37,171  5,138       41.8    1,052     68.7      1,639     30.9      0           224,481    74, 55
-``pnf_cmpl``              33,904  5,439       27.3    946       59.2      1,611     26.9      0           199,888    41, 16
+``pnf_sched_ch1_ce2``     33,518  4,482       41.9    545       46.5      1,373     25.4      0           157,603    79, 56
+``pnf_dmover_ch1``        39,157  8,109       41.4    727       51.0      1,188     37.0      0           187,278    77, 47
+``pnf_axi_master``        22,358  3,041       42.8    1,121     59.8      1,685     47.1      0           80,830     47, 33
+``pnf_rrm``               11,891  1,460       43.7    742       46.8      984       36.2      0           42,798     29, 22
+``pnf_sched_lun``         2,446   272         49.9    790       52.6      1,041     44.1      0           6,977      7, 4
 ``pnf_ring_if``           32,775  4,514       41.7    632       46.3      957       35.6      0           126,802    63, 43
 ``pnf_bch_dec_bm_t16``    26,476  3,460       38.9    1,048     22.3      1,163     26.2      0           138,472    40, 25
 ``pnf_bch_dec_syn``       26,671  3,926       26.2    1,263     59.2      1,740     44.1      0           275,932    57, 43
 ``pnf_bch_dec_chien_t8``  19,930  3,011       41.8    700       40.2      1,493     37.8      0           302,565    67, 54
-``pnf_cfg_ch1``           19,752  3,817       43.7    1,230     43.9      1,735     17.6      0           139,934    50, 41
-``pnf_dmover_ch1``        36,797  7,784       41.4    621       56.5      1,446     36.0      0           181,066    77, 48
-``pnf_axi_master``        20,747  2,844       43.0    1,078     52.9      1,171     43.8      0           76,319     35, 23
 ``pnf_stream_if``         18,966  2,574       44.5    1,030     38.3      1,149     38.1      0           69,166     36, 24
 ``pnf_bch_dec_fix``       11,130  1,571       41.6    929       41.8      1,108     37.7      0           47,297     23, 16
 ``pnf_sched_event``       8,572   926         49.4    738       40.2      1,014     41.9      0           38,965     18, 12
-``pnf_rrm``               7,439   966         43.1    764       55.7      1,029     36.2      0           25,855     14, 10
-``pnf_sched_lun``         2,431   272         50.0    769       57.1      1,030     42.8      0           6,844      5, 2
 ``pnf_phy_if``            3,566   444         46.6    1,464     40.1      1,830     40.9      0           11,186     7, 5
-``pnf_seq_ce2``           38,774  4,939       42.7    635       68.7      974       35.6      0           173,427    127, 122
 ``pnf_ldpc_enc``          25,706  3,636       40.4    1,386     68.2      1,756     31.0      0           155,710    144, 118
+``pnf_fe``                44,168  10,381      41.7    1,006     47.0      1,138     3.9       0           329,778    109, 79
+``pnf_cmpl``              33,904  5,439       27.3    946       59.2      1,611     26.9      0           199,888    41, 16
+``pnf_bch_enc_pool_t32``  37,171  5,138       41.8    1,052     68.7      1,639     30.9      0           224,481    74, 55
+``pnf_cfg_ch1``           19,752  3,817       43.7    1,230     43.9      1,735     17.6      0           139,934    50, 41
+``pnf_seq_ce2``           38,774  4,939       42.7    635       68.7      974       35.6      0           173,427    127, 122
 ========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 
 Their recovery and removal slack, which the setup and hold figures above
@@ -1612,25 +1640,25 @@ include, were:
 unit                      recovery WC    removal WC     recovery BC    removal BC
                           (ps)           (ps)           (ps)           (ps)
 ========================  =============  =============  =============  =============
-``pnf_sched_ch1_ce2``     1,448          47.9           1,806          48.1
-``pnf_fe``                1,396          100            1,779          78.7
-``pnf_bch_enc_pool_t32``  1,923          72.4           2,039          62.8
-``pnf_cmpl``              1,289          59.2           1,732          59.9
+``pnf_sched_ch1_ce2``     1,442          47.9           1,844          49.1
+``pnf_dmover_ch1``        1,468          51.0           1,820          50.6
+``pnf_axi_master``        1,898          59.8           2,040          51.7
+``pnf_rrm``               1,524          46.8           1,870          48.5
+``pnf_sched_lun``         1,854          52.6           2,022          49.8
 ``pnf_ring_if``           1,627          55.6           1,892          54.6
 ``pnf_bch_dec_bm_t16``    2,134          22.3           2,165          26.2
 ``pnf_bch_dec_syn``       1,932          59.2           2,060          53.6
 ``pnf_bch_dec_chien_t8``  2,031          40.2           2,117          38.5
-``pnf_cfg_ch1``           1,381          43.9           1,792          42.5
-``pnf_dmover_ch1``        1,592          68.9           1,890          58.1
-``pnf_axi_master``        1,851          52.9           1,985          49.8
 ``pnf_stream_if``         1,546          38.3           1,871          39.8
 ``pnf_bch_dec_fix``       2,039          41.8           2,124          39.8
 ``pnf_sched_event``       2,060          40.2           2,133          41.9
-``pnf_rrm``               1,439          55.7           1,812          53.1
-``pnf_sched_lun``         1,867          61.0           2,029          51.9
 ``pnf_phy_if``            1,981          66.5           2,094          55.3
-``pnf_seq_ce2``           1,371          68.7           1,776          69.7
 ``pnf_ldpc_enc``          1,938          75.8           2,064          53.9
+``pnf_fe``                1,396          100            1,779          78.7
+``pnf_cmpl``              1,289          59.2           1,732          59.9
+``pnf_bch_enc_pool_t32``  1,923          72.4           2,039          62.8
+``pnf_cfg_ch1``           1,381          43.9           1,792          42.5
+``pnf_seq_ce2``           1,371          68.7           1,776          69.7
 ========================  =============  =============  =============  =============
 
 The clock tree step's hold repair and the detailed router went as follows.
@@ -1640,25 +1668,25 @@ unit                      hold endpoints  hold buffers  router violations after 
                           after the
                           clock tree
 ========================  ==============  ============  ==================================================
-``pnf_sched_ch1_ce2``     0               0             9,251, 1,222, 774, 18, 7, 7, 0
-``pnf_fe``                230             736           11,282, 1,639, 998, 477, 375, 287, 197, 192, 173, 173, 110, 70, 70, 15, 3, 3, 0
-``pnf_bch_enc_pool_t32``  0               0             8,027, 1,047, 612, 4, 1, 1, 0
-``pnf_cmpl``              0               0             7,823, 720, 248, 3, 1, 1, 0
+``pnf_sched_ch1_ce2``     0               0             9,024, 1,221, 797, 9, 4, 4, 0
+``pnf_dmover_ch1``        0               0             9,064, 828, 416, 6, 0
+``pnf_axi_master``        0               0             4,536, 289, 99, 4, 4, 0
+``pnf_rrm``               0               0             2,986, 373, 233, 4, 0
+``pnf_sched_lun``         0               0             347, 49, 39, 0
 ``pnf_ring_if``           0               0             6,623, 511, 185, 0
 ``pnf_bch_dec_bm_t16``    0               0             2,985, 260, 95, 0
 ``pnf_bch_dec_syn``       0               0             5,293, 965, 790, 19, 1, 1, 0
 ``pnf_bch_dec_chien_t8``  0               0             5,769, 1,872, 1,459, 23, 1, 1, 0
-``pnf_cfg_ch1``           39              102           5,401, 738, 472, 4, 0
-``pnf_dmover_ch1``        0               0             8,120, 769, 346, 6, 0
-``pnf_axi_master``        0               0             3,605, 248, 78, 1, 1, 0
 ``pnf_stream_if``         0               0             3,587, 288, 120, 4, 1, 1, 0
 ``pnf_bch_dec_fix``       0               0             2,298, 150, 89, 7, 3, 3, 0
 ``pnf_sched_event``       0               0             2,132, 312, 177, 1, 1, 0
-``pnf_rrm``               0               0             1,792, 149, 84, 8, 8, 0
-``pnf_sched_lun``         0               0             411, 62, 21, 0
 ``pnf_phy_if``            0               0             583, 88, 36, 0
-``pnf_seq_ce2``           0               0             9,699, 1,050, 601, 8, 1, 1, 0
 ``pnf_ldpc_enc``          0               0             10,364, 1,897, 1,576, 52, 6, 6, 0
+``pnf_fe``                230             736           11,282, 1,639, 998, 477, 375, 287, 197, 192, 173, 173, 110, 70, 70, 15, 3, 3, 0
+``pnf_cmpl``              0               0             7,823, 720, 248, 3, 1, 1, 0
+``pnf_bch_enc_pool_t32``  0               0             8,027, 1,047, 612, 4, 1, 1, 0
+``pnf_cfg_ch1``           39              102           5,401, 738, 472, 4, 0
+``pnf_seq_ce2``           0               0             9,699, 1,050, 601, 8, 1, 1, 0
 ========================  ==============  ============  ==================================================
 
 Runs not finished
@@ -1688,17 +1716,29 @@ violations after its second iteration and was stopped by the out-of-memory
 handler at 14.2 GB beside a run of ``.ci/run``. It is a miss, and its best
 figure is that of global routing in the table below.
 
+``pnf_cfg_ch1`` and ``pnf_seq_ce2`` were taken through global routing on the
+present RTL, with no overflow, and the detailed routing of each was stopped
+in its first minutes, to give its memory to the layouts of the units above,
+and not run again for time. ``pnf_cmpl`` passed global routing on the present
+RTL at 25%, and its detailed routing was stopped for time in its third
+iteration, after 11,512 and 1,313 violations in the first two. ``pnf_fe`` and
+``pnf_bch_enc_pool_t32`` were not run on the present RTL.
+
 The units below were taken through global routing with the present
 constraints, but their detailed routing was not run to the end.
 The figures are those of the global routing step, with estimated
 parasitics at the slow corner. Instances include tap cells and the buffers
-that the flow added, and the macros of ``pnf_pbuf``.
+that the flow added, and the macros of ``pnf_pbuf``. The rows of
+``pnf_cfg_ch1``, ``pnf_seq_ce2`` and ``pnf_cmpl`` are of the present RTL.
 
 ========================  ======  ==========  ==========  ==========
 unit                      util.   instances   setup (ps)  hold (ps)
                           (%)
 ========================  ======  ==========  ==========  ==========
 ``pnf_chan_ce2``          40      56,048      610         1.3
+``pnf_cfg_ch1``           40      63,052      593         21.8
+``pnf_seq_ce2``           40      41,191      633         35.3
+``pnf_cmpl``              25      52,376      939         33.6
 ``pnf_pbuf``              40      13,674      874         20.4
 ========================  ======  ==========  ==========  ==========
 
