@@ -1230,9 +1230,9 @@ the scheduler and the decoder pool, ``pnf_stream_owed_chk`` on the top and
 the testbench's own checks against the reference model and the PHY model.
 
 The ``stream_sched`` build takes the stream build's scheduler (four channels
-of four CEs, 297,428 cells with its parts) as a netlist, synthesized from the
-present RTL, after the move of its commit and retire stages, for the reset
-check. It was made with ``scripts/gls.py --reuse --top-build stream --top
+of four CEs, 297,428 cells with its parts) as a netlist, synthesized for the
+reset check from the RTL after the move of its commit and retire stages and
+before the LDPC work, and not run again since. It was made with ``scripts/gls.py --reuse --top-build stream --top
 pnf_sched`` with ``PNF_BUILD_JOBS=8`` on a machine with nothing else
 running. Verilator took 187 s (2.4 GB) and the whole build about 3 minutes.
 ``stream_main_path`` ran through the runner. The other six tests ran by hand
