@@ -7,7 +7,7 @@ show with a failing case. A second reading of the plan against the requirements
 added the cases R-1 to R-6. A review of the revisions made for timing closure
 added CR-1 to CR-5, and a review of the LDPC plan added the LD rows. Faults that
 tests, checkers, the Murphi models and the gate-level check found later, and
-that changed the design, are listed as L-1 to L-15 in the same form. Each row gives the case, its severity, the fix
+that changed the design, are listed as L-1 to L-16 in the same form. Each row gives the case, its severity, the fix
 that is now part of the design, and the test or run that covers it. Every test
 named here is in its suite's list and drives the row's case, unless the row
 says what it leaves out.
@@ -415,7 +415,22 @@ says what it leaves out.
        response buffers hold every slot a client can take.
      - ``axi_master`` suite (inputs changed between clock edges, a stalled
        client with a full buffer, a drain phase without R waits);
-       ``syn/syn_unit.sh pnf_axi_master`` (no input-to-output path)
+       ``syn/syn_unit.sh pnf_axi_master`` (no input-to-output path);
+       ``top`` suite, ``port_timing``
+   * - L-16
+     - An LDPC read whose two failing slots end both retry steps at the
+       iteration limit of 10 enters its soft loop and is stopped by a die
+       reset or a busy timeout in soft step 1 or 2. Its completion gives
+       ``info`` bits 13:8 as 0, because the page result of soft step 0, whose
+       slots return as combine results of 0 iterations, replaced the count
+       of the last retry step.
+     - low
+     - The data buffer keeps the iteration count at the page result of a
+       pass whose slots landed as soft-step slots, so the count stays that
+       of the last complete decode pass.
+     - ``dmover`` suite (reads stopped in retry step 2 and soft steps 0 to
+       3); ``top`` suite, ``soft_stop_info``; ``stream_tests`` suite,
+       ``stream_soft_stop_info``
    * - LD-1
      - After seven soft steps the page buffer holds the last strobe's read of
        a slot. The soft decode succeeds and writes only the words that differ
