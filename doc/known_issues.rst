@@ -206,12 +206,12 @@ Missed targets
        not run at the top level.
    * - ``.ci/run`` time
      - The aim is half an hour and the limit 45 minutes on an eight-core
-       machine. The last run took 4,292 s of wall-clock time, with a layout
-       beside it for its first 15 minutes. Its chip step took 3,039 s, the
-       LDPC throughput tests under coverage being the last to end, and the
-       unit step 2,062 s. The LDPC throughput tests now start first in their
-       suites, which was not timed. The decoders' size in Verilator is the
-       main cost.
+       machine. The last run took 4,761 s of wall-clock time, and its chip
+       step was stopped by the suite time limit of 3,600 s, with the ring
+       suite's last soft tests (``soft_ld2``, ``soft_ld3`` and
+       ``soft_stop_info``) still running under coverage. The limit is now
+       6,600 s, which has not been run. The decoders' size in Verilator is
+       the main cost.
    * - LDPC decoder size
      - The plan expects about 300,000 cells for one decoder. At seven
        circulants per clock it synthesizes to 614,423 cells, so four
