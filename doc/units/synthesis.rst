@@ -619,6 +619,14 @@ and keep the array. A define of its own is used because Yosys's
 ``read_slang`` defines ``SYNTHESIS`` in every flow, which would send
 ``make synth`` and the gate-level checks to the macros as well.
 
+A layout may also define ``PNF_RAM_MACRO_BITS``, the fewest bits that make a
+macro. ``syn/pnr/pnf_cfg_ch1.mk`` sets it to 4,096, so that in the layout of
+the configuration bank the two soft tables of one channel, 128 x 32 bits or
+exactly 4,096 bits each, are register-file macros and not 8,192 flip-flops.
+At the default the tables took that entry to 58,156 cells, past the 40,000
+cells of one layout; with the macros it synthesizes to 16,864 cells. No other
+entry sets it.
+
 ================  ========================  =====================================================
 wrapper           macro                     tiling
 ================  ========================  =====================================================
@@ -644,13 +652,15 @@ edge of ``rclk`` (``clk``) with ``ren_in`` (``ce_in`` without ``we_in``), and
 read data held between reads. The flow reads these models only to learn the
 ports and takes the liberty view. ``syn/macros/pnf_ram_macros.f`` lists the
 two tilings and the two models, which the layout flow adds to a build's file
-list. The shapes above 4,096 bits and their macros are these:
+list. The shapes above 4,096 bits, the soft tables, and their macros are these:
 
 =========================  ================  ==============  ===========
 array                      shape             macros each     instances
 =========================  ================  ==============  ===========
 ``pnf_fe`` command RAM     1r1w 256 x 512    16              1
 ``pnf_cfg`` retry tables   1r1w 256 x 32     2               16
+``pnf_cfg`` soft tables    1r1w 128 x 32     1               16, in the layout of
+                                                             ``pnf_cfg_ch1`` only
 ``pnf_bch_dec`` flip list  1r1w 72 x 262     5               one per decoder
 ``pnf_cmpl`` records       1r1w 256 x 68     4               1
 ``pnf_sched`` payloads     1r1w 256 x 61     2               1

@@ -15,8 +15,14 @@ module pnf_ram_1r1w #(
 
   // The layout flow refuses arrays above 4,096 bits, so it defines PNF_RAM_MACROS
   // and gets platform macros. Simulation, lint and the other Yosys flows keep the array.
+  // A layout may also define PNF_RAM_MACRO_BITS, the fewest bits that make a macro, to
+  // take smaller arrays out of flip-flops.
 `ifdef PNF_RAM_MACROS
+`ifdef PNF_RAM_MACRO_BITS
+  localparam bit USE_MACRO = (DEPTH * WIDTH) >= `PNF_RAM_MACRO_BITS;
+`else
   localparam bit USE_MACRO = (DEPTH * WIDTH) > 4096;
+`endif
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

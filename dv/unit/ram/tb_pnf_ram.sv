@@ -2,10 +2,11 @@
 
 module tb_pnf_ram;
 
-  // shapes of the rams in both builds that hold more than 4,096 bits
-  localparam int NUM_1R1W = 6;
-  localparam int DEPTHS_1R1W [NUM_1R1W] = '{256, 256, 72, 256, 256, 256};
-  localparam int WIDTHS_1R1W [NUM_1R1W] = '{512, 32, 262, 68, 61, 21};
+  // shapes of the rams in both builds that hold more than 4,096 bits, and the soft tables of
+  // 128 x 32 bits, which the configuration bank's layout takes as macros too
+  localparam int NUM_1R1W = 7;
+  localparam int DEPTHS_1R1W [NUM_1R1W] = '{256, 256, 72, 256, 256, 256, 128};
+  localparam int WIDTHS_1R1W [NUM_1R1W] = '{512, 32, 262, 68, 61, 21, 32};
   localparam int NUM_1P = 4;
   localparam int DEPTHS_1P [NUM_1P] = '{576, 256, 128, 256};
   localparam int WIDTHS_1P [NUM_1P] = '{256, 256, 256, 32};
