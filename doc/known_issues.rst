@@ -147,21 +147,13 @@ Sign-off runs not finished
    * - layout (``make pnr``)
      - Partly run. With the present constraints, which count every port delay
        from the clock at one flip-flop of the unit, 19 of the 20 entries of
-       ``syn/pnr/units.txt`` have passed. Of the entries whose RTL changed
-       since their layout, ``pnf_sched_ch1_ce2``, ``pnf_dmover_ch1``,
-       ``pnf_axi_master``, ``pnf_rrm`` and ``pnf_sched_lun`` passed again on
-       the present RTL. ``pnf_fe``, ``pnf_cmpl``, ``pnf_bch_enc_pool_t32``,
-       ``pnf_cfg_ch1`` and ``pnf_seq_ce2`` keep layouts made before later
-       changes to their RTL, at the commits that "Synthesis and timing" gives.
-       ``pnf_cfg_ch1``, ``pnf_seq_ce2`` and ``pnf_cmpl`` passed global routing
-       on the present RTL (setup +593 ps, +633 ps and +939 ps, hold +21.8 ps,
-       +35.3 ps and +33.6 ps, estimated parasitics at the slow corner), and
-       their detailed routings were stopped for memory or time and not run
-       again. ``pnf_cfg_ch1`` now has 58,156 cells, past the 40,000 at which a
-       unit is laid out whole, for its soft tables in flip-flops, and has no
-       smaller size (see the weakness "soft tables in flip-flops"). ``pnf_fe``,
-       ``pnf_cmpl`` and ``pnf_bch_enc_pool_t32`` were not run on the present
-       RTL, for time. ``pnf_chan`` holds no logic of its own and is laid out as
+       ``syn/pnr/units.txt`` have passed, each on the present RTL.
+       ``pnf_cfg_ch1`` is laid out with its two soft tables as register-file
+       macros (``syn/pnr/pnf_cfg_ch1.mk``); with them in flip-flops it had
+       58,156 cells, past the 40,000 at which a unit is laid out whole. The
+       encoder pool is laid out at one channel and ``T_LIMIT=8``
+       (``pnf_bch_enc_pool_ch1_t8``), because with its LDPC encoder it is past
+       40,000 cells at ``T_LIMIT=32``. ``pnf_chan`` holds no logic of its own and is laid out as
        its sequencer at two CEs (``pnf_seq_ce2``), its PHY interface and its
        page buffers (``pnf_pbuf``, with the six RAM macros). ``pnf_pbuf``
        passed global routing, but all three of its detailed routings were
@@ -252,14 +244,13 @@ Weaknesses
    * - soft tables in flip-flops
      - Each channel's soft tables (``SOFT[lun][k]``, one of 128 x 32 bits
        per bank) are ``pnf_ram_1r1w`` arrays of exactly 4,096 bits, and
-       synthesis and the layout flow make macros only of larger arrays, so
-       the tables are built from flip-flops (65,536 in the ring build). They
-       took the configuration bank from about 96,000 to about 443,000 cells
-       in the ring build and to 58,156 cells at one channel, past the 40,000
-       cells at which a unit is laid out whole. Held in a RAM above that size,
-       as the retry tables are, they would become macros and most of the
-       growth would go (section "Configuration bank" of "Synthesis and
-       timing").
+       ``make synth`` and the gate-level checks make macros only of larger
+       arrays, so there the tables are built from flip-flops (65,536 in the
+       ring build). They took the configuration bank from about 96,000 to
+       about 443,000 cells in the ring build (section "Configuration bank" of
+       "Synthesis and timing"). Only the layout of ``pnf_cfg_ch1`` takes them
+       as macros, through ``PNF_RAM_MACRO_BITS``; a chip would need a memory
+       of this size for them.
    * - small LDPC hard magnitudes
      - A hard magnitude of 0 is taken as 1 by the decoder, because with zero
        LLRs the all-zero word would pass every check and overwrite the slot.

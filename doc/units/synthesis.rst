@@ -1348,8 +1348,9 @@ congestion. Every other unit is placed at 40%.
 
 A unit can have settings of its own in ``syn/pnr/UNIT.mk``, named after its
 entry in ``syn/pnr/units.txt``, which ``syn/pnr/config.mk`` reads after its
-defaults. Only ``pnf_pbuf`` has one (see "Page buffer" below), so every other
-unit is laid out with the same settings as before.
+defaults. ``pnf_pbuf`` has one (see "Page buffer" below), and
+``pnf_cfg_ch1`` one that sets ``PNF_RAM_MACRO_BITS`` (see "RAM macros for
+layout" above). Every other unit is laid out with the same settings.
 
 The detailed router needs far more memory than the steps before it, which
 stay under 1.5 GB. It peaked at 16.6 GB for ``pnf_fe``, 10.5 GB for the
@@ -1360,8 +1361,10 @@ hand. For the runs below, each unit was first run to global routing, and its
 detailed routing was started only while the routers already running and the
 new one fitted in 21 GB by these figures. In the runs on the present RTL the
 detailed router peaked at 14.3 GB for ``pnf_dmover_ch1``, 10.9 GB for
-``pnf_sched_ch1_ce2``, 7.4 GB for ``pnf_axi_master``, 4.1 GB for ``pnf_rrm``
-and 1.6 GB for ``pnf_sched_lun``. A detailed routing was started only while
+``pnf_sched_ch1_ce2``, 7.4 GB for ``pnf_axi_master``, 4.1 GB for ``pnf_rrm``,
+1.6 GB for ``pnf_sched_lun``, 18.9 GB for ``pnf_cmpl``, 17.5 GB for
+``pnf_fe``, 12.4 GB for ``pnf_bch_enc_pool_ch1_t8``, 12.2 GB for
+``pnf_seq_ce2`` and 8.1 GB for ``pnf_cfg_ch1``. A detailed routing was started only while
 the earlier peaks of the routers running and of the new one fitted in 19 GB,
 or 21 GB for ``pnf_dmover_ch1``, which started beside the last iterations of
 ``pnf_axi_master``.
@@ -1474,18 +1477,25 @@ unit                    laid out as                             cells       macr
 \                       ``pnf_bch_dec_fix``                     8,289
 \                       ``pnf_bch_dec_bm``, ``T_LIMIT=16``      27,302
 \                       ``pnf_bch_dec_chien``, ``T_LIMIT=8``    19,124
-``pnf_bch_enc_pool``    ``NUM_ENCODERS=1``, ``T_LIMIT=32``      33,843
+``pnf_bch_enc_pool``    ``NUM_CH=1``, ``NUM_ENCODERS=1``,       38,486
+                        ``T_LIMIT=8``
 ======================  ======================================  ==========  ===========================
 
 The flow's own synthesis of the present RTL in ``make pnr`` gave 1,699 cells
 for ``pnf_sched_lun``, 10,249 for ``pnf_rrm``, 21,047 for ``pnf_axi_master``,
-40,178 for ``pnf_cmpl``, 31,900 for the scheduler at its reduced size, 37,351
-for the data mover at one channel, 36,008 for the sequencer at two CEs and
-58,156 for ``pnf_cfg`` at one channel. The configuration bank at one channel
-is past 40,000 cells because its soft tables are built from flip-flops (see
-"Configuration bank" above), and it has no smaller size in the flow: at one
-channel of two CEs it gave 58,863 cells, because the tables do not depend on
-``NUM_CE``.
+40,178 for ``pnf_cmpl``, 46,386 for ``pnf_fe``, 31,900 for the scheduler at
+its reduced size, 37,351 for the data mover at one channel and 36,008 for the
+sequencer at two CEs. The pool row above is of this synthesis as well. The
+configuration bank at one channel gave 58,156 cells with its two soft tables
+in flip-flops (see "Configuration bank" above), and 58,863 at one channel of
+two CEs, because the tables do not depend on ``NUM_CE``; with the tables as
+macros (``syn/pnr/pnf_cfg_ch1.mk``) it gives 16,864 cells and seven macros,
+one ``fakeram7_256x32`` and six ``fakeregfile_128x64``. Each slot of the
+encoder pool now holds an LDPC encoder beside its BCH encoder, so at one
+encoder and ``T_LIMIT=32`` the pool is past 40,000 cells, and at
+``T_LIMIT=8`` with the eight channels' page-buffer ports it gave 44,135. It
+is laid out at one channel and ``T_LIMIT=8``, which keeps one BCH encoder,
+one LDPC encoder and the pool's dispatch and port logic.
 
 ``pnf_chan`` holds no logic of its own. It contains three instances, the
 sequencer (``pnf_seq``, with the scrambler ``pnf_scram`` inside it), the PHY
@@ -1515,7 +1525,7 @@ grant (``soft_sched_grant[0]``, an input with the port budget) to a LUN state
 
 ``T_LIMIT`` is the largest t that an encoder or a decoder stage is built for,
 72 by default. An encoder keeps one division stage and one product stage per
-eight of t, so ``T_LIMIT=32`` keeps four of the nine. The Berlekamp-Massey
+eight of t, so ``T_LIMIT=8`` keeps one of the nine. The Berlekamp-Massey
 stage keeps ``T_LIMIT`` + 1 locator coefficients with their multipliers, and
 the Chien stage evaluates a locator of that length at the same 64 positions
 per clock. A unit built with a lower limit handles only the levels up to it,
@@ -1590,114 +1600,103 @@ all endpoints of the extracted layout, at the slow (WC) and the fast (BC)
 corner. The run time is the sum of the flow's steps, and the detailed router's
 share is given beside it.
 
-The first five rows were laid out from the present RTL: ``pnf_sched_ch1_ce2``,
-``pnf_dmover_ch1``, ``pnf_axi_master``, ``pnf_rrm`` and ``pnf_sched_lun``.
-``pnf_sched_ch1_ce2`` and ``pnf_dmover_ch1`` ran with ``NUM_CORES=3`` and the
-others with 2, up to three layouts side by side beside test builds, with the
-test builds made the out-of-memory handler's first choice. The next nine rows
-are units whose RTL has not changed since their layout, so they hold for the
-present RTL as well. Each of these ran with ``NUM_CORES=2`` up to global
-routing and with 2 or 3 from detailed routing on, with at most two other
-layouts beside it. ``pnf_phy_if`` ran with ``NUM_CORES=2`` through the whole
-flow, and ``pnf_ldpc_enc`` beside one other layout and test builds, with its
-detailed router peaking at 9.0 GB.
+The first ten rows were laid out from the present RTL. ``pnf_sched_ch1_ce2``
+and ``pnf_dmover_ch1`` ran with ``NUM_CORES=3``, and ``pnf_axi_master``,
+``pnf_rrm``                  and ``pnf_sched_lun`` with 2, up to three layouts side by side
+beside test builds, with the test builds made the out-of-memory handler's
+first choice. ``pnf_cmpl``, ``pnf_cfg_ch1`` and ``pnf_seq_ce2`` ran with
+``NUM_CORES=3``, and ``pnf_fe`` and ``pnf_bch_enc_pool_ch1_t8`` with 2, up
+to four layouts side by side, each detailed routing started only while the
+earlier router peaks of the routers running and of the new one fitted in
+20 GB. ``pnf_cmpl`` and ``pnf_seq_ce2`` went on from global routings of the
+same RTL and settings made before, so their run times add the steps of those
+runs. The next nine rows are units whose RTL has not changed since their
+layout, so they hold for the present RTL as well. Each of these ran with
+``NUM_CORES=2`` up to global routing and with 2 or 3 from detailed routing
+on, with at most two other layouts beside it. ``pnf_phy_if`` ran with
+``NUM_CORES=2`` through the whole flow, and ``pnf_ldpc_enc`` beside one other
+layout and test builds, with its detailed router peaking at 9.0 GB.
 
-The last five rows were laid out from earlier RTL, and the units have changed
-since in the ways listed below. Their figures do not cover those changes. Each
-row's layout was given in the documents at the commit named.
-
-========================  ==========  ===================================================
-unit                      commit      changed since
-========================  ==========  ===================================================
-``pnf_fe``                983c9b2     LDPC level, read info and soft fields
-``pnf_cmpl``              424c3be     LDPC level, read info, per-LUN soft counts
-``pnf_bch_enc_pool_t32``  bfe2352     the LDPC encoder beside each BCH encoder
-``pnf_cfg_ch1``           d94ee67     banked ``LDPC_CFG``, ``SOFT_LEN``, ``SOFT_MAG`` and the
-                                      soft tables
-``pnf_seq_ce2``           5558a69     laid out before the soft steps (soft-table lookup,
-                                      soft flags of landed slots, withdrawn ops)
-========================  ==========  ===================================================
-
-========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
-unit                      cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time (min),
-                                  (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       detailed router
-========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
-``pnf_sched_ch1_ce2``     33,518  4,482       41.9    545       46.5      1,373     25.4      0           157,603    79, 56
-``pnf_dmover_ch1``        39,157  8,109       41.4    727       51.0      1,188     37.0      0           187,278    77, 47
-``pnf_axi_master``        22,358  3,041       42.8    1,121     59.8      1,685     47.1      0           80,830     47, 33
-``pnf_rrm``               11,891  1,460       43.7    742       46.8      984       36.2      0           42,798     29, 22
-``pnf_sched_lun``         2,446   272         49.9    790       52.6      1,041     44.1      0           6,977      7, 4
-``pnf_ring_if``           32,775  4,514       41.7    632       46.3      957       35.6      0           126,802    63, 43
-``pnf_bch_dec_bm_t16``    26,476  3,460       38.9    1,048     22.3      1,163     26.2      0           138,472    40, 25
-``pnf_bch_dec_syn``       26,671  3,926       26.2    1,263     59.2      1,740     44.1      0           275,932    57, 43
-``pnf_bch_dec_chien_t8``  19,930  3,011       41.8    700       40.2      1,493     37.8      0           302,565    67, 54
-``pnf_stream_if``         18,966  2,574       44.5    1,030     38.3      1,149     38.1      0           69,166     36, 24
-``pnf_bch_dec_fix``       11,130  1,571       41.6    929       41.8      1,108     37.7      0           47,297     23, 16
-``pnf_sched_event``       8,572   926         49.4    738       40.2      1,014     41.9      0           38,965     18, 12
-``pnf_phy_if``            3,566   444         46.6    1,464     40.1      1,830     40.9      0           11,186     7, 5
-``pnf_ldpc_enc``          25,706  3,636       40.4    1,386     68.2      1,756     31.0      0           155,710    144, 118
-``pnf_fe``                44,168  10,381      41.7    1,006     47.0      1,138     3.9       0           329,778    109, 79
-``pnf_cmpl``              33,904  5,439       27.3    946       59.2      1,611     26.9      0           199,888    41, 16
-``pnf_bch_enc_pool_t32``  37,171  5,138       41.8    1,052     68.7      1,639     30.9      0           224,481    74, 55
-``pnf_cfg_ch1``           19,752  3,817       43.7    1,230     43.9      1,735     17.6      0           139,934    50, 41
-``pnf_seq_ce2``           38,774  4,939       42.7    635       68.7      974       35.6      0           173,427    127, 122
-========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
+===========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
+unit                         cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time (min),
+                                     (um^2)      (%)     (ps)      (ps)      (ps)      (ps)      violations  (um)       detailed router
+===========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
+``pnf_sched_ch1_ce2``        33,518  4,482       41.9    545       46.5      1,373     25.4      0           157,603    79, 56
+``pnf_dmover_ch1``           39,157  8,109       41.4    727       51.0      1,188     37.0      0           187,278    77, 47
+``pnf_axi_master``           22,358  3,041       42.8    1,121     59.8      1,685     47.1      0           80,830     47, 33
+``pnf_rrm``                  11,891  1,460       43.7    742       46.8      984       36.2      0           42,798     29, 22
+``pnf_sched_lun``            2,446   272         49.9    790       52.6      1,041     44.1      0           6,977      7, 4
+``pnf_cmpl``                 49,507  7,326       27.9    960       29.2      1,642     22.4      0           355,759    91, 62
+``pnf_cfg_ch1``              21,939  4,585       43.7    1,170     64.4      1,685     6.1       0           167,871    51, 39
+``pnf_seq_ce2``              39,583  5,023       42.7    667       50.3      976       36.1      0           173,228    79, 55
+``pnf_fe``                   49,617  11,237      41.5    921       33.5      1,071     23.4      0           348,966    108, 70
+``pnf_bch_enc_pool_ch1_t8``  36,674  5,306       40.2    1,220     58.2      1,703     23.5      0           206,846    92, 70
+``pnf_ring_if``              32,775  4,514       41.7    632       46.3      957       35.6      0           126,802    63, 43
+``pnf_bch_dec_bm_t16``       26,476  3,460       38.9    1,048     22.3      1,163     26.2      0           138,472    40, 25
+``pnf_bch_dec_syn``          26,671  3,926       26.2    1,263     59.2      1,740     44.1      0           275,932    57, 43
+``pnf_bch_dec_chien_t8``     19,930  3,011       41.8    700       40.2      1,493     37.8      0           302,565    67, 54
+``pnf_stream_if``            18,966  2,574       44.5    1,030     38.3      1,149     38.1      0           69,166     36, 24
+``pnf_bch_dec_fix``          11,130  1,571       41.6    929       41.8      1,108     37.7      0           47,297     23, 16
+``pnf_sched_event``          8,572   926         49.4    738       40.2      1,014     41.9      0           38,965     18, 12
+``pnf_phy_if``               3,566   444         46.6    1,464     40.1      1,830     40.9      0           11,186     7, 5
+``pnf_ldpc_enc``             25,706  3,636       40.4    1,386     68.2      1,756     31.0      0           155,710    144, 118
+===========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 
 Their recovery and removal slack, which the setup and hold figures above
 include, were:
 
-========================  =============  =============  =============  =============
-unit                      recovery WC    removal WC     recovery BC    removal BC
-                          (ps)           (ps)           (ps)           (ps)
-========================  =============  =============  =============  =============
-``pnf_sched_ch1_ce2``     1,442          47.9           1,844          49.1
-``pnf_dmover_ch1``        1,468          51.0           1,820          50.6
-``pnf_axi_master``        1,898          59.8           2,040          51.7
-``pnf_rrm``               1,524          46.8           1,870          48.5
-``pnf_sched_lun``         1,854          52.6           2,022          49.8
-``pnf_ring_if``           1,627          55.6           1,892          54.6
-``pnf_bch_dec_bm_t16``    2,134          22.3           2,165          26.2
-``pnf_bch_dec_syn``       1,932          59.2           2,060          53.6
-``pnf_bch_dec_chien_t8``  2,031          40.2           2,117          38.5
-``pnf_stream_if``         1,546          38.3           1,871          39.8
-``pnf_bch_dec_fix``       2,039          41.8           2,124          39.8
-``pnf_sched_event``       2,060          40.2           2,133          41.9
-``pnf_phy_if``            1,981          66.5           2,094          55.3
-``pnf_ldpc_enc``          1,938          75.8           2,064          53.9
-``pnf_fe``                1,396          100            1,779          78.7
-``pnf_cmpl``              1,289          59.2           1,732          59.9
-``pnf_bch_enc_pool_t32``  1,923          72.4           2,039          62.8
-``pnf_cfg_ch1``           1,381          43.9           1,792          42.5
-``pnf_seq_ce2``           1,371          68.7           1,776          69.7
-========================  =============  =============  =============  =============
+===========================  =============  =============  =============  =============
+unit                         recovery WC    removal WC     recovery BC    removal BC
+                             (ps)           (ps)           (ps)           (ps)
+===========================  =============  =============  =============  =============
+``pnf_sched_ch1_ce2``        1,442          47.9           1,844          49.1
+``pnf_dmover_ch1``           1,468          51.0           1,820          50.6
+``pnf_axi_master``           1,898          59.8           2,040          51.7
+``pnf_rrm``                  1,524          46.8           1,870          48.5
+``pnf_sched_lun``            1,854          52.6           2,022          49.8
+``pnf_cmpl``                 1,249          29.2           1,719          36.5
+``pnf_cfg_ch1``              1,456          118.8          1,804          71.6
+``pnf_seq_ce2``              1,359          50.3           1,785          57.4
+``pnf_fe``                   1,350          33.5           1,775          33.8
+``pnf_bch_enc_pool_ch1_t8``  1,866          77.3           2,029          65.5
+``pnf_ring_if``              1,627          55.6           1,892          54.6
+``pnf_bch_dec_bm_t16``       2,134          22.3           2,165          26.2
+``pnf_bch_dec_syn``          1,932          59.2           2,060          53.6
+``pnf_bch_dec_chien_t8``     2,031          40.2           2,117          38.5
+``pnf_stream_if``            1,546          38.3           1,871          39.8
+``pnf_bch_dec_fix``          2,039          41.8           2,124          39.8
+``pnf_sched_event``          2,060          40.2           2,133          41.9
+``pnf_phy_if``               1,981          66.5           2,094          55.3
+``pnf_ldpc_enc``             1,938          75.8           2,064          53.9
+===========================  =============  =============  =============  =============
 
 The clock tree step's hold repair and the detailed router went as follows.
 
-========================  ==============  ============  ==================================================
-unit                      hold endpoints  hold buffers  router violations after each iteration
-                          after the
-                          clock tree
-========================  ==============  ============  ==================================================
-``pnf_sched_ch1_ce2``     0               0             9,024, 1,221, 797, 9, 4, 4, 0
-``pnf_dmover_ch1``        0               0             9,064, 828, 416, 6, 0
-``pnf_axi_master``        0               0             4,536, 289, 99, 4, 4, 0
-``pnf_rrm``               0               0             2,986, 373, 233, 4, 0
-``pnf_sched_lun``         0               0             347, 49, 39, 0
-``pnf_ring_if``           0               0             6,623, 511, 185, 0
-``pnf_bch_dec_bm_t16``    0               0             2,985, 260, 95, 0
-``pnf_bch_dec_syn``       0               0             5,293, 965, 790, 19, 1, 1, 0
-``pnf_bch_dec_chien_t8``  0               0             5,769, 1,872, 1,459, 23, 1, 1, 0
-``pnf_stream_if``         0               0             3,587, 288, 120, 4, 1, 1, 0
-``pnf_bch_dec_fix``       0               0             2,298, 150, 89, 7, 3, 3, 0
-``pnf_sched_event``       0               0             2,132, 312, 177, 1, 1, 0
-``pnf_phy_if``            0               0             583, 88, 36, 0
-``pnf_ldpc_enc``          0               0             10,364, 1,897, 1,576, 52, 6, 6, 0
-``pnf_fe``                230             736           11,282, 1,639, 998, 477, 375, 287, 197, 192, 173, 173, 110, 70, 70, 15, 3, 3, 0
-``pnf_cmpl``              0               0             7,823, 720, 248, 3, 1, 1, 0
-``pnf_bch_enc_pool_t32``  0               0             8,027, 1,047, 612, 4, 1, 1, 0
-``pnf_cfg_ch1``           39              102           5,401, 738, 472, 4, 0
-``pnf_seq_ce2``           0               0             9,699, 1,050, 601, 8, 1, 1, 0
-========================  ==============  ============  ==================================================
+===========================  ==============  ============  ==================================================
+unit                         hold endpoints  hold buffers  router violations after each iteration
+                             after the
+                             clock tree
+===========================  ==============  ============  ==================================================
+``pnf_sched_ch1_ce2``        0               0             9,024, 1,221, 797, 9, 4, 4, 0
+``pnf_dmover_ch1``           0               0             9,064, 828, 416, 6, 0
+``pnf_axi_master``           0               0             4,536, 289, 99, 4, 4, 0
+``pnf_rrm``                  0               0             2,986, 373, 233, 4, 0
+``pnf_sched_lun``            0               0             347, 49, 39, 0
+``pnf_cmpl``                 0               0             11,512, 1,313, 676, 12, 1, 1, 0
+``pnf_cfg_ch1``              0               0             5,733, 585, 326, 1, 0
+``pnf_seq_ce2``              0               0             9,238, 845, 495, 6, 0
+``pnf_fe``                   129             186           11,292, 824, 285, 8, 1, 1, 0
+``pnf_bch_enc_pool_ch1_t8``  0               0             12,999, 2,413, 1,655, 63, 6, 2, 2, 0
+``pnf_ring_if``              0               0             6,623, 511, 185, 0
+``pnf_bch_dec_bm_t16``       0               0             2,985, 260, 95, 0
+``pnf_bch_dec_syn``          0               0             5,293, 965, 790, 19, 1, 1, 0
+``pnf_bch_dec_chien_t8``     0               0             5,769, 1,872, 1,459, 23, 1, 1, 0
+``pnf_stream_if``            0               0             3,587, 288, 120, 4, 1, 1, 0
+``pnf_bch_dec_fix``          0               0             2,298, 150, 89, 7, 3, 3, 0
+``pnf_sched_event``          0               0             2,132, 312, 177, 1, 1, 0
+``pnf_phy_if``               0               0             583, 88, 36, 0
+``pnf_ldpc_enc``             0               0             10,364, 1,897, 1,576, 52, 6, 6, 0
+===========================  ==============  ============  ==================================================
 
 Runs not finished
 ~~~~~~~~~~~~~~~~~
@@ -1714,10 +1713,7 @@ were used to 18.5% and 10.9% on average, so the congestion was local and did
 not ease with utilization.
 
 Of the parts, ``pnf_phy_if`` and ``pnf_seq_ce2`` passed (see the tables
-above). The first two detailed routings of ``pnf_seq_ce2`` were stopped by
-the out-of-memory handler (see "Layout" above), and the third passed.
-``pnf_pbuf`` passed
-global routing as well, and its first detailed routing was stopped in the
+above). ``pnf_pbuf`` passed global routing as well, and its first detailed routing was stopped in the
 same way after a first iteration that left 3,698 violations. Its second,
 resumed from its global routing with the same inputs, left 3,698 and then
 699 violations after its first two iterations and ended with the process
@@ -1726,29 +1722,17 @@ violations after its second iteration and was stopped by the out-of-memory
 handler at 14.2 GB beside a run of ``.ci/run``. It is a miss, and its best
 figure is that of global routing in the table below.
 
-``pnf_cfg_ch1`` and ``pnf_seq_ce2`` were taken through global routing on the
-present RTL, with no overflow, and the detailed routing of each was stopped
-in its first minutes, to give its memory to the layouts of the units above,
-and not run again for time. ``pnf_cmpl`` passed global routing on the present
-RTL at 25%, and its detailed routing was stopped for time in its third
-iteration, after 11,512 and 1,313 violations in the first two. ``pnf_fe`` and
-``pnf_bch_enc_pool_t32`` were not run on the present RTL.
-
 The units below were taken through global routing with the present
 constraints, but their detailed routing was not run to the end.
 The figures are those of the global routing step, with estimated
 parasitics at the slow corner. Instances include tap cells and the buffers
-that the flow added, and the macros of ``pnf_pbuf``. The rows of
-``pnf_cfg_ch1``, ``pnf_seq_ce2`` and ``pnf_cmpl`` are of the present RTL.
+that the flow added, and the macros of ``pnf_pbuf``.
 
 ========================  ======  ==========  ==========  ==========
 unit                      util.   instances   setup (ps)  hold (ps)
                           (%)
 ========================  ======  ==========  ==========  ==========
 ``pnf_chan_ce2``          40      56,048      610         1.3
-``pnf_cfg_ch1``           40      63,052      593         21.8
-``pnf_seq_ce2``           40      41,191      633         35.3
-``pnf_cmpl``              25      52,376      939         33.6
 ``pnf_pbuf``              40      13,674      874         20.4
 ========================  ======  ==========  ==========  ==========
 
@@ -1756,9 +1740,7 @@ unit                      util.   instances   setup (ps)  hold (ps)
 
 ``pnf_cmpl`` ended global routing with congestion at 40% (156 overflows, most
 of them on M6 and M4, beside its four ``fakeregfile_128x64``) and passed it at
-25%. Its first detailed routing at 25% was stopped by the out-of-memory
-handler at 12.3 GB, beside the router of ``pnf_bch_dec_syn``, and the second,
-run alone with ``NUM_CORES=8``, passed. The detailed router of
+25%. The detailed router of
 ``pnf_bch_dec_syn`` at 25% ended with no violation after seven iterations.
 
 Earlier runs

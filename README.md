@@ -74,7 +74,7 @@ Since release 1.0:
 | `make test-long` | every long test but `bch_dec_long` run; `random` fails at seeds 8 and 11 on a status byte with the FAIL bit, which its tag-wrap phase does not mask (known issues); `stream_commit_cost_long` run for the first time, 0.00% lost |
 | `dv/run_top.sh --long` (`random` at seeds 8, 9, 11 and 12, `suspend_latency`) and `dv/run_top.sh` (`random`, `suspend`, `commit`), after the FAIL mask of the tag-wrap phase, the R/B# rule of the ready poll and the busy-timeout check of `commit`, on the tree before the soft recovery work | all 8 passed: `random` at seeds 3, 8, 9, 11 and 12, `suspend` (seed 7), `suspend_latency` (seed 21, 32 rounds per profile, worst 403 clocks with the reset profile and 191 with the slow one) and `commit` (seed 7), of which `random` at seeds 3, 8 and 9, `suspend` and `commit` ran past the wall-clock limits of `dv/run_top.sh` on the loaded machine, had those limits lifted, and are judged from their logs by the script's rule; then `random` at seeds 1, 2, 4 to 7 and 10, `suspend` at seeds 1 and 2 and `suspend_latency` at seed 22 (8 rounds, worst 403 and 191 clocks) passed on the same build, run with the script's plusargs, so `random` passes at seeds 1 to 12; at seed 4 a LUN whose last program failed reports FAIL through the tag-wrap phase, which the mask now allows; no round of `suspend` or `suspend_latency` met R/B# rising before the 00h with the CE mate busy |
 | `make pnr`, the channel as its parts | `pnf_phy_if` passed; `pnf_seq_ce2` passed in its third detailed routing (setup +635 ps and hold +68.7 ps slow, setup +974 ps and hold +35.6 ps fast), laid out from the sequencer before its soft steps; `pnf_pbuf` passed global routing, and its detailed routing was stopped by the out-of-memory handler (miss, known issues) |
-| `make pnr` on the present RTL, entries whose RTL changed since their layout | passed, every net routed with no router violation and no negative slack: `pnf_sched_ch1_ce2` (setup +545 ps and hold +46.5 ps slow, setup +1,373 ps and hold +25.4 ps fast), `pnf_dmover_ch1` (+727 and +51.0 ps slow, +1,188 and +37.0 ps fast), `pnf_axi_master` (+1,121 and +59.8 ps slow, +1,685 and +47.1 ps fast), `pnf_rrm` (+742 and +46.8 ps slow, +984 and +36.2 ps fast) and `pnf_sched_lun` (+790 and +52.6 ps slow, +1,041 and +44.1 ps fast); `pnf_cfg_ch1` (now 58,156 cells, past 40,000, for its soft tables in flip-flops), `pnf_seq_ce2` and `pnf_cmpl` passed global routing (setup +593, +633 and +939 ps, hold +21.8, +35.3 and +33.6 ps, estimated parasitics, slow corner), and their detailed routings were stopped for memory or time and not run again; `pnf_fe` and `pnf_bch_enc_pool_t32` not run, for time; these entries keep their earlier layouts, made at the commits the synthesis document gives |
+| `make pnr` on the present RTL, entries whose RTL changed since their layout | all ten passed, every net routed with no router violation and no negative slack: `pnf_sched_ch1_ce2` (setup +545 ps and hold +46.5 ps slow, setup +1,373 ps and hold +25.4 ps fast), `pnf_dmover_ch1` (+727 and +51.0 ps slow, +1,188 and +37.0 ps fast), `pnf_axi_master` (+1,121 and +59.8 ps slow, +1,685 and +47.1 ps fast), `pnf_rrm` (+742 and +46.8 ps slow, +984 and +36.2 ps fast), `pnf_sched_lun` (+790 and +52.6 ps slow, +1,041 and +44.1 ps fast), `pnf_cmpl` (+960 and +29.2 ps slow, +1,642 and +22.4 ps fast), `pnf_cfg_ch1` with its soft tables as register-file macros (+1,170 and +64.4 ps slow, +1,685 and +6.1 ps fast), `pnf_seq_ce2` (+667 and +50.3 ps slow, +976 and +36.1 ps fast), `pnf_fe` (+921 and +33.5 ps slow, +1,071 and +23.4 ps fast) and the encoder pool with its LDPC encoder at one channel and `T_LIMIT=8`, `pnf_bch_enc_pool_ch1_t8` (+1,220 and +58.2 ps slow, +1,703 and +23.5 ps fast) |
 | `make pnr UNIT=pnf_ldpc_enc` | passed: 25,706 cells, setup +1,386 ps and hold +68.2 ps slow, setup +1,756 ps and hold +31.0 ps fast |
 | LDPC, unit and top level | every decoder job of the LDPC unit and top-level tests matches the bit-exact model; the sustained-read targets of the LDPC plan are missed (59.7% against 90%) |
 | iteration count of a read stopped in its soft loop, and registered host-port readies (`dv/run_top.sh` with `soft_stop_info`, `port_timing`, `smoke`, `main_path`, `soft_reset_step`, `soft_timeout_step`, `throughput`; `dv/run_stream.sh` with `stream_soft_stop_info`, `stream_port_timing`, `stream_main_path`, `stream_soft`) | all 11 passed; `soft_stop_info` and `stream_soft_stop_info` failed before the data mover's repair (info bits 13:8 read 0 after a stop in soft steps 1 and 2) and `port_timing` before the AXI master's (`m_axi_rready` moved half a clock after the rising edge); throughput 96.0% on every channel, release tail 512 to 551 clocks |
@@ -118,7 +118,7 @@ Since release 1.0:
 | `make coverage-report` | the same report on the coverage files of the last run (`make test COVERAGE=1`) |
 | `make formal` | runs the SymbiYosys proofs of `dv/formal` (the scheduler's command table, the whole scheduler at one channel, the configuration epochs, the soft store's grant) and fails on any task that does not end PASS |
 | `make formal-long` | runs the widened scheduler check to 25 clocks, outside CI |
-| `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one, `PNR_JOBS=N` to run N units side by side), whole under 40,000 cells, at reduced sizes (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_dmover` and `pnf_cfg` at one channel, `pnf_bch_enc_pool` at one encoder with `T_LIMIT=32`) or as parts (`pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`, `pnf_chan` as its sequencer at two CEs, PHY interface and page buffers) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
+| `make pnr` | stock OpenROAD flow on ASAP7 for every unit of `syn/pnr/units.txt` (`UNIT=name` for one, `PNR_JOBS=N` to run N units side by side), whole under 40,000 cells, at reduced sizes (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_dmover` at one channel, `pnf_cfg` at one channel with its soft tables as macros, `pnf_bch_enc_pool` at one channel and one encoder slot with `T_LIMIT=8`) or as parts (`pnf_bch_dec` with its Berlekamp-Massey and Chien stages at `T_LIMIT=16` and `T_LIMIT=8`, `pnf_chan` as its sequencer at two CEs, PHY interface and page buffers) otherwise, outside CI; fails unless every net is routed, the router reports no violation and setup and hold slack, recovery and removal of `rst_n` included, are non-negative at the slow and fast corners |
 | `make gls` | synthesizes every unit of both builds, simulates each netlist in Icarus from X through reset and checks that its control outputs are known, then makes the top-level runs of `syn/gls/top_runs.txt` with units as netlists (or one run of the `GLS_TOP_UNITS` of the `GLS_TOP_BUILD` chip with `GLS_TESTS`), outside CI |
 | `make planted` | applies each deliberate test bug and RTL fault of `dv/planted.csv` to a copy of the tree and checks that its top-level test fails on the named check, outside CI |
 | `syn/syn_unit.sh TOP FILE...` | synthesizes and times one unit on ASAP7 |
@@ -324,7 +324,7 @@ valid follows an input within the clock (`port_timing`, `stream_port_timing`).
 | same size with suspension, pairs, busy timeouts, die resets, failed LUNs, retry steps and restores: a command goes to the sequencer once and only after its commit, a tag retires once and within 5 clocks of its end, and an eligible head is passed over by at most 3 commits | proved at a small size | bounded, 20 clocks | `make formal` (`sched_wide bounded`) |
 | same, to 25 clocks, past the end of a restore | proved at a small size | bounded, 25 clocks, 676 s of CPU time and 3,063 s of wall-clock time on a loaded machine | `make formal-long` (`sched_wide deep`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
-| layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 19 of the 20 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` and `pnf_dmover` at one channel, the encoder pool and decoder stages at lower t, the channel's PHY interface and its sequencer at two CEs, the LDPC encoder), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +545 ps (`pnf_sched_ch1_ce2`) and worst hold +22.3 ps (slow), worst hold +3.9 ps (fast), worst removal of `rst_n` +22.3 ps (slow); five entries laid out on the present RTL, nine of units whose RTL has not changed since, and five laid out before later changes to their RTL (`pnf_fe`, `pnf_cmpl`, `pnf_bch_enc_pool_t32`, `pnf_cfg_ch1`, `pnf_seq_ce2`; commits in the synthesis document); `pnf_pbuf` (the channel's page buffers) not ended (see the known issues) | `make pnr UNIT=...` |
+| layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 19 of the 20 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` and `pnf_dmover` at one channel, the encoder pool and decoder stages at lower t, the channel's PHY interface and its sequencer at two CEs, the LDPC encoder), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +545 ps (`pnf_sched_ch1_ce2`) and worst hold +22.3 ps (slow), worst hold +6.1 ps (fast, `pnf_cfg_ch1`), worst removal of `rst_n` +22.3 ps (slow); ten entries laid out on the present RTL and nine of units whose RTL has not changed since their layout; `pnf_pbuf` (the channel's page buffers) not ended (see the known issues) | `make pnr UNIT=...` |
 | unit netlists started from X, control outputs after reset | every control output known | at commit 94ad8bb, 12 of the 13 runs of `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_fe`, `pnf_sched` (stream size only), `pnf_bch_enc_pool` and `pnf_chan` in both builds passed; the ring build's `pnf_cfg` (451,365 cells, 65,536 flip-flops in its soft tables) failed, its Icarus compile past the 3.8 GB limit; at commit 5dd46e7 `pnf_dmover` and `pnf_axi_master` of the ring build passed, and at commit 8a602bf `pnf_dmover` of the stream build, `pnf_ring_if`, `pnf_stream_if` and the ring build's `pnf_cfg` at four channels (225,971 cells) passed; the decoder pools passed on a tree from before the LDPC work and were not run again; `pnf_ldpc_dec_pool`, `pnf_dec_port_arb` and `pnf_ldpc_soft` have no check list and were not run | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | at commit 8a602bf, `smoke` passed (131,460 cells, 12,986 clocks, 1,097 checks); the six tests passed on a tree from before the LDPC work, and the other five were not run since | `make gls` (`ring_host`) |
 | `smoke`, `main_path` and `ldpc_main_path` with `pnf_bch_enc_pool` (two BCH and two LDPC encoders, 175,004 cells) as a netlist | pass | at commit f6d5d3e, pass: 12,986, 149,481 and 125,090 clocks, all 512 LDPC slots programmed through the netlist are codewords of the bit-exact model | `make gls` (`ring_enc`) |
@@ -360,7 +360,7 @@ gate-level check or mutants yet; the LDPC encoder is laid out, the decoder
 and the soft store are not. `.ci/run` takes over an hour against 45 minutes,
 most of it in the top-level tests, which simulate the four decoders.
 `make pnr` has passed 19 of the 20 units, parts and reduced sizes of
-`syn/pnr/units.txt`, but five of them (`pnf_fe`, `pnf_cmpl`, `pnf_bch_enc_pool_t32`, `pnf_cfg_ch1`, `pnf_seq_ce2`) keep layouts made before later changes to their RTL. `pnf_chan` is laid out as its three parts, of which the
+`syn/pnr/units.txt`, each on the present RTL. `pnf_chan` is laid out as its three parts, of which the
 page buffers passed global routing, but their detailed routing was stopped
 by the out-of-memory handler beside other builds in all three runs (miss;
 best figure after global routing: setup +874 ps and hold +20.4 ps). The ring
