@@ -61,11 +61,12 @@ section "Gate-level checks" of "Synthesis and timing".
        ``pnf_chan`` and ``pnf_dmover`` only at the stream build's size, as
        the two builds share their RTL. Since the LDPC work only ``ring_enc``,
        the encoder pool with its LDPC encoders in ``smoke``, ``main_path``
-       and ``ldpc_main_path``, and ``smoke`` of ``ring_host`` (at commit
-       8a602bf) have been made. Every other run is from a tree before it,
-       so of the units that the LDPC work changed, ``pnf_rrm``, ``pnf_cmpl``
-       and ``pnf_fe`` have been netlists only in ``smoke`` since, and
-       ``pnf_cfg``, ``pnf_chan`` and ``pnf_sched`` in no top-level run. The ring
+       and ``ldpc_main_path``, ``smoke`` of ``ring_host`` (at commit
+       8a602bf) and ``stream_sched`` on the present RTL have been made.
+       Every other run is from a tree before it, so of the units that the
+       LDPC work changed, ``pnf_rrm``, ``pnf_cmpl`` and ``pnf_fe`` have been
+       netlists only in ``smoke`` since, and ``pnf_cfg`` and ``pnf_chan`` in
+       no top-level run. The ring
        build's decoder pool (four decoders) has not been a netlist in a
        top-level run. The bound checkers of a
        unit that is a netlist, and those bound into modules inside it, are

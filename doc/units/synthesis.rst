@@ -1124,12 +1124,12 @@ top-level run since the LDPC work changed them, and ``pnf_rrm``,
    * - ``stream_sched``
      - stream
      - ``pnf_sched`` with its parts
-     - 297,428
+     - 299,447
      - seven, below
      - pass
      - below
      - below
-     - earlier
+     - 24aeb04
    * - ``stream_dec``
      - stream
      - ``pnf_bch_dec_pool`` with one decoder
@@ -1240,25 +1240,24 @@ the scheduler and the decoder pool, ``pnf_stream_owed_chk`` on the top and
 the testbench's own checks against the reference model and the PHY model.
 
 The ``stream_sched`` build takes the stream build's scheduler (four channels
-of four CEs, 297,428 cells with its parts) as a netlist, synthesized for the
-reset check from the RTL after the move of its commit and retire stages and
-before the LDPC work, and not run again since. It was made with ``scripts/gls.py --reuse --top-build stream --top
-pnf_sched`` with ``PNF_BUILD_JOBS=8`` on a machine with nothing else
-running. Verilator took 187 s (2.4 GB) and the whole build about 3 minutes.
-``stream_main_path`` ran through the runner. The other six tests ran by hand
-on the same binary, side by side, with the seeds and watchdogs of
-``dv/run_stream.sh``. Every test passed with no assertion error:
+of four CEs, 299,447 cells with its parts) as a netlist, synthesized from the
+RTL of commit 24aeb04, whose RTL is that of the present tree. It was made
+with ``scripts/gls.py --reuse --runs`` and the
+``stream_sched`` line of ``syn/gls/top_runs.txt``, with ``PNF_BUILD_JOBS=2``,
+beside layouts of the flow. All seven tests ran through the runner, side by
+side, with the seeds and watchdogs of ``dv/run_stream.sh``; the whole run took
+3,339 s and peaked at 2.8 GB. Every test passed with no assertion error:
 
 ========================  =======  =========  =========  ======  ========
 test                      clocks   submitted  completed  checks  time (s)
 ========================  =======  =========  =========  ======  ========
-``stream_main_path``      114,573  66         66         105     321
-``stream_review``         87,789   5          5          26      294
-``stream_random``         340,977  240        240        367     1,123
-``stream_reset``          61,476   53         14         41      216
-``stream_all_features``   303,698  200        200        393     1,032
-``stream_retry_swap``     81,840   46         46         139     276
-``stream_die_reset``      172,333  114        114        222     603
+``stream_main_path``      114,573  66         66         130     1,065
+``stream_review``         87,789   5          5          28      800
+``stream_random``         351,886  560        560        781     2,647
+``stream_reset``          61,444   53         14         50      588
+``stream_all_features``   303,918  200        200        493     2,329
+``stream_retry_swap``     81,839   46         46         162     757
+``stream_die_reset``      172,309  114        114        278     1,524
 ========================  =======  =========  =========  ======  ========
 
 ``stream_reset`` resets the block under traffic, so not every submitted
