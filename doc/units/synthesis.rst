@@ -336,13 +336,14 @@ write decoders and read multiplexers. The banked ``LDPC_CFG`` and
 ``SOFT_MAG`` settings add 624 flip-flops and the tables' read registers 512,
 which with two control flip-flops per channel make up the 66,688 added.
 
-The layout flow makes macros above the same limit. Its own synthesis of the
-unit gave 58,156 cells at one channel (``NUM_CH=1``) and 58,863 at one channel
-of two CEs (``NUM_CH=1 NUM_CE=2``). A table has 16 LUNs whatever ``NUM_CE``
-is, because ``LUNS_PER_CH`` follows ``MAX_CE``, so the growth does not shrink
-with ``NUM_CE``. Held in a RAM above the limit, as the retry tables are, the
-soft tables would become macros and their flip-flops, decoders and
-multiplexers would leave the unit.
+The layout flow makes macros above the same limit by default. Its own
+synthesis of the unit gave 58,156 cells at one channel (``NUM_CH=1``) and
+58,863 at one channel of two CEs (``NUM_CH=1 NUM_CE=2``). A table has 16 LUNs
+whatever ``NUM_CE`` is, because ``LUNS_PER_CH`` follows ``MAX_CE``, so the
+growth does not shrink with ``NUM_CE``. The layout entry ``pnf_cfg_ch1``
+therefore sets ``PNF_RAM_MACRO_BITS`` to 4,096 (see "RAM macros for layout"),
+which makes each soft table one ``fakeregfile_128x64`` and takes the unit to
+16,864 cells at one channel.
 
 The breakdown below is older than the sequence tables' RAM and the soft
 tables. It was taken from Yosys's generic synthesis (``synth -noabc``) of one
