@@ -199,11 +199,9 @@ Missed targets
        not run at the top level.
    * - ``.ci/run`` time
      - The aim is half an hour and the limit 45 minutes on an eight-core
-       machine. The last run took 4,761 s of wall-clock time, and its chip
-       step was stopped by the suite time limit of 3,600 s, with the ring
-       suite's last soft tests (``soft_ld2``, ``soft_ld3`` and
-       ``soft_stop_info``) still running under coverage. The limit is now
-       6,600 s, which has not been run. The decoders' size in Verilator is
+       machine. The last run took 7,040 s of wall-clock time, of which the
+       chip step took 5,670 s, on a machine that also ran gate-level tests
+       and a synthesis at low priority. The decoders' size in Verilator is
        the main cost.
    * - LDPC decoder size
      - The plan expects about 300,000 cells for one decoder. At seven

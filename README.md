@@ -335,7 +335,7 @@ valid follows an input within the clock (`port_timing`, `stream_port_timing`).
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
 | one-line RTL mutants caught by their unit suites | 30, at most two waived | 33 of 34 killed, M26 waived as equivalent | `make mutants` |
 | RTL line and branch coverage, every suite | 90% of lines and branches | 99.3% of lines (5,187 of 5,225), 98.8% of branches (2,188 of 2,215), LDPC units 97.5% and 98.6%, every SVA cover point hit | `make coverage` |
-| `.ci/run` on a clean clone with an empty `HOME`, eight-core machine: lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage | half an hour (aim), 45 minutes (limit) | 4,761 s wall-clock and 18,458 s of CPU time on the tree before the last change to its chip step, missed, and failed: the chip step reached its suite time limit of 3,600 s with the ring suite's last soft tests (`soft_ld2`, `soft_ld3`, `soft_stop_info`) still running, so that limit is now 6,600 s, which was not run again; lint, elab, formal (14 tasks), the unit suites (4,827,867 checks), the mutants (34, M26 waived as equivalent) and the stream suites passed, but for the listed `stream_ldpc_throughput` and `ldpc_erased_load`. The run before took 4,292 s. Release 1.0's tree took 2,399 s | `.ci/run` |
+| `.ci/run` on a clean clone with an empty `HOME`, eight-core machine: lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage | half an hour (aim), 45 minutes (limit) | 7,040 s wall-clock and 53,417 s of CPU time, missed, beside gate-level tests and a synthesis at low priority: passed, with lint, elab, formal (14 tasks), the unit suites (4,827,868 checks), the mutants (34, M26 waived as equivalent), the stream and ring suites (80 chip tests) and coverage (99.3% of lines and 99.0% of branches); the listed `stream_ldpc_throughput`, `ldpc_throughput` and `ldpc_erased_load` fail as known. Release 1.0's tree took 2,399 s | `.ci/run` |
 | setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth`, made at commit 84bd92b |
 | setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +596 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts), made at commit 84bd92b |
 | hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth`, made at commit 84bd92b |
