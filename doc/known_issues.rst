@@ -60,13 +60,11 @@ section "Gate-level checks" of "Synthesis and timing".
        passing runs; the ring build's ``pnf_cfg``, ``pnf_sched``,
        ``pnf_chan`` and ``pnf_dmover`` only at the stream build's size, as
        the two builds share their RTL. Since the LDPC work only ``ring_enc``,
-       the encoder pool with its LDPC encoders in ``smoke``, ``main_path``
-       and ``ldpc_main_path``, ``smoke`` of ``ring_host`` (at commit
-       8a602bf) and ``stream_sched`` on the present RTL have been made.
-       Every other run is from a tree before it, so of the units that the
-       LDPC work changed, ``pnf_rrm``, ``pnf_cmpl`` and ``pnf_fe`` have been
-       netlists only in ``smoke`` since, and ``pnf_cfg`` and ``pnf_chan`` in
-       no top-level run. The ring
+       (the encoder pool with its LDPC encoders in ``smoke``, ``main_path``
+       and ``ldpc_main_path``), ``smoke`` of ``ring_host`` (at commit
+       8a602bf), and ``stream_sched`` and ``stream_main`` on the present RTL
+       have been made. The other five tests of ``ring_host`` and the
+       ``stream_dec`` run are from a tree before that work. The ring
        build's decoder pool (four decoders) has not been a netlist in a
        top-level run. The bound checkers of a
        unit that is a netlist, and those bound into modules inside it, are

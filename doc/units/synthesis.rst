@@ -1116,12 +1116,12 @@ top-level run since the LDPC work changed them, and ``pnf_rrm``,
      - stream
      - ``pnf_stream_if``, ``pnf_fe``, ``pnf_rrm``, ``pnf_cmpl``,
        ``pnf_cfg``, ``pnf_chan``, ``pnf_dmover``, ``pnf_bch_enc_pool``
-     - 399,132
+     - 637,887
      - ``stream_main_path``, ``stream_review``
      - pass
      - 114,573 and 87,789
-     - 105 and 26
-     - earlier
+     - 130 and 28
+     - 24aeb04
    * - ``stream_sched``
      - stream
      - ``pnf_sched`` with its parts
@@ -1204,32 +1204,27 @@ bit-exact model, while the 1,152 decoder jobs of the RTL decoder pool matched
 the model. Both tests are now on the ``ring_enc`` line.
 
 The ``stream_main`` build takes every unit of the stream build except the
-scheduler and the decoder pool as a netlist, at the stream build's own size
-(399,132 cells). It was made with ``scripts/gls.py --reuse --top-build stream
---top`` and the eight units, the top-level step of ``make gls
-GLS_TOP_BUILD=stream GLS_TOP_UNITS=...``, with ``PNF_BUILD_JOBS=3``,
-``PNF_TIME_SCALE=6`` and ``--top-memory 9``, and the same units make up the
-``stream_main`` line of ``syn/gls/top_runs.txt``. The build took 46 minutes
-at a load average of 22 to 27. Verilator took 21 minutes (566 s of CPU time,
-4.1 GB) and wrote 321 MB of C++ in 455 files, whose compilation at ``-O0``
-with three jobs took the other 23 minutes. The netlist of ``pnf_chan`` is one
-module for the four channels, so it is compiled once. ``stream_main_path``
-(seed 21) then ran through the runner, and ``stream_review`` ran beside it on
-the same binary, outside the runner but with its seed (22) and watchdog. Both
+scheduler and the decoder pool as a netlist, at the stream build's own size:
+637,887 cells in the eight netlists, with one netlist of ``pnf_chan`` for the
+four channels. The netlists were synthesized from the RTL of commit 24aeb04,
+whose RTL is that of the present tree, and the build was made with
+``scripts/gls.py --reuse --runs`` and the ``stream_main`` line of
+``syn/gls/top_runs.txt``, with ``PNF_BUILD_JOBS=6`` and ``PNF_TIME_SCALE=4``.
+Both tests ran through the runner at a low priority beside a run of
+``.ci/run``, and went past the runner's wall-clock limit of 7,200 s, which was
+lifted by hand. They are judged from their logs by the runner's rule. Both
 passed with no assertion error:
 
-=====================  =======  =========  =========  ======  ========  =======
-test                   clocks   submitted  completed  checks  time (s)  CPU (s)
-=====================  =======  =========  =========  ======  ========  =======
-``stream_main_path``   114,573  66         66         105     3,678     1,617
-``stream_review``      87,789   5          5          26      3,164     1,199
-=====================  =======  =========  =========  ======  ========  =======
+=====================  =======  =========  =========  ======  ========
+test                   clocks   submitted  completed  checks  time (s)
+=====================  =======  =========  =========  ======  ========
+``stream_main_path``   114,573  66         66         130     7,485
+``stream_review``      87,789   5          5          28      7,103
+=====================  =======  =========  =========  ======  ========
 
-``stream_main_path`` moved 55,297 to 59,905 data beats on each of the four
-channels, and its one uncorrectable completion is the read of the erased
+``stream_main_path``'s one uncorrectable completion is the read of the erased
 page at its end, which the test allows. ``stream_review`` uses channel 1
-only. Both ran at 10 to 25 clocks a second while the load average was near
-25, and at about 60 when it fell to 12.
+only.
 
 The bound checkers of the eight units (``pnf_stream_if_chk``,
 ``pnf_fe_chk``, ``pnf_rrm_chk``, ``pnf_cmpl_chk``, ``pnf_cfg_chk``,

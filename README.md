@@ -328,7 +328,7 @@ valid follows an input within the clock (`port_timing`, `stream_port_timing`).
 | unit netlists started from X, control outputs after reset | every control output known | at commit 94ad8bb, 12 of the 13 runs of `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_fe`, `pnf_sched` (stream size only), `pnf_bch_enc_pool` and `pnf_chan` in both builds passed; the ring build's `pnf_cfg` (451,365 cells, 65,536 flip-flops in its soft tables) failed, its Icarus compile past the 3.8 GB limit; at commit 5dd46e7 `pnf_dmover` and `pnf_axi_master` of the ring build passed, and at commit 8a602bf `pnf_dmover` of the stream build, `pnf_ring_if`, `pnf_stream_if` and the ring build's `pnf_cfg` at four channels (225,971 cells) passed; the decoder pools passed on a tree from before the LDPC work and were not run again; `pnf_ldpc_dec_pool`, `pnf_dec_port_arb` and `pnf_ldpc_soft` have no check list and were not run | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | at commit 8a602bf, `smoke` passed (131,460 cells, 12,986 clocks, 1,097 checks); the six tests passed on a tree from before the LDPC work, and the other five were not run since | `make gls` (`ring_host`) |
 | `smoke`, `main_path` and `ldpc_main_path` with `pnf_bch_enc_pool` (two BCH and two LDPC encoders, 175,004 cells) as a netlist | pass | at commit f6d5d3e, pass: 12,986, 149,481 and 125,090 clocks, all 512 LDPC slots programmed through the netlist are codewords of the bit-exact model | `make gls` (`ring_enc`) |
-| `stream_main_path` and `stream_review` with `pnf_stream_if`, `pnf_fe`, `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_chan`, `pnf_dmover` and `pnf_bch_enc_pool` of the stream build as netlists (399,132 cells); the ring build's `pnf_cfg`, `pnf_chan` and `pnf_dmover` are the same RTL and have run as netlists at this size only | pass | pass on a tree from before the LDPC work, not run since | `make gls` (`stream_main`) |
+| `stream_main_path` and `stream_review` with `pnf_stream_if`, `pnf_fe`, `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_chan`, `pnf_dmover` and `pnf_bch_enc_pool` of the stream build as netlists (637,887 cells); the ring build's `pnf_cfg`, `pnf_chan` and `pnf_dmover` are the same RTL and have run as netlists at this size only | pass | pass on the present RTL, judged from the logs after the runner's wall-clock limit was lifted (synthesis document) | `make gls` (`stream_main`) |
 | `stream_main_path`, `stream_review`, `stream_random`, `stream_reset`, `stream_all_features`, `stream_retry_swap` and `stream_die_reset` with `pnf_sched` of the stream build as a netlist (299,447 cells); the ring build's scheduler is the same RTL and has run as a netlist at this size only | pass | pass on the present RTL, all seven tests | `make gls` (`stream_sched`) |
 | `stream_retry_swap` and `stream_all_features` (pages with injected errors, retry loops) with `pnf_bch_dec_pool` as a netlist at one decoder instead of two, stream build ports (321,386 cells) | pass | pass on a tree from before the LDPC work, not run since | `make gls` (`stream_dec`) |
 | scheduler pick order | no tag passes a waiting entry twice | 49,393 states, no error | `make model` (`pipe_fair` run) |
