@@ -53,7 +53,7 @@ release 1.1 is not taken. The release 1.0 runs were:
 | `.ci/run` (lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage) | passed: 2,399 s, 3,810,860 checks, 58 chip tests, 12 formal tasks, 34 mutants, 99.6% of lines and 99.1% of branches |
 | `make synth`, whole ring build at full size | 2.94 million cells, setup +331 ps and hold +35 ps at 320 MHz, no failing endpoint, made at commit 84bd92b |
 | `make pnr` | 16 of the 17 units and reduced sizes of `syn/pnr/units.txt` routed with no violation and no negative slack at either corner; `pnf_chan` not laid out (miss) |
-| `make gls` | 20 unit netlists leave reset with every control output known, the ring build's `pnf_cfg` and scheduler and both decoder pools at reduced sizes, and the decoder pools on a tree from before the LDPC work; the LDPC units are not checked; every unit of the stream build, and the ring build's host units and encoder pool, have passed top-level tests as netlists, but since the LDPC work only the encoder pool and, in `smoke` alone, the host units |
+| `make gls` | 20 unit netlists leave reset with every control output known, the ring build's `pnf_cfg` and scheduler and both decoder pools at reduced sizes, and the decoder pools on a tree from before the LDPC work; the LDPC units are not checked; every unit of the stream build, and the ring build's host units and encoder pool, have passed top-level tests as netlists; since the LDPC work, the encoder pool, the stream build's `stream_main` and `stream_sched` runs, and the ring build's host units in `smoke` alone |
 
 The stream build's synthesis (`make synth-stream`) was made at commit 293078e,
 before the scheduler's commit and retire stages moved into modules of their
