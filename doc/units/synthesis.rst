@@ -1212,7 +1212,7 @@ whose RTL is that of the present tree, and the build was made with
 ``syn/gls/top_runs.txt``, with ``PNF_BUILD_JOBS=6`` and ``PNF_TIME_SCALE=4``.
 Both tests ran through the runner at a low priority beside a run of
 ``.ci/run``, and went past the runner's wall-clock limit of 7,200 s, which was
-lifted by hand. They are judged from their logs by the runner's rule. Both
+then lifted for them. They are judged from their logs by the runner's rule. Both
 passed with no assertion error:
 
 =====================  =======  =========  =========  ======  ========
