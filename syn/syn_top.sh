@@ -22,8 +22,8 @@ mkdir -p "$build"
 
 # parts synthesized on their own and read as black boxes by their parent
 declare -A parts
-parts[pnf_ring_top]="pnf_cfg pnf_sched pnf_chan pnf_fe pnf_cmpl pnf_rrm pnf_axi_master pnf_ring_if pnf_dmover pnf_bch_enc_pool pnf_bch_dec"
-parts[pnf_stream_top]="pnf_cfg pnf_sched pnf_chan pnf_fe pnf_cmpl pnf_rrm pnf_stream_if pnf_dmover pnf_bch_enc_pool pnf_bch_dec"
+parts[pnf_ring_top]="pnf_cfg pnf_sched pnf_chan pnf_fe pnf_cmpl pnf_rrm pnf_axi_master pnf_ring_if pnf_dmover pnf_bch_enc_pool pnf_bch_dec pnf_ldpc_dec pnf_ldpc_soft"
+parts[pnf_stream_top]="pnf_cfg pnf_sched pnf_chan pnf_fe pnf_cmpl pnf_rrm pnf_stream_if pnf_dmover pnf_bch_enc_pool pnf_bch_dec pnf_ldpc_dec pnf_ldpc_soft"
 parts[pnf_sched]="pnf_sched_table pnf_sched_lun pnf_sched_chan pnf_sched_pick pnf_sched_event"
 
 # parameters of each part as its parent sets them, where they differ from the defaults
@@ -43,6 +43,7 @@ if [ "$goal" = pnf_stream_top ]; then
   done
   params[pnf_chan]="$ces"
   params[pnf_dmover]="$channels HOST_STREAM=1"
+  params[pnf_ldpc_soft]="$channels NUM_DECODERS=$(stream_value NUM_DEC)"
   # half of the scheduler's LUN slots are disabled with four CEs, so the LUN logic is synthesized
   # inside the scheduler, where the disabled slots are optimized away
   parts[pnf_sched]="pnf_sched_table pnf_sched_chan pnf_sched_pick pnf_sched_event"
