@@ -202,10 +202,11 @@ Missed targets
        and a synthesis at low priority. The decoders' size in Verilator is
        the main cost.
    * - LDPC decoder size
-     - The plan expects about 300,000 cells for one decoder. At seven
-       circulants per clock it synthesizes to 614,423 cells, so four
-       decoders add about 2.5 million cells to the ring build (section "LDPC
-       decoder" of "Synthesis and timing").
+     - The plan expects about 300,000 cells for one decoder and about 4.3
+       million for the ring build. At seven circulants per clock one decoder
+       synthesizes to 622,099 cells, so the four decoders hold 2.49 million
+       cells and ``make synth`` gives 5.91 million for the ring build
+       (section "Ring build" of "Synthesis and timing").
    * - LDPC decoder synthesis at 27 circulants per clock
      - Not run. Yosys passed 10 GB in its first steps and was stopped on the
        shared machine. Only the default of seven circulants per clock is
@@ -233,11 +234,6 @@ Weaknesses
        mover counts as pass 0. The store itself is released at the buffer's
        release. This relies on the data mover's pass count and is checked
        only by the unit benches of the two units.
-   * - soft decoder size
-     - The decoder's synthesis figure (614,423 cells) is from before its
-       soft input stage and soft write-back were added. The soft input stage
-       alone synthesizes to 2,846 cells. The whole decoder was not
-       synthesized again.
    * - soft tables in flip-flops
      - Each channel's soft tables (``SOFT[lun][k]``, one of 128 x 32 bits
        per bank) are ``pnf_ram_1r1w`` arrays of exactly 4,096 bits, and

@@ -319,7 +319,7 @@ placement. The results for one encoder are given below. They come from
 ``syn/syn_unit.sh pnf_bch_enc_core`` with the package, the table package and
 the encoder files, at a clock of 3,125 ps with an ideal clock and no wire load.
 The figures of the pool with both BCH and both LDPC encoders are given in the
-Synthesis and timing document, section Encoder pool with LDPC encoders. No
+Synthesis and timing document, section Results. No
 layout has been run.
 
 .. list-table::

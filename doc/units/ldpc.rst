@@ -144,7 +144,7 @@ rtl/pnf_ring.f`` at 3,125 ps, before placement, as described in the Synthesis
 and timing document. No endpoint fails. The worst reg-to-reg path runs from
 the registered lane of a column through its rotator into lambda_r. The
 figures of the whole pool are given in the Synthesis and timing document,
-section Encoder pool with LDPC encoders.
+section Results.
 
 .. list-table::
    :header-rows: 1
@@ -542,17 +542,13 @@ before each was stopped, so it was neither tested nor synthesized.
 Synthesis
 ~~~~~~~~~
 
-At C = 7, ``syn/syn_unit.sh pnf_ldpc_dec rtl/pnf_ring.f`` gives 614,423
-cells and 19,694 flip-flops, and the worst setup slack at 3,125 ps is
-+1,280 ps, from the second half's stage register to the posterior write data.
-The figures and the macros are in "Synthesis and timing". The size is about
-twice the plan's figure for one decoder.
-
-The soft input stage alone (``syn/syn_unit.sh pnf_ldpc_dec_soft
-rtl/pnf_ring.f``) gives 2,846 cells and 262 flip-flops, with a worst setup
-slack of +1,878 ps from the job's magnitudes to the value register. The whole
-decoder has not been synthesized again since the soft input and the soft
-write-back were added, so the figures above leave them out.
+At C = 7, ``make synth`` gives the decoder 622,099 cells and 20,000
+flip-flops with its soft input stage and soft write-back, and the worst setup
+slack at 3,125 ps is +1,297 ps, between flip-flops of the core. The figures
+and the macros are in "Synthesis and timing". The size is about twice the
+plan's figure for one decoder. The soft input stage alone
+(``syn/syn_unit.sh pnf_ldpc_dec_soft rtl/pnf_ring.f``) gives 2,846 cells and
+262 flip-flops.
 
 Verification
 ~~~~~~~~~~~~

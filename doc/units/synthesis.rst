@@ -119,23 +119,17 @@ Results
 -------
 
 The table gives the units of the ring build at its default parameters (eight
-channels of eight CEs, four decoders, two encoders), as synthesized by
-``make synth``. Cells and area count standard cells only. The reg-to-reg
-column is the worst slack between two flip-flops or macros of the unit, and the
-worst-slack column covers the path groups reg2reg, in2reg, reg2out and in2out,
-so the port budget enters it. The five ``pnf_sched_*`` rows are parts of
-``pnf_sched``, whose row sums them over their instances (one table, 128 LUNs,
-eight channels, one pick pipeline and one event stage) with its own 33,254
-cells. ``pnf_chan`` contains the sequencer, the PHY interface and the page
-buffers, and ``pnf_bch_dec`` the four stages of one decoder.
-
-The table was made at commit 84bd92b, before the LDPC units joined the build.
-``pnf_cfg``, ``pnf_sched`` with ``pnf_sched_lun``, ``pnf_sched_chan`` and
-``pnf_sched_event``, ``pnf_chan``, ``pnf_dmover``, ``pnf_fe``, ``pnf_cmpl``,
-``pnf_rrm``, ``pnf_bch_enc_pool`` and ``pnf_axi_master`` have changed since.
-The ``pnf_axi_master`` row is from a later run (see below), and the rows of
-``pnf_ring_if``, ``pnf_bch_dec``, ``pnf_sched_table`` and ``pnf_sched_pick``
-hold for the present RTL.
+channels of eight CEs, four BCH and four LDPC decoders, two encoder slots), as
+synthesized by ``make synth`` on the present RTL (commit 4741111). Cells and
+area count standard cells only. The reg-to-reg column is the worst slack
+between two flip-flops or macros of the unit, and the worst-slack column
+covers the path groups reg2reg, in2reg, reg2out and in2out, so the port budget
+enters it. The five ``pnf_sched_*`` rows are parts of ``pnf_sched``, whose row
+sums them over their instances (one table, 128 LUNs, eight channels, one pick
+pipeline and one event stage) with its own 34,003 cells. ``pnf_chan``
+contains the sequencer, the PHY interface and the page buffers,
+``pnf_bch_dec`` the four stages of one BCH decoder and ``pnf_ldpc_dec`` one
+LDPC decoder. The encoder pool holds a BCH and an LDPC encoder in each slot.
 
 .. list-table::
    :header-rows: 1
@@ -148,11 +142,11 @@ hold for the present RTL.
      - worst slack (ps)
      - worst path
    * - ``pnf_fe``
-     - 35,011
-     - 6,902
-     - 5,072
-     - 2,111
-     - 1,072
+     - 41,579
+     - 8,182
+     - 6,010
+     - 2,139
+     - 1,089
      - in2out: ``cfg_init_done`` to ``fe_cmpl_rec_ready``
    * - ``pnf_ring_if``
      - 27,025
@@ -162,19 +156,19 @@ hold for the present RTL.
      - 690
      - in2reg: ``cfg_ring[1]`` to ``cq_issue_q[0]``
    * - ``pnf_cfg``
-     - 96,186
-     - 14,812
-     - 13,180
-     - 2,140
-     - 1,455
-     - in2reg: ``seq_cfg_retry_req[7]`` to ``cfg_ch_profile[8657]``
+     - 442,998
+     - 81,500
+     - 63,348
+     - 1,968
+     - 1,292
+     - in2reg: ``seq_cfg_retry_req[0]`` to a soft table's read register
    * - ``pnf_sched``
-     - 461,335
-     - 57,482
-     - 59,658
-     - 331
-     - 331
-     - reg2reg: ``u_event/ev_q[47]`` to ``g_ch[0].u_chan/bank_count_q[9]``
+     - 466,860
+     - 57,787
+     - 60,322
+     - 606
+     - 385
+     - in2reg: ``soft_sched_grant[13]`` to ``u_table/entry_phase[7]``
    * - ``pnf_sched_table``
      - 132,099
      - 17,159
@@ -183,19 +177,19 @@ hold for the present RTL.
      - 653
      - in2reg: ``retire_tag[0]`` to ``g_count[64].g_group[3].count_q[0]``
    * - ``pnf_sched_lun``
-     - 1,540
-     - 230
-     - 203
-     - 2,378
-     - 767
-     - in2out: ``ev_tag[2]`` to ``mate_out[9]``
+     - 1,569
+     - 232
+     - 207
+     - 2,439
+     - 808
+     - in2out: ``ev_tag[2]`` to ``mate_out[11]``
    * - ``pnf_sched_chan``
-     - 8,009
-     - 811
-     - 1,034
-     - 1,765
-     - 316
-     - in2out: ``want_reset[7]`` to ``direct_clun[0]``
+     - 8,139
+     - 817
+     - 1,046
+     - 1,829
+     - 311
+     - in2out: ``want_reset[3]`` to ``direct_clun[0]``
    * - ``pnf_sched_pick``
      - 29,259
      - 3,185
@@ -204,26 +198,26 @@ hold for the present RTL.
      - 328
      - in2out: ``query_match[10]`` to ``payload_raddr[2]``
    * - ``pnf_sched_event``
-     - 5,670
-     - 661
-     - 715
-     - 2,401
-     - 885
+     - 5,694
+     - 662
+     - 716
+     - 2,399
+     - 816
      - in2out: ``cmpl_busy`` to ``staged_entering``
    * - ``pnf_chan``
-     - 82,240
-     - 13,374
-     - 11,784
-     - 1,295
-     - 568
-     - in2out: ``cfg_entries[196]`` to ``seq_sched_ready``
+     - 83,314
+     - 13,423
+     - 11,873
+     - 1,318
+     - 583
+     - in2out: ``cfg_entries[268]`` to ``seq_sched_ready``
    * - ``pnf_dmover``
-     - 192,612
-     - 36,461
-     - 28,406
-     - 1,270
-     - 936
-     - in2reg: ``hmem_dmover_aw_ready`` to ``u_wr.g_stream[1].head[17]``
+     - 196,106
+     - 37,145
+     - 28,952
+     - 1,257
+     - 942
+     - in2reg: ``hmem_dmover_aw_ready`` to ``u_wr.g_stream[7].head[17]``
    * - ``pnf_axi_master``
      - 19,393
      - 3,779
@@ -232,12 +226,12 @@ hold for the present RTL.
      - 1,714
      - in2reg: ``client_hmem_ar_valid[1]`` to ``u_aw_fifo.count_q[0]``
    * - ``pnf_bch_enc_pool``
-     - 125,013
-     - 9,775
-     - 18,820
-     - 2,278
-     - 1,446
-     - reg2out: ``g_encoder[0].u_core.wr_word_q[1]`` to ``enc_pbuf_req[1201]``
+     - 170,706
+     - 15,643
+     - 25,277
+     - 2,237
+     - 1,338
+     - reg2out: ``g_encoder[0].u_core.wr_word_q[1]`` to ``enc_pbuf_req[1206]``
    * - ``pnf_bch_dec``
      - 312,343
      - 10,030
@@ -245,89 +239,76 @@ hold for the present RTL.
      - 1,542
      - 1,542
      - reg2reg: ``chien_ram_wdata[257]`` to ``u_chien.info_q[10]``
+   * - ``pnf_ldpc_dec``
+     - 622,099
+     - 20,000
+     - 65,755
+     - 1,297
+     - 1,297
+     - reg2reg: ``u_core.b1_par_q`` to ``u_core.changed_q``
+   * - ``pnf_ldpc_soft``
+     - 10,607
+     - 2,217
+     - 1,610
+     - 2,430
+     - 819
+     - in2out: ``ldpc_soft_load_valid[3]`` to ``soft_ldpc_load_ready[3]``
    * - ``pnf_rrm``
-     - 5,258
-     - 1,028
-     - 800
-     - 2,170
-     - 900
+     - 9,023
+     - 1,435
+     - 1,280
+     - 2,138
+     - 859
      - in2out: ``dmover_rrm_page[48]`` to ``rrm_dmover_page_ready``
    * - ``pnf_cmpl``
-     - 24,840
-     - 4,953
-     - 3,663
-     - 1,859
-     - 1,214
-     - reg2out: ``rr_next_q[2]`` to ``cmpl_seq_evt_ready[5]``
+     - 35,496
+     - 7,002
+     - 5,106
+     - 1,829
+     - 1,156
+     - reg2out: ``rr_next_q[2]`` to ``cmpl_seq_evt_ready[7]``
 
-The ``pnf_axi_master`` row was taken by ``syn/syn_unit.sh`` alone on the
-present RTL, at the parameters of the ring build, and the unit has no path
-from an input to an output. ``make synth`` has not been run since, so the
-ring build table below still gives the unit as its last run found it.
+The worst path of ``pnf_cfg`` ends at the read register of a soft table
+(``g_chan[0].u_chan.g_bank[0].u_soft_ram.ram_rdata[2]``). The worst path of
+``pnf_sched`` alone starts at the soft store's grant with the full input
+budget. Inside the whole chip the same endpoint has more slack, and the chip's
+worst path lies between flip-flops of the scheduler (see "Ring build").
+``pnf_axi_master`` has no path from an input to an output.
 
-``syn/syn_unit.sh pnf_cfg rtl/pnf_ring.f`` on the present RTL gives
-``pnf_cfg`` 442,998 cells and 81,500 flip-flops at the ring build's
-parameters, against the 96,186 cells of the table. Nearly all of the growth
-is in the soft tables (see "Configuration bank" below).
-
-The arrays that became macros in the run of the table are listed below.
-Every other array is built from flip-flops. In ``pnf_cfg`` the 16 retry
-tables and the eight sequence tables are macros, and the 16 soft tables
-added since are not. Both banks of a channel's sequence table sit in one
+The arrays that became macros are listed below. Every other array is built
+from flip-flops. In ``pnf_cfg`` the 16 retry tables and the eight sequence
+tables are macros, and the 16 soft tables of 4,096 bits are not (see
+"Configuration bank"). Both banks of a channel's sequence table sit in one
 256 x 32 ``pnf_ram_1p``, which the layout flow builds from one
 ``fakeram7_256x32``.
 
-================  ===========================  =====
-unit              macro                        count
-================  ===========================  =====
-``pnf_fe``        ``pnf_ram_1r1w_256x512``     1
-``pnf_cfg``       ``pnf_ram_1r1w_256x32``      16
-\                 ``pnf_ram_1p_256x32``        8
-``pnf_chan``      ``pnf_ram_1p_576x256``       2
-``pnf_dmover``    ``pnf_ram_1p_256x256``       1
-``pnf_bch_dec``   ``pnf_ram_1r1w_72x262``      1
-``pnf_cmpl``      ``pnf_ram_1r1w_256x68``      1
-``pnf_sched``     ``pnf_ram_1r1w_256x61``      1
-\                 ``pnf_ram_1r1w_256x21``      2
-================  ===========================  =====
-
-Encoder pool with LDPC encoders
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The encoder pool now holds an LDPC encoder beside each BCH encoder. The
-``pnf_bch_enc_pool`` rows of the tables above and below were taken before
-that change, and ``make synth`` has not been run since. The pool with its two
-BCH and two LDPC encoders was synthesized on its own with
-``syn/syn_unit.sh pnf_bch_enc_pool rtl/pnf_ring.f`` at the ring build's
-parameters, with the result below. No endpoint fails. The two LDPC encoders
-and the merge of each slot's outputs add about 46,000 cells and 5,900
-flip-flops to the pool.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - flip-flops
-     - area (um^2)
-     - reg-to-reg slack (ps)
-     - worst slack (ps)
-     - worst path
-   * - ``pnf_bch_enc_pool``
-     - 171,075
-     - 15,643
-     - 25,295
-     - 2,237
-     - 1,337
-     - reg2out: ``g_encoder[1].u_core.wr_word_q[1]`` to ``enc_pbuf_req[1742]``
+=================  ===========================  =====
+unit               macro                        count
+=================  ===========================  =====
+``pnf_fe``         ``pnf_ram_1r1w_256x512``     1
+``pnf_cfg``        ``pnf_ram_1r1w_256x32``      16
+\                  ``pnf_ram_1p_256x32``        8
+``pnf_chan``       ``pnf_ram_1p_576x256``       2
+``pnf_dmover``     ``pnf_ram_1p_256x256``       1
+``pnf_bch_dec``    ``pnf_ram_1r1w_72x262``      1
+``pnf_ldpc_dec``   ``pnf_ram_1r1w_16x576``      14
+\                  ``pnf_ram_1r1w_16x1008``     7
+\                  ``pnf_ram_1r1w_16x1152``     7
+\                  ``pnf_ram_1r1w_32x144``      7
+\                  ``pnf_ram_1r1w_64x144``      7
+\                  ``pnf_ram_1r1w_8x2304``      1
+``pnf_ldpc_soft``  ``pnf_ram_1p_2304x256``      1
+``pnf_cmpl``       ``pnf_ram_1r1w_256x68``      1
+``pnf_sched``      ``pnf_ram_1r1w_256x61``      1
+\                  ``pnf_ram_1r1w_256x21``      2
+=================  ===========================  =====
 
 Configuration bank
 ~~~~~~~~~~~~~~~~~~
 
-Most of ``pnf_cfg`` is eight copies of ``pnf_cfg_chan``. On the present RTL,
-``syn/syn_unit.sh pnf_cfg rtl/pnf_ring.f`` gives 442,998 cells and 81,500
-flip-flops at the ring build's parameters, against 96,186 cells and 14,812
-flip-flops at commit 84bd92b (see Results). Nearly all of the growth is the
+Most of ``pnf_cfg`` is eight copies of ``pnf_cfg_chan``. At the ring build's
+parameters it has 442,998 cells and 81,500 flip-flops, against 96,186 cells
+and 14,812 flip-flops at commit 84bd92b, before the LDPC work. Nearly all of the growth is the
 soft tables (``SOFT[lun][k]``). Each channel holds one table of 128 x 32 bits
 per bank, eight entries for each of its 16 LUNs, in a ``pnf_ram_1r1w``. At
 exactly 4,096 bits the table does not pass the limit above which synthesis
@@ -386,36 +367,14 @@ read multiplexers for the limits, error counts, soft counts and failed flags.
 LDPC decoder
 ~~~~~~~~~~~~
 
-``pnf_ldpc_dec`` was synthesized alone by ``syn/syn_unit.sh pnf_ldpc_dec
-rtl/pnf_ring.f`` at its default of seven circulants per clock, made at commit
-656b834. The decoder has since gained its soft input stage and soft
-write-back, and was not synthesized again, so the figures below predate
-them. At that commit neither top instantiated the decoder. Both now hold it
-in ``pnf_ldpc_dec_pool``, and ``make synth`` has not been run since.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - flip-flops
-     - area (um^2)
-     - reg-to-reg slack (ps)
-     - worst slack (ps)
-     - worst path
-   * - ``pnf_ldpc_dec``
-     - 614,423
-     - 19,694
-     - 65,035
-     - 1,280
-     - 1,280
-     - reg2reg: ``u_core.b1_par_q`` to ``u_core.g_mem[1].u_post/ram_wdata[494]``
-
-The hold slack is 55 ps. Its macros are seven ``pnf_ram_1r1w_16x1008``
-(posteriors), fourteen ``pnf_ram_1r1w_16x576`` (channel values), seven
-``pnf_ram_1r1w_32x144`` (decisions), seven ``pnf_ram_1r1w_16x1152`` (layer
-buffers), seven ``pnf_ram_1r1w_64x144`` (message signs) and one
-``pnf_ram_1r1w_8x2304`` (check minima).
+One LDPC decoder at its default of seven circulants per clock has 622,099
+cells and 20,000 flip-flops (row ``pnf_ldpc_dec`` of Results, soft input stage
+and soft write-back included). The worst setup slack is +1,297 ps, between
+flip-flops of the core, and the hold slack is 45 ps. Its macros are fourteen
+``pnf_ram_1r1w_16x576`` (channel values), seven ``pnf_ram_1r1w_16x1008``
+(posteriors), seven ``pnf_ram_1r1w_16x1152`` (layer buffers), seven
+``pnf_ram_1r1w_32x144`` (decisions), seven ``pnf_ram_1r1w_64x144`` (message
+signs) and one ``pnf_ram_1r1w_8x2304`` (check minima).
 
 The unit is about twice the 300,000 cells that the plan expects of one LDPC
 decoder. By count, its fourteen rotators (one into check order and one back
@@ -428,58 +387,46 @@ places apart, each small enough to be built from flip-flops, and came to
 Ring build
 ~~~~~~~~~~
 
-``make synth`` synthesizes the ring build from the unit netlists of the table
-above. The top level holds the logic outside the listed units. The table below
-was made at commit 84bd92b, when nearly all of the top level was the decoder
-pool's own logic, synthesized with the four decoders as black boxes. Like the
-units named under Results, the top level has changed since. It now also holds
-the LDPC decoder pool, the soft store (``pnf_ldpc_soft``) and a decoder port
+``make synth`` synthesizes the ring build from the unit netlists of Results.
+The top level holds the logic outside the listed units: the BCH and LDPC
+decoder pools' own logic with the decoders as black boxes, and a decoder port
 arbiter per channel.
 
 ======================  =========  ==========  ===========  ==============
 part                    instances  cells each  flip-flops   area (um^2)
                                                each         each
 ======================  =========  ==========  ===========  ==============
+``pnf_ldpc_dec``                4     622,099       20,000          65,755
 ``pnf_bch_dec``                 4     312,343       10,030          45,423
-``pnf_bch_enc_pool``            1     125,013        9,775          18,820
-``pnf_sched``                   1     461,335       57,482          59,658
-``pnf_dmover``                  1     192,612       36,461          28,406
-``pnf_chan``                    8      82,240       13,374          11,784
-``pnf_cfg``                     1      96,186       14,812          13,180
-``pnf_fe``                      1      35,011        6,902           5,072
-``pnf_cmpl``                    1      24,840        4,953           3,663
-``pnf_rrm``                     1       5,258        1,028             800
-``pnf_axi_master``              1      17,554        3,571           2,537
+``pnf_sched``                   1     466,860       57,787          60,322
+``pnf_cfg``                     1     442,998       81,500          63,348
+``pnf_dmover``                  1     196,106       37,145          28,952
+``pnf_bch_enc_pool``            1     170,706       15,643          25,277
+``pnf_chan``                    8      83,314       13,423          11,873
+``pnf_fe``                      1      41,579        8,182           6,010
+``pnf_cmpl``                    1      35,496        7,002           5,106
 ``pnf_ring_if``                 1      27,025        5,420           3,996
-top level                       1      49,933          116           5,032
-total                               2,942,038      287,632         417,130
+``pnf_axi_master``              1      19,393        3,779           2,751
+``pnf_ldpc_soft``               1      10,607        2,217           1,610
+``pnf_rrm``                     1       9,023        1,435           1,280
+top level                       1      86,954        1,909           8,896
+total                               5,911,027      449,523         747,245
 ======================  =========  ==========  ===========  ==============
 
 The top netlist was timed together with every unit netlist, the scheduler's
-included, and no endpoint failed. The worst setup slack was 331 ps, between
-flops inside the scheduler, from the event register (``u_core.u_sched``
-``u_event/ev_q[47]``) to a channel's bank count
-(``g_ch[0].u_chan/bank_count_q[9]``), 29 stages. From the inputs the worst
-slack was 1,674 ps (``m_axi_bid[5]`` to a write-response counter of
-``pnf_axi_master``), to the outputs 1,833 ps (``m_axi_wdata[245]``) and from
-input to output 1,105 ps (``m_axi_rid[5]`` to ``m_axi_rready``). The worst
-hold slack was 35 ps. These figures and the ``pnf_axi_master`` row were taken
-before the readies of that unit moved onto flip-flops, and the present unit
-has no path from an input to an output. Every other unit netlist and the top
-were synthesized again on the RTL of commit 84bd92b, with the scheduler's
-commit and retire stages in modules of their own. The units were synthesized
-by three ``syn/syn_top.sh`` runs side by side in one build folder (the
-decoder, the scheduler with its parts, and the other units one after another),
-and ``syn/syn_top.sh`` on ``pnf_ring_top`` with ``SYN_REUSE=1`` then kept
-them, synthesized the top and timed the whole. On an eight-core machine beside
-test builds the decoder took 1,166 s, the longest of the units, and the whole
-took 40 minutes of wall-clock time. Every unit gave the same cells and slack
-as in the run before the scheduler's split, made at commit 293078e, except
-``pnf_sched``, which had 33,254 cells of its own instead of 33,451, and
-595.5 ps from its inputs instead of 612.8 ps. The difference comes from the
-mapping of the flattened logic. A Yosys equivalence check of the flattened scheduler
-before and after the split, at one channel and 16 tags, matched all 40,204
-signals. It was run once by hand and is not kept as a script.
+included, and no endpoint failed. The worst setup slack was 606 ps, between
+flip-flops inside the scheduler, from the event register (``u_core.u_sched``
+``u_event/ev_q[48]``) to a channel's bank count
+(``g_ch[0].u_chan/bank_count_q[19]``), 28 stages. From the inputs the worst
+slack was 1,777 ps (``m_axi_rid[5]`` to a read buffer pointer of
+``pnf_axi_master``) and to the outputs 1,833 ps (``m_axi_wdata[245]``). No
+path runs from an input to an output. The worst hold slack was 35 ps.
+
+The run kept the netlists of every unit but ``pnf_bch_dec``,
+``pnf_ldpc_dec``, ``pnf_ldpc_soft`` and ``pnf_sched`` from an earlier run on
+the same RTL (``SYN_REUSE=1``), synthesized those four with three at once, and
+then the top. The LDPC decoder took 1,329 s of Yosys time and the BCH decoder
+810 s. Timing the whole chip took OpenSTA past 17 GB of memory.
 
 Stream build
 ~~~~~~~~~~~~
@@ -531,38 +478,37 @@ The scheduler now copies the picked LUN's flags one stage before the commit,
 writes its commits and retires a clock after the decision and registers
 ``cfg_ch_epoch``, as the die scheduler's unit document describes under Commit
 and Stages.
-At commit 84bd92b it met 3,125 ps with the port budgets of ``syn/pnf.sdc`` at
-the ring build's eight channels of eight CEs. The figures below are those of
-``make synth`` at that commit, where the parts were synthesized alone, the
+It meets 3,125 ps with the port budgets of ``syn/pnf.sdc`` at the ring
+build's eight channels of eight CEs. The figures below are those of
+``make synth`` on the present RTL, where the parts were synthesized alone, the
 scheduler with them as black boxes, and all of them timed together
 (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched`` runs the
-scheduler alone in the same way). ``pnf_sched``, ``pnf_sched_lun``,
-``pnf_sched_chan`` and ``pnf_sched_event`` have changed since.
+scheduler alone in the same way).
 
 =====================  =========  ==========  ==========  ==========  ==========  ==========
 part                   instances  cells each  flip-flops  area        setup       hold
                                               each        (um^2)      slack (ps)  slack (ps)
 =====================  =========  ==========  ==========  ==========  ==========  ==========
 ``pnf_sched_table``    1          132,099     17,159      17,893      653.4       80.0
-``pnf_sched_lun``      128        1,540       230         203         767.0       46.5
-``pnf_sched_chan``     8          8,009       811         1,034       315.6       63.1
+``pnf_sched_lun``      128        1,569       232         207         807.9       46.5
+``pnf_sched_chan``     8          8,139       817         1,046       310.6       56.2
 ``pnf_sched_pick``     1          29,259      3,185       3,539       327.9       80.5
-``pnf_sched_event``    1          5,670       661         715         885.3       81.6
-``pnf_sched``          1          461,335     57,482      59,658      330.8       15.1
+``pnf_sched_event``    1          5,694       662         716         816.4       81.6
+``pnf_sched``          1          466,860     57,787      60,322      384.7       15.1
 =====================  =========  ==========  ==========  ==========  ==========  ==========
 
-The ``pnf_sched`` row sums its parts over their instances with its own 33,254
+The ``pnf_sched`` row sums its parts over their instances with its own 34,003
 cells. A part's slack is its own timing with the port budget, and the
 scheduler's row is the slack of the whole. No endpoint failed.
 
 ==========  ==========  ======================================================================
 group       slack (ps)  worst path
 ==========  ==========  ======================================================================
-reg2reg     330.8       event register (``u_event/ev_q[47]``) to a channel's bank count
-                        (``g_ch[0].u_chan/bank_count_q[9]``), 29 stages
-in2reg      595.5       ``cfg_lun_limits[951]`` to a table entry's phase
-                        (``u_table/entry_phase[7]``), 40 stages
-reg2out     1,672.7     event input register (``u_event/evt_valid_q[6]``) to
+reg2reg     606.2       event register (``u_event/ev_q[48]``) to a channel's bank count
+                        (``g_ch[0].u_chan/bank_count_q[19]``), 28 stages
+in2reg      384.7       the soft store's grant (``soft_sched_grant[13]``) to a table
+                        entry's phase (``u_table/entry_phase[7]``), 42 stages
+reg2out     1,705.5     event input register (``u_event/evt_valid_q[0]``) to
                         ``sched_fe_ready``, 10 stages
 in2out      none        no path runs from an input to an output
 ==========  ==========  ======================================================================
@@ -581,12 +527,15 @@ its own channel, and the choice reaches it only as its one-bit hit. Alone with
 the port budgets, the scheduler then gave 385 ps between flops and 674 ps from
 its inputs (made at commit 2b066e8). Making the retry loop's hold follow the
 scope of its entries added a per-CE scope register and the LUN's conditions
-ahead of the copy stage, which took the figures to those above.
+ahead of the copy stage, and the soft loop added the store grant to the
+LUN's conditions, which took the figures to those above. In the whole chip the
+grant comes from a flip-flop of the soft store, and the scheduler's worst path
+there is the reg2reg one.
 
-In the runs of commits c453359 and 84bd92b no unit outside the scheduler had a
-negative setup slack at 3,125 ps. The tightest reg-to-reg paths of the other
-units below were made at commit c453359, and the reg-to-reg column under
-Results gives their slack at commit 84bd92b.
+In the runs of commits c453359 and 84bd92b and on the present RTL no unit
+outside the scheduler had a negative setup slack at 3,125 ps. The tightest
+reg-to-reg paths of the other units below were made at commit c453359, and
+the reg-to-reg column under Results gives their present slack.
 
 ==================  ==========  ====================================================
 unit                slack (ps)  path
@@ -605,8 +554,8 @@ unit                slack (ps)  path
 At commit c453359 the hold slack at the slow corner was at least 15 ps in
 every unit timed alone (``pnf_fe`` and ``pnf_sched``), and 35 ps in the ring
 build, from ``phy_rb_n`` with its 50 ps minimum input delay to the
-sequencer's ready flop. At commit 84bd92b it was 15 ps in ``pnf_sched`` and
-35 ps in the ring build. The fast corner has not been timed.
+sequencer's ready flop. On the present RTL it is 15 ps in ``pnf_fe`` and
+``pnf_sched`` and 35 ps in the ring build. The fast corner has not been timed.
 
 RAM macros for layout
 ---------------------
@@ -1510,10 +1459,10 @@ which holds the full-size critical path, was in no layout. The reduced size
 keeps every stage of the scheduler but shortens the selection of a LUN
 (four LUN states instead of 128, and no channel selection) and of a tag
 (16 entries instead of 256) in the copy, commit, retire and pick stages, so
-its paths are shorter than at full size. At full size ``make synth`` gave
-``pnf_sched`` a worst setup slack of +331 ps between flip-flops at commit
-84bd92b, from the event register to a channel's bank count (29 stages), and
-the reduced size +1,690 ps on the same kind of path in synthesis (27 stages).
+its paths are shorter than at full size. At full size ``make synth`` gives
+``pnf_sched`` a worst setup slack of +606 ps between flip-flops, from the
+event register to a channel's bank count (28 stages), and the reduced size
+gave +1,690 ps on the same kind of path in synthesis (27 stages).
 The layout of the present RTL gives +545 ps overall, from the soft store's
 grant (``soft_sched_grant[0]``, an input with the port budget) to a LUN state
 (``g_lun[0].u_lun.lun_q``).
