@@ -432,44 +432,41 @@ Stream build
 ~~~~~~~~~~~~
 
 ``make synth-stream`` synthesizes the stream build (four channels of four
-CEs, two decoders) in the same way, with every unit at the stream top's
-parameters. ``pnf_bch_dec`` and ``pnf_sched_chan`` have no parameters and
-are synthesized again with the same result as in the ring build.
-
-The table below was made at commit 293078e, before the scheduler's commit and
-retire stages moved into modules of their own and before the LDPC units
-joined the build. ``pnf_bch_enc_pool``, ``pnf_sched``, ``pnf_dmover``,
-``pnf_chan``, ``pnf_cfg``, ``pnf_fe``, ``pnf_cmpl``, ``pnf_rrm`` and the top
-level have changed since. The rows of ``pnf_bch_dec``
-and ``pnf_stream_if`` hold for the present RTL.
+CEs, two BCH and two LDPC decoders) in the same way, with every unit at the
+stream top's parameters. The table below was made on the present RTL (commit
+4741111). ``pnf_bch_dec`` and ``pnf_ldpc_dec`` have no parameters that the
+stream top sets, so their netlists were taken from the ring build's run.
 
 ======================  =========  ==========  ===========  ==============
 part                    instances  cells each  flip-flops   area (um^2)
                                                each         each
 ======================  =========  ==========  ===========  ==============
+``pnf_ldpc_dec``                2     622,099       20,000          65,755
 ``pnf_bch_dec``                 2     312,343       10,030          45,423
-``pnf_bch_enc_pool``            1     118,523        9,759          18,222
-``pnf_sched``                   1     289,486       35,221          37,151
-``pnf_dmover``                  1      98,267       18,681          14,437
-``pnf_chan``                    4      53,187        8,538           7,531
-``pnf_cfg``                     1      49,303        7,560           6,725
-``pnf_fe``                      1      34,782        6,902           5,051
-``pnf_cmpl``                    1      18,266        3,728           2,703
-``pnf_rrm``                     1       2,592          553             406
+``pnf_sched``                   1     292,155       35,374          37,417
+``pnf_cfg``                     1     222,355       40,904          31,769
+``pnf_bch_enc_pool``            1     167,754       15,627          24,894
+``pnf_dmover``                  1     100,380       19,181          14,789
+``pnf_chan``                    4      53,431        8,571           7,568
+``pnf_fe``                      1      41,557        8,182           6,007
+``pnf_cmpl``                    1      23,624        4,753           3,489
 ``pnf_stream_if``               1      14,973        3,144           2,239
-top level                       1       9,849           55           1,022
-total                               1,473,461      139,815         208,924
+``pnf_ldpc_soft``               1      10,346        2,004           1,525
+``pnf_rrm``                     1       4,487          782             656
+top level                       1      28,129        1,762           3,173
+total                               2,988,368      226,057         378,588
 ======================  =========  ==========  ===========  ==============
 
 The top netlist was timed together with every unit netlist, and no endpoint
-failed. The worst setup slack was 1,177 ps, on the scheduler's path from the
-event register (``u_core.u_sched`` ``u_event/ev_q[58]``) to a channel's bank
-count, 38 stages. The scheduler alone, with the input budget of 938 ps on its
-ports from ``pnf_cfg``, had 558 ps from ``cfg_lun_limits`` to a table
-entry's phase. The worst hold slack was 35 ps. The unit netlists other than
-``pnf_sched`` come from one run of ``make synth-stream``, and ``pnf_sched``
-and the timing of the whole were run again with ``SYN_REUSE=1`` after the
-retry loop's hold was made to follow the scope of its entries.
+failed. The worst setup slack was 1,006 ps, from the read FIFO of the data
+mover (``u_core.u_dmover`` ``u_rd.u_rfifo.rd_ptr_q``) through the decoder port
+arbiter to the write-back of an LDPC decoder
+(``u_core.u_ldpc_pool.g_dec[0].u_dec`` ``u_wb.hard_q[100]``), 49 stages. The
+scheduler alone, with the input budget on its ports, had 473 ps from the soft
+store's grant to a table entry's phase and 1,158 ps between flip-flops. From
+the inputs the worst slack was 1,438 ps (``m_cmpl_tready``) and to the
+outputs 1,724 ps (``m_cmpl_tdata[10]``). No path runs from an input to an
+output. The worst hold slack was 35 ps.
 
 Scheduler at 320 MHz
 --------------------
