@@ -11,7 +11,8 @@ command after the build folder, and only those run. A row is killed when the
 suite reports a failing test, which includes the testbench's cycle watchdog. A
 copy that does not build, a test name that the suite does not know, or a suite
 that runs out of wall-clock time, is not a kill and is reported as such. The
-output of each row's suite is kept in the build folder.
+output of each row's suite is kept in the build folder, and the report gives
+the cpu seconds of each row's suite with its children.
 
 When ccache is installed, a suite gets one copy of the tree for every three of
 its rows, and each copy takes the suite's rows one after another, putting the
@@ -33,6 +34,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants.csv"
@@ -158,7 +160,7 @@ def run_row(row, work, build, timeout):
     lines = original.split("\n")
     index = locate(lines, row)
     if index is None:
-        return row, "line gone"
+        return row, "line gone", 0.0
     lines[index] = lines[index].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
     clear_binaries(os.path.join(work, "build"))
@@ -166,30 +168,42 @@ def run_row(row, work, build, timeout):
     for entry in open("dv/suites.txt"):
         if entry.split() and entry.split()[0] == row["suite"]:
             command = entry.split(None, 1)[1].split()
-    proc = subprocess.Popen(command + [os.path.join(work, "build")] + row["tests"].split(), cwd=work,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                            start_new_session=True)
+    log = os.path.join(build, row["id"] + ".log")
+    expired = threading.Event()
+
+    def expire(pid):
+        expired.set()
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
     try:
-        output = proc.communicate(timeout=timeout)[0]
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.communicate()
-        output = None
+        with open(log, "w") as handle:
+            proc = subprocess.Popen(command + [os.path.join(work, "build")] + row["tests"].split(),
+                                    cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                    start_new_session=True)
+            # wait4 rather than communicate, to keep the cpu time of the suite and its children
+            timer = threading.Timer(timeout, expire, (proc.pid,))
+            timer.start()
+            _, status, usage = os.wait4(proc.pid, 0)
+            timer.cancel()
+            proc.returncode = os.waitstatus_to_exitcode(status)
     finally:
         open(path, "w").write(original)
-    if output is None:
-        return row, "no result (wall-clock time-out)"
-    with open(os.path.join(build, row["id"] + ".log"), "w") as log:
-        log.write(output)
+    seconds = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        return row, "no result (wall-clock time-out)", seconds
+    output = open(log).read()
     if re.search(r"^unknown test", output, re.M):
-        return row, "no result (unknown test)"
+        return row, "no result (unknown test)", seconds
     found = RESULT.findall(output)
     if found:
-        return row, "killed" if int(found[-1][1]) > 0 else "survived"
+        return row, "killed" if int(found[-1][1]) > 0 else "survived", seconds
     if re.search(r"^build (of \S+ )?failed", output, re.M):
-        return row, "no result (build error)"
+        return row, "no result (build error)", seconds
     # an assertion or a fatal check stopped the simulation before its summary
-    return row, "killed"
+    return row, "killed", seconds
 
 
 def run_copy(name, rows, build, timeout):
@@ -228,6 +242,7 @@ def run(args):
     for row in rows:
         waiting.setdefault(row["suite"] if shared else row["id"], []).append(row)
     states = {}
+    cpu = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         futures = []
         while waiting:
@@ -249,8 +264,9 @@ def run(args):
             if waiting:
                 time.sleep(5)
         for future in futures:
-            for row, state in future.result():
+            for row, state, seconds in future.result():
                 states[row["id"]] = state
+                cpu[row["id"]] = seconds
 
     counts = {}
     failures = 0
@@ -264,8 +280,10 @@ def run(args):
         if state == "killed" or state.startswith("survived, waived"):
             kills += 1
         counts[state.split(",")[0]] = counts.get(state.split(",")[0], 0) + 1
-        print("%s %-10s %s:%s  %s" % (row["id"], row["unit"], row["file"], row["line"], state))
+        seconds = " (%.0f cpu s)" % cpu[row["id"]] if row["id"] in cpu else ""
+        print("%s %-10s %s:%s  %s%s" % (row["id"], row["unit"], row["file"], row["line"], state, seconds))
     print("mutants: " + ", ".join("%d %s" % (n, s) for s, n in sorted(counts.items())))
+    print("cpu time of the suites %.0f s" % sum(cpu.values()))
     print("%d passed, %d failed" % (kills, failures))
     return 1 if failures else 0
 
