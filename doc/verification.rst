@@ -3013,9 +3013,9 @@ run in one copy by ``scripts/mutants.py run --jobs 1 cfg``, took 749 s of CPU
 time, 335 s of it in simulation, so each row after the first took about 40 s
 to build. Without ``ccache`` every row gets a copy of its own.
 
-The ``cfg`` and ``seq`` suite scripts compile their benches' fast code at
-``PNF_OPT_FAST`` (default ``-O0``), and the mutant step of CI sets it to
-``-O1``, because a mutant that runs one of these benches to its watchdog
+The ``cfg``, ``seq`` and ``ldpc_dec`` suite scripts compile their benches'
+fast code at ``PNF_OPT_FAST`` (default ``-O0``), and the mutant step of CI sets
+it to ``-O1``, because a mutant that runs one of these benches to its watchdog
 spends most of its CPU time in simulation. At ``-O1`` the ``cfg`` bench without
 coverage took 160 s of CPU time to build against 132 s at ``-O0``, and the run
 of M05, which reaches the watchdog, took 24 s against 149 s. The
@@ -3023,7 +3023,9 @@ of M05, which reaches the watchdog, took 24 s against 149 s. The
 build against 130 s and 16 s to run against 59 s. With the eight ``cfg``
 rows in one copy at ``-O1``, ``scripts/mutants.py run --jobs 1 cfg`` took
 677 s of CPU time against 749 s at ``-O0``, 41 s of it in simulation, and
-killed every row. The unit suites themselves stay at ``-O0``.
+killed every row. The LDPC decoder bench ran in 45 s of CPU time at ``-O0``
+and in 7 s at ``-O1``, and its ``back_to_back`` run in 22 s and 3 s. The unit
+suites themselves stay at ``-O0``.
 
 Verilator inlines a bench's test tasks into its initial process, which gives
 the ``sched`` bench one coroutine of about 75,000 lines of C++ and the

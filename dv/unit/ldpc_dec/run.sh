@@ -1,11 +1,30 @@
 #!/bin/sh
-# usage: run.sh [build folder] [long]
+# usage: run.sh [build folder] [long] [back_to_back] [back_pressure] [resets]
+# every run of the bench, or the runs named after the build folder and mode
 set -e
 build=${1:-build/ldpc_dec}
-mode=${2:-default}
+if [ $# -gt 0 ]; then
+  shift
+fi
+mode=default
+if [ "${1:-}" = long ]; then
+  mode=long
+  shift
+fi
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 here="$root/dv/unit/ldpc_dec"
 mkdir -p "$build"
+
+runs=""
+for name in "$@"; do
+  case $name in
+    back_to_back | back_pressure | resets) runs="$runs +run_$name" ;;
+    *)
+      echo "unknown test: $name"
+      exit 2
+      ;;
+  esac
+done
 
 if [ "$mode" = long ]; then
   seed=7
@@ -18,7 +37,7 @@ gen_pid=$!
 
 status=0
 verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
-  -j "${PNF_BUILD_JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -Mdir "$build/obj" \
+  -j "${PNF_BUILD_JOBS:-2}" -MAKEFLAGS "OPT_FAST=${PNF_OPT_FAST:--O0} OPT_SLOW=-O0" -Mdir "$build/obj" \
   --top-module tb_pnf_ldpc_dec \
   "$here/tb.vlt" \
   "$root/rtl/common/pnf_pkg.sv" \
@@ -45,7 +64,7 @@ if [ $status -ne 0 ]; then
   exit 2
 fi
 
-"$build/obj/Vtb_pnf_ldpc_dec" +vectors="$build/vectors.txt" +seed=$seed \
+"$build/obj/Vtb_pnf_ldpc_dec" +vectors="$build/vectors.txt" +seed=$seed $runs \
   +verilator+coverage+file+"$build/sim.dat" > "$build/sim.log" 2>&1 || true
 grep -v '^- ' "$build/sim.log" | grep -v ' passed, .* failed$' || true
 line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/sim.log" | tail -n 1)

@@ -96,6 +96,7 @@ module tb_pnf_ldpc_dec;
   longint last_result;
   longint idle;
   int     seed;
+  int     passes;
   string  vector_file;
 
   initial clk = 1'b0;
@@ -434,6 +435,17 @@ module tb_pnf_ldpc_dec;
     end
   end
 
+  // with a +run_ plusarg, only the runs it names
+  function automatic bit selected(string name);
+    return !$test$plusargs("run_") || $test$plusargs({"run_", name});
+  endfunction
+
+  // a run left out counts its jobs as returned, so that later job indices still match
+  task automatic skip_pass(int first);
+    issued = first + num_jobs;
+    returned = first + num_jobs;
+  endtask
+
   task automatic run_pass(string name, int first, int ready, int result_level, int gap,
                          int store_level);
     longint start;
@@ -516,15 +528,26 @@ module tb_pnf_ldpc_dec;
         job_store[num_jobs+index][w] = job_store[index][w];
       end
     end
-    run_pass("back to back", 0, 100, 100, 0, 100);
-    run_pass("back-pressure", num_jobs, 40, 30, 30, 50);
-    if (soft_results != 2 * soft_count()) begin
+    passes = 0;
+    if (selected("back_to_back")) begin
+      run_pass("back to back", 0, 100, 100, 0, 100);
+      passes++;
+    end else begin
+      skip_pass(0);
+    end
+    if (selected("back_pressure")) begin
+      run_pass("back-pressure", num_jobs, 40, 30, 30, 50);
+      passes++;
+    end else begin
+      skip_pass(num_jobs);
+    end
+    if (soft_results != passes * soft_count()) begin
       failed++;
-      $display("FAIL %0d soft results, expected %0d", soft_results, 2 * soft_count());
+      $display("FAIL %0d soft results, expected %0d", soft_results, passes * soft_count());
     end
 
     // resets in the middle of a soft job
-    begin
+    if (selected("resets")) begin
       int from;
       int next;
       from = -1;

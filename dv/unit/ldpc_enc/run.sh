@@ -14,7 +14,7 @@ python3 "$here/gen_vectors.py" --seed 1 --table "$root/doc/units/ldpc_table.rst"
 vectors_pid=$!
 
 # the generated model is large and runs briefly, so it is compiled without optimization
-verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -j 0 \
+verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -j "${PNF_BUILD_JOBS:-0}" \
   --x-assign unique --x-initial unique \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module tb_ldpc_enc -Mdir "$build/obj" \

@@ -1,11 +1,25 @@
 #!/bin/sh
-# usage: run.sh <build folder>
-# the pool with its decoders in both geometries, on jobs and outcomes of the reference model
+# usage: run.sh <build folder> [pool_8ch_4dec] [pool_4ch_2dec]
+# the pool with its decoders in both geometries, on jobs and outcomes of the reference model,
+# or in the geometries named after the build folder
 set -e
 build=${1:?build folder}
+shift
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 mkdir -p "$build"
+
+for name in "$@"; do
+  case $name in
+    pool_8ch_4dec | pool_4ch_2dec) ;;
+    *)
+      echo "unknown test: $name"
+      exit 2
+      ;;
+  esac
+done
+selected="$*"
+
 ref="$root/dv/refmodel/pnf_ldpc_ref.py"
 
 # corrected, clean, failing at a low limit, at the design load, and soft decode jobs
@@ -35,6 +49,10 @@ failed=0
 for geometry in "8 4" "4 2"; do
   set -- $geometry
   name=pool_${1}ch_${2}dec
+  case " ${selected:-$name} " in
+    *" $name "*) ;;
+    *) continue ;;
+  esac
   verilator --binary --timing --assert ${PNF_COVERAGE:-} -Wno-fatal -Wno-lint -Wno-style \
     -j "${PNF_BUILD_JOBS:-2}" --output-groups 0 --output-split-cfuncs 2000 \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
