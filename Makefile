@@ -11,7 +11,8 @@ stream_UNITS := syn/elab_units_stream.txt
 BUILDS ?= ring $(if $(wildcard $(stream_F)),stream)
 
 # suites whose units pass their own tests, so their mutants run in CI
-MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec stream
+MUTANT_SUITES ?= cfg fe sched seq phy_if pbuf dmover axi_master rrm bch_enc bch_dec stream ldpc_enc ldpc_dec \
+  ldpc_pool ldpc_soft
 
 .PHONY: all lint lint-format format elab test test-long coverage coverage-report planted model formal formal-long mutants synth gls pnr clean
 

@@ -2313,23 +2313,30 @@ before has not returned its result, so that a combine never reads a slot that
 the next step's data-out is writing, and that no combine result comes for a
 slot that has not landed.
 
-``dv/mutants.csv`` holds 34 one-line RTL faults drawn with ``shuf`` from the
+``dv/mutants.csv`` holds 50 one-line RTL faults drawn with ``shuf`` from the
 units' files (``dv/mutant_units.txt``). The first draw gave 30 rows across the
 ring build's units. The stream interface (``pnf_stream_if``,
 ``pnf_stream_wdata`` and ``pnf_stream_rdata``) was added later with four rows
 of its own, drawn with ``scripts/mutants.py draw --count 4 --only stream``,
-which keeps every earlier row. Its share by candidate lines would have been
-one row, so four were drawn to give two of each kind. Half of each draw comes from lines that the
-drawing script classes as control logic. Each row gives the file, the line,
-the old and the new text, and the suite that must catch it. ``make mutants``
-applies each fault to a copy of the tree and runs that suite there. A failing
-test or an assertion that stops the simulation is a kill. A copy that does not
-build, or a run that reaches its wall-clock limit, is reported as such and
-fails the target. In the last run of each suite every row was killed but M26,
-which is waived as equivalent: it clears the error of an unmapped word in a
-LUN's register block, and since ``LUN_SOFT`` took offset 0Ch every one of the
-four words is a register, so the arm it changes is never reached. The four ``stream`` rows were killed by ``make mutants
-MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler cache.
+which keeps every earlier row. Its share by candidate lines would have been one
+row, so four were drawn to give two of each kind. The LDPC encoder, decoder,
+decoder pool and soft store were added in the same way, with one draw of four
+rows for each unit in that order (M35 to M50). Half of each draw comes from
+lines that the drawing script classes as control logic. Each row gives the
+file, the line, the old and the new text, and the suite that must catch it.
+``make mutants`` applies each fault to a copy of the tree and runs that suite
+there. A failing test or an assertion that stops the simulation is a kill. A
+copy that does not build, or a run that reaches its wall-clock limit, is
+reported as such and fails the target. The script reports the CPU time of each
+row's suite with its children. In the last run of each suite every row was
+killed but M26 and M36, which are waived as equivalent. M26 clears the error of
+an unmapped word in a LUN's register block, and since ``LUN_SOFT`` took offset
+0Ch every one of the four words is a register, so the arm it changes is never
+reached. M36 sets the LDPC encoder's last-column flag in reset, but the flag is
+read only together with the column valid flag, which reset clears and which is
+loaded in the same clock. The four ``stream`` rows were killed by ``make
+mutants MUTANT_SUITES=stream JOBS=2``, which took 16 seconds on a warm compiler
+cache.
 
 A row may also name, in its ``tests`` column, tests of its suite that killed
 the mutant in a run of the whole suite. Only those are then built and run, and
@@ -2355,6 +2362,29 @@ names ``tb_pnf_seq_chan``, whose run took 46 s of CPU time against 186 s for
 test yet and run the whole suite. ``scripts/mutants.py run --jobs 2 fe``, with
 one compile job per bench, killed all four ``fe`` rows in 415 s of wall-clock
 time and 314 s of CPU time on the loaded machine.
+
+The LDPC suite scripts take names as well: the runs ``back_to_back``,
+``back_pressure`` and ``resets`` of the decoder bench, the pool's geometries
+``pool_8ch_4dec`` and ``pool_4ch_2dec``, and the soft store's runs by log name
+(``pnf_ldpc_soft_data_4ch_2dec``). The encoder suite is one bench, so its rows
+name no test. In whole-suite runs, ``back_to_back`` failed for every decoder
+row, and ``pnf_ldpc_soft_data_4ch_2dec`` for every store row (M48 in the two
+data runs only, the other three in all four runs). The rows name those runs.
+The pool rows were run against ``pool_4ch_2dec`` alone, which killed all four,
+and name it. Most of the time of a decoder or pool row is spent in Verilator's
+conversion of the decoder, which the compiler cache does not save.
+``scripts/mutants.py run --jobs 2 ldpc_enc ldpc_dec ldpc_pool ldpc_soft``, with
+``PNF_BUILD_JOBS=1`` and ``PNF_OPT_FAST=-O1`` as CI sets them, killed 15 rows
+and left the waived M36 alive in 1,004 s of CPU time on a warm compiler cache.
+
+=========  ==================  ===============================
+suite      rows                CPU time of the rows (s)
+=========  ==================  ===============================
+ldpc_enc   M35 to M38          48, 51, 48, 46
+ldpc_dec   M39 to M42          53, 52, 112, 111
+ldpc_pool  M43 to M46          111, 123, 102, 107
+ldpc_soft  M47 to M50          4, 7, 14, 13
+=========  ==================  ===============================
 
 Coverage
 --------
