@@ -27,6 +27,10 @@ PARTS = {
         "ring": ["pnf_bch_dec"],
         "stream": ["pnf_bch_dec"],
     },
+    "pnf_ldpc_dec_pool": {
+        "ring": ["pnf_ldpc_dec"],
+        "stream": ["pnf_ldpc_dec"],
+    },
 }
 PART_PARAMS = {
     "pnf_sched_table": ["NUM_CH"],
@@ -47,6 +51,15 @@ REDUCED = {
     ("ring", "pnf_cfg"): ["NUM_CH=4"],
     ("ring", "pnf_bch_dec_pool"): ["NUM_DECODERS=1"],
     ("stream", "pnf_bch_dec_pool"): ["NUM_CH=4", "NUM_DECODERS=1"],
+    ("ring", "pnf_ldpc_dec_pool"): ["NUM_DECODERS=1"],
+    ("stream", "pnf_ldpc_dec_pool"): ["NUM_CH=4", "NUM_DECODERS=1"],
+}
+
+# a single LDPC decoder (about 620,000 cells) runs out of the default limit in the Icarus compile,
+# so its pool gets more address space, in GB
+MEMORY = {
+    ("ring", "pnf_ldpc_dec_pool"): 10.0,
+    ("stream", "pnf_ldpc_dec_pool"): 10.0,
 }
 
 RESET_CLOCKS = 4
@@ -59,8 +72,9 @@ def read_units(path):
         for line in handle:
             line = line.split("#")[0].strip()
             if line:
+                # a bare module name is a black box of the elaboration, which PARTS gives here
                 words = line.split()
-                units.append((words[0], words[1:]))
+                units.append((words[0], [word for word in words[1:] if "=" in word]))
     return units
 
 
@@ -321,17 +335,18 @@ def check_unit(build_name, unit, params, args):
     sources += netlists + cell_models()
     # the cell models' timing checks are left out, because Icarus cannot read some of them
     # the machine is shared, so a large compile waits for memory instead of pushing others out
-    while available_gb() < args.memory + 2:
+    memory = max(args.memory, MEMORY.get((build_name, unit), 0.0))
+    while available_gb() < memory + 2:
         time.sleep(30)
     code, compile_seconds, compile_gb = run(
         ["iverilog", "-g2012", "-s", "tb_gls", "-o", os.path.join(sim, "tb_gls.vvp")] + sources,
-        os.path.join(sim, "compile.log"), limit_gb=args.memory)
+        os.path.join(sim, "compile.log"), limit_gb=memory)
     if code != 0:
         print(f"{build_name} {unit}: Icarus compile failed, see {sim}/compile.log")
         return [build_name, unit, " ".join(params) or "-", str(cells), "-", "-", "FAIL compile",
                 f"{synth_seconds:.0f}", f"{compile_seconds:.0f}", f"{compile_gb:.1f}"]
     code, run_seconds, run_gb = run(["vvp", "-n", os.path.join(sim, "tb_gls.vvp")], os.path.join(sim, "run.log"),
-                                    limit_gb=args.memory)
+                                    limit_gb=memory)
     with open(os.path.join(sim, "run.log")) as handle:
         log = handle.read()
     summary = re.search(r"CHECKED (\d+) outputs, (\d+) payloads, (\d+) clocks, (\d+) faults", log)
