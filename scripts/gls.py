@@ -686,7 +686,8 @@ def top_test(build_name, units, tests, args, name=None):
     log_path = os.path.join(folder, "tests.log")
     while available_gb() < args.top_memory:
         time.sleep(30)
-    code, seconds, peak_gb = run(["bash", runner, os.path.join(folder, "run")] + tests, log_path, env,
+    mode = ["--build-only"] if args.build_only else []
+    code, seconds, peak_gb = run(["bash", runner] + mode + [os.path.join(folder, "run")] + tests, log_path, env,
                                  limit_gb=args.top_memory)
     with open(log_path) as handle:
         log = handle.read()
@@ -709,6 +710,8 @@ def main():
                         help="top-level tests, smoke or stream_main_path by default")
     parser.add_argument("units", nargs="*", help="BUILD or BUILD:UNIT, every unit of both builds by default")
     parser.add_argument("--runs", metavar="FILE", help="top-level runs, one a line: NAME BUILD TESTS UNIT...")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the chip of --top or --runs and run no test")
     parser.add_argument("--top-memory", type=float, default=8.0,
                         help="address space limit of each process of a top-level build and run in GB")
     args = parser.parse_args()
