@@ -42,19 +42,31 @@ section "Gate-level checks" of "Synthesis and timing".
        The scheduler therefore runs at the stream build's size (four
        channels of four CEs), the ring build's ``pnf_cfg`` at four channels
        of eight CEs (225,971 cells, passed at commit 8a602bf) and the
-       decoder pool with one decoder. Logic that exists only at the full
-       sizes is not checked.
+       BCH decoder pool with one decoder. The LDPC decoder pool also runs
+       with one decoder, because a single decoder has 622,099 cells, and
+       its Icarus runs get 10 GB of address space, because at 3.8 GB the
+       ring build's compile failed with an allocation error. Logic that
+       exists only at the full sizes is not checked.
    * - reset check of the LDPC units
-     - ``pnf_ldpc_dec_pool``, ``pnf_dec_port_arb`` and ``pnf_ldpc_soft``
-       have no list in ``syn/gls`` and have not been checked. The decoder
-       pools were last checked on a tree from before the LDPC work.
+     - At commit 8cf3471 ``pnf_ldpc_soft`` and ``pnf_dec_port_arb`` passed
+       in both builds. ``pnf_ldpc_dec_pool`` fails in both builds, because
+       ``ldpc_dmover_job_ready`` is unknown from the first clock after
+       reset. The ready is selected by the kind field of
+       ``dmover_ldpc_job`` while ``dmover_ldpc_job_valid`` is low, and the
+       netlist passes on the X of that field although every choice is 1
+       after reset. With the job held at 0 every output of the pool was
+       known. Holding the ready high while the valid is low, as
+       ``pnf_rrm`` does, would fix it. The BCH decoder pools were last
+       checked on a tree from before the LDPC work.
    * - top-level tests with netlists
-     - Every unit of the stream build has been a netlist in passing
-       top-level runs: ``pnf_sched`` in seven stream tests
-       (``stream_sched``), and the decoder pool, with one decoder in place
-       of two at the stream build's ports, in ``stream_retry_swap`` and
-       ``stream_all_features`` (``stream_dec``). Logic that exists only
-       with two or more decoders is not covered by a netlist run. In the
+     - Every unit of the stream build except the LDPC decoder pool has
+       been a netlist in passing top-level runs: ``pnf_sched`` in seven
+       stream tests (``stream_sched``), the BCH decoder pool, with one
+       decoder in place of two at the stream build's ports, in
+       ``stream_retry_swap`` and ``stream_all_features`` (``stream_dec``),
+       and the soft store and the decoder port arbiter in ``stream_soft``
+       (``stream_soft``, at commit 310e338). Logic that exists only with
+       two or more BCH decoders is not covered by a netlist run. In the
        ring build ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe``,
        ``pnf_axi_master`` and ``pnf_bch_enc_pool`` have been netlists in
        passing runs; the ring build's ``pnf_cfg``, ``pnf_sched``,
@@ -62,13 +74,13 @@ section "Gate-level checks" of "Synthesis and timing".
        the two builds share their RTL. Since the LDPC work only ``ring_enc``,
        (the encoder pool with its LDPC encoders in ``smoke``, ``main_path``
        and ``ldpc_main_path``), ``smoke`` of ``ring_host`` (at commit
-       8a602bf), and ``stream_sched`` and ``stream_main`` on the present RTL
-       have been made. The other five tests of ``ring_host`` and the
-       ``stream_dec`` run are from a tree before that work. The ring
-       build's decoder pool (four decoders) has not been a netlist in a
-       top-level run. The bound checkers of a
-       unit that is a netlist, and those bound into modules inside it, are
-       left out of every such run.
+       8a602bf), and ``stream_sched``, ``stream_main`` and ``stream_soft``
+       on the present RTL have been made. The other five tests of
+       ``ring_host`` and the ``stream_dec`` run are from a tree before that
+       work. The LDPC decoder pool and the ring build's BCH decoder pool
+       (four decoders) have not been netlists in a top-level run. The bound
+       checkers of a unit that is a netlist, and those bound into modules
+       inside it, are left out of every such run.
 
 Features not built
 ------------------

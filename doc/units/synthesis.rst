@@ -699,15 +699,16 @@ Reset from unknown state
 Each unit is synthesized by ``syn/syn_unit.sh`` with the parameters of
 ``syn/elab_units.txt`` or ``syn/elab_units_stream.txt``, with the shorter ABC
 script and without the timing run (``SYN_ABC_FAST=1``, ``SYN_TIMING=0``), so
-its cell count differs a little from the tables above. ``pnf_sched`` and
-``pnf_bch_dec_pool`` are built from their parts as in ``make synth``, and a
-part without parameters of its own (``pnf_bch_dec``, ``pnf_sched_chan``)
-serves both builds. The netlist is simulated with the platform's ASAP7 RVT
-cell models, without their timing checks. Every RAM macro of the netlist is
+its cell count differs a little from the tables above. ``pnf_sched``,
+``pnf_bch_dec_pool`` and ``pnf_ldpc_dec_pool`` are built from their parts as
+in ``make synth``, and a part without parameters of its own (``pnf_bch_dec``,
+``pnf_ldpc_dec``, ``pnf_sched_chan``) serves both builds. The netlist is
+simulated with the platform's ASAP7 RVT cell models, without their timing checks. Every RAM macro of the netlist is
 simulated with the behavioural model of its wrapper (``pnf_ram_1p`` or
 ``pnf_ram_1r1w``), whose words start at X like every flip-flop. Each Icarus
-compile and run is limited to 3.8 GB of address space (``--memory``) and
-waits until the machine has 2 GB more than that available.
+compile and run is limited to 3.8 GB of address space (``--memory``), or
+10 GB for ``pnf_ldpc_dec_pool``, and waits until the machine has 2 GB more
+than that available.
 
 The testbench holds ``rst_n`` low for four clocks, releases it at a falling
 edge and samples the outputs at each of the next 16 falling edges, the first
@@ -749,8 +750,10 @@ run again since. The scheduler of the ring build (about 420,000 cells) would
 pass the memory limit at its full size, judging by its run at 299,050 cells,
 so it runs at the stream build's size (four channels of four CEs). That is
 the stream build's own scheduler netlist, which therefore has no row of its
-own. The decoder pool runs with one decoder in both builds, because the ring
-build's four decoders (1.3 million cells) passed 11 GB in the Icarus compile.
+own. The BCH decoder pool runs with one decoder in both builds, because the
+ring build's four decoders (1.3 million cells) passed 11 GB in the Icarus
+compile. The LDPC decoder pool runs with one decoder in both builds as well,
+because a single LDPC decoder has 622,099 cells.
 The ring build's ``pnf_cfg`` runs at four channels of its eight CEs, because
 its sixteen soft tables of flip-flops took the Icarus compile past the limit
 at full size.
@@ -858,6 +861,42 @@ at full size.
      - 3.5
      - earlier
    * - ring
+     - ``pnf_ldpc_dec_pool``
+     - one decoder
+     - 640,777
+     -
+     - fail, compile past 3.8 GB
+     - 26
+     - 3.8
+     - 8cf3471
+   * - ring
+     - ``pnf_ldpc_dec_pool``
+     - one decoder
+     - 640,777
+     - 9 + 5
+     - fail, ``ldpc_dmover_job_ready`` X
+     - 88
+     - 6.0
+     - 8cf3471
+   * - ring
+     - ``pnf_dec_port_arb``
+     -
+     - 630
+     - 5 + 3
+     - pass
+     - 0
+     - 0.0
+     - 8cf3471
+   * - ring
+     - ``pnf_ldpc_soft``
+     -
+     - 10,839
+     - 8 + 5
+     - pass
+     - 2
+     - 0.1
+     - 8cf3471
+   * - ring
      - ``pnf_rrm``
      -
      - 9,162
@@ -939,6 +978,33 @@ at full size.
      - 3.4
      - earlier
    * - stream
+     - ``pnf_ldpc_dec_pool``
+     - one decoder
+     - 634,784
+     - 9 + 5
+     - fail, ``ldpc_dmover_job_ready`` X
+     - 100
+     - 5.9
+     - 8cf3471
+   * - stream
+     - ``pnf_dec_port_arb``
+     -
+     - 630
+     - 5 + 3
+     - pass
+     - 0
+     - 0.0
+     - 8cf3471
+   * - stream
+     - ``pnf_ldpc_soft``
+     -
+     - 10,330
+     - 8 + 5
+     - pass
+     - 2
+     - 0.1
+     - 8cf3471
+   * - stream
      - ``pnf_rrm``
      -
      - 4,693
@@ -985,9 +1051,31 @@ of ``pnf_dmover`` (``dmover_ldpc_job``) is a payload under
 ``dmover_ldpc_job_valid``, and its valid and ``dmover_ldpc_result_ready`` are
 checked. No check of these units found an unknown output.
 
-The LDPC units of both builds (``pnf_ldpc_dec_pool``, ``pnf_dec_port_arb``
-and ``pnf_ldpc_soft``) have no list in ``syn/gls`` and have not been
-checked, so ``make gls`` over every unit cannot pass. The decoder pools
+The rows of 8cf3471 are the LDPC units, on the RTL of d83483e. The soft
+store and the arbiter were synthesized as above in 2 s to 7 s. The decoder
+part was not synthesized for this check. Its netlist was taken from a
+``make synth`` run of the ring build on the same RTL (622,099 cells, the
+default ABC script, worst setup slack +1,297 ps) and read with ``--reuse``.
+In ``pnf_ldpc_soft`` the requests (``sched_soft_req``) and the fire inputs of
+the two release events are held low, and the store word (``soft_ldpc_word``)
+is a payload under ``soft_ldpc_word_valid``, because it comes straight from
+the store RAM. In ``pnf_dec_port_arb`` the page buffer's ready
+(``pbuf_arb_ready``) is held at 1, because each pool's ready is that ready
+gated by the arbiter's turn flip-flops, and ``pnf_chan`` drives it known
+after reset. The soft store and the arbiter passed in both builds.
+
+``pnf_ldpc_dec_pool`` fails in both builds, with ``ldpc_dmover_job_ready``
+unknown from the first sample. The ready is selected by the kind field of
+``dmover_ldpc_job`` (first-pass, combine or recovery queue) while
+``dmover_ldpc_job_valid`` is low, the pattern that ``pnf_rrm`` and
+``pnf_axi_master`` had. After reset every queue has room, so each choice is
+1, but the netlist's gates pass on the X of the kind. A trial run of the ring
+build with the job held at 0 passed (97 s, 6.0 GB), so no other output of
+the pool or its decoder is unknown after reset. Holding the ready high while
+the valid is low, as ``pnf_rrm`` does, would remove the X. The list leaves
+the job at X, so the check fails until the RTL is changed. At the default
+limit of 3.8 GB the ring build's compile stopped after 26 s with an
+allocation failure, and with 10 GB it peaked at 6.0 GB. The BCH decoder pools
 have not been run since the LDPC work.
 
 Two outputs were unknown after reset because a ready was selected by a
@@ -1140,6 +1228,15 @@ top-level run since the LDPC work changed them, and ``pnf_rrm``,
      - 91,030 and 320,727
      - 142 and 402
      - earlier
+   * - ``stream_soft``
+     - stream
+     - ``pnf_ldpc_soft``, ``pnf_dec_port_arb``
+     - 10,960
+     - ``stream_soft``
+     - pass
+     - 119,444
+     - 190
+     - 310e338
 
 The ``ring_host`` runs marked earlier used the older model, with the C++ compiled at
 ``-O1``, the netlist of ``pnf_rrm`` from before
@@ -1280,6 +1377,24 @@ completion with status success (48 and 206 completions, 481 s and 1,710 s).
 With one decoder the clock counts differ from the RTL build, whose pool has
 two. Logic that only exists with two decoders (the pick between them and the
 sharing of the page-buffer ports) is not covered by this run.
+
+The ``stream_soft`` build takes the soft store (10,330 cells) and the decoder
+port arbiter (630 cells, one netlist for the four channels) of the stream
+build as netlists, those of their reset checks. It was made at commit
+310e338, whose RTL is that of d83483e, with ``scripts/gls.py --reuse
+--build-only --runs`` and the ``stream_soft`` line of
+``syn/gls/top_runs.txt`` with ``PNF_BUILD_JOBS=2``, and the test was then run
+by the same command without ``--build-only`` on the build, which the runner
+found up to date. Verilator took 335 s (1.2 GB) with the C++ compilation,
+and the test ran in 492 s. ``stream_soft`` passed with no assertion error,
+119,444 clocks, 66 of 66 commands completed and 190 checks. Its one
+uncorrectable completion is the page with a failing slot, which the test
+expects. The bit-exact model matched all 45 decoder jobs, 91 combine jobs
+and 13 soft decode jobs, and the 32 programmed slots were codewords. Every
+combine read and every decoder load of the soft loop thus went through the
+store's netlist, and every LDPC page-buffer access through the arbiter's.
+The checkers bound into the two units (``pnf_ldpc_soft_chk`` and
+``pnf_dec_port_arb_chk``) are left out of this build.
 
 ``pnf_cfg``, ``pnf_sched``, ``pnf_chan`` and ``pnf_dmover`` are the same RTL
 in both builds, with other channel counts, so their netlists at the stream
