@@ -59,14 +59,16 @@ section "Gate-level checks" of "Synthesis and timing".
        ``pnf_rrm`` does, would fix it. The BCH decoder pools were last
        checked on a tree from before the LDPC work.
    * - top-level tests with netlists
-     - Every unit of the stream build except the LDPC decoder pool has
-       been a netlist in passing top-level runs: ``pnf_sched`` in seven
-       stream tests (``stream_sched``), the BCH decoder pool, with one
-       decoder in place of two at the stream build's ports, in
-       ``stream_retry_swap`` and ``stream_all_features`` (``stream_dec``),
-       and the soft store and the decoder port arbiter in ``stream_soft``
-       (``stream_soft``, at commit 310e338). Logic that exists only with
-       two or more BCH decoders is not covered by a netlist run. In the
+     - Every unit of the stream build has been a netlist in passing
+       top-level runs: ``pnf_sched`` in seven stream tests
+       (``stream_sched``), the BCH decoder pool, with one decoder in place
+       of two at the stream build's ports, in ``stream_retry_swap`` and
+       ``stream_all_features`` (``stream_dec``), and, at commit 310e338,
+       the soft store and the decoder port arbiter in ``stream_soft``
+       (``stream_soft``) and the LDPC decoder pool with one decoder in
+       ``stream_ldpc_main_path`` (``stream_ldpc``). Logic that exists only
+       with two or more decoders is not covered by a netlist run, and the
+       LDPC decoder netlist has not decoded a soft job. In the
        ring build ``pnf_ring_if``, ``pnf_rrm``, ``pnf_cmpl``, ``pnf_fe``,
        ``pnf_axi_master`` and ``pnf_bch_enc_pool`` have been netlists in
        passing runs; the ring build's ``pnf_cfg``, ``pnf_sched``,
@@ -74,11 +76,11 @@ section "Gate-level checks" of "Synthesis and timing".
        the two builds share their RTL. Since the LDPC work only ``ring_enc``,
        (the encoder pool with its LDPC encoders in ``smoke``, ``main_path``
        and ``ldpc_main_path``), ``smoke`` of ``ring_host`` (at commit
-       8a602bf), and ``stream_sched``, ``stream_main`` and ``stream_soft``
-       on the present RTL have been made. The other five tests of
+       8a602bf), and ``stream_sched``, ``stream_main``, ``stream_soft`` and
+       ``stream_ldpc`` on the present RTL have been made. The other five tests of
        ``ring_host`` and the ``stream_dec`` run are from a tree before that
-       work. The LDPC decoder pool and the ring build's BCH decoder pool
-       (four decoders) have not been netlists in a top-level run. The bound
+       work. The ring build's decoder pools (four decoders each) have not
+       been netlists in a top-level run. The bound
        checkers of a unit that is a netlist, and those bound into modules
        inside it, are left out of every such run.
 

@@ -1237,6 +1237,15 @@ top-level run since the LDPC work changed them, and ``pnf_rrm``,
      - 119,444
      - 190
      - 310e338
+   * - ``stream_ldpc``
+     - stream
+     - ``pnf_ldpc_dec_pool`` with one decoder
+     - 634,784
+     - ``stream_ldpc_main_path``
+     - pass
+     - 134,509
+     - 167
+     - 310e338
 
 The ``ring_host`` runs marked earlier used the older model, with the C++ compiled at
 ``-O1``, the netlist of ``pnf_rrm`` from before
@@ -1395,6 +1404,24 @@ combine read and every decoder load of the soft loop thus went through the
 store's netlist, and every LDPC page-buffer access through the arbiter's.
 The checkers bound into the two units (``pnf_ldpc_soft_chk`` and
 ``pnf_dec_port_arb_chk``) are left out of this build.
+
+The ``stream_ldpc`` build takes the LDPC decoder pool as a netlist with one
+decoder in place of the stream build's two, at four channels, so its ports
+are those of the stream build: 622,099 cells of the decoder and 12,685 of the
+pool's own logic. The line of ``syn/gls/top_runs.txt`` names the unit as
+``pnf_ldpc_dec_pool:NUM_DECODERS=1``, and the decoder is the netlist of the
+reset check. It was made at commit 310e338 in the same two steps as
+``stream_soft``, with ``--top-memory 12``. Verilator took 881 s (5.3 GB)
+with the C++ compilation, and the test ran in 1,304 s. The unknown ready of
+the reset check does not arise here, because Verilator has no X.
+``stream_ldpc_main_path`` passed with no assertion error, 134,509 clocks, 52
+of 52 commands completed with status success and 167 checks. The bit-exact
+model matched all 384 decoder jobs in their results and page-buffer writes,
+and the 192 programmed slots were codewords. With one decoder the clock
+count differs from the RTL build. The pick between two decoders is not
+covered by this run, and the soft input of the decoder is not used by this
+test. The checkers bound into the pool and its decoder
+(``pnf_ldpc_dec_pool_chk`` and ``pnf_ldpc_dec_chk``) are left out.
 
 ``pnf_cfg``, ``pnf_sched``, ``pnf_chan`` and ``pnf_dmover`` are the same RTL
 in both builds, with other channel counts, so their netlists at the stream
