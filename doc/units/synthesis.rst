@@ -703,12 +703,12 @@ its cell count differs a little from the tables above. ``pnf_sched``,
 ``pnf_bch_dec_pool`` and ``pnf_ldpc_dec_pool`` are built from their parts as
 in ``make synth``, and a part without parameters of its own (``pnf_bch_dec``,
 ``pnf_ldpc_dec``, ``pnf_sched_chan``) serves both builds. The netlist is
-simulated with the platform's ASAP7 RVT cell models, without their timing checks. Every RAM macro of the netlist is
-simulated with the behavioural model of its wrapper (``pnf_ram_1p`` or
-``pnf_ram_1r1w``), whose words start at X like every flip-flop. Each Icarus
-compile and run is limited to 3.8 GB of address space (``--memory``), or
-10 GB for ``pnf_ldpc_dec_pool``, and waits until the machine has 2 GB more
-than that available.
+simulated with the platform's ASAP7 RVT cell models, without their timing
+checks. Every RAM macro of the netlist is simulated with the behavioural
+model of its wrapper (``pnf_ram_1p`` or ``pnf_ram_1r1w``), whose words start
+at X like every flip-flop. Each Icarus compile and run is limited to 3.8 GB
+of address space (``--memory``), or 10 GB for ``pnf_ldpc_dec_pool``, and
+waits until the machine has 2 GB more than that available.
 
 The testbench holds ``rst_n`` low for four clocks, releases it at a falling
 edge and samples the outputs at each of the next 16 falling edges, the first
