@@ -210,9 +210,12 @@ module pnf_ldpc_dec_pool
   // intake by class
   assign job_is_first = (dmover_ldpc_job.kind == LDPC_FIRST);
   assign job_is_combine = (dmover_ldpc_job.kind == LDPC_COMBINE);
-  assign ldpc_dmover_job_ready = run_q && (job_is_first ? first_push_ready
-                                           : job_is_combine ? combine_push_ready
-                                           : dmover_recovery_ready);
+  // Ready stays high while no job is offered, so that it never follows the kind field of an
+  // idle payload, which is unknown after reset.
+  assign ldpc_dmover_job_ready = run_q && (!dmover_ldpc_job_valid
+                                           || (job_is_first ? first_push_ready
+                                               : job_is_combine ? combine_push_ready
+                                               : dmover_recovery_ready));
 
   // combine jobs never reach a decoder
   pnf_dmover_fifo #(
