@@ -48,16 +48,10 @@ section "Gate-level checks" of "Synthesis and timing".
        ring build's compile failed with an allocation error. Logic that
        exists only at the full sizes is not checked.
    * - reset check of the LDPC units
-     - At commit 8cf3471 ``pnf_ldpc_soft`` and ``pnf_dec_port_arb`` passed
-       in both builds. ``pnf_ldpc_dec_pool`` fails in both builds, because
-       ``ldpc_dmover_job_ready`` is unknown from the first clock after
-       reset. The ready is selected by the kind field of
-       ``dmover_ldpc_job`` while ``dmover_ldpc_job_valid`` is low, and the
-       netlist passes on the X of that field although every choice is 1
-       after reset. With the job held at 0 every output of the pool was
-       known. Holding the ready high while the valid is low, as
-       ``pnf_rrm`` does, would fix it. The BCH decoder pools were last
-       checked on a tree from before the LDPC work.
+     - ``pnf_ldpc_soft`` and ``pnf_dec_port_arb`` (at commit 8cf3471) and
+       ``pnf_ldpc_dec_pool`` with one decoder (at commit 624d31d) pass in
+       both builds. The BCH decoder pools were last checked on a tree from
+       before the LDPC work.
    * - top-level tests with netlists
      - Every unit of the stream build has been a netlist in passing
        top-level runs: ``pnf_sched`` in seven stream tests

@@ -818,12 +818,12 @@ at full size.
    * - ring
      - ``pnf_ldpc_dec_pool``
      - one decoder
-     - 640,777
+     - 641,163
      - 9 + 5
-     - fail, ``ldpc_dmover_job_ready`` X
-     - 88
+     - pass
+     - 97
      - 6.0
-     - 8cf3471
+     - 624d31d
    * - ring
      - ``pnf_dec_port_arb``
      -
@@ -926,12 +926,12 @@ at full size.
    * - stream
      - ``pnf_ldpc_dec_pool``
      - one decoder
-     - 634,784
+     - 634,801
      - 9 + 5
-     - fail, ``ldpc_dmover_job_ready`` X
-     - 100
+     - pass
+     - 101
      - 5.9
-     - 8cf3471
+     - 624d31d
    * - stream
      - ``pnf_dec_port_arb``
      -
@@ -1010,16 +1010,9 @@ the store RAM. In ``pnf_dec_port_arb`` the page buffer's ready
 gated by the arbiter's turn flip-flops, and ``pnf_chan`` drives it known
 after reset. The soft store and the arbiter passed in both builds.
 
-``pnf_ldpc_dec_pool`` fails in both builds, with ``ldpc_dmover_job_ready``
-unknown from the first sample. The ready is selected by the kind field of
-``dmover_ldpc_job`` (first-pass, combine or recovery queue) while
-``dmover_ldpc_job_valid`` is low, the pattern that ``pnf_rrm`` and
-``pnf_axi_master`` had. After reset every queue has room, so each choice is
-1, but the netlist's gates pass on the X of the kind. A trial run of the ring
-build with the job held at 0 passed (97 s, 6.0 GB), so no other output of
-the pool or its decoder is unknown after reset. Holding the ready high while
-the valid is low, as ``pnf_rrm`` does, would remove the X. The list leaves
-the job at X, so the check fails until the RTL is changed. At the default
+The intake ready of ``pnf_ldpc_dec_pool`` stays high while no job is
+offered, so the kind field of an idle job, unknown after reset, never reaches
+it. The pool passed in both builds at commit 624d31d. At the default
 limit of 3.8 GB the ring build's compile stopped after 26 s with an
 allocation failure, and with 10 GB it peaked at 6.0 GB. The BCH decoder pools
 have not been run since the LDPC work.
