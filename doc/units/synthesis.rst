@@ -120,7 +120,9 @@ Results
 
 The table gives the units of the ring build at its default parameters (eight
 channels of eight CEs, four BCH and four LDPC decoders, two encoder slots), as
-synthesized by ``make synth`` on the present RTL (commit 4741111). Cells and
+synthesized by ``make synth`` at commit 4741111. Since then only the intake
+ready of the LDPC decoder pool, which lies in the top level, has changed (see
+"Gate-level checks"), so the unit rows hold for the present RTL. Cells and
 area count standard cells only. The reg-to-reg column is the worst slack
 between two flip-flops or macros of the unit, and the worst-slack column
 covers the path groups reg2reg, in2reg, reg2out and in2out, so the port budget
@@ -433,8 +435,8 @@ Stream build
 
 ``make synth-stream`` synthesizes the stream build (four channels of four
 CEs, two BCH and two LDPC decoders) in the same way, with every unit at the
-stream top's parameters. The table below was made on the present RTL (commit
-4741111). ``pnf_bch_dec`` and ``pnf_ldpc_dec`` have no parameters that the
+stream top's parameters. The table below was made at commit 4741111, and
+its unit rows hold for the present RTL, as in the ring build. ``pnf_bch_dec`` and ``pnf_ldpc_dec`` have no parameters that the
 stream top sets, so their netlists were taken from the ring build's run.
 
 ======================  =========  ==========  ===========  ==============
@@ -477,7 +479,7 @@ writes its commits and retires a clock after the decision and registers
 and Stages.
 It meets 3,125 ps with the port budgets of ``syn/pnf.sdc`` at the ring
 build's eight channels of eight CEs. The figures below are those of
-``make synth`` on the present RTL, where the parts were synthesized alone, the
+``make synth`` at commit 4741111, where the parts were synthesized alone, the
 scheduler with them as black boxes, and all of them timed together
 (``syn/syn_top.sh build/synth_sched rtl/pnf_ring.f pnf_sched`` runs the
 scheduler alone in the same way).
