@@ -70,8 +70,9 @@ section "Gate-level checks" of "Synthesis and timing".
        the two builds share their RTL. Since the LDPC work only ``ring_enc``,
        (the encoder pool with its LDPC encoders in ``smoke``, ``main_path``
        and ``ldpc_main_path``), ``smoke`` of ``ring_host`` (at commit
-       8a602bf), and ``stream_sched``, ``stream_main``, ``stream_soft`` and
-       ``stream_ldpc`` on the present RTL have been made. The other five tests of
+       8a602bf), ``stream_sched`` and ``stream_main`` on the present RTL, and
+       ``stream_soft`` and ``stream_ldpc`` at commit 310e338, before the
+       LDPC pool's ready fix, have been made. The other five tests of
        ``ring_host`` and the ``stream_dec`` run are from a tree before that
        work. The ring build's decoder pools (four decoders each) have not
        been netlists in a top-level run. The bound
@@ -85,11 +86,8 @@ Every feature of the feature list in the README is built and exercised by a
 top-level test. Of the LDPC work, the code, the encoders, the hard-decision
 decoder pool, soft-decision recovery from multi-strobe reads (the soft store,
 the soft loop, its registers and the soft decode jobs) and their integration
-are built in both builds. The closure runs of soft-decision recovery (whole-chip
-synthesis with the LDPC units, layout of the decoder and the soft store,
-gate-level checks, mutants of the new units and the coverage points of the soft
-loop) are not done, so release 1.1 is not taken. The sign-off runs below are
-not finished.
+are built in both builds, and the closure runs of release 1.1 have been made,
+with the misses listed below. The sign-off runs below are not finished.
 
 Sign-off runs not finished
 --------------------------
