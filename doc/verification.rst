@@ -2985,10 +2985,11 @@ form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
 own text next to the build and skips the build when they have not changed,
 so the suite run reuses the early build. It starts its tests eight at a time,
 longest first by their wall-clock times in the last CI run, and a test that
-this order does not name starts after the others. In the suite's order,
-``pair_faults`` started in the third round and ended the suite 1,766 s after
-its start. The same times taken in the new order give an estimated 1,569 s,
-and in order of watchdog length 1,893 s. ``make elab`` elaborates every unit
+this order does not name starts after the others. ``dv/run_stream.sh`` lists
+its tests in the same order. Taken with the wall-clock times of the last CI
+run, the ring suite ends after an estimated 5,103 s in this order, against
+5,670 s measured in that run, which started the soft recovery tests last.
+``make elab`` elaborates every unit
 of a build alone and then the top with the units as black boxes. The ring
 build's units (``syn/elab_units.txt``) are elaborated at their default
 parameters, which are the ring build's, and the stream build's units

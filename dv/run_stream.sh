@@ -15,26 +15,26 @@ shift || true
 
 # name, seed and watchdog in clocks of every test of the stream build
 suite=(
-  # the longest test first, so that it does not start in the last round
+  # tests start in this order, longest first by their wall-clock times in the last CI run
   "stream_ldpc_throughput 37 1500000"
-  "stream_main_path 21 600000"
-  "stream_review 22 400000"
   "stream_random 23 3000000"
-  "stream_reset 24 600000"
   "stream_throughput 25 1500000"
   "stream_all_features 26 1500000"
-  "stream_commit_dout 27 600000"
-  "stream_retry_swap 28 600000"
-  "stream_suspend_limit 29 800000"
-  "stream_die_reset 30 800000"
-  "stream_offline 31 800000"
-  "stream_commit_cost 32 600000"
-  "stream_status 34 600000"
-  "stream_abort_owed 35 200000"
-  "stream_ldpc_main_path 36 600000"
-  "stream_soft 38 1200000"
   "stream_soft_stop_info 39 1200000"
+  "stream_die_reset 30 800000"
   "stream_port_timing 40 600000"
+  "stream_commit_cost 32 600000"
+  "stream_ldpc_main_path 36 600000"
+  "stream_suspend_limit 29 800000"
+  "stream_offline 31 800000"
+  "stream_soft 38 1200000"
+  "stream_main_path 21 600000"
+  "stream_commit_dout 27 600000"
+  "stream_status 34 600000"
+  "stream_review 22 400000"
+  "stream_abort_owed 35 200000"
+  "stream_retry_swap 28 600000"
+  "stream_reset 24 600000"
 )
 
 # long measurements, run by make test-long and never in CI

@@ -243,9 +243,14 @@ export build mode soft_cases
 
 # Tests start longest first, by their wall-clock times in the last CI run, so that no long test
 # starts in the last round. Tests not named here start last, in the order of the suite.
-longest_first="ldpc_erased_load ldpc_throughput suspend random pair_faults suspend_sweep ecc_miscorrect tag_exhaust throughput fair_pick commit
-commit_cost commit_tables pairs recovery die_reset throughput_latency all_features closure_picks abort review reset
-main_path ecc_levels closure_epochs owed_restore invalid_pointers status restore_intake smoke"
+longest_first="pair_faults ldpc_erased_load ldpc_throughput suspend tag_exhaust random suspend_sweep
+throughput pairs commit soft_stop_info closure_picks ldpc_mixed soft_ld2 all_features die_reset
+fair_pick commit_cost abort throughput_latency ldpc_wrong_code soft_ld3 commit_tables
+soft_three_channels recovery ldpc_main_path ecc_miscorrect main_path soft_recover ecc_levels
+soft_pair ldpc_retry suspend_chain closure_epochs ce_enable reset suspend_retry_mate review
+port_timing soft_timeout_step soft_partial soft_offline soft_commit lun_failed soft_len
+soft_reset_step owed_restore soft_ld1 erase_block_read timeout_retry trr_twb bypass_limit status
+outstanding_bursts restore_intake timeout_poll invalid_pointers smoke"
 ordered=()
 for name in $longest_first; do
   for entry in "${selected[@]}"; do
