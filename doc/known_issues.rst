@@ -391,10 +391,12 @@ Weaknesses
        not run since, for time, because each row builds a whole chip
        on a loaded machine.
    * - simulation cost
-     - The chip runs at about 1,400 to 2,000 clocks per CPU second in
-       Verilator with traffic on every channel, and a profile shows no single
-       part of the design or testbench that dominates. A top-level test of
-       200,000 to 300,000 clocks takes two to four CPU minutes, so long runs
+     - The ring chip runs at about 800 clocks per CPU second in its
+       coverage build with traffic on every channel (``main_path``,
+       ``soft_recover`` and ``throughput``). The four LDPC decoders are
+       evaluated every clock, idle or not, and took 39% of the CPU time of a
+       ``main_path`` run, which decodes no LDPC page. A top-level test of
+       150,000 to 180,000 clocks takes about three CPU minutes, so long runs
        are kept in ``make test-long``.
    * - what line coverage counts
      - Verilator puts line points only in procedural code of modules, so

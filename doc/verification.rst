@@ -2392,6 +2392,20 @@ it, and the report gives every unit folder of ``rtl/`` and the total. The
 lines of the merged points must equal the lines of the lcov file, or the
 report fails.
 
+The chip builds (``dv/run_top.sh``, ``dv/run_stream.sh`` and the
+``stream_top`` bench) read the Verilator control file
+``dv/tb/pnf_chip_cover.vlt`` before their sources. It turns off the line and
+branch points of the testbench, the models, the checker modules and every RTL
+file whose unit suites hit each point that the chip tests hit, so the report
+counts those files from their unit suites alone. Cover points stay on in every
+build. A file may be listed only when the per-file figures of a full report
+show that the chip tests add no hit to it, and a file with lines that only
+the chip tests reach must stay off the list. The chip builds still instrument
+``pnf_cfg_chan``, ``pnf_seq_dec``, ``pnf_seq_exec``, ``pnf_dmover``,
+``pnf_dec_port_arb``, ``pnf_sched_lun`` and ``pnf_sched_retire``. Note that
+``make coverage SUITES=top`` therefore reports the listed files as having no
+point.
+
 Exclusions
 ~~~~~~~~~~
 
@@ -2476,8 +2490,8 @@ The same run hit all 78 SVA cover points, and the report ended with
 Cost
 ~~~~
 
-The cost of coverage was measured on the same machine with and without the
-coverage options. The machine was shared with other long jobs (load average
+The cost of coverage was measured, before the LDPC decoder was added, on the
+same machine with and without the coverage options. The machine was shared with other long jobs (load average
 20 to 30 on eight cores), so wall-clock times are not comparable, and the
 table gives CPU time (user and system). The compiler cache was off for the
 builds without coverage and cold for those with it. The chip was built with
@@ -2507,6 +2521,44 @@ longest path. With a quarter more on the chip and two thirds more on the unit
 suites, the longest path stays below 2,600 s, under 45 minutes, so every chip
 build and every top-level test collects coverage and no subset is taken.
 The first ``.ci/run`` with coverage took 2,292 s.
+
+The LDPC decoder pool made line and branch points far more costly in the chip.
+Under coverage Verilator turns every ``?:`` into a branch with a counter, and
+the decoders' rotators, check-node units and core are evaluated every clock,
+idle or not. In a ``main_path`` run of the chip with every point on, 74% of
+the 40 billion counter increments fell in ``pnf_ldpc_dec_core``,
+``pnf_ldpc_dec_rot`` and ``pnf_ldpc_dec_cnu``, and a profile put 54% of the
+CPU time in the decoders, though that test decodes no LDPC page. The chip
+builds' control file (above) removes these points. The table gives CPU time
+(user and system) with every point on and with the control file, with the
+seeds of the suites. Each pair of runs was made at the same time on the shared
+machine, and the builds one after the other with two jobs and without the
+compiler cache. The logs, the LDPC job and program dumps and every point that the
+control file keeps were the same in each pair, apart from the evaluation
+counts of a few ``always_comb`` blocks of ``pnf_sched_lun`` and
+``pnf_dmover``, which follow Verilator's evaluation order.
+
+===============================  ===============  ======================
+run                              every point, s   with control file, s
+===============================  ===============  ======================
+``top`` ``main_path``            514              184
+``top`` ``soft_recover``         455              161
+``top`` ``throughput``           616              210
+``stream_main_path``             158              63
+``stream_soft``                  161              70
+``stream_top`` bench             428              204
+ring chip build                  1,028            1,216
+stream chip build                582              579
+``stream_top`` bench build       641              494
+===============================  ===============  ======================
+
+The ring build takes more CPU time with the control file, 271 s against
+185 s in Verilator itself and the rest in gcc, although it writes less C++
+(245 MB against 378 MB).
+
+Taken over the coverage files of the last ``.ci/run``, removing the points that
+the control file turns off from the chip suites' files gives the same report,
+every unit's and every file's figures and every cover point's hits included.
 
 Murphi models
 -------------

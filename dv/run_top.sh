@@ -160,6 +160,7 @@ else
     -Wno-fatal -Wno-lint -Wno-style \
     -MAKEFLAGS "OPT_FAST=${PNF_OPT_FAST:--O1}" \
     --Mdir "$build/obj" -o tb_top --top-module tb_top \
+    "$root/dv/tb/pnf_chip_cover.vlt" \
     -f "$rtl_f" \
     -f "$chk_f" \
     -I"$root/dv/tests" \

@@ -17,7 +17,7 @@ verilator --binary --timing --assert ${PNF_COVERAGE:-} -j "${PNF_BUILD_JOBS:-2}"
   -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
   --Mdir "$build/obj" -o tb --top-module tb_pnf_stream_top \
-  -f rtl/pnf_stream.f -f rtl/pnf_stream_chk.f \
+  dv/tb/pnf_chip_cover.vlt -f rtl/pnf_stream.f -f rtl/pnf_stream_chk.f \
   dv/models/pnf_nand_model_pkg.sv dv/models/pnf_phy_model.sv dv/tb/pnf_stream_cover.sv \
   "$here/tb_pnf_stream_top.sv" > "$build/build.log" 2>&1 || {
   grep -E "%Error" "$build/build.log" | head -20
