@@ -3078,6 +3078,14 @@ rows in one copy at ``-O1``, ``scripts/mutants.py run --jobs 1 cfg`` took
 677 s of CPU time against 749 s at ``-O0``, 41 s of it in simulation, and
 killed every row. The unit suites themselves stay at ``-O0``.
 
+The chip builds compile their fast C++ at ``-O1`` (``PNF_OPT_FAST``) and the
+rest at gcc's default ``-O0``. Neither ``-O2`` nor ``-Os`` makes the chip run
+faster. With the chip control file, and each pair run at the same time,
+``main_path`` took 182 s of CPU time at ``-O2`` against 173 s at ``-O1``, and
+``soft_recover`` 161 s against 148 s. At ``-Os`` they took 171 s against
+168 s and 141 s against 146 s, and the ring build without the compiler cache
+took 1,531 s of CPU time against 1,216 s at ``-O1``.
+
 Verilator inlines a bench's test tasks into its initial process, which gives
 the ``sched`` bench one coroutine of about 75,000 lines of C++ and the
 ``cfg``, ``dmover`` and ``seq`` benches coroutines of 15,000 to 64,000 lines.
