@@ -2422,6 +2422,20 @@ it, and the report gives every unit folder of ``rtl/`` and the total. The
 lines of the merged points must equal the lines of the lcov file, or the
 report fails.
 
+The chip builds (``dv/run_top.sh``, ``dv/run_stream.sh`` and the
+``stream_top`` bench) read the Verilator control file
+``dv/tb/pnf_chip_cover.vlt`` before their sources. It turns off the line and
+branch points of the testbench, the models, the checker modules and every RTL
+file whose unit suites hit each point that the chip tests hit, so the report
+counts those files from their unit suites alone. Cover points stay on in every
+build. A file may be listed only when the per-file figures of a full report
+show that the chip tests add no hit to it, and a file with lines that only
+the chip tests reach must stay off the list. The chip builds still instrument
+``pnf_cfg_chan``, ``pnf_seq_dec``, ``pnf_seq_exec``, ``pnf_dmover``,
+``pnf_dec_port_arb``, ``pnf_sched_lun`` and ``pnf_sched_retire``. Note that
+``make coverage SUITES=top`` therefore reports the listed files as having no
+point.
+
 Exclusions
 ~~~~~~~~~~
 
@@ -2506,8 +2520,8 @@ The same run hit all 78 SVA cover points, and the report ended with
 Cost
 ~~~~
 
-The cost of coverage was measured on the same machine with and without the
-coverage options. The machine was shared with other long jobs (load average
+The cost of coverage was measured, before the LDPC decoder was added, on the
+same machine with and without the coverage options. The machine was shared with other long jobs (load average
 20 to 30 on eight cores), so wall-clock times are not comparable, and the
 table gives CPU time (user and system). The compiler cache was off for the
 builds without coverage and cold for those with it. The chip was built with
@@ -2537,6 +2551,44 @@ longest path. With a quarter more on the chip and two thirds more on the unit
 suites, the longest path stays below 2,600 s, under 45 minutes, so every chip
 build and every top-level test collects coverage and no subset is taken.
 The first ``.ci/run`` with coverage took 2,292 s.
+
+The LDPC decoder pool made line and branch points far more costly in the chip.
+Under coverage Verilator turns every ``?:`` into a branch with a counter, and
+the decoders' rotators, check-node units and core are evaluated every clock,
+idle or not. In a ``main_path`` run of the chip with every point on, 74% of
+the 40 billion counter increments fell in ``pnf_ldpc_dec_core``,
+``pnf_ldpc_dec_rot`` and ``pnf_ldpc_dec_cnu``, and a profile put 54% of the
+CPU time in the decoders, though that test decodes no LDPC page. The chip
+builds' control file (above) removes these points. The table gives CPU time
+(user and system) with every point on and with the control file, with the
+seeds of the suites. Each pair of runs was made at the same time on the shared
+machine, and the builds one after the other with two jobs and without the
+compiler cache. The logs, the LDPC job and program dumps and every point that the
+control file keeps were the same in each pair, apart from the evaluation
+counts of a few ``always_comb`` blocks of ``pnf_sched_lun`` and
+``pnf_dmover``, which follow Verilator's evaluation order.
+
+===============================  ===============  ======================
+run                              every point, s   with control file, s
+===============================  ===============  ======================
+``top`` ``main_path``            514              184
+``top`` ``soft_recover``         455              161
+``top`` ``throughput``           616              210
+``stream_main_path``             158              63
+``stream_soft``                  161              70
+``stream_top`` bench             428              204
+ring chip build                  1,028            1,216
+stream chip build                582              579
+``stream_top`` bench build       641              494
+===============================  ===============  ======================
+
+The ring build takes more CPU time with the control file, 271 s against
+185 s in Verilator itself and the rest in gcc, although it writes less C++
+(245 MB against 378 MB).
+
+Taken over the coverage files of the last ``.ci/run``, removing the points that
+the control file turns off from the chip suites' files gives the same report,
+every unit's and every file's figures and every cover point's hits included.
 
 Murphi models
 -------------
@@ -3015,10 +3067,11 @@ form the longest path. ``dv/run_top.sh`` keeps a hash of its sources and its
 own text next to the build and skips the build when they have not changed,
 so the suite run reuses the early build. It starts its tests eight at a time,
 longest first by their wall-clock times in the last CI run, and a test that
-this order does not name starts after the others. In the suite's order,
-``pair_faults`` started in the third round and ended the suite 1,766 s after
-its start. The same times taken in the new order give an estimated 1,569 s,
-and in order of watchdog length 1,893 s. ``make elab`` elaborates every unit
+this order does not name starts after the others. ``dv/run_stream.sh`` lists
+its tests in the same order. Taken with the wall-clock times of the last CI
+run, the ring suite ends after an estimated 5,103 s in this order, against
+5,670 s measured in that run, which started the soft recovery tests last.
+``make elab`` elaborates every unit
 of a build alone and then the top with the units as black boxes. The ring
 build's units (``syn/elab_units.txt``) are elaborated at their default
 parameters, which are the ring build's, and the stream build's units
@@ -3056,6 +3109,14 @@ rows in one copy at ``-O1``, ``scripts/mutants.py run --jobs 1 cfg`` took
 killed every row. The LDPC decoder bench ran in 45 s of CPU time at ``-O0``
 and in 7 s at ``-O1``, and its ``back_to_back`` run in 22 s and 3 s. The unit
 suites themselves stay at ``-O0``.
+
+The chip builds compile their fast C++ at ``-O1`` (``PNF_OPT_FAST``) and the
+rest at gcc's default ``-O0``. Neither ``-O2`` nor ``-Os`` makes the chip run
+faster. With the chip control file, and each pair run at the same time,
+``main_path`` took 182 s of CPU time at ``-O2`` against 173 s at ``-O1``, and
+``soft_recover`` 161 s against 148 s. At ``-Os`` they took 171 s against
+168 s and 141 s against 146 s, and the ring build without the compiler cache
+took 1,531 s of CPU time against 1,216 s at ``-O1``.
 
 Verilator inlines a bench's test tasks into its initial process, which gives
 the ``sched`` bench one coroutine of about 75,000 lines of C++ and the
