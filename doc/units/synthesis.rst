@@ -1557,6 +1557,13 @@ unit                    laid out as                             cells       macr
 \                       ``pnf_bch_dec_chien``, ``T_LIMIT=8``    19,124
 ``pnf_bch_enc_pool``    ``NUM_CH=1``, ``NUM_ENCODERS=1``,       38,486
                         ``T_LIMIT=8``
+``pnf_ldpc_dec``        ``pnf_ldpc_dec_rd``                     5,140
+\                       ``pnf_ldpc_dec_llr``                    220
+\                       ``pnf_ldpc_dec_soft``                   2,846
+\                       ``pnf_ldpc_dec_fill``                   8,433
+\                       ``pnf_ldpc_dec_wb``                     18,152
+``pnf_ldpc_soft``       whole                                   10,607      nine ``fakeram7_256x256``
+``pnf_dec_port_arb``    whole                                   632
 ======================  ======================================  ==========  ===========================
 
 The flow's own synthesis of the present RTL in ``make pnr`` gave 1,699 cells
@@ -1574,6 +1581,22 @@ encoder and ``T_LIMIT=32`` the pool is past 40,000 cells, and at
 ``T_LIMIT=8`` with the eight channels' page-buffer ports it gave 44,135. It
 is laid out at one channel and ``T_LIMIT=8``, which keeps one BCH encoder,
 one LDPC encoder and the pool's dispatch and port logic.
+
+The LDPC decoder (622,099 cells) is laid out as the parts of its slot path:
+the page-buffer reader (``pnf_ldpc_dec_rd``), the hard and soft input stages
+(``pnf_ldpc_dec_llr``, ``pnf_ldpc_dec_soft``), the fill of the channel-value
+columns (``pnf_ldpc_dec_fill``) and the write-back (``pnf_ldpc_dec_wb``).
+The counts of these rows were taken with ``syn/syn_unit.sh`` on the present
+RTL. The core (``pnf_ldpc_dec_core``, about 550,000 cells at seven
+circulants per clock and 118,170 at one) and the store of channel values
+(``pnf_ldpc_dec_store``, 21,425 cells and 21 RAMs that would become 147
+register-file macros) are not laid out, and neither is a rotator alone, which
+holds no flip-flop from which the port budget could be counted. The soft store
+(``pnf_ldpc_soft``) is laid out whole at the ring build's size, its 2,304 x 256
+store built from nine ``fakeram7_256x256`` stacked by depth. The decoder port
+arbiter (``pnf_dec_port_arb``) of one channel has 1,583 port bits for its few
+hundred cells, so it is laid out at 10% utilization, the least that places its
+pins.
 
 ``pnf_chan`` holds no logic of its own. It contains three instances, the
 sequencer (``pnf_seq``, with the scrambler ``pnf_scram`` inside it), the PHY
@@ -1693,7 +1716,10 @@ layout, so they hold for the present RTL as well. Each of these ran with
 ``NUM_CORES=2`` up to global routing and with 2 or 3 from detailed routing
 on, with at most two other layouts beside it. ``pnf_phy_if`` ran with
 ``NUM_CORES=2`` through the whole flow, and ``pnf_ldpc_enc`` beside one other
-layout and test builds, with its detailed router peaking at 9.0 GB.
+layout and test builds, with its detailed router peaking at 9.0 GB. The last
+five rows are the decoder's parts and the port arbiter, laid out from the
+present RTL with ``NUM_CORES=2``, up to three layouts side by side beside test
+builds and the synthesis runs.
 
 ===========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 unit                         cells   area        util.   setup WC  hold WC   setup BC  hold BC   router      wire       run time (min),
@@ -1718,6 +1744,11 @@ unit                         cells   area        util.   setup WC  hold WC   set
 ``pnf_sched_event``          8,572   926         49.4    738       40.2      1,014     41.9      0           38,965     18, 12
 ``pnf_phy_if``               3,566   444         46.6    1,464     40.1      1,830     40.9      0           11,186     7, 5
 ``pnf_ldpc_enc``             25,706  3,636       40.4    1,386     68.2      1,756     31.0      0           155,710    144, 118
+``pnf_ldpc_dec_fill``        8,409   1,253       41.7    1,211     53.1      1,695     32.3      0           46,307     39, 31
+``pnf_ldpc_dec_rd``          5,755   822         41.9    1,287     44.9      1,775     43.5      0           23,145     17, 12
+``pnf_ldpc_dec_soft``        3,415   405         41.8    1,545     39.5      1,837     37.6      0           13,078     15, 12
+``pnf_dec_port_arb``         1,397   116         11.5    652       53.8      957       31.1      0           8,130      4, 2
+``pnf_ldpc_dec_llr``         550     63          48.9    1,846     30.4      2,037     38.3      0           1,193      3, 1
 ===========================  ======  ==========  ======  ========  ========  ========  ========  ==========  =========  ===============
 
 Their recovery and removal slack, which the setup and hold figures above
@@ -1746,6 +1777,11 @@ unit                         recovery WC    removal WC     recovery BC    remova
 ``pnf_sched_event``          2,060          40.2           2,133          41.9
 ``pnf_phy_if``               1,981          66.5           2,094          55.3
 ``pnf_ldpc_enc``             1,938          75.8           2,064          53.9
+``pnf_ldpc_dec_fill``        2,133          53.1           2,163          47.5
+``pnf_ldpc_dec_rd``          2,027          44.9           2,118          43.5
+``pnf_ldpc_dec_soft``        2,164          39.5           2,176          40.5
+``pnf_dec_port_arb``         2,170          53.8           2,179          49.4
+``pnf_ldpc_dec_llr``         2,184          30.4           2,183          38.3
 ===========================  =============  =============  =============  =============
 
 The clock tree step's hold repair and the detailed router went as follows.
@@ -1774,6 +1810,11 @@ unit                         hold endpoints  hold buffers  router violations aft
 ``pnf_sched_event``          0               0             2,132, 312, 177, 1, 1, 0
 ``pnf_phy_if``               0               0             583, 88, 36, 0
 ``pnf_ldpc_enc``             0               0             10,364, 1,897, 1,576, 52, 6, 6, 0
+``pnf_ldpc_dec_fill``        0               0             3,142, 625, 389, 2, 0
+``pnf_ldpc_dec_rd``          0               0             1,044, 147, 48, 3, 3, 0
+``pnf_ldpc_dec_soft``        0               0             981, 159, 80, 6, 6, 0
+``pnf_dec_port_arb``         0               0             216, 33, 17, 0
+``pnf_ldpc_dec_llr``         0               0             72, 0
 ===========================  ==============  ============  ==================================================
 
 Runs not finished
@@ -1815,6 +1856,14 @@ unit                      util.   instances   setup (ps)  hold (ps)
 ========================  ======  ==========  ==========  ==========
 
 ``pnf_chan_ce2`` is no longer in ``syn/pnr/units.txt``.
+
+The decoder's write-back (``pnf_ldpc_dec_wb``, 18,152 cells) passed global
+routing twice, at 40% utilization (18,797 instances, setup +578 ps and hold
++45.0 ps) and at 25% (19,323 instances, setup +539 ps and hold +45.0 ps). Its
+first detailed routing left 11,471, 2,947 and 2,812 violations after its
+first three iterations and was stopped to give the soft store's router the
+machine's memory. The second left 10,344 violations after its first iteration
+and was stopped for time. It is a miss.
 
 ``pnf_cmpl`` ended global routing with congestion at 40% (156 overflows, most
 of them on M6 and M4, beside its four ``fakeregfile_128x64``) and passed it at
