@@ -111,6 +111,7 @@ else
     "$root/dv/models/pnf_axil_master.sv" \
     "$root/dv/models/pnf_phy_model.sv" \
     "$root/dv/tb/pnf_stream_cover.sv" \
+    "$root/dv/tb/pnf_soft_cover.sv" \
     "$root/dv/tb/pnf_port_skew.sv" \
     "$root/dv/tests/pnf_stream_test.sv" \
     "$root/dv/tb/tb_stream_top.sv" > "$log" 2>&1

@@ -141,7 +141,7 @@ stamp=$( (
 ) | sha256sum | cut -d' ' -f1)
 # a cover bound into a unit that is taken as a netlist is left out, named in PNF_COVER_SKIP
 covers=()
-for name in pnf_core_cover pnf_cfg_chan_cover pnf_sched_lun_cover pnf_sched_cover pnf_ring_if_cover; do
+for name in pnf_core_cover pnf_soft_cover pnf_cfg_chan_cover pnf_sched_lun_cover pnf_sched_cover pnf_ring_if_cover; do
   case " ${PNF_COVER_SKIP:-} " in
     *" $name "*) ;;
     *) covers+=("$root/dv/tb/$name.sv") ;;
