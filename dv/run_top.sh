@@ -74,6 +74,7 @@ suite=(
   "soft_ld2 60 2000000"
   "soft_ld3 61 2000000"
   "soft_stop_info 63 1200000"
+  "soft_store_queue 64 1500000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI

@@ -76,6 +76,7 @@ module pnf_top_test;
 `include "test_soft_ld1.svh"
 `include "test_soft_ld2.svh"
 `include "test_soft_ld3.svh"
+`include "test_soft_store_queue.svh"
 `include "test_soft_latency.svh"
 
     static function void watchdog_expired();
@@ -162,6 +163,7 @@ module pnf_top_test;
         "soft_ld1": test_soft_ld1();
         "soft_ld2": test_soft_ld2();
         "soft_ld3": test_soft_ld3();
+        "soft_store_queue": test_soft_store_queue();
         "soft_latency": test_soft_latency();
         default: begin
           fail($sformatf("no test named %s", test_name));
