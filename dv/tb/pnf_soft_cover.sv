@@ -61,6 +61,12 @@ module pnf_soft_cover
   logic [NUM_TAGS-1:0]            paired_q;
   logic [NUM_TAGS-1:0][TAG_W-1:0] partner_q;
   logic [NUM_TAGS-1:0]            len_zero_q;
+  logic [NUM_TAGS-1:0]            read_q;
+  logic                           read_done;
+
+  // The info of a READ_ID completion holds ID bytes, so only the completions of tags sent as
+  // reads are taken.
+  assign read_done = completion && read_q[cmpl_fe_rec.tag];
 
   // dispatches and events of every channel
   logic [NUM_STEPS-1:0] step_sent;
@@ -110,17 +116,20 @@ module pnf_soft_cover
       paired_q <= '0;
       partner_q <= '0;
       len_zero_q <= '0;
+      read_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (sched_seq_valid[c] && seq_sched_ready[c]) begin
           soft_op_q[sched_seq_op[c].tag] <= (sched_seq_op[c].entry == EP_RETRY_READ) && sched_seq_op[c].soft_step;
           withdrawn_q[sched_seq_op[c].tag] <= sched_seq_op[c].withdraw;
           if (sched_seq_op[c].entry == EP_READ) begin
+            read_q[sched_seq_op[c].tag] <= 1'b1;
             went_soft_q[sched_seq_op[c].tag] <= 1'b0;
             paired_q[sched_seq_op[c].tag] <= sched_seq_op[c].pair_valid;
             partner_q[sched_seq_op[c].tag] <= sched_seq_op[c].pair_tag;
             len_zero_q[sched_seq_op[c].tag] <= cfg_ch_ldpc[c][sched_seq_op[c].epoch[0]].soft_len == '0;
             if (sched_seq_op[c].pair_valid) begin
+              read_q[sched_seq_op[c].pair_tag] <= 1'b1;
               went_soft_q[sched_seq_op[c].pair_tag] <= 1'b0;
               paired_q[sched_seq_op[c].pair_tag] <= 1'b1;
               partner_q[sched_seq_op[c].pair_tag] <= sched_seq_op[c].tag;
@@ -129,6 +138,8 @@ module pnf_soft_cover
           end else if ((sched_seq_op[c].entry == EP_RETRY_READ) && sched_seq_op[c].soft_step
                        && !sched_seq_op[c].withdraw) begin
             went_soft_q[sched_seq_op[c].tag] <= 1'b1;
+          end else if (sched_seq_op[c].entry != EP_RETRY_READ) begin
+            read_q[sched_seq_op[c].tag] <= 1'b0;
           end
         end
       end
@@ -224,11 +235,11 @@ module pnf_soft_cover
 
   // read completions
   cover_soft_read_success: cover property (@(posedge clk)
-    completion && (cmpl_fe_rec.status == 4'(ST_SUCCESS)) && cmpl_fe_rec.info[INFO_SOFT_BIT]);
+    read_done && (cmpl_fe_rec.status == 4'(ST_SUCCESS)) && cmpl_fe_rec.info[INFO_SOFT_BIT]);
   cover_soft_read_uncorrectable: cover property (@(posedge clk)
-    completion && (cmpl_fe_rec.status == 4'(ST_UNCORRECTABLE)) && cmpl_fe_rec.info[INFO_SOFT_BIT]);
+    read_done && (cmpl_fe_rec.status == 4'(ST_UNCORRECTABLE)) && cmpl_fe_rec.info[INFO_SOFT_BIT]);
   cover_soft_len0_uncorrectable: cover property (@(posedge clk)
-    completion && (cmpl_fe_rec.status == 4'(ST_UNCORRECTABLE)) && (cmpl_fe_rec.info[3:0] == ECC_LDPC)
+    read_done && (cmpl_fe_rec.status == 4'(ST_UNCORRECTABLE)) && (cmpl_fe_rec.info[3:0] == ECC_LDPC)
     && !cmpl_fe_rec.info[INFO_SOFT_BIT] && len_zero_q[cmpl_fe_rec.tag]);
 
   // stops inside the loop and while waiting for the store
