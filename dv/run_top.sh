@@ -74,6 +74,7 @@ suite=(
   "soft_ld2 60 2000000"
   "soft_ld3 61 2000000"
   "soft_stop_info 63 1200000"
+  "soft_store_queue 64 1500000"
 )
 
 # long seeds and long measurements, run by make test-long and never in CI
@@ -141,7 +142,7 @@ stamp=$( (
 ) | sha256sum | cut -d' ' -f1)
 # a cover bound into a unit that is taken as a netlist is left out, named in PNF_COVER_SKIP
 covers=()
-for name in pnf_core_cover pnf_cfg_chan_cover pnf_sched_lun_cover pnf_sched_cover pnf_ring_if_cover; do
+for name in pnf_core_cover pnf_soft_cover pnf_cfg_chan_cover pnf_sched_lun_cover pnf_sched_cover pnf_ring_if_cover; do
   case " ${PNF_COVER_SKIP:-} " in
     *" $name "*) ;;
     *) covers+=("$root/dv/tb/$name.sv") ;;
