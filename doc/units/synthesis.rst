@@ -1593,7 +1593,8 @@ circulants per clock and 118,170 at one) and the store of channel values
 register-file macros) are not laid out, and neither is a rotator alone, which
 holds no flip-flop from which the port budget could be counted. The soft store
 (``pnf_ldpc_soft``) is laid out whole at the ring build's size, its 2,304 x 256
-store built from nine ``fakeram7_256x256`` stacked by depth. The decoder port
+store built from nine ``fakeram7_256x256`` stacked by depth (see "Runs not
+finished" for its result). The decoder port
 arbiter (``pnf_dec_port_arb``) of one channel has 1,583 port bits for its few
 hundred cells, so it is laid out at 10% utilization, the least that places its
 pins.
@@ -1864,6 +1865,33 @@ first detailed routing left 11,471, 2,947 and 2,812 violations after its
 first three iterations and was stopped to give the soft store's router the
 machine's memory. The second left 10,344 violations after its first iteration
 and was stopped for time. It is a miss.
+
+The soft store (``pnf_ldpc_soft``) was laid out four times, with its nine
+macros in two columns at the core's left and right edges
+(``syn/pnr/macro_columns.tcl``).
+
+* At 35% utilization and an aspect ratio of 3, its detailed router, with two
+  threads beside another layout, was stopped by the out-of-memory handler at
+  19.3 GB, 40% into its first iteration.
+* At 50% and an aspect ratio of 4, with four threads and alone, it ended
+  with every net routed and no violation (4,411, 423, 184, 8 and 0 after the
+  five iterations, peak 14.3 GB). The layout has 20,208 cells and macros and
+  27,617 um^2. Setup slack is +879 ps (WC) and +1,084 ps (BC), and recovery
+  and removal slack are positive, but hold slack at the fast corner is
+  -27.7 ps (total -298 ps, +22.9 ps at the slow corner). The three worst
+  paths end at macro inputs (the chip enable and the address). On the worst
+  of them the clock reaches the macro through one buffer and 148 ps of wire,
+  about 90 ps after it reaches the flip-flop that starts the path, and the
+  hold repair of the clock tree step (342 endpoints, 740 buffers) was made
+  before that wire existed.
+* With a hold margin of 60 ps the clock tree step's repair stopped at its
+  buffer limit after 4,844 buffers.
+* With a hold margin of 30 ps (``syn/pnr/pnf_ldpc_soft.mk``) the detailed
+  router left 4,372 and 365 violations after its first two iterations and
+  was then stopped by the out-of-memory handler, which was set to take it
+  first, when ``.ci/run`` started beside it.
+
+It is a miss, and its best figure is that of the second layout.
 
 ``pnf_cmpl`` ended global routing with congestion at 40% (156 overflows, most
 of them on M6 and M4, beside its four ``fakeregfile_128x64``) and passed it at
