@@ -151,7 +151,7 @@ Sign-off runs not finished
        nets.
    * - layout (``make pnr``)
      - Partly run. With the present constraints, which count every port delay
-       from the clock at one flip-flop of the unit, 19 of the 20 entries of
+       from the clock at one flip-flop of the unit, 24 of the 27 entries of
        ``syn/pnr/units.txt`` have passed, each on the present RTL.
        ``pnf_cfg_ch1`` is laid out with its two soft tables as register-file
        macros (``syn/pnr/pnf_cfg_ch1.mk``); with them in flip-flops it had
@@ -166,8 +166,18 @@ Sign-off runs not finished
        12.8 GB, the third at 14.2 GB) or ended with the process that ran it,
        each after a second iteration that left 699 violations. It is a miss,
        and its best figure is that after global routing, with estimated
-       parasitics at the slow corner: setup +874 ps and hold +20.4 ps. The ring
-       and stream tops are not laid out at any size. The figures are in
+       parasitics at the slow corner: setup +874 ps and hold +20.4 ps. The
+       LDPC decoder is laid out as the parts of its slot path (reader, input
+       stages, fill and write-back). Its core (about 550,000 cells) and its
+       store of channel values (21 RAMs) are not laid out at any size. The
+       write-back (``pnf_ldpc_dec_wb``) passed global routing at 40% and 25%
+       utilization, but neither detailed routing was run to its end (2,812
+       violations after three iterations in the first). The soft store
+       (``pnf_ldpc_soft``, nine RAM macros) was routed with no violation and
+       setup slack of +879 ps, but its hold slack at the fast corner is
+       -27.7 ps at macro inputs, where the clock arrives late through long
+       wires, and the two runs with a hold margin did not end. Both are
+       misses. The ring and stream tops are not laid out at any size. The figures are in
        "Synthesis and timing".
 
 Missed targets
