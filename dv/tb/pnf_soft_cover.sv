@@ -64,8 +64,8 @@ module pnf_soft_cover
   logic [NUM_TAGS-1:0]            read_q;
   logic                           read_done;
 
-  // The info of a READ_ID completion holds ID bytes, so only the completions of tags sent as
-  // reads are taken.
+  // The info of a READ_ID completion holds ID bytes, so only the completions of tags last sent
+  // as reads are taken. The restore, suspend and reset ops of a read keep its mark.
   assign read_done = completion && read_q[cmpl_fe_rec.tag];
 
   // dispatches and events of every channel
@@ -138,7 +138,8 @@ module pnf_soft_cover
           end else if ((sched_seq_op[c].entry == EP_RETRY_READ) && sched_seq_op[c].soft_step
                        && !sched_seq_op[c].withdraw) begin
             went_soft_q[sched_seq_op[c].tag] <= 1'b1;
-          end else if (sched_seq_op[c].entry != EP_RETRY_READ) begin
+          end else if (sched_seq_op[c].entry
+                       inside {EP_PROGRAM, EP_ERASE, EP_READ_ID, EP_READ_STATUS, EP_FEATURE}) begin
             read_q[sched_seq_op[c].tag] <= 1'b0;
           end
         end
