@@ -1808,6 +1808,15 @@ completion and from the submission. It has no target.
        saw, which must be 10. The restore and a clean read follow as in
        ``soft_reset_step``.
      - the iteration count of a read stopped in its soft loop
+   * - ``soft_store_queue``
+     - 64
+     - Channel 0 owns the store with a 16-slot loop at tR 8,000 clocks.
+       Reads with two recover slots on channels 1, 2 and 3 end their retry
+       step one after another, so that all three wait for the store at once.
+       Each must complete SUCCESS with the soft flag, and each loop's center
+       write must come after the last strobe write of the loop requested
+       before it.
+     - several reads waiting for the store, served in request order
 
 Cover points
 ------------
@@ -1884,6 +1893,8 @@ LUN_FAILED, the failed mark and its       ``lun_failed``
 clear
 read of the block being erased waits      ``erase_block_read``
 for the erase
+three reads waiting for the soft store    ``soft_store_queue``
+at once, served in request order
 ========================================  ================================================
 
 The ring build's testbench collects most of these as SVA ``cover property``
@@ -1983,6 +1994,52 @@ SVA cover point                     hit when                                    
 ``fair_pick_passed_over``           a read goes to the sequencer while the read with tag 255      ``fair_pick``
                                     waits as an eligible head of the same LUN
 ==================================  ============================================================  ==============
+
+The soft loop has its cover points in ``pnf_soft_cover``, which is bound to
+``pnf_core`` in both builds. It sees the store's request and grant bits, the
+ops and events between the scheduler and the sequencers, the LDPC pool's
+job, combine and result ports, the buffer releases and the completion
+records. A stop inside the loop is a die reset or busy timeout of an op that
+was sent as a soft step. A stop of a read that waits for the store is the
+event of its withdrawn soft step 0. The table names a test that hits each
+point.
+
+==================================  ============================================================  ========================
+SVA cover point                     hit when                                                      test
+==================================  ============================================================  ========================
+``soft_grant_at_once``              a grant rises for a request during whose wait no other        ``soft_recover``
+                                    context held the store
+``soft_grant_after_wait``           a grant rises for a request that waited while another         ``soft_ld2``
+                                    context held the store
+``soft_two_requests``,              exactly two or three request bits are high in one clock       ``soft_three_channels``,
+``soft_three_requests``                                                                           ``soft_store_queue``
+``soft_step_0`` to ``soft_step_6``  the scheduler sends soft step k, not withdrawn                ``soft_recover``
+``soft_combine_strobe0``,           the store takes a combine job of soft step 0, or of a later   ``soft_recover``
+``soft_combine_later``              step
+``soft_decode_success``,            a soft decode result that decoded, or that failed, leaves     ``soft_partial``
+``soft_decode_fail``                the pool
+``soft_read_success``,              a read completes SUCCESS, or UNCORRECTABLE, with the soft     ``soft_recover``,
+``soft_read_uncorrectable``         flag                                                          ``soft_partial``
+``soft_len0_uncorrectable``         an LDPC read of a bank with ``SOFT_LEN`` 0 completes          ``soft_len``
+                                    UNCORRECTABLE without the soft flag
+``soft_reset_in_loop``,             a soft step ends with ``EVT_RESET_ABORT``, or with            ``soft_reset_step``,
+``soft_timeout_in_loop``            ``EVT_TIMEOUT``                                               ``soft_timeout_step``
+``soft_reset_waiting``,             a withdrawn soft step 0 ends ABORTED_BY_RESET, or TIMEOUT     ``soft_ld3``
+``soft_timeout_waiting``
+``soft_commit_in_loop``             a channel's epoch changes after a soft step was sent there,   ``soft_commit``
+                                    while one of its buffers holds the store
+``soft_pair_both_halves``           a read pair half sends soft step 0 after the other half has   ``soft_ld2``
+                                    run a soft step
+``soft_release_after_drain``        the data mover releases the owner's buffer while its grant    ``soft_reset_step``,
+                                    is high, after LDPC jobs of the buffer and with none of them  ``soft_timeout_step``
+                                    left in the pool
+==================================  ============================================================  ========================
+
+``soft_three_channels`` has at most two requests high at once, because the
+first read to end its retry step is granted and sends soft step 0 before the
+other two have ended theirs. ``soft_store_queue`` holds the store on another
+channel while the three reads end their retry steps, and hits
+``soft_three_requests``.
 
 The suspend latency and the pair throughput rows are measurements that their
 tests print, and have no cover point.
