@@ -213,10 +213,11 @@ Missed targets
        not run at the top level.
    * - ``.ci/run`` time
      - The aim is half an hour and the limit 45 minutes on an eight-core
-       machine. The last run took 7,040 s of wall-clock time, of which the
-       chip step took 5,670 s, on a machine that also ran gate-level tests
-       and a synthesis at low priority. The decoders' size in Verilator is
-       the main cost.
+       machine. The last run took 4,484 s of wall-clock time and 26,979 s of
+       CPU time, of which the chip step took 2,740 s after a ring chip build
+       of 1,703 s, on a machine that also ran test builds at low priority.
+       The idle LDPC decoders, which Verilator evaluates every clock, are
+       the main cost of the chip tests.
    * - LDPC decoder size
      - The plan expects about 300,000 cells for one decoder and about 4.3
        million for the ring build. At seven circulants per clock one decoder

@@ -3125,9 +3125,9 @@ own text next to the build and skips the build when they have not changed,
 so the suite run reuses the early build. It starts its tests eight at a time,
 longest first by their wall-clock times in the last CI run, and a test that
 this order does not name starts after the others. ``dv/run_stream.sh`` lists
-its tests in the same order. Taken with the wall-clock times of the last CI
-run, the ring suite ends after an estimated 5,103 s in this order, against
-5,670 s measured in that run, which started the soft recovery tests last.
+its tests in the same order. In the last CI run, with this order and the chip
+control file, the chip step took 2,740 s of wall-clock time and 13,246 s of
+CPU time for 81 tests.
 ``make elab`` elaborates every unit
 of a build alone and then the top with the units as black boxes. The ring
 build's units (``syn/elab_units.txt``) are elaborated at their default

@@ -40,30 +40,37 @@ ports.
 ## Releases
 
 Release 1.0 holds every feature of the requirements, each exercised by a
-top-level test, and no known issue of it is a data corruption or a hang. This
-tree is release 1.0 with its follow-ups and the LDPC work in both builds: the
-code, its encoders, the hard-decision decoder pool and soft-decision recovery
-from multi-strobe reads. The LDPC closure runs (whole-chip synthesis with the
-LDPC units, layout of the decoder and the soft store, gate-level checks,
-mutants of the new units and the soft loop's cover points) are not done, so
-release 1.1 is not taken. The release 1.0 runs were:
+top-level test, and no known issue of it is a data corruption or a hang. Its
+runs were:
 
 | run | result |
 |---|---|
 | `.ci/run` (lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage) | passed: 2,399 s, 3,810,860 checks, 58 chip tests, 12 formal tasks, 34 mutants, 99.6% of lines and 99.1% of branches |
 | `make synth`, whole ring build at full size | 2.94 million cells, setup +331 ps and hold +35 ps at 320 MHz, no failing endpoint, made at commit 84bd92b |
 | `make pnr` | 16 of the 17 units and reduced sizes of `syn/pnr/units.txt` routed with no violation and no negative slack at either corner; `pnf_chan` not laid out (miss) |
-| `make gls` | 20 unit netlists leave reset with every control output known, the ring build's `pnf_cfg` and scheduler and both decoder pools at reduced sizes, and the decoder pools on a tree from before the LDPC work; the LDPC units are not checked; every unit of the stream build, and the ring build's host units and encoder pool, have passed top-level tests as netlists; since the LDPC work, the encoder pool, the stream build's `stream_main` and `stream_sched` runs, and the ring build's host units in `smoke` alone |
+| `make gls` | 20 unit netlists leave reset with every control output known, the ring build's `pnf_cfg` and scheduler and both decoder pools at reduced sizes; every unit of the stream build, and the ring build's host units and encoder pool, passed top-level tests as netlists |
 
-The stream build's synthesis (`make synth-stream`) was made at commit 293078e,
-before the scheduler's commit and retire stages moved into modules of their
-own, a move that changed no logic. `make test-long`, `make formal-long` and
-`make model` were not run again for the release, and their figures are from
-earlier runs on the present tests and models. The misses, the sizes at which
-each layout and netlist run was made, and what was not run are listed under
-Known issues below and in the known issues document.
+Release 1.1 is this tree: release 1.0 with its follow-ups and the LDPC work in
+both builds, namely the code, its encoders, the hard-decision decoder pool and
+soft-decision recovery from multi-strobe reads. Its closure runs were:
 
-Since release 1.0:
+| run | result |
+|---|---|
+| `.ci/run` | passed on a clean clone of commit 5ab4b55 (later commits change only documents) with an empty `HOME`: 4,484 s of wall-clock time and 26,979 s of CPU time on an eight-core machine, lint, elab, formal (14 tasks), the unit suites (4,827,868 checks), 50 mutants (48 killed, M26 and M36 waived as equivalent), 81 chip tests and coverage (99.3% of lines, 99.0% of branches, every cover point hit); the listed `stream_ldpc_throughput`, `ldpc_throughput` and `ldpc_erased_load` fail as known |
+| `make synth`, ring build at full size with four LDPC decoders and the soft store | 5.91 million cells, setup +606 ps and hold +35 ps at 320 MHz, no failing endpoint, no path from an input to an output, made at commit 4741111 (the unit netlists hold for the present RTL) |
+| `make synth-stream` | 2.99 million cells, setup +1,006 ps and hold +35 ps, no failing endpoint, made at commit 4741111 |
+| `make pnr` | 24 of the 27 entries of `syn/pnr/units.txt` routed on the present RTL with no violation and no negative slack at either corner, among them the LDPC decoder's reader, input stages and fill and the decoder port arbiter (`pnf_ldpc_dec_rd`, `pnf_ldpc_dec_llr`, `pnf_ldpc_dec_soft`, `pnf_ldpc_dec_fill`, `pnf_dec_port_arb`); misses: the page buffers (`pnf_pbuf`) and the decoder's write-back, whose detailed routings did not end, and the soft store, routed with no violation but with -27.7 ps of hold slack at the fast corner; the decoder's core and channel-value store are not laid out |
+| `make gls`, LDPC units | the soft store, the decoder port arbiter and the LDPC pool with one decoder leave reset with every control output known in both builds; `stream_soft` with the soft store and the arbiter as netlists, and `stream_ldpc_main_path` with the LDPC pool at one decoder as a netlist (634,784 cells), passed at commit 310e338, every decoder, combine and soft decode job the same as the bit-exact model |
+| `make mutants`, LDPC units | 16 rows drawn from the encoder, the decoder, the pool and the soft store: 15 killed by their unit suites and M36 waived as equivalent, 1,004 CPU seconds in all |
+| cover points of the soft loop | 25 SVA cover points of the soft loop in both builds (`pnf_soft_cover`), with `soft_store_queue` for three reads waiting for the store at once; every point hit in the coverage step of `.ci/run` |
+
+The misses of release 1.1 are the decoders' throughput and size against the
+LDPC plan, the time of `.ci/run`, and the layouts that did not end, each
+listed under Known issues with its best figure. `make test-long`,
+`make formal-long` and `make model` were not run again for the release, and
+their figures are from earlier runs on the present tests and models.
+
+Other runs since release 1.0:
 
 | run | result |
 |---|---|
@@ -79,13 +86,11 @@ Since release 1.0:
 | LDPC, unit and top level | every decoder job of the LDPC unit and top-level tests matches the bit-exact model; the sustained-read targets of the LDPC plan are missed (59.7% against 90%) |
 | iteration count of a read stopped in its soft loop, and registered host-port readies (`dv/run_top.sh` with `soft_stop_info`, `port_timing`, `smoke`, `main_path`, `soft_reset_step`, `soft_timeout_step`, `throughput`; `dv/run_stream.sh` with `stream_soft_stop_info`, `stream_port_timing`, `stream_main_path`, `stream_soft`) | all 11 passed; `soft_stop_info` and `stream_soft_stop_info` failed before the data mover's repair (info bits 13:8 read 0 after a stop in soft steps 1 and 2) and `port_timing` before the AXI master's (`m_axi_rready` moved half a clock after the rising edge); throughput 96.0% on every channel, release tail 512 to 551 clocks |
 | input-to-output paths of the top ports (`syn/syn_unit.sh` and OpenSTA on `pnf_axi_master`, `pnf_cfg`, `pnf_phy_if`, `pnf_chan`, `pnf_fe`, `pnf_stream_if`, `pnf_cmpl`) | only `m_axi_rready` and `m_axi_bready` had one, and after the repair `pnf_axi_master` has none |
-| `make synth`, `make synth-stream` | not run again since release 1.0, so neither includes the LDPC units, and the configuration bank, the scheduler, the channel, the data mover and most other units have changed since |
 | soft-decision recovery, ring build (`dv/run_top.sh` with the twelve `soft_` tests, `recovery` and `die_reset`) | all 14 passed without coverage; 154 soft decode jobs and 924 combine jobs checked against the bit-exact model, none differ |
 | soft-decision recovery, stream build (`dv/run_stream.sh` with `stream_soft` and `stream_ldpc_main_path`) | both passed without coverage; 13 soft decode jobs and 91 combine jobs checked against the bit-exact model, none differ |
 | soft-decision recovery, unit level | `ldpc_soft` 146 passed (grant bench and data bench against the NAND model's soft bits), `ldpc_dec` 95 (543 long), `ldpc_pool` 46, `rrm` 49,945 checks, `dmover` 3,092,693, `sched` 78 runs, `seq` 170, `cfg` 351, `chan` 75, `fe` 111, `ldpc_model` 33 |
 | `make formal`, the soft store's grant (`ldpc_soft_grant`) | proved at four contexts (abc pdr) with its cover task |
 | soft loop latency, six strobes, 16 failed slots, tR = 4,000 clocks (`soft_latency`) | 67,822 clocks from the center feature write to the completion, 77,103 from the submission; no target |
-| `.ci/run` on the tree with soft recovery, before the last bench fix below | lint, elab and formal (14 tasks) passed; the unit step ended with 4 failures in the `fe` bench, whose reference of a read's `info` left out the soft flag that the front end now passes (bench fixed, `fe` then 111 passed); mutants 29 killed, 4 not run behind the `fe` failure (then all 4 killed by `scripts/mutants.py run`), and M26 survived, now waived as equivalent because every LUN register word is mapped; the chip step had passed every test it had ended but the listed `stream_ldpc_throughput` (the stream suite whole, `stream_soft` among them, and 37 of the ring tests) when the run was stopped before its end; the ring build's soft tests, which start last, had not started, and the coverage step did not run |
 
 ## Layout
 
@@ -263,8 +268,9 @@ reset and a busy timeout during a soft step (`soft_reset_step`,
 `soft_timeout_step`), three channels asking for the store at once beside
 reads and programs (`soft_three_channels`), `SOFT_LEN` 0, 1 and 6
 (`soft_len`), a read pair with one half going soft (`soft_pair`), an offline
-during a loop (`soft_offline`), and the design-review rows LD-1 to LD-3
-(`soft_ld1`, `soft_ld2`, `soft_ld3`). In the stream build `stream_soft` runs a
+during a loop (`soft_offline`), the design-review rows LD-1 to LD-3
+(`soft_ld1`, `soft_ld2`, `soft_ld3`), and three reads waiting for the store at
+once while another channel holds it (`soft_store_queue`). In the stream build `stream_soft` runs a
 soft recovery with back-pressure on the read-data and completion streams.
 Reads stopped by a die reset or a busy timeout in a retry or soft step must
 report the iteration count of their last complete decode pass
@@ -313,9 +319,9 @@ valid follows an input within the clock (`port_timing`, `stream_port_timing`).
 | data bus busy, ring build, sustained LDPC reads at the design load, all eight channels | 90% on every channel (LDPC plan) | 59.7% on the lowest channel, release tail 4,657 clocks against 1,000, missed | `make test` (`top` suite, `ldpc_throughput`) |
 | same on seven channels while channel 0 reads an erased page through its whole retry table (LD-4) | 90% (LDPC plan) | 62.2% on the lowest channel, missed | `make test` (`top` suite, `ldpc_erased_load`) |
 | data bus busy, stream build, sustained LDPC reads at the design load | 90% (LDPC plan) | 59.5% on the lowest channel, missed | `make test` (`stream_tests` suite, `stream_ldpc_throughput`) |
-| LDPC decoder, synthesis before placement at 320 MHz | 0 ps or more | 614,423 cells, 19,694 flip-flops, setup +1,280 ps, hold +55 ps, made at commit 656b834, before the decoder's soft input stage and soft write-back | `syn/syn_unit.sh pnf_ldpc_dec rtl/pnf_ring.f` |
-| encoder pool with its LDPC encoders, same conditions | 0 ps or more | 171,075 cells, setup +1,337 ps | `syn/syn_unit.sh pnf_bch_enc_pool rtl/pnf_ring.f` |
-| configuration bank at the ring build's size, same conditions | none set | 442,998 cells and 81,500 flip-flops, 65,536 of them in the soft tables, which at 4,096 bits each are built from flip-flops instead of macros (known issues) | `syn/syn_unit.sh pnf_cfg rtl/pnf_ring.f` |
+| LDPC decoder, synthesis before placement at 320 MHz | 0 ps or more | 622,099 cells, 20,000 flip-flops, setup +1,297 ps, hold +45 ps | `make synth` (`pnf_ldpc_dec`), made at commit 4741111 |
+| encoder pool with its LDPC encoders, same conditions | 0 ps or more | 170,706 cells, setup +1,338 ps | `make synth` (`pnf_bch_enc_pool`), made at commit 4741111 |
+| configuration bank at the ring build's size, same conditions | none set | 442,998 cells and 81,500 flip-flops, 65,536 of them in the soft tables, which at 4,096 bits each are built from flip-flops instead of macros (known issues) | `make synth` (`pnf_cfg`), made at commit 4741111 |
 | per-block order, table contents and eligible counts of the scheduler's command table, one channel, four tags, two LUNs, two blocks | proved at a small size | unbounded, k-induction (k = 3) | `make formal` (`sched_table prove`) |
 | whole scheduler, one channel, one CE, four tags, no suspension, pairs, recovery or resets: a command goes to the sequencer once and only after its commit | proved at a small size | unbounded, abc pdr | `make formal` (`sched_whole dispatch`) |
 | same size: a tag retires once and within 5 clocks of its end | proved at a small size | unbounded, k-induction (k = 8) | `make formal` (`sched_whole retire`) |
@@ -324,49 +330,47 @@ valid follows an input within the clock (`port_timing`, `stream_port_timing`).
 | same size with suspension, pairs, busy timeouts, die resets, failed LUNs, retry steps and restores: a command goes to the sequencer once and only after its commit, a tag retires once and within 5 clocks of its end, and an eligible head is passed over by at most 3 commits | proved at a small size | bounded, 20 clocks | `make formal` (`sched_wide bounded`) |
 | same, to 25 clocks, past the end of a restore | proved at a small size | bounded, 25 clocks, 676 s of CPU time and 3,063 s of wall-clock time on a loaded machine | `make formal-long` (`sched_wide deep`) |
 | epoch commit of the configuration bank, two channels: epoch moves only on its own channel's commit, a busy shadow bank refuses commit, copy and writes, busy and active banks never change | proved at a small size | unbounded, k-induction (k = 3) and abc pdr | `make formal` (`cfg_epoch banks`, `cfg_epoch transfers`) |
-| layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 19 of the 20 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` and `pnf_dmover` at one channel, the encoder pool and decoder stages at lower t, the channel's PHY interface and its sequencer at two CEs, the LDPC encoder), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +545 ps (`pnf_sched_ch1_ce2`) and worst hold +22.3 ps (slow), worst hold +6.1 ps (fast, `pnf_cfg_ch1`), worst removal of `rst_n` +22.3 ps (slow); ten entries laid out on the present RTL and nine of units whose RTL has not changed since their layout; `pnf_pbuf` (the channel's page buffers) not ended (see the known issues) | `make pnr UNIT=...` |
-| unit netlists started from X, control outputs after reset | every control output known | at commit 94ad8bb, 12 of the 13 runs of `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_fe`, `pnf_sched` (stream size only), `pnf_bch_enc_pool` and `pnf_chan` in both builds passed; the ring build's `pnf_cfg` (451,365 cells, 65,536 flip-flops in its soft tables) failed, its Icarus compile past the 3.8 GB limit; at commit 5dd46e7 `pnf_dmover` and `pnf_axi_master` of the ring build passed, and at commit 8a602bf `pnf_dmover` of the stream build, `pnf_ring_if`, `pnf_stream_if` and the ring build's `pnf_cfg` at four channels (225,971 cells) passed; the decoder pools passed on a tree from before the LDPC work and were not run again; `pnf_ldpc_dec_pool`, `pnf_dec_port_arb` and `pnf_ldpc_soft` have no check list and were not run | `make gls` |
+| layout at 320 MHz, slow and fast corners, port delays counted from a flip-flop of the unit: 24 of the 27 entries of `syn/pnr/units.txt`, units whole or at the reduced sizes it gives (`pnf_sched` at one channel of two CEs and 16 tags, `pnf_cfg` and `pnf_dmover` at one channel, the encoder pool and BCH decoder stages at lower t, the channel's PHY interface and its sequencer at two CEs, the LDPC encoder, the LDPC decoder's reader, input stages and fill, the decoder port arbiter), `pnf_bch_dec_syn` and `pnf_cmpl` at 25% and the port arbiter at 10% utilization | every net routed, no router violation, slack 0 ps or more | routed, 0 violations, worst setup +545 ps (`pnf_sched_ch1_ce2`) and worst hold +22.3 ps (slow), worst hold +6.1 ps (fast, `pnf_cfg_ch1`), worst removal of `rst_n` +22.3 ps (slow), each on the present RTL; misses: `pnf_pbuf` (the channel's page buffers) and `pnf_ldpc_dec_wb` (the LDPC decoder's write-back), whose detailed routings did not end, and `pnf_ldpc_soft` (the soft store), routed with no violation and setup +879 ps but hold -27.7 ps at the fast corner (see the known issues) | `make pnr UNIT=...` |
+| unit netlists started from X, control outputs after reset | every control output known | at commit 94ad8bb, 12 of the 13 runs of `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_fe`, `pnf_sched` (stream size only), `pnf_bch_enc_pool` and `pnf_chan` in both builds passed; the ring build's `pnf_cfg` (451,365 cells, 65,536 flip-flops in its soft tables) failed, its Icarus compile past the 3.8 GB limit; at commit 5dd46e7 `pnf_dmover` and `pnf_axi_master` of the ring build passed, and at commit 8a602bf `pnf_dmover` of the stream build, `pnf_ring_if`, `pnf_stream_if` and the ring build's `pnf_cfg` at four channels (225,971 cells) passed; `pnf_ldpc_soft` and `pnf_dec_port_arb` (commit 8cf3471) and `pnf_ldpc_dec_pool` with one decoder (commit 624d31d, 641,163 cells, 10 GB Icarus limit) passed in both builds; the BCH decoder pools passed on a tree from before the LDPC work and were not run again | `make gls` |
 | `smoke`, `main_path`, `reset`, `random`, `status`, `abort` with `pnf_ring_if`, `pnf_rrm`, `pnf_cmpl`, `pnf_fe` and `pnf_axi_master` as netlists | pass | at commit 8a602bf, `smoke` passed (131,460 cells, 12,986 clocks, 1,097 checks); the six tests passed on a tree from before the LDPC work, and the other five were not run since | `make gls` (`ring_host`) |
 | `smoke`, `main_path` and `ldpc_main_path` with `pnf_bch_enc_pool` (two BCH and two LDPC encoders, 175,004 cells) as a netlist | pass | at commit f6d5d3e, pass: 12,986, 149,481 and 125,090 clocks, all 512 LDPC slots programmed through the netlist are codewords of the bit-exact model | `make gls` (`ring_enc`) |
 | `stream_main_path` and `stream_review` with `pnf_stream_if`, `pnf_fe`, `pnf_rrm`, `pnf_cmpl`, `pnf_cfg`, `pnf_chan`, `pnf_dmover` and `pnf_bch_enc_pool` of the stream build as netlists (637,887 cells); the ring build's `pnf_cfg`, `pnf_chan` and `pnf_dmover` are the same RTL and have run as netlists at this size only | pass | pass on the present RTL, judged from the logs after the runner's wall-clock limit was lifted (synthesis document) | `make gls` (`stream_main`) |
 | `stream_main_path`, `stream_review`, `stream_random`, `stream_reset`, `stream_all_features`, `stream_retry_swap` and `stream_die_reset` with `pnf_sched` of the stream build as a netlist (299,447 cells); the ring build's scheduler is the same RTL and has run as a netlist at this size only | pass | pass on the present RTL, all seven tests | `make gls` (`stream_sched`) |
 | `stream_retry_swap` and `stream_all_features` (pages with injected errors, retry loops) with `pnf_bch_dec_pool` as a netlist at one decoder instead of two, stream build ports (321,386 cells) | pass | pass on a tree from before the LDPC work, not run since | `make gls` (`stream_dec`) |
+| `stream_soft` with `pnf_ldpc_soft` and `pnf_dec_port_arb` of the stream build as netlists (10,960 cells) | pass | pass at commit 310e338: 119,444 clocks, 190 checks, 13 soft decode and 91 combine jobs the same as the bit-exact model | `make gls` (`stream_soft`) |
+| `stream_ldpc_main_path` with `pnf_ldpc_dec_pool` at one decoder instead of two as a netlist, stream build ports (634,784 cells) | pass | pass at commit 310e338: 134,509 clocks, 167 checks, 384 decoder jobs the same as the bit-exact model; the pick between two decoders and the soft input are not covered | `make gls` (`stream_ldpc`) |
 | scheduler pick order | no tag passes a waiting entry twice | 49,393 states, no error | `make model` (`pipe_fair` run) |
 | scheduler pick pipeline with its copy stage, cancels and deferred writes | no commit onto a busy LUN, per-block order, exact eligible counts | 578,476 states, no error | `make model` (`pipe` run) |
-| one-line RTL mutants caught by their unit suites | 30, at most two waived | 33 of 34 killed, M26 waived as equivalent | `make mutants` |
-| RTL line and branch coverage, every suite | 90% of lines and branches | 99.3% of lines (5,187 of 5,225), 98.8% of branches (2,188 of 2,215), LDPC units 97.5% and 98.6%, every SVA cover point hit | `make coverage` |
-| `.ci/run` on a clean clone with an empty `HOME`, eight-core machine: lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage | half an hour (aim), 45 minutes (limit) | 7,040 s wall-clock and 53,417 s of CPU time, missed, beside gate-level tests and a synthesis at low priority: passed, with lint, elab, formal (14 tasks), the unit suites (4,827,868 checks), the mutants (34, M26 waived as equivalent), the stream and ring suites (80 chip tests) and coverage (99.3% of lines and 99.0% of branches); the listed `stream_ldpc_throughput`, `ldpc_throughput` and `ldpc_erased_load` fail as known. Release 1.0's tree took 2,399 s | `.ci/run` |
-| setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +331 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth`, made at commit 84bd92b |
-| setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +331 ps (between flops), +596 ps from inputs, hold +15 ps | `make synth` (`pnf_sched` and its parts), made at commit 84bd92b |
-| hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth`, made at commit 84bd92b |
-| standard cells of the ring build | none set | 2.94 million cells, 287,632 flip-flops, 417,130 um² | `make synth`, made at commit 84bd92b |
-| setup and hold slack, stream build, same conditions | 0 ps or more | +1,177 ps setup, +35 ps hold; no endpoint fails | `make synth-stream`, made at commit 293078e |
-| standard cells of the stream build | none set | 1.47 million cells, 139,815 flip-flops, 208,924 um² | `make synth-stream`, made at commit 293078e |
+| one-line RTL mutants caught by their unit suites | 30, at most two waived | 48 of 50 killed, M26 and M36 waived as equivalent | `make mutants` |
+| RTL line and branch coverage, every suite | 90% of lines and branches | 99.3% of lines (5,652 of 5,691), 99.0% of branches (2,344 of 2,367), every SVA cover point hit, the 25 of the soft loop among them | `make coverage` |
+| `.ci/run` on a clean clone with an empty `HOME`, eight-core machine: lint with the Verible layout check, elab, formal, unit and chip suites, mutants, coverage | half an hour (aim), 45 minutes (limit) | 4,484 s wall-clock and 26,979 s of CPU time, missed: passed, with lint, elab, formal (14 tasks), the unit suites (4,827,868 checks), the mutants (50, M26 and M36 waived as equivalent), the stream and ring suites (81 chip tests) and coverage (99.3% of lines and 99.0% of branches); the listed `stream_ldpc_throughput`, `ldpc_throughput` and `ldpc_erased_load` fail as known. Release 1.0's tree took 2,399 s | `.ci/run` |
+| setup slack at 320 MHz, ASAP7 slow corner, before placement, ring build, between flops and with the port budgets | 0 ps or more | +606 ps, inside `pnf_sched` (event register to a channel's bank count); no endpoint fails | `make synth`, made at commit 4741111 |
+| setup and hold slack at 320 MHz, `pnf_sched` alone with the port budgets, ring size | 0 ps or more | setup +606 ps (between flops), +385 ps from inputs (the soft store's grant), hold +15 ps | `make synth` (`pnf_sched` and its parts), made at commit 4741111 |
+| hold slack, same conditions, ring build | 0 ps or more | +35 ps | `make synth`, made at commit 4741111 |
+| standard cells of the ring build | none set | 5.91 million cells, 449,523 flip-flops, 747,245 um² | `make synth`, made at commit 4741111 |
+| setup and hold slack, stream build, same conditions | 0 ps or more | +1,006 ps setup, +35 ps hold; no endpoint fails | `make synth-stream`, made at commit 4741111 |
+| standard cells of the stream build | none set | 2.99 million cells, 226,057 flip-flops, 378,588 um² | `make synth-stream`, made at commit 4741111 |
 
-The `make synth` and `make synth-stream` rows were made before the LDPC units
-joined either build, and most units have changed since. The section
-"Results" of "Synthesis and timing" names them, and that document gives the
-synthesis and layout results per unit.
+The `make synth` and `make synth-stream` rows were made at commit 4741111. The
+only change to the RTL since then is one term of the LDPC pool's intake ready,
+in the top level. "Synthesis and timing" gives the synthesis and layout
+results per unit.
 
 ## Known issues
 
 Every feature of the feature list is built and tested at the top level, and
-no known issue is a data corruption or a hang. Of the LDPC work, the closure
-runs of soft-decision recovery are not done, the decoders miss the LDPC plan's
-throughput (about 234 clocks per slot against 144, so sustained LDPC reads
-keep the data buses near 60% busy against 90%) and are twice the plan's size,
-`make elab` reads the decoder core as a black box, and the LDPC units have no
-gate-level check or mutants yet; the LDPC encoder is laid out, the decoder
-and the soft store are not. `.ci/run` takes over an hour against 45 minutes,
-most of it in the top-level tests, which simulate the four decoders.
-`make pnr` has passed 19 of the 20 units, parts and reduced sizes of
-`syn/pnr/units.txt`, each on the present RTL. `pnf_chan` is laid out as its three parts, of which the
-page buffers passed global routing, but their detailed routing was stopped
-by the out-of-memory handler beside other builds in all three runs (miss;
-best figure after global routing: setup +874 ps and hold +20.4 ps). The ring
-and stream
-tops are not laid out. The decoder pool has run top-level tests as a netlist
-with one decoder only, and the ring build's scheduler and decoder pool were
-checked from X at reduced sizes. The Verible layout check keeps the
-hand alignment of declarations, ports and assignments as written. The list is
+no known issue is a data corruption or a hang. The LDPC decoders miss the
+LDPC plan's throughput (about 234 clocks per slot against 144, so sustained
+LDPC reads keep the data buses near 60% busy against 90%) and are twice the
+plan's size, and `make elab` reads the decoder core as a black box.
+`.ci/run` takes over 45 minutes, most of it in the top-level tests, which
+simulate the four decoders. `make pnr` has passed 24 of the 27 entries of
+`syn/pnr/units.txt`, each on the present RTL. The page buffers (`pnf_pbuf`)
+and the LDPC decoder's write-back did not end their detailed routing, and the
+soft store was routed with -27.7 ps of hold slack at the fast corner (misses).
+The LDPC decoder's core and channel-value store, and the ring and stream
+tops, are not laid out. The decoder pools have run top-level tests as
+netlists with one decoder only, and the ring build's scheduler and decoder
+pools were checked from X at reduced sizes. The Verible layout check keeps
+the hand alignment of declarations, ports and assignments as written. The list is
 in the known issues document (`doc/known_issues.rst`).
