@@ -2041,6 +2041,11 @@ other two have ended theirs. ``soft_store_queue`` holds the store on another
 channel while the three reads end their retry steps, and hits
 ``soft_three_requests``.
 
+Every point of ``pnf_soft_cover`` was hit in the coverage step of the last
+``.ci/run``. In the stream build ``stream_soft`` hits the soft steps, both
+kinds of combine and decode results, a grant at once and both soft read
+completions.
+
 The suspend latency and the pair throughput rows are measurements that their
 tests print, and have no cover point.
 
